@@ -1,0 +1,48 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and measurements
+# ============================================================================
+
+BUILDS    := large small
+TOP       := zm_top
+BUILD_DIR := build
+PYTHON    ?= python3
+JOBS      ?= $(shell nproc)
+
+.PHONY: all ci lint elab test test-model test-rtl clean
+
+all: ci
+
+ci: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt \
+	  -f rtl/zm_$*.f -f rtl/zm_checkers.f
+	slang --quiet --top $(TOP) -f rtl/zm_$*.f -f rtl/zm_checkers.f
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD_DIR)/elab
+	ZM_FILELIST=rtl/zm_$*.f yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test: test-model test-rtl
+
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+test-rtl:
+	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,10 @@
+`verilator_config
+// ============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// ============================================================================
+
+// Package constants serve every unit, and a build uses only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/zm_pkg.sv"
+
+// Build parameters reach no logic while the top level holds its ports idle
+lint_off -rule UNUSEDPARAM -file "*rtl/top/zm_top.sv" -match "*NUM_*"

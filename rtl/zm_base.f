@@ -1,0 +1,3 @@
+rtl/zm_pkg.sv
+rtl/if/zm_stream_if.sv
+rtl/if/zm_mem_if.sv

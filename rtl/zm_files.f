@@ -1,0 +1,2 @@
+-f rtl/zm_base.f
+rtl/top/zm_top.sv
