@@ -8,7 +8,7 @@ BUILD_DIR := build
 PYTHON    ?= python3
 JOBS      ?= $(shell nproc)
 
-.PHONY: all ci lint elab test test-model test-rtl clean
+.PHONY: all ci lint elab test test-model test-rtl mutants clean
 
 all: ci
 
@@ -43,6 +43,12 @@ test-model:
 
 test-rtl:
 	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Mutants (deliberate one-line faults, applied to copies only)
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run -j $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

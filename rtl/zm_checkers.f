@@ -1,0 +1,2 @@
+rtl/if/zm_stream_checker.sv
+rtl/if/zm_mem_checker.sv

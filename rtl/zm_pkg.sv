@@ -189,12 +189,11 @@ package zm_pkg;
   } dl_desc_t;
 
   typedef struct packed {
-    logic [16*32-1:0]         reserved;
+    logic [12*32-1:0]         reserved;
     logic [MaxLayer*16-1:0]   sinr_log2;
     logic [MaxLayer*16-1:0]   gamma;
     logic [MaxLayer*16-1:0]   kappa;
     logic [MaxLayer*16-1:0]   delta;
-    logic [31:0]              reserved3;
     logic [31:0]              reserved2;
     logic [15:0]              fallback_count;
     logic [12:0]              reserved1;

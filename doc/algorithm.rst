@@ -1,0 +1,135 @@
+===================================
+Zlarin-MIMO Algorithm Specification
+===================================
+
+1. Design
+=========
+
+The uplink is an iterative block decision-feedback (IB-DFE) detector in the form of the uplink
+reference paper (Ribeiro, Guerreiro, Dinis, Cercas and Silva, "Reduced Complexity Detection in
+MIMO Systems with SC-FDE Modulations and Iterative DFE Receivers", Journal of Sensor and Actuator
+Networks, 2018). Its MMSE feedforward and feedback matrices are normalized so that gamma_p = 1 for
+every layer, the per-antenna noise-plus-distortion matrix D is diagonal (the Bussgang model of a
+mid-rise quantizer), and the matrix that is inverted has the size of the layer count, not of the
+antenna count. The downlink is a regularized zero-forcing precoder whose inverse is exact or a
+Neumann series in the product form of the precoding reference paper (Prabhu, Rodrigues, Edfors
+and Rusek, "Approximative Matrix Inverse Computations for Very-large MIMO and Applications to
+Linear Pre-coding Systems", IEEE, 2013), with the diagonal preconditioner D = diag(1/a_ii).
+
+This document gives the quantities that cross units and the rules that join them. The bit-exact
+arithmetic of each unit (every shift, rounding and saturation) is in that unit's section of the
+unit specifications (``doc/units``), and the interfaces are in the Zlarin-MIMO Interface
+Specification.
+
+2. Notation
+===========
+
+For one weight granule k (4 or 12 subcarriers, per job) the quantities below are used. H is the
+channel (antennas x layers), D the diagonal noise-plus-distortion matrix, y the antenna samples of
+one RE and S_bar the soft decisions of the previous pass in the frequency domain.
+
+.. table:: Uplink quantities
+
+   ===================  ====================================================  ===========
+   Quantity             Definition                                            Unit
+   ===================  ====================================================  ===========
+   Weighted channel     C = D^-1 H                                            zm_gram
+   Gram                 G = H^H D^-1 H, upper triangle                        zm_gram
+   Layer scale          Delta_p = 1 - rho_p^2, clamped to at least 2^-12,     zm_demap,
+                        s_p = sqrt(Delta_p), S = diag(s_p)                    zm_sched
+   Inverted matrix      M = S G S + I                                         zm_inv
+   Inverse              X = M^-1, per-layer exponents, diagonal X_pp          zm_inv
+   Normalization        g_p (section 4), kappa_p = 1/g_p                      zm_dfe
+   Matched filter       mf = C^H y                                            zm_mf
+   Equalizer            S~_p = S_bar_p + (s_p / g_p) (X S (mf - G S_bar))_p   zm_dfe
+   ===================  ====================================================  ===========
+
+In the first pass rho = 0, so S = I and S_bar = 0, and the equalizer reduces to
+S~_p = (X mf)_p / g_p.
+
+3. Inverting at layer size
+==========================
+
+The paper's normalized solution is S~ = S_bar + K (G Delta + I)^-1 (mf - G S_bar) with K chosen so
+that gamma_p = 1. Because (Delta G + I)^-1 Delta = S M^-1 S differs from (G Delta + I)^-1 only by
+a per-layer factor, which K absorbs, the engine inverts the Hermitian matrix M, whose eigenvalues
+are at least 1. From X (S G S + I) = I follows (S X S G)_pp = 1 - X_pp, so the unbiased gain of
+layer p is 1 - X_pp and no extra matrix product is needed.
+
+When rho_p approaches 1, both (X S r)_p and 1 - X_pp scale with Delta_p. zm_dfe therefore carries a
+per-layer exponent derived from s_p through the product instead of letting either underflow.
+
+4. Normalization and SINR
+=========================
+
+The normalization depends on the waveform of the layer.
+
+* A DFT-spread layer is normalized by the mean over the job's subcarriers,
+  g_p = mean(1 - X_pp), because the IDFT spreads every subcarrier's gain over all the symbols of
+  the block.
+* An OFDM layer is normalized per RE, g_p = 1 - X_pp of the RE's granule, because each OFDM
+  subcarrier is decided on its own. With a job mean, a layer whose X_pp varies across the
+  allocation would get a gain error on every RE, and at 256QAM that moves the outer levels into
+  the next decision region while the reported SINR stays high.
+
+In both cases gamma_p = 1 holds. The post-equalization SINR is derived from X_pp with its own
+exponent, never from 1 - X_pp, which loses all precision at high SNR. In the first pass the unbiased
+SINR of a subcarrier is (1 - X_pp) / X_pp. OFDM layers use it per RE. DFT-spread layers use the
+block mean of the error variance, nu_p = mean(X_pp / (1 - X_pp)) over the block, so SINR = 1 / nu_p
+for every symbol of the block. The demapper receives the weight w = 1/nu per sample.
+
+5. Formats between units
+========================
+
+The formats that cross unit boundaries are listed below. ufloat is an unsigned mantissa m of 16
+bits and a signed 8-bit exponent e with the value m x 2^(e - 15).
+
+.. table:: Formats between units
+
+   =======================  ===================================================================
+   Quantity                 Format
+   =======================  ===================================================================
+   Antenna sample y         int16 I and Q, value y x 2^e with the 4-bit block exponent e
+   Channel table entry h    int16 I and Q, value h x 2^chan_exp
+   Noise variance           ufloat per antenna
+   Gram G                   136 upper-triangle entries (row-major, p <= q), int16 I and Q,
+                            value g x 2^(e_G - 15) with one shared exponent per matrix
+   Inverse X                136 upper-triangle entries x_pq, int16 I and Q (Q1.15), value
+                            x_pq x 2^(e_p + e_q - 15) with per-layer exponents e_p; x_pp lies in
+                            [0.25, 1) unless X_pp is zero; X_pp also as ufloat
+   Equalized symbol         int16 I and Q in Q4.12, unit mean constellation power
+   DFT input and output     The same format as the equalized symbol; the transform is unitary
+   Demapper weight          ufloat w = 1/nu per sample
+   LLR                      int8, saturated to -127 to 127
+   =======================  ===================================================================
+
+Per-layer exponents on X are needed because one layer with a nearly singular channel (for example
+two users with identical channels, which gives X_pp near 0.5) would otherwise force a shared
+exponent that leaves the other layers' entries (X_pp near 2 x 10^-4 at 20 dB) with a few LSBs.
+Because ``|X_pq|^2 <= X_pp X_qq`` for a positive definite X, every entry fits when
+2^(2 e_p) >= X_pp, and the Hermitian packing is kept.
+
+6. Downlink
+===========
+
+The downlink uses the layers x antennas channel H of each PRB. The engine computes
+A = H H^H + alpha I, X = A^-1, W = H^H X and F = W P^(1/2) / ||W P^(1/2)||_F with the per-layer
+powers P of the descriptor, and precodes x = F s per RE with output saturation.
+
+7. Neumann mode
+===============
+
+In Neumann mode the inverse of A (or of M on the uplink) is approximated as
+(prod_{n<P} (I + E^(2^n))) D with D = diag(1/a_ii), E = I - D A and P = 1 to 4 factors, which
+costs 2(P - 1) matrix products and gives the 2^P - 1 first terms of the series. A residual
+R = I - A X is computed after every inversion. When its largest entry exceeds ``RESID_BOUND``, a
+Neumann result falls back to the exact inverse and the fallback is counted, and an exact result is
+counted as ill-conditioned. A pivot below ``PIVOT_MIN`` is clamped to it and counted as singular.
+
+8. Rounding and saturation
+==========================
+
+Unless a unit's section says otherwise, rounding is round-half-up (add 2^(k-1), then shift right
+arithmetically by k) and saturation clamps to the two's complement range of the result width.
+No pipeline stage holds more than one 16x16 multiply or one 32-bit add, so every multiplier
+operand is at most 16 bits and wider values are renormalized first.

@@ -1,0 +1,548 @@
+===================================
+Zlarin-MIMO Interface Specification
+===================================
+
+1. Design
+=========
+
+Zlarin-MIMO is a massive-MIMO baseband engine for one 100 MHz carrier with 3,276 occupied
+subcarriers (273 PRBs of 12) at 30 kHz spacing and 14 symbols per slot. The uplink path takes
+frequency-domain antenna samples of a whole slot, runs one to four IB-DFE passes per layer group
+and emits per-layer LLRs. The downlink path computes regularized zero-forcing weights per PRB and
+precodes per-layer symbols onto the antennas. Software controls the engine through APB registers
+and through descriptor rings in system memory, which the engine reads with its AXI4 manager
+together with the channel and noise tables.
+
+Two builds are made from the same RTL through the parameters of ``zm_top``. Every port has the
+same width in both builds.
+
+.. table:: Build parameters
+
+   ===============  ============  ============
+   Parameter        Large build   Small build
+   ===============  ============  ============
+   ``NUM_ANT``      64            32
+   ``NUM_LAYER``    16            8
+   Beats per RE     4             2
+   ===============  ============  ============
+
+"Beats per RE" is the number of 16-antenna beats that carry one resource element on
+``s_axis_ul`` and ``m_axis_dliq``. The algorithm, its fixed-point formats and its rounding are
+given in the Zlarin-MIMO Algorithm Specification.
+
+2. Clock and reset
+==================
+
+All ports are synchronous to ``clk`` (491.52 MHz). ``rst_n`` is a synchronous, active-low reset
+of the whole engine. While ``rst_n`` is low no port accepts a transfer: ``s_axis_ul_tready``,
+``s_axis_dl_tready`` and ``apb_pready`` are low, and every valid output (``m_axis_llr_tvalid``,
+``m_axis_dliq_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) is low. The
+``irq`` output is low. In the first cycle after ``rst_n`` rises the engine is idle with every
+register at its reset value, and an APB access or a stream beat in that cycle is handled
+normally.
+
+A reset loses every job, queued descriptor and buffered sample. Ring indices return to zero,
+so software must reinitialize the rings after a reset. The AXI interconnect and memory must be
+reset with the engine, because responses to requests issued before the reset are not tracked.
+
+3. Ports
+========
+
+The top-level ports are listed below. Widths are in bits.
+
+.. table:: Top-level ports
+
+   ========================  =====  ===========  ===============================================
+   Port                      Width  Direction    Description
+   ========================  =====  ===========  ===============================================
+   ``clk``                   1      in           Clock
+   ``rst_n``                 1      in           Synchronous reset, active low
+   ``s_axis_ul_t*``          512    in           Uplink antenna samples (section 4)
+   ``s_axis_ul_tuser``       80     in           Block exponents, slot start, slot number
+   ``m_axis_llr_t*``         512    out          LLR blocks (section 5)
+   ``m_axis_llr_tkeep``      64     out          Valid bytes of the last beat of a block
+   ``m_axis_llr_tuser``      24     out          Job tag, symbol, layer, pass, status
+   ``s_axis_dl_t*``          512    in           Downlink layer symbols (section 6)
+   ``s_axis_dl_tuser``       16     in           Slot start, slot number
+   ``m_axis_dliq_t*``        512    out          Downlink antenna samples (section 7)
+   ``m_axis_dliq_tuser``     16     out          Slot number, slot start, error
+   ``m_axi_*``               \-     out/in       AXI4 manager, 512-bit data, 64-bit address
+   ``apb_*``                 \-     in/out       APB4 subordinate, 12-bit address, 32-bit data
+   ``irq``                   1      out          Level interrupt
+   ========================  =====  ===========  ===============================================
+
+Every stream has ``tvalid``, ``tready``, ``tdata`` and ``tlast``. The AXI4-Stream rules apply:
+a source holds ``tvalid`` and its payload until ``tready``.
+
+4. Uplink antenna stream
+========================
+
+4.1 Order and framing
+---------------------
+
+A slot is sent symbol by symbol. Within a symbol the antennas come in groups of 16 (group 0 holds
+antennas 0 to 15), group 0 first, and each group is 3,276 beats in ascending subcarrier order with
+``tlast`` on the group's last beat. A slot therefore has 14 x ``NUM_ANT``/16 groups. Beat lane
+``a`` (bits 32a+31:32a) holds antenna 16g+a of group g, with I in the low 16 bits and Q in the high
+16 bits, both two's complement.
+
+The sideband is defined below.
+
+.. table:: ``s_axis_ul_tuser`` fields
+
+   =========  ==============  ====================================================================
+   Bits       Field           Meaning
+   =========  ==============  ====================================================================
+   63:0       ``exponent``    4-bit block exponent of lane a in bits 4a+3:4a
+   64         ``slot_start``  Set on the first beat of a slot (symbol 0, group 0, subcarrier 0)
+   72:65      ``slot_num``    Slot number, valid with ``slot_start``
+   79:73      reserved        Ignored
+   =========  ==============  ====================================================================
+
+The sample value of antenna a is ``y * 2^e``, where e is the lane's exponent. The exponent is held
+per antenna, PRB and symbol and is taken from the first beat of each PRB (subcarriers 12k). The
+exponents of the other 11 beats of the PRB are ignored.
+
+4.2 Slot binding
+----------------
+
+A slot start binds the slot to the queued uplink jobs with the same slot number. Slot numbers are
+8-bit and compared modulo 256. A number s is older than the newest number n when (n - s) mod 256
+lies in 1 to 127. The engine keeps the newest slot number that any well-framed slot start has
+carried, whether that slot was accepted or dropped.
+
+* A slot start whose number has at least one queued job (or an empty-slot descriptor, section
+  9.2) and is not already held by a slot buffer is accepted into the free buffer.
+* A slot start whose number has no queued job, or repeats the number of a slot that a buffer
+  already holds, is consumed at line rate and dropped. The dropped-slot counter is incremented and
+  the ``SlotDrop`` interrupt status bit is set.
+* When a slot start advances the newest number, every queued job whose slot number is older and
+  that holds no buffer completes with status ``SLOT_MISSING``. Its LLR blocks are sent as
+  erasures (section 5.3). This keeps the queue from filling with jobs whose slots were lost.
+
+4.3 Backpressure
+----------------
+
+Symbol s of a slot is written only into a symbol region that has been released (section 11.2).
+While the next beat's region is still referenced, ``s_axis_ul_tready`` is held low. Otherwise the
+stream is accepted at one beat per cycle.
+
+4.4 Framing errors
+------------------
+
+A ``tlast`` on any beat other than subcarrier 3,275, a missing ``tlast`` on subcarrier 3,275, or a
+slot start in the middle of a slot is a framing error. The slot is marked corrupt, its jobs
+complete with status ``INPUT_ERROR`` and all their blocks are sent as erasures, and the
+``InputErr`` interrupt status bit is set. Beats are then consumed and dropped up to the next slot
+start, which begins a new slot normally. Beats that arrive before any slot start are dropped in
+the same way.
+
+5. LLR stream
+=============
+
+5.1 Blocks
+----------
+
+LLRs leave in blocks. A block holds one layer of one symbol of one job, which is N x Qm LLRs,
+where N = 12 x PRB count is the number of subcarriers of the job and Qm is the layer's bits per
+symbol. LLRs are int8, two's complement, saturated to the range -127 to 127, and positive means
+that bit 0 is more likely. They are packed 64 per beat in sample order, with the bits of one
+sample consecutive and bit b0 first, and byte k of a beat in bits 8k+7:8k. ``tlast`` marks the
+last beat of a block, and ``tkeep`` marks its valid bytes (all ones on the other beats). N x Qm
+is always a multiple of 8, so a block ends on a whole byte.
+
+The sideband is defined below and is constant within a block.
+
+.. table:: ``m_axis_llr_tuser`` fields
+
+   =======  ===============  =================================================================
+   Bits     Field            Meaning
+   =======  ===============  =================================================================
+   7:0      ``tag``          Job tag from the descriptor
+   11:8     ``symbol``       Symbol index 0 to 13
+   15:12    ``layer``        Layer index within the job
+   17:16    ``pass``         Pass that produced the block, 0 for the first pass
+   18       ``erasure``      All LLRs of the block are zero and carry no information
+   19       ``error``        The job failed (AXI error, input error, slot missing)
+   23:20    reserved         Zero
+   =======  ===============  =================================================================
+
+5.2 Order
+---------
+
+LLRs are sent only for the final pass of a job. Within a job, blocks leave with symbols ascending
+and, within a symbol, layers ascending. Symbols cleared in the job's symbol mask produce no
+blocks. Blocks of different jobs may interleave at block boundaries. In particular, blocks of a
+single-pass job of slot n+1 can interleave with blocks of the final pass of slot n. A receiver
+must therefore sort blocks by ``tag``.
+
+5.3 Erasures
+------------
+
+Every RE of an accepted job yields exactly one LLR set, in order. When a job is aborted or fails,
+the blocks of its final pass that are already in flight are completed normally, and every block
+not yet sent is sent as an erasure (zero LLRs, ``erasure`` set, ``error`` set for a failure)
+behind the job's last in-flight block. A job rejected by descriptor validation produces no
+blocks.
+
+6. Downlink symbol stream
+=========================
+
+A downlink slot is sent symbol by symbol. A symbol carries the allocated REs of all downlink jobs
+of the slot in ascending subcarrier order, one RE per beat, with ``tlast`` on the symbol's last
+beat. Lane l of a beat (bits 32l+31:32l) holds layer l as int16 I (low half) and Q (high half) in
+Q4.12, a constellation point normalized to unit mean power. Lanes at or
+above the job's layer count are ignored. A slot has 14 symbols.
+
+.. table:: ``s_axis_dl_tuser`` fields
+
+   =======  ===============  ===============================================================
+   Bits     Field            Meaning
+   =======  ===============  ===============================================================
+   0        ``slot_start``   Set on the first beat of a downlink slot
+   8:1      ``slot_num``     Downlink slot number, valid with ``slot_start``
+   15:9     reserved         Ignored
+   =======  ===============  ===============================================================
+
+The symbols of slot m are accepted only once every downlink job of slot m has its weights. Until
+then ``s_axis_dl_tready`` is low.
+
+When a downlink slot start carries number s, every downlink job of an older slot completes with
+status ``SLOT_MISSING`` and its weight buffer is released, and then the weights of slot s are
+used. A slot start whose number is older than every held slot, or that has no downlink job, is
+discarded up to the next slot start and counted as a downlink error. In this way a missing
+downlink slot loses only that slot.
+
+A ``tlast`` that does not match the number of allocated REs, or a slot start inside a slot, is a
+downlink framing error. The input is then discarded up to the next slot start, the rest of the
+slot is sent on ``m_axis_dliq`` as zeros with ``error`` set, and the ``DlErr`` interrupt status bit
+is set. The same happens for the remaining symbols of a slot whose downlink job is aborted.
+
+7. Downlink antenna stream
+==========================
+
+For every symbol of a downlink slot the engine sends subcarriers 0 to 3,275, each as
+``NUM_ANT``/16 beats of 16 antennas (group 0 first), with ``tlast`` on the symbol's last beat.
+Lane a holds antenna 16g+a as int16 I (low half) and Q (high half) in Q4.12, saturated.
+Subcarriers outside every downlink job of the slot are zero.
+
+.. table:: ``m_axis_dliq_tuser`` fields
+
+   =======  ===============  ===============================================================
+   Bits     Field            Meaning
+   =======  ===============  ===============================================================
+   7:0      ``slot_num``     Downlink slot number
+   8        ``slot_start``   Set on the first beat of the slot
+   9        ``error``        The samples of this symbol are zeros because of an error
+   15:10    reserved         Zero
+   =======  ===============  ===============================================================
+
+8. AXI4 manager
+===============
+
+The manager issues INCR bursts of at most 16 beats of 64 bytes (``AxSIZE`` = 6), never crossing a
+4 KB boundary, with ``AxCACHE`` = 4'b0011 and ``AxPROT`` = 0. It has up to 32 reads outstanding on
+6-bit IDs and accepts read data out of order across IDs. Read data is returned to each internal
+client in that client's request order by a reorder buffer. Write responses are checked. A response
+of SLVERR or DECERR is an error whose outcome is given in section 12. The manager accepts one R beat
+and sends one W beat per cycle.
+
+Because AXI does not order a read behind a write, a Gram reload from the spill region is issued
+only after every write response of that spill has returned.
+
+9. Memory formats
+=================
+
+9.1 Descriptor rings
+--------------------
+
+The uplink job ring, the downlink job ring and the completion ring are arrays in system memory
+described by registers (section 10). Descriptors are 64 bytes and completion records 192
+bytes. Words are 32-bit and little-endian, and word w of an entry is at byte 4w.
+
+9.2 Uplink job descriptor
+-------------------------
+
+An uplink job is one layer group: up to ``NUM_LAYER`` layers that share one PRB range of one slot.
+Its fields are listed below.
+
+.. table:: Uplink job descriptor
+
+   ======  ======  ====================  ==========================================================
+   Word    Bits    Field                 Meaning
+   ======  ======  ====================  ==========================================================
+   0       7:0     ``desc_type``         0x01 job, 0x02 empty slot
+   0       15:8    ``tag``               Job tag, returned in LLR sidebands and the completion
+   0       23:16   ``slot_num``          Slot number the job binds to
+   0       24      ``last_in_slot``      Last job of the slot
+   0       25      ``waveform``          0 OFDM, 1 DFT-spread
+   0       26      ``inv_mode``          0 exact inverse, 1 Neumann series
+   1       8:0     ``prb_start``         First PRB
+   1       24:16   ``prb_count``         Number of PRBs, 1 or more
+   2       4:0     ``num_layers``        1 to ``NUM_LAYER``
+   2       10:8    ``passes``            1 to 4
+   2       19:16   ``granule``           Weight granule in subcarriers, 4 or 12
+   2       26:24   ``neumann_factors``   1 to 4, used in Neumann mode
+   3       13:0    ``symbol_mask``       Bit s set when symbol s carries data
+   3       23:16   ``chan_exp``          Signed exponent of the channel table entries
+   4-5     63:0    ``modulation``        Bits per symbol of layer l in bits 4l+3:4l (2, 4, 6, 8)
+   6-7     63:0    ``chan_addr``         Channel table address, 64-byte aligned
+   8-9     63:0    ``noise_addr``        Noise table address, 64-byte aligned
+   10-15   \-      reserved              Zero
+   ======  ======  ====================  ==========================================================
+
+An empty-slot descriptor carries only ``desc_type``, ``tag`` and ``slot_num``. It declares that slot
+``slot_num`` has no uplink job, so the slot is accepted, consumed and released without the
+dropped-slot flag, and it completes with status ``OK``.
+
+9.3 Descriptor validation
+-------------------------
+
+Each descriptor is checked when it is fetched, in the order below, and the first failing check
+gives the completion status. A rejected job produces no LLRs and one completion record.
+
+.. table:: Descriptor checks
+
+   ====================  ===================================================================
+   Status                Check
+   ====================  ===================================================================
+   ``REJ_TYPE``          ``desc_type`` is one the ring accepts
+   ``REJ_PRB``           ``prb_count`` is 1 or more and ``prb_start + prb_count`` is at most 273;
+                         a DFT-spread job also needs ``prb_count`` of the form 2^a 3^b 5^c, at
+                         most 270
+   ``REJ_LAYERS``        ``num_layers`` is 1 to ``NUM_LAYER``
+   ``REJ_PASSES``        ``passes`` is 1 to 4
+   ``REJ_GRANULE``       ``granule`` is 4 or 12
+   ``REJ_MOD``           every active layer's modulation is 2, 4, 6 or 8
+   ``REJ_FACTORS``       ``neumann_factors`` is 1 to 4 in Neumann mode
+   ``REJ_DUPLICATE``     no queued job of the same slot has the same tag
+   ``REJ_OVERLAP``       the PRB range overlaps no queued job of the same slot
+   ``REJ_LAST``          the slot has no earlier job with ``last_in_slot``
+   ``REJ_JOB_COUNT``     the slot has fewer than 32 jobs
+   ``REJ_SLOT_DONE``     the slot number is not older than the newest slot (section 4.2)
+   ====================  ===================================================================
+
+The uplink queue holds 96 descriptors, three slots of 32 jobs, because at full load one slot is in
+its feedback pass, the next in its first pass and the one after has its Grams and first-pass
+inverses computed. When the queue is full the ring is not read further.
+
+9.4 Downlink job descriptor
+---------------------------
+
+A downlink job is one PRB range of one downlink slot with its layers. Its fields are listed below.
+
+.. table:: Downlink job descriptor
+
+   ======  ======  ====================  ==========================================================
+   Word    Bits    Field                 Meaning
+   ======  ======  ====================  ==========================================================
+   0       7:0     ``desc_type``         0x11
+   0       15:8    ``tag``               Job tag
+   0       23:16   ``slot_num``          Downlink slot number
+   0       24      ``last_in_slot``      Last job of the downlink slot
+   0       25      ``inv_mode``          0 exact inverse, 1 Neumann series
+   1       8:0     ``prb_start``         First PRB
+   1       24:16   ``prb_count``         Number of PRBs
+   2       4:0     ``num_layers``        1 to ``NUM_LAYER``
+   2       26:24   ``neumann_factors``   1 to 4, used in Neumann mode
+   3       15:0    ``alpha_mant``        Regularization alpha, unsigned mantissa
+   3       23:16   ``alpha_exp``         alpha = mant x 2^(exp - 15)
+   3       31:24   ``chan_exp``          Signed exponent of the channel table entries
+   4-11    255:0   ``layer_power``       Power of layer l in bits 16l+15:16l, unsigned Q2.14
+   12-13   63:0    ``chan_addr``         Channel table address, 64-byte aligned
+   14-15   \-      reserved              Zero
+   ======  ======  ====================  ==========================================================
+
+9.5 Completion record
+---------------------
+
+One record is written for every descriptor taken from the uplink or the downlink ring, in the
+order in which the jobs end. Its fields are listed below.
+
+.. table:: Completion record
+
+   ======  ======  ====================  ==========================================================
+   Word    Bits    Field                 Meaning
+   ======  ======  ====================  ==========================================================
+   0       7:0     ``desc_type``         0x81 uplink, 0x91 downlink
+   0       15:8    ``tag``               Job tag
+   0       23:16   ``slot_num``          Slot number of the job
+   0       31:24   ``status``            Status code (table below)
+   1       15:0    ``singular_count``    Pivots clamped to the minimum, over all inversions
+   1       31:16   ``residual_count``    Inversions whose residual exceeded the bound
+   2       2:0     ``passes_done``       Passes completed
+   2       31:16   ``fallback_count``    Neumann results replaced by the exact inverse
+   4-11    255:0   ``delta``             Delta of layer l after the last pass, unsigned Q0.16
+   12-19   255:0   ``kappa``             kappa of layer l in the last pass, unsigned Q4.12
+   20-27   255:0   ``gamma``             gamma of layer l in the last pass, unsigned Q2.14
+   28-35   255:0   ``sinr_log2``         Mean SINR of layer l, 256 x log2, signed
+   36-47   \-      reserved              Zero
+   ======  ======  ====================  ==========================================================
+
+The status codes are listed below.
+
+.. table:: Status codes
+
+   ======  ====================  ============================================================
+   Code    Name                  Meaning
+   ======  ====================  ============================================================
+   0x00    ``OK``                Completed
+   0x01    ``ABORTED``           Aborted by register or flush
+   0x02    ``SLOT_MISSING``      Its slot never arrived (section 4.2, section 6)
+   0x03    ``INPUT_ERROR``       Its slot had a framing error
+   0x04    ``AXI_ERROR``         A channel, noise or spill transfer failed
+   0x10    ``REJ_TYPE``          Rejected, section 9.3
+   0x11    ``REJ_PRB``           Rejected, section 9.3
+   0x12    ``REJ_LAYERS``        Rejected, section 9.3
+   0x13    ``REJ_PASSES``        Rejected, section 9.3
+   0x14    ``REJ_GRANULE``       Rejected, section 9.3
+   0x15    ``REJ_MOD``           Rejected, section 9.3
+   0x16    ``REJ_OVERLAP``       Rejected, section 9.3
+   0x17    ``REJ_LAST``          Rejected, section 9.3
+   0x18    ``REJ_JOB_COUNT``     Rejected, section 9.3
+   0x19    ``REJ_DUPLICATE``     Rejected, section 9.3
+   0x1a    ``REJ_FACTORS``       Rejected, section 9.3
+   0x1b    ``REJ_SLOT_DONE``     Rejected, section 9.3
+   ======  ====================  ============================================================
+
+9.6 Channel and noise tables
+----------------------------
+
+A channel table holds one estimate per weight granule (4 or 12 subcarriers, the estimator's value
+for the granule) of the job's PRB range, granules in ascending subcarrier order. A granule is
+``NUM_ANT`` beats, antenna 0 first, and one beat is one antenna's row of 16 layers, layer l as I
+(bits 32l+15:32l) and Q (bits 32l+31:32l+16) in int16. The value is ``h x 2^chan_exp``. Entries of
+layers at or above ``num_layers`` are ignored. The downlink table has the same layout with the
+granule equal to one PRB.
+
+A noise table holds the per-antenna noise-plus-distortion variance of the job as ``NUM_ANT`` 32-bit
+words, antenna 0 first. Bits 15:0 are an unsigned mantissa m and bits 23:16 a signed exponent e,
+and the variance is ``m x 2^(e - 15)`` in the units of the squared sample value of section 4.1.
+
+9.7 Gram spill region
+---------------------
+
+The first-pass Gram of every uplink granule is written to the spill region at ``SPILL_BASE`` and
+reloaded by the feedback passes. The region holds three slot sets of 512 KiB, and slot set k
+starts at ``SPILL_BASE + k x 2^19``. Consecutive accepted slots take sets 0, 1, 2, 0 and so on. A
+slot's first spill write waits until the previous owner of its set has no feedback pass left, so
+a reload never reads a Gram of a later slot. A granule's record is 9 beats at offset 576 x g
+within the set. The software must not use this region for anything else.
+
+10. Registers
+=============
+
+.. include:: registers.rst
+
+11. Operation
+=============
+
+11.1 Job flow
+-------------
+
+An uplink job is fetched from the ring, validated and queued. Its channel and noise tables are read
+and its Grams and first-pass inverses are computed as soon as the inverter is free, which for the
+throughput figure means during the previous slot. When its slot arrives, the first pass runs
+symbol by symbol across all jobs of the slot in queue order. A job with more passes then runs its
+feedback passes while the next slot takes its first pass. LLRs leave during the final pass, and the
+completion record is written after the job's last block has left.
+
+11.2 Slot store credits
+-----------------------
+
+The slot store holds two slots in 14 symbol regions each. A symbol region is released when every
+job of its slot has finished its last pass on that symbol, or has been aborted and its readers have
+drained. Symbol s of a new slot is written only into a released region (section 4.3).
+
+11.3 Downlink
+-------------
+
+The weights of a downlink slot are computed into one of two weight buffers. A downlink job uses the
+shared Gram unit and inverter only while it holds a free weight buffer, so it never stalls the
+uplink. The buffer is released when the slot's last symbol has been precoded.
+
+12. Errors
+==========
+
+The outcome of each error is given below. Every accepted uplink job ends with one completion
+record and exactly one LLR set per RE.
+
+.. table:: Error outcomes
+
+   ==========================================  ====================================================
+   Event                                       Outcome
+   ==========================================  ====================================================
+   Descriptor fails validation                 Completion with a ``REJ_*`` status, no LLRs, the
+                                               ring goes on
+   Slot start with no queued job, or repeated  Slot consumed at line rate and dropped, counted,
+   number                                      ``SlotDrop`` set
+   Job older than the newest slot, no buffer   Completes as ``SLOT_MISSING``, all blocks erasures
+   AXI error on a descriptor read              That ring halts, ``UlRingErr`` or ``DlRingErr`` set,
+                                               ``ERR_DETAIL`` latched
+   AXI error on a completion write             Completion ring halts, ``CplRingErr`` set
+   AXI error on a channel, noise or spill      Job completes as ``AXI_ERROR``, its remaining blocks
+   transfer                                    are erasures with ``error`` set, a failed spill is
+                                               never reloaded
+   Antenna framing error                       Section 4.4
+   Downlink framing error, slot mismatch,      Section 6
+   downlink abort
+   No released symbol region                   ``s_axis_ul_tready`` held low
+   Singular pivot, residual above bound        Counted in the completion record
+   Abort of one job or of all                  Section 13.1, status ``ABORTED``
+   ==========================================  ====================================================
+
+13. Abort, flush and reset
+==========================
+
+13.1 Abort
+----------
+
+``CTRL.ABORT_TAG`` aborts the queued or running job with the given tag, and ``CTRL.ABORT_ALL``
+aborts every job. Blocks of a final pass that are already in flight finish, all work of non-final
+passes is dropped, every block not yet sent is sent as an erasure behind the job's last in-flight
+block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
+reader has drained. An abort of a tag that matches no job has no effect.
+
+13.2 Flush
+----------
+
+Writing ``CTRL.FLUSH`` stops new AR and AW requests, completes every accepted write burst (with
+``WSTRB`` low where its source was flushed), drains all R and B responses, aborts every job, writes
+the aborted jobs' completion records, and empties the queues. The registers keep their values.
+``CTRL.FLUSH`` reads as one until the flush is complete, and then ``FlushDone`` is set. Stream input
+that arrives during a flush is consumed and dropped.
+
+13.3 Reset
+----------
+
+Section 2 gives the reset behaviour.
+
+14. Ordering and contention
+===========================
+
+Where requests meet on one resource, the outcome is given below.
+
+.. table:: Contention rules
+
+   ================================================  ================================================
+   Case                                              Outcome
+   ================================================  ================================================
+   Inverter requests from the feedback context,      Served in that order of priority. The downlink
+   the first-pass context and the downlink           gets at least one of every ``DL_SHARE`` grants
+                                                     while it waits, except during a feedback
+                                                     re-inversion
+   Gram unit requests from the first-pass context    First-pass ahead of the downlink, with the same
+   and the downlink                                  guaranteed share
+   LLR blocks of the two demapper lanes              Whole blocks alternate, and the order within a
+                                                     job is kept (section 5.2)
+   Completion records of uplink and downlink jobs    Written in the order in which the jobs end
+   APB write to ``CTRL`` during a flush              ``ABORT_*`` writes are ignored until the flush
+                                                     is complete
+   APB write of a ring ``TAIL`` while the ring is    The new value is used for the next fetch
+   being fetched
+   W1C write and a new event on the same interrupt   The bit stays set
+   status bit in one cycle
+   Two aborts naming the same job                    The second has no effect
+   Abort and the job's normal completion in one      The job completes with the status it reached
+   cycle                                             first, and exactly one record is written
+   ================================================  ================================================

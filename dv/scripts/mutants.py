@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# mutants.py : draw and run the one-line RTL mutants
+# ----------------------------------------------------------------------------
+"""Draw one-line faults into dv/mutants/table.tsv and run them.
+
+draw UNIT COUNT  picks COUNT new lines of rtl/UNIT/*.sv with shuf, half of
+                 them control lines and half datapath lines, and applies the
+                 first operator of OPERATORS that changes each line. Rows are
+                 only ever appended.
+run [ID ...]     applies each row to a copy of the repository, runs the row's
+                 test there, and expects it to fail. A row whose old text is
+                 gone or whose copy does not build is an error, never a kill.
+"""
+
+import argparse
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+import concurrent.futures
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=\s*'0", "<= '1"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r">>>", ">>"),
+    (r"<<", ">>"),
+    (r"&(?!&)", "|"),
+    (r"\|(?!\|)", "&"),
+    (r"\^", "&"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|pointer|ptr|last|req|gnt|grant|credit|full|empty|busy|done|"
+    r"enable|start|abort|flush|halt|head|tail|error")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|parameter|"
+                  r"typedef|end\b|begin\b|else\s*begin|`|\)|\(|assert|assume|cover|property|"
+                  r"endproperty|bind|genvar|function|endfunction|case|endcase|default)")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({key: row.get(key, "") for key in FIELDS})
+
+
+def mutate(text):
+    code = text.split("//", 1)[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def candidates(unit, kind, taken):
+    found = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if path.name.endswith("_checker.sv"):
+            continue
+        relative = str(path.relative_to(ROOT))
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or not text.strip() or (relative, str(number)) in taken:
+                continue
+            if mutate(text) is None:
+                continue
+            is_control = bool(CONTROL_WORDS.search(text.split("//", 1)[0]))
+            if (kind == "control") == is_control:
+                found.append(f"{relative}:{number}")
+    return found
+
+
+def draw(unit, count, test):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    for index in range(count):
+        kind = "control" if index % 2 == 0 else "data"
+        pool = candidates(unit, kind, taken) or candidates(unit, "data" if kind == "control" else "control", taken)
+        if not pool:
+            sys.exit(f"no line left to mutate in rtl/{unit}")
+        picked = subprocess.run(["shuf", "-n", "1"], input="\n".join(pool), text=True,
+                                capture_output=True, check=True).stdout.strip()
+        relative, number = picked.rsplit(":", 1)
+        old = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        new = mutate(old)
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": relative, "line": number,
+                     "kind": kind, "old": old.strip(), "new": new.strip(), "test": test,
+                     "waiver": ""})
+        taken.add((relative, number))
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row):
+    work = pathlib.Path(tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=ROOT / "build"))
+    try:
+        for folder in ("rtl", "dv"):
+            shutil.copytree(ROOT / folder, work / folder)
+        path = work / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        number = int(row["line"]) - 1
+        if number >= len(lines) or lines[number].strip() != row["old"]:
+            return row, "error", "old text not found at its line"
+        indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+        lines[number] = indent + row["new"] + "\n"
+        path.write_text("".join(lines))
+        result = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "-k", f"^{row['test']}$",
+                                 "-j", "1"], cwd=work, capture_output=True, text=True)
+        output = result.stdout + result.stderr
+        if "BUILD FAILED" in output:
+            return row, "error", "mutant does not build"
+        if "wall-clock limit" in output or "post check over" in output:
+            return row, "error", "wall-clock time-out is no kill"
+        if re.search(r"^test: 0 passed, 1 failed", output, re.M):
+            return row, "killed", ""
+        if re.search(r"^test: 1 passed, 0 failed", output, re.M):
+            return row, "survived", ""
+        return row, "error", "no result line from the test run"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run(ids, jobs):
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    if not rows:
+        print("mutants: the table has no row to run")
+        return 1
+    (ROOT / "build").mkdir(exist_ok=True)
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for row, state, reason in pool.map(run_one, rows):
+            outcome[row["id"]] = (state, reason)
+            print(f"{row['id']} {state:8} {row['file']}:{row['line']} {row['test']} {reason}", flush=True)
+    killed = sum(1 for state, _ in outcome.values() if state == "killed")
+    waived = [row for row in rows if outcome[row["id"]][0] == "survived" and row["waiver"]]
+    bad = [row for row in rows if outcome[row["id"]][0] != "killed" and row not in waived]
+    for row in waived:
+        print(f"{row['id']} waived: {row['waiver']}")
+    print(f"mutants: {killed} passed, {len(bad)} failed")
+    return 0 if not bad and len(waived) <= 2 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    drawing = sub.add_parser("draw")
+    drawing.add_argument("unit")
+    drawing.add_argument("count", type=int)
+    drawing.add_argument("test")
+    running = sub.add_parser("run")
+    running.add_argument("ids", nargs="*")
+    running.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 2)
+    options = parser.parse_args()
+    if options.command == "draw":
+        draw(options.unit, options.count, options.test)
+        return 0
+    return run(options.ids, options.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
