@@ -240,6 +240,24 @@ package zm_pkg;
   } dliq_user_t;
 
   // --------------------------------------------------------------------------
+  // Stream beats at the ports
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    ul_user_t               user;
+    logic [AxisWidth-1:0]   data;
+  } ul_beat_t;
+
+  typedef struct packed {
+    dl_user_t               user;
+    logic [AxisWidth-1:0]   data;
+  } dl_beat_t;
+
+  typedef struct packed {
+    dliq_user_t             user;
+    logic [AxisWidth-1:0]   data;
+  } dliq_beat_t;
+
+  // --------------------------------------------------------------------------
   // Internal block streams
   // --------------------------------------------------------------------------
   // One block is one layer of one symbol of one job, in sample order

@@ -22,6 +22,7 @@ reported on its own line and does not count towards the failures.
 
 import argparse
 import concurrent.futures
+import fcntl
 import hashlib
 import os
 import pathlib
@@ -89,8 +90,11 @@ def build(key, test, jobs):
                *shlex.split(test.get("args", "")),
                "-Mdir", str(folder), "-o", "sim"]
     log = folder / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    # Runs started side by side share build folders, so each build is locked
+    with open(folder / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 
 

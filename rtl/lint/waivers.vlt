@@ -8,3 +8,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/zm_pkg.sv"
 
 // Build parameters reach no logic while the top level holds its ports idle
 lint_off -rule UNUSEDPARAM -file "*rtl/top/zm_top.sv" -match "*NUM_*"
+
+// Interfaces carry clock and reset for their bound checkers and modports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_stream_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_stream_if.sv" -match "*'rst_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_mem_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_mem_if.sv" -match "*'rst_n'*"

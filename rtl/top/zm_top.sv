@@ -91,15 +91,94 @@ module zm_top
 );
 
   // --------------------------------------------------------------------------
+  // DFT instances: #0 first-pass IDFT, #1 soft-symbol DFT, #2 feedback IDFT
+  // --------------------------------------------------------------------------
+  localparam int unsigned NumDft = 3;
+
+  zm_stream_if #(.payload_t(dft_beat_t)) dft_in [NumDft] (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dft_beat_t)) dft_out [NumDft] (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  for (genvar number = 0; number < NumDft; number++) begin : g_dft
+    zm_dft u_dft (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_stream (dft_in[number]),
+      .out_stream(dft_out[number])
+    );
+
+    // Equalizer and demapper connections come with zm_dfe
+    assign dft_in[number].valid  = 1'b0;
+    assign dft_in[number].last   = 1'b0;
+    assign dft_in[number].data   = '0;
+    assign dft_out[number].ready = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Demapper and LLR output
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(sym_beat_t)) demap_first (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(sym_beat_t)) demap_feedback (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(llr_beat_t)) llr (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_demap_pkg::soft_beat_t)) soft_symbols (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_demap_pkg::delta_rec_t)) delta (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_demap u_demap (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .first_in   (demap_first),
+    .feedback_in(demap_feedback),
+    .llr_out    (llr),
+    .soft_out   (soft_symbols),
+    .delta_out  (delta)
+  );
+
+  // Equalized symbols arrive with zm_dfe, soft symbols and Delta go to zm_sched
+  assign demap_first.valid    = 1'b0;
+  assign demap_first.last     = 1'b0;
+  assign demap_first.data     = '0;
+  assign demap_feedback.valid = 1'b0;
+  assign demap_feedback.last  = 1'b0;
+  assign demap_feedback.data  = '0;
+  assign soft_symbols.ready   = 1'b0;
+  assign delta.ready          = 1'b0;
+
+  assign m_axis_llr_tvalid    = llr.valid;
+  assign m_axis_llr_tdata     = llr.data.llr;
+  assign m_axis_llr_tlast     = llr.last;
+  assign m_axis_llr_tkeep     = llr.data.keep;
+  assign m_axis_llr_tuser     = llr.data.user;
+  assign llr.ready            = m_axis_llr_tready;
+
+  // --------------------------------------------------------------------------
   // Ports of units not yet built, held idle
   // --------------------------------------------------------------------------
   assign s_axis_ul_tready   = 1'b0;
-
-  assign m_axis_llr_tvalid  = 1'b0;
-  assign m_axis_llr_tdata   = '0;
-  assign m_axis_llr_tlast   = 1'b0;
-  assign m_axis_llr_tkeep   = '0;
-  assign m_axis_llr_tuser   = '0;
 
   assign s_axis_dl_tready   = 1'b0;
 
@@ -145,7 +224,6 @@ module zm_top
     s_axis_ul_tdata,
     s_axis_ul_tlast,
     s_axis_ul_tuser,
-    m_axis_llr_tready,
     s_axis_dl_tvalid,
     s_axis_dl_tdata,
     s_axis_dl_tlast,

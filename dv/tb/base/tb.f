@@ -1,3 +1,4 @@
 -f rtl/zm_base.f
--f rtl/zm_checkers.f
+rtl/if/zm_stream_checker.sv
+rtl/if/zm_mem_checker.sv
 dv/tb/base/tb_zm_base.sv

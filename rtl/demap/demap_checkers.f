@@ -1,0 +1,2 @@
+rtl/demap/zm_demap_checker.sv
+rtl/demap/zm_demap_lane_checker.sv
