@@ -4,7 +4,8 @@
 # ----------------------------------------------------------------------------
 """Draw one-line faults into dv/mutants/table.tsv and run them.
 
-draw UNIT COUNT  picks COUNT new lines of rtl/UNIT/*.sv with shuf, half of
+draw UNIT COUNT TEST [--files PATTERN]
+                 picks COUNT new lines of rtl/UNIT/*.sv with shuf, half of
                  them control lines and half datapath lines, and applies the
                  first operator of OPERATORS that changes each line. Rows are
                  only ever appended.
@@ -84,10 +85,12 @@ def mutate(text):
     return None
 
 
-def candidates(unit, kind, taken):
+def candidates(unit, kind, taken, pattern):
     found = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for path in sorted((ROOT / "rtl" / unit).glob(pattern)):
         if path.name.endswith("_checker.sv"):
+            continue
+        if "generated" in "".join(path.read_text().splitlines()[:5]).lower():
             continue
         relative = str(path.relative_to(ROOT))
         for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -101,13 +104,14 @@ def candidates(unit, kind, taken):
     return found
 
 
-def draw(unit, count, test):
+def draw(unit, count, test, pattern):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
     for index in range(count):
         kind = "control" if index % 2 == 0 else "data"
-        pool = candidates(unit, kind, taken) or candidates(unit, "data" if kind == "control" else "control", taken)
+        other = "data" if kind == "control" else "control"
+        pool = candidates(unit, kind, taken, pattern) or candidates(unit, other, taken, pattern)
         if not pool:
             sys.exit(f"no line left to mutate in rtl/{unit}")
         picked = subprocess.run(["shuf", "-n", "1"], input="\n".join(pool), text=True,
@@ -179,12 +183,13 @@ def main():
     drawing.add_argument("unit")
     drawing.add_argument("count", type=int)
     drawing.add_argument("test")
+    drawing.add_argument("--files", default="*.sv", help="file name pattern within the unit")
     running = sub.add_parser("run")
     running.add_argument("ids", nargs="*")
     running.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 2)
     options = parser.parse_args()
     if options.command == "draw":
-        draw(options.unit, options.count, options.test)
+        draw(options.unit, options.count, options.test, options.files)
         return 0
     return run(options.ids, options.jobs)
 
