@@ -1,0 +1,509 @@
+==========================================
+zm_inv exact-mode matrix inverter
+==========================================
+
+1. Design
+=========
+
+zm_inv inverts the Hermitian matrix of one granule, M = S G S + beta I on the
+uplink or A = G + alpha I on the downlink, and checks the result with the
+residual R = I - M X. Three clients (feedback context, first-pass context,
+downlink) share it through zm_wrr_arb. A request is one Gram matrix G with its
+layer scales s_p and its diagonal load beta. The result is X = M^-1 with one
+exponent per layer, the diagonal X_pp as ufloat_t, the number of clamped
+pivots, the ill-conditioned flag and the largest residual entry.
+
+The datapath is one fixed-latency pipeline that carries one matrix row per
+cycle. Every unit works on whole rows, and every matrix in flight is
+independent of the others, so the pivot reciprocals and the multiplier
+latency are hidden by the granules that follow. The stages are:
+
+1. Forming. Each row of M is scaled into a per-layer equilibrated form M'
+   and converted to the 32-bit slot format (section 4).
+2. LDL^H array. NUM_LAYER pivot stages, each with its own zm_recip, perform
+   the elimination and, in the same slots, the forward substitution
+   W = L^-1 (section 5).
+3. Row scaling. One zm_rsqrt per row forms Y = D^-1/2 W (section 6).
+4. Inverse product. The back substitution is evaluated in product form,
+   X' = Y^H Y, on a 16x16 product engine (section 7).
+5. Output format. X' is turned into x_pq and e_p (section 8).
+6. Residual. A second product engine of the same design computes
+   M' X' from the delivered X, and the largest entry of I - M' X' is
+   compared with the programmed bound (section 9).
+
+The product engine computes C = A diag(2^-t_k) B for two 16x16 complex
+operands held in registers, one row of C per cycle. It is the engine that the
+Neumann mode will use, with all t_k equal.
+
+The storage of the large build is listed below. The two row queues are
+zm_fifo instances, which place them in RAM macros. The other stores are
+read in full every cycle or shift every cycle, so they are flops. The queue
+of M' rows holds the Q2.14 upper triangle and one bit per lane that marks a
+rounding tie of the lower triangle (section 9).
+
+===============================  =============  ================================
+Store                            Size (bits)    Kind
+===============================  =============  ================================
+M' rows kept for the residual    135,168        zm_fifo, 256 x 528, RAM
+Result rows waiting for flags    140,288        zm_fifo, 256 x 548, RAM
+Tag and layer shifts             2,384          zm_fifo, 16 x 149, flops
+LDL^H row pipeline, per stage    about 22,000   Flops, 21 rows of 16 slots
+Pivot banks, per stage           3,132          Flops, two matrices
+Product engine operands          16,384         Flops, per engine
+===============================  =============  ================================
+
+Parameters are given in the table below.
+
+==================  =======  ==================================================
+Parameter           Default  Meaning
+==================  =======  ==================================================
+NUM_LAYER           16       Array size, 16 (large build) or 8 (small build)
+CREDITS             16       Matrices admitted and not yet delivered
+==================  =======  ==================================================
+
+2. Interfaces
+=============
+
+2.1 Ports
+---------
+
+The ports of zm_inv are listed below. All are synchronous to ``clk``.
+
+===================  =========  ================================================
+Port                 Direction  Description
+===================  =========  ================================================
+clk                  in         Clock
+rst_n                in         Synchronous reset, active low
+dl_share             in [3:0]   Downlink share N of zm_wrr_arb
+feedback_burst       in         Suspends the downlink guarantee while high
+pivot_min            in [15:0]  Smallest pivot, LSB 2^-16 in the M' scale
+resid_bound          in         ufloat_t bound of the residual, normalized
+feedback_req         sink       Requests of the feedback context (priority 0)
+firstpass_req        sink       Requests of the first-pass context (priority 1)
+downlink_req         sink       Requests of the downlink (guaranteed requester)
+result               source     Results
+===================  =========  ================================================
+
+The request and result streams are ``zm_stream_if`` with the payloads
+``inv_req_t`` and ``inv_resp_t`` of ``zm_inv_pkg``.
+
+2.2 Request
+-----------
+
+A request is exactly NUM_LAYER beats. Beat p carries row p of the upper
+triangle of G, entry (p, q) in lane q of ``gram_row`` for q >= p. Lanes
+q < p, lanes q >= NUM_LAYER, and entries of layers at or above
+``num_layers`` must be zero, and the imaginary part of the diagonal is
+ignored. ``last`` is set on beat NUM_LAYER - 1. The other fields are read
+from beat 0 and must be repeated unchanged on every beat.
+
+The request fields are given in the following table.
+
+=============  ======  ========================================================
+Field          Bits    Meaning
+=============  ======  ========================================================
+tag            21      client (2), job tag (8), granule index (10), slot buffer (1)
+num_layers     5       1 to NUM_LAYER. 0 is taken as 1, larger values as NUM_LAYER
+gram_exp       8       Signed shared exponent e_G, G_pq = g_pq 2^(e_G - 15)
+diag_load      24      ufloat_t beta. 1.0 on the uplink, alpha on the downlink
+layer_scale    16x16   s_p, unsigned Q1.15 (16'h8000 is 1.0). Values above
+                       16'h8000 are taken as 16'h8000. All 16'h8000 on the
+                       downlink and in pass 1
+gram_row       16x32   cplx16_t g_pq, lane q
+=============  ======  ========================================================
+
+A new request is accepted when no request is being received, NUM_LAYER
+idle cycles have followed the last beat of the previous one, and fewer than
+CREDITS matrices are in flight (admitted and not yet fully delivered). The arbiter then grants one client, and zm_inv takes all beats of
+that request before it grants again. ``advance`` of zm_wrr_arb is the
+acceptance of beat 0. The arbiter sees the ``valid`` of every client in every
+cycle, so a waiting downlink keeps its count of passed grants while other
+requests are received and during the idle cycles between them. No ``ready`` is asserted while ``rst_n`` is low, and a
+request offered in the first cycle after reset is accepted in that cycle.
+
+2.3 Result
+----------
+
+A result is exactly NUM_LAYER beats, one per row, in the order
+p = NUM_LAYER - 1 down to 0, with ``last`` on row 0. Results leave in the
+order in which the requests were accepted. The fields are given in the
+following table.
+
+===============  ======  ======================================================
+Field            Bits    Meaning
+===============  ======  ======================================================
+tag              21      Tag of the request
+row              4       p
+row_exp          8       Signed e_p
+diag             24      ufloat_t X_pp
+singular_count   5       Pivots clamped to pivot_min (same on every beat)
+ill_conditioned  1       Residual above resid_bound (same on every beat)
+residual         24      ufloat_t largest residual entry (same on every beat)
+x_row            16x32   cplx16_t x_pq in lane q for q >= p, zero elsewhere
+===============  ======  ======================================================
+
+The value of an entry is X_pq = x_pq 2^(e_p + e_q - 15), and X_qp is its
+conjugate. The exponents are computed in 8 bits without saturation, so
+gram_exp and the exponent of diag_load must keep every e_p and every
+2 e_p - 2 inside [-128, 127]. The tests cover gram_exp from 6 to 17
+only. For an active layer x_pp lies in [2^13, 2^15), so x_pp is in
+[0.25, 1). Rows, columns, e_p and X_pp of layers at or above num_layers are
+zero. Because every beat p needs only e_q for q >= p, a consumer can
+interpret each beat when it arrives.
+
+3. Conventions
+==============
+
+The helpers below are used by every later section. All values are
+two's-complement integers.
+
+* bits(v) is the width of the shortest two's-complement field that holds v
+  (bits(0) = bits(-1) = 1). For a complex value it is the larger of the
+  widths of the two parts.
+* msb(v) is the index of the highest set bit of a positive v.
+* scale(v, ls, W) is v 2^ls rounded half up and saturated to W bits:
+  floor(v 2^ls + 1/2) clamped to [-2^(W-1), 2^(W-1) - 1]. The variant
+  scale16 saturates to the symmetric range [-32767, 32767] so that a later
+  conjugate never wraps. ls is clamped to [-40, 31] before use, which does
+  not change any result.
+* A complex scale applies the same rule to both parts.
+* conj(v) negates the imaginary part. Every 16-bit operand that is
+  conjugated is already in [-32767, 32767].
+* ufl(v, F) converts a positive integer v with F fraction bits to
+  ufloat_t. With b = msb(v), m = scale(v, 15 - b, 32). If m = 2^16 the
+  result is mantissa 16'h8000 and exponent b + 1 - F, otherwise mantissa m
+  and exponent b - F. Zero gives mantissa 0 and exponent 0.
+* recip(u) and rsqrt(u) are zm_recip and zm_rsqrt, bit-exact as given in
+  the common blocks specification.
+
+4. Forming
+==========
+
+Every active layer q (q < num_layers) gets the parameters below, computed
+once per matrix from beat 0. Inactive layers have s_q = 0.
+
+* s_q = min(layer_scale_q, 16'h8000).
+* If s_q > 0: k_q = 15 - msb(s_q), m_q = s_q 2^k_q (in [2^15, 2^16)),
+  c_q = 0 if m_q = 2^15, 1 if m_q < 46341, 2 otherwise, and
+  t_q = e_G - 2 k_q + c_q. This bounds s_q^2 G_qq below 2^t_q.
+  If s_q = 0: k_q = 0 and m_q = 0, and t_q does not exist.
+* If beta has mantissa b_m > 0: t_beta = msb(b_m) + b_e - 14, the bound of
+  beta. Otherwise t_beta does not exist.
+* The layer shift is f_q = floor((T + 1) / 2) with T the larger of the
+  existing t_q and t_beta, or f_q = 0 if neither exists.
+
+The equilibrated matrix is M' = E M E with E = diag(2^-f_q), so M'_qq < 2.
+Its entries are held in the slot format, 32-bit two's-complement real and
+imaginary parts with 16 fraction bits (Q16.16). For row p and q >= p, both
+active:
+
+1. n_pq = floor((m_p m_q + 2^15) / 2^16), an unsigned 16-bit value formed
+   from the two scales alone.
+2. v = g_pq n_pq (exact), with the diagonal imaginary part taken as zero.
+   g_pq is not rounded before this product.
+3. M'_pq = scale(v, a, 32) with a = e_G - 13 - (k_p + f_p) - (k_q + f_q),
+   where a is clamped to [-60, 40].
+4. On the diagonal, M'_pp = sat32(M'_pp + L_p) with
+   L_p = scale(b_m, b_e + 1 - 2 f_p, 32) (the shift clamped to [-60, 40]).
+
+Lanes q < p are zero. A row p at or above num_layers is replaced by 2^15
+(0.5) on the diagonal and zero elsewhere. An active row meets an inactive
+column only through s_q = 0, which gives zero.
+
+5. LDL^H and forward substitution
+=================================
+
+Row i travels through stages k = 0 to NUM_LAYER - 1 in slots r_i[0..N-1].
+On entry r_i holds M'_ij in lanes j >= i and zero elsewhere. Stage k
+leaves rows i < k unchanged and works as follows.
+
+Pivot row (i = k). d_k = Re r_k[k]. If d_k < P, with P = pivot_min or 1
+when pivot_min is zero, d_k is set to P and the pivot is counted as
+singular. Lane k of the row leaving the stage holds d_k with a zero
+imaginary part. With z = max(0, max over j != k of bits(r_k[j]) - 16) the
+pivot mantissas are p_j = scale16(r_k[j], -z) for j != k, and p_k = 2^14
+stands for 1.0. The reciprocal is rho = recip(ufl(d_k, 16)) with mantissa
+rho_m and exponent rho_e.
+
+Rows i > k, in order:
+
+1. A = r_k[i] (the coupling a_ki from the pivot row), z_a = bits(A) - 16,
+   and a = scale16(A, -z_a).
+2. The multiplier is mu = conj(a) / d_k:
+   Re mu_m = scale16(Re a * rho_m, -16) and
+   Im mu_m = scale16(-(Im a * rho_m), -16), with the exponent
+   e_mu = z_a + rho_e.
+3. For every lane j with j <= k or j >= i, the complex product
+   P_j = mu_m p_j (exact) gives
+   r_i[j] = sat32(r_i[j] - scale(P_j, s_j, 32)) for each part, with
+   s_j = e_mu + z - 15 for j != k and s_k = e_mu - 13. Lanes k < j < i are
+   left unchanged (they stay zero).
+
+Lane k of row i starts at zero, so step 3 leaves -mu there, the entry
+w_ik of W = L^-1. After the last stage, row k holds w_kj in lanes j < k and
+d_k in lane k. Lanes j > k are not used any further. The clamp count of a
+matrix is the number of stages that clamped its pivot.
+
+6. Row scaling
+==============
+
+For each row k leaving the array, the vector u_j = w_kj (j < k), u_k = 2^16
+and u_j = 0 (j > k) gets z_y = max(0, max_j bits(u_j) - 16) and the
+mantissas w_j = scale16(u_j, -z_y). With sigma = rsqrt(ufl(d_k, 16)),
+mantissa sigma_m and exponent sigma_e,
+
+  y_kj = scale16(w_j sigma_m, -16) for each part, and the row exponent is
+  g_k = z_y + sigma_e,
+
+so that Y_kj = y_kj 2^(g_k - 15) approximates (D^-1/2 W)_kj.
+
+7. Inverse product
+==================
+
+The engine computes C_pq = sum over k of round(A_pk B_kq 2^-t_k) with
+A_pk = conj(y_kp), B_kq = y_kq and t_k = 4 + 2 max(0, g_max - g_k), where
+g_max is the largest g_k of the active rows, t_k = 4 for inactive rows, and
+t_k is capped at 63. Each term is the exact complex product, scaled by
+scale(., -t_k, 32) per part. The terms are summed in a binary tree over k
+(pairs (0, 1), (2, 3) and so on at the first level), and every addition is
+saturated to 32 bits. Then X'_pq = C_pq 2^(2 g_max - 26) approximates
+(M'^-1)_pq. Rows are produced from p = NUM_LAYER - 1 down to 0.
+
+8. Output format
+================
+
+For row p, with C_pp the real part of the diagonal of C:
+
+* v_p = floor((msb(C_pp) - 24) / 2) if C_pp > 0, and v_p = 0 otherwise.
+* x_pq = scale16(C_pq, -(11 + v_p + v_q)) for q >= p, using v_q of the rows
+  already produced. The imaginary part of x_pp is zero, and x_pp is zero
+  when C_pp <= 0.
+* e_p = v_p - f_p + g_max (8-bit).
+* X_pp as ufloat_t: mantissa 2 x_pp and exponent 2 e_p - 1 if bit 14 of
+  x_pp is set, mantissa 4 x_pp and exponent 2 e_p - 2 otherwise, and zero
+  when x_pp is zero.
+
+Layers at or above num_layers are set to zero as in section 2.3.
+
+9. Residual and flags
+=====================
+
+The residual is formed on the equilibrated matrices, R' = I - M' X', where
+X'_pq = x_pq 2^(a_p + a_q - 15) with a_p = e_p + f_p = v_p + g_max is the
+delivered X in the scale of M'. Because M' and X' are Hermitian, the
+largest entry of R' equals that of I - X' M'.
+
+1. The engine operands are A_pk = scale16(M'_pk, -2) (Q2.14) for every p
+   and k, and B_kq = x_kq (filled Hermitian from the delivered rows). Below
+   the diagonal M'_pk = conj(M'_kp) is rounded as it stands, so at a rounding
+   tie of the imaginary part A_pk is not the conjugate of A_kp (for example
+   Im M'_kp = -574 gives Im A_kp = -143 and Im A_pk = 144). The shifts are
+   t_k = 4 + v_max - v_k for active k, where v_max is the largest v of the
+   active layers, and t_k = 4 otherwise. The sum is formed as in section 7.
+   Rows are produced from p = 0 up.
+2. For lane q, R_pq = sat32(delta_pq 2^24 - scale(C_pq, v_max + v_q + 2 g_max - 1, 32))
+   for each part (Q8.24, the identity only on the real part of the
+   diagonal).
+3. The residual is the largest max(abs(Re R_pq), abs(Im R_pq)) over active p and
+   q, converted with ufl(., 24). abs(-2^31) is 2^31.
+4. ill_conditioned is set when the residual is larger than resid_bound,
+   compared as ufloat_t values (a zero bound flags every nonzero residual).
+
+10. Accuracy
+============
+
+The error measure of an entry is abs(X_pq - X_ref_pq) / sqrt(X_ref_pp X_ref_qq),
+where X_ref is the inverse of M that scipy.linalg.inv computes in double
+precision from the exact request values. The error of X_pp is its relative
+error as ufloat_t. The recomputed residual is the largest entry of
+I - M' X' formed in double precision from M' = E M E and the delivered X.
+The bounds below assume pivot_min 16'h0004 (2^-14) and resid_bound 2^-3
+unless the table says otherwise. A bound given for a range of condition
+numbers applies to any matrix M in that range. These bounds were measured,
+not derived, as described below the table.
+
+The accuracy of the unit is given in the following table.
+
+=========================================  ==============  ======================
+Quantity                                   Bound           Condition
+=========================================  ==============  ======================
+Entry error and X_pp error                 2^-10           Condition number of M
+                                                           up to 10
+Entry error and X_pp error                 2^-7            Up to 100
+Entry error and X_pp error                 2^-4            Up to 10^3
+Entry error of the layers beside two       2^-9            Pass 1, 20 dB
+users with identical channels
+Reported against recomputed residual       2^-4 relative   Recomputed residual
+                                           plus 2^-14 L    below 2^6
+                                           max abs X'
+Reported residual                          At least 2^6    Recomputed residual
+                                                           from 2^6
+Residual below resid_bound (2^-3)          Required        Condition number up
+                                                           to 10^3
+ill_conditioned set                        Required        Condition number from
+                                                           3 10^4
+Singular count                             0               Condition number up
+                                                           to 10^3
+Singular count, ill_conditioned set        Exactly 1, set  Two identical users,
+                                                           alpha = 0, pivot_min
+                                                           16'h0040
+=========================================  ==============  ======================
+
+The bounds for a condition number were measured with the bit-true model
+(``dv/model``) on matrices with random eigenvectors and eigenvalues spaced
+evenly on a log scale, 16 matrices per condition number, by
+``python3 dv/tb/inv/inv_sweep.py``. Every bound by condition number is at
+least 1.8 times the worst value measured. The worst entry errors were
+3.6 10^-4 at condition numbers 1.5 and 10, 4.2 10^-3 at 30 and 100 and
+2.1 10^-2 at 300 and 10^3. The largest residual up to 10^3 was 0.027. The
+smallest residual reported at 3 10^4 was 0.28, and at 10^4 the flag was set
+for 6 of the 16 matrices. The error and the residual grow roughly as 2 to
+4 10^-5 times the condition number, because every multiplier operand has
+16 bits. Between 10^3 and 3 10^4 the flag depends on the matrix and follows
+the reported residual.
+
+The residual is held in Q8.24 and saturates near 2^7. Pivots were clamped
+in 10 of the 16 matrices at 10^5 and in every matrix at 10^6, and the
+recomputed residual can then be far larger than the reported one. The
+smallest residual reported for a recomputed residual from 2^6 was 88, and
+the flag was set for every matrix from 2 10^4 on.
+
+The pivot of the second of two identical users at 20 dB lies near 2^-14 of
+its diagonal, which is the resolution of the slot format, so it may be
+clamped and counted (a count of 0 or 1 is accepted there). The layers beside
+such a pair keep their precision because each has its own exponent. Their
+remaining error comes from the inverse product, which aligns every term to
+the largest row exponent g_max and so keeps fewer bits of the rows with a
+small g_k. The residual that the unit reports includes the rounding of M' to
+Q2.14 for the residual product, at most 2^-15 per entry, which sets its
+floor for well-conditioned matrices.
+
+11. Throughput and latency
+==========================
+
+A matrix occupies the input for NUM_LAYER beats and the input then waits
+NUM_LAYER cycles, so the initiation interval is 2 NUM_LAYER cycles (32 in the
+large build) when requests and result space are always available. The
+product engines set this limit, because each holds its operands for the
+NUM_LAYER cycles of one product. CREDITS must cover the latency divided by
+the initiation interval for this rate to hold.
+
+The measured figures of the large build are given below. Both come from
+``python3 dv/scripts/run_tests.py -k inv_rate`` (220 requests back to back,
+no output backpressure), which prints them in its log.
+
+==================================  ===========================================
+Figure                              Value
+==================================  ===========================================
+Initiation interval                 32.00 cycles (average over 209 requests)
+Latency, first beat in to first     466 cycles
+result beat out
+==================================  ===========================================
+
+Each LDL^H stage takes 22 cycles, because the rows wait 12 cycles for the
+pivot reciprocal, so the array is 352 cycles of the latency.
+
+12. Testbench files
+===================
+
+The testbench reads ``requests.hex`` and writes ``results.hex`` and
+``accepted.txt`` in its run folder. All numbers are lower-case hexadecimal
+without prefix, separated by single spaces, one record per line. Signed
+fields are two's complement in their own width.
+
+A request line holds, in order: client, job tag, granule index, slot buffer,
+num_layers, gram_exp (8 bits), diag_load mantissa, diag_load exponent
+(8 bits), 16 layer scales, then the 136 entries g_pq of the 16-layer upper
+triangle in row-major order (p <= q), each as real and imaginary part
+(16 bits each). In the small build only entries with p, q < 8 are sent.
+
+A result line is one beat: client, job tag, granule index, slot buffer, row,
+row_exp, diag mantissa, diag exponent, a reserved 0, singular_count,
+ill_conditioned, residual mantissa, residual exponent, then 16 entries x_pq
+of lanes 0 to 15, each as real and imaginary part. A result is
+NUM_LAYER consecutive lines ending with row 0.
+
+``settings.txt`` holds two lines, ``pivot_min`` followed by its 16-bit value
+and ``resid_bound`` followed by its mantissa and its 8-bit exponent. The
+testbench takes pivot_min from the plusarg ``+pivot_min`` (default 16'h0004)
+and always programs resid_bound to 2^-3.
+
+``accepted.txt`` lists the index (line number from 0 in requests.hex) of
+every request whose last beat was accepted, one per line, and the word
+``reset`` after every reset in the middle of a test. Every request listed
+after the last ``reset`` line must have a result.
+
+13. Tests
+=========
+
+The unit tests are listed in ``dv/tb/inv/tests.list`` and run with
+``python3 dv/scripts/run_tests.py -k inv_`` (the pattern also selects the
+bit-exact model tests of zm_inv, which are listed elsewhere). Each test generates its requests
+with ``dv/tb/inv/inv_vectors.py gen``, runs the testbench with random
+initial state and assertions on, and checks the results with
+``inv_vectors.py check`` against scipy.linalg in double precision. The
+testbench has a cycle watchdog, checks the beat order and ``last`` of every
+result, holds request ``valid`` through reset and requires a beat to be
+accepted in the first cycle after every reset.
+
+For X the tests apply limits tighter than section 10, because their
+matrices are Grams of drawn channels. Every entry error must stay within
+2^-9 and every X_pp error within 2^-10, in inv_cond up to a condition number
+of 100 and in the other tests for every matrix. In inv_cond the residual
+must stay below 2^-3 with the flag clear up to a condition number of 10^3,
+and the flag must be set from 3 10^4. The residual and the flag are checked
+as in section 10 in every test.
+
+The tests are described in the following table.
+
+=================  =====  ======================================================
+Test               Build  Content
+=================  =====  ======================================================
+inv_cond           16     28 Gram matrices from 64x16 channels with condition
+                          numbers of M from 10 to 5 10^4, pass 1
+inv_snr30          16     16 weighted Grams at 30 dB, X_pp precision
+inv_twins          16     12 cases with two identical users at 20 dB, pass 1
+inv_singular       16     8 downlink cases with two identical users and
+                          alpha = 0, pivot_min 16'h0040
+inv_scales         16     12 cases with a quarter of the layers at
+                          s_p = sqrt(2^-12)
+inv_layers         16     12 cases with 1, 8 and 16 layers from all clients
+inv_mix            16     60 random requests from all clients, 60% valid,
+                          40% result ready, feedback_burst toggled, share 2
+inv_reset          16     40 random requests with a reset in mid-traffic
+inv_rate           16     220 requests back to back, initiation interval
+inv_small_mix      8      50 random requests with backpressure
+inv_small_layers   8      9 cases with 1, 4 and 8 layers
+=================  =====  ======================================================
+
+All eleven tests pass, and so do the eleven bit-exact tests that rerun
+them with the checker of the bit-true model. The worst errors that the unit
+tests measured are given below,
+in the error measure of section 10.
+
+=================  ====================  ===========  ====================
+Test               Entry error           X_pp error   Other layers (twins)
+=================  ====================  ===========  ====================
+inv_cond           1.6e-3 (cond <= 100)  not checked  not applicable
+inv_snr30          4.6e-4                4.6e-4       not applicable
+inv_twins          not checked           not checked  8.4e-4
+inv_scales         4.2e-4                4.2e-4       not applicable
+inv_layers         2.2e-4                2.1e-4       not applicable
+inv_mix            4.7e-4                3.8e-4       not applicable
+inv_reset          3.3e-4                3.2e-4       not applicable
+inv_rate           5.8e-4                5.8e-4       not applicable
+inv_small_mix      2.4e-4                2.2e-4       not applicable
+inv_small_layers   1.6e-4                1.6e-4       not applicable
+=================  ====================  ===========  ====================
+
+In inv_cond the residual stayed below 2^-3 and the flag stayed clear for
+every matrix up to a condition number of 5.5 10^3, and the flag was set for
+every matrix from 2.1 10^4 on. Between these, the matrices at 7.7 10^3 and
+1.1 10^4 were flagged, and the one at 1.5 10^4 was not (reported residual
+0.120, recomputed 0.119).
+
+At every accepted request the testbench checks the arbitration against the
+rules of zm_wrr_arb: the feedback context before the first pass, and the
+downlink granted after at most N - 1 grants to the others while it waits and
+feedback_burst is low, and never ahead of its turn. inv_mix runs these
+checks with N = 2 and feedback_burst toggled.

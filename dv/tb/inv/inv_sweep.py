@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# inv_sweep.py : accuracy of the bit-true inverter over condition numbers
+# ----------------------------------------------------------------------------
+
+import argparse
+import os
+import pathlib
+import sys
+
+import numpy as np
+import scipy.linalg
+
+ROOT = pathlib.Path(os.environ.get("ZM_ROOT", pathlib.Path(__file__).resolve().parents[3]))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from zm_model import inv  # noqa: E402
+
+CONDITIONS = (1.5, 10, 30, 100, 300, 1e3, 3e3, 1e4, 2e4, 3e4, 1e5, 1e6)
+PIVOT_MIN = 0x0004
+RESID_BOUND = (0x8000, -3)
+LOAD = 5.7
+
+
+def ufloat(value):
+    exponent = int(np.floor(np.log2(value)))
+    mant = int(round(value / 2.0 ** (exponent - 15)))
+    if mant == 1 << 16:
+        mant, exponent = 0x8000, exponent + 1
+    return mant, exponent
+
+
+def request(condition, seed):
+    """M with random eigenvectors and eigenvalues spaced evenly in log."""
+    rng = np.random.default_rng(seed)
+    basis, _ = np.linalg.qr(rng.normal(size=(16, 16)) + 1j * rng.normal(size=(16, 16)))
+    eigen = np.geomspace(1, condition, 16) * LOAD
+    gram = (basis * (eigen - LOAD)) @ basis.conj().T
+    peak = np.max(np.abs(np.concatenate([gram.real.ravel(), gram.imag.ravel()])))
+    exponent = int(np.floor(np.log2(peak))) + 1
+    quantized = np.round(gram / 2.0 ** (exponent - 15))
+    rows = [[(0, 0)] * 16 for _ in range(16)]
+    for p in range(16):
+        for q in range(p, 16):
+            value = quantized[p, q]
+            rows[p][q] = (int(np.clip(value.real, -32768, 32767)),
+                          0 if p == q else int(np.clip(value.imag, -32768, 32767)))
+    mant, load_exp = ufloat(LOAD)
+    return {"num_layers": 16, "gram_exp": exponent, "diag_mant": mant, "diag_exp": load_exp,
+            "layer_scale": [0x8000] * 16, "gram": rows}
+
+
+def exact(req):
+    gram = np.zeros((16, 16), dtype=complex)
+    for p in range(16):
+        for q in range(p, 16):
+            value = complex(*req["gram"][p][q]) * 2.0 ** (req["gram_exp"] - 15)
+            gram[p, q] = value.real if p == q else value
+            gram[q, p] = np.conj(gram[p, q])
+    return gram + req["diag_mant"] * 2.0 ** (req["diag_exp"] - 15) * np.eye(16)
+
+
+def measure(condition, seed):
+    req = request(condition, seed)
+    result = inv.invert(req, 16, PIVOT_MIN, RESID_BOUND)
+    matrix = exact(req)
+    reference = scipy.linalg.inv(matrix)
+    delivered = np.array([[inv.delivered_value(result, p, q) for q in range(16)]
+                          for p in range(16)])
+    norm = np.sqrt(np.abs(np.outer(np.diag(reference).real, np.diag(reference).real)))
+    entry = float(np.max(np.abs(delivered - reference) / norm))
+    diag = float(np.max(np.abs(np.diag(delivered).real / np.diag(reference).real - 1)))
+
+    # residual of the delivered X in the scale of M'
+    shift = np.diag(2.0 ** -np.array(result["f"], dtype=float))
+    scaled_x = np.linalg.inv(shift) @ delivered @ np.linalg.inv(shift)
+    residual = np.eye(16) - shift @ matrix @ shift @ scaled_x
+    recomputed = float(np.max(np.maximum(np.abs(residual.real), np.abs(residual.imag))))
+    peak = float(np.max(np.maximum(np.abs(scaled_x.real), np.abs(scaled_x.imag))))
+    reported = result["residual"][0] * 2.0 ** (result["residual"][1] - 15)
+    allowed = 2.0 ** -4 * recomputed + 2.0 ** -14 * 16 * peak
+    return {"entry": entry, "diag": diag, "reported": reported, "recomputed": recomputed,
+            "margin": abs(reported - recomputed) / allowed, "flag": result["ill_conditioned"],
+            "singular": result["singular_count"]}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--draws", type=int, default=16)
+    options = parser.parse_args()
+    print("condition  entry      X_pp       reported residual    flags  singular  "
+          "tolerance used  large residuals")
+    for condition in CONDITIONS:
+        runs = [measure(condition, seed) for seed in range(options.draws)]
+        below = [run["margin"] for run in runs if run["recomputed"] < 2.0 ** 6]
+        above = [run["reported"] for run in runs if run["recomputed"] >= 2.0 ** 6]
+        print(f"{condition:9.3g}  {max(r['entry'] for r in runs):9.3e}  "
+              f"{max(r['diag'] for r in runs):9.3e}  "
+              f"{min(r['reported'] for r in runs):8.3g} to {max(r['reported'] for r in runs):8.3g}"
+              f"  {sum(r['flag'] for r in runs):2d}/{options.draws}  "
+              f"{sum(r['singular'] > 0 for r in runs):2d}        "
+              f"{max(below) if below else 0.0:.3f}           "
+              f"{f'{min(above):.3g} and up' if above else 'none'}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+rtl/inv/zm_inv_checker.sv
+rtl/inv/zm_inv_stage_checker.sv
+rtl/inv/zm_inv_product_checker.sv

@@ -1,0 +1,677 @@
+// ============================================================================
+// zm_inv.sv : exact-mode matrix inverter with residual check
+// ============================================================================
+
+module zm_inv
+  import zm_pkg::*;
+  import zm_inv_pkg::*;
+#(
+    parameter int unsigned NUM_LAYER = 16,
+    parameter int unsigned CREDITS   = 16
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic               [ 3:0] dl_share,
+    input logic                      feedback_burst,
+    input logic               [15:0] pivot_min,
+    input ufloat_t                   resid_bound,
+          zm_stream_if.sink          feedback_req,
+          zm_stream_if.sink          firstpass_req,
+          zm_stream_if.sink          downlink_req,
+          zm_stream_if.source        result
+);
+
+  localparam int unsigned NumClient = 3;
+  localparam int unsigned Cooldown = NUM_LAYER;
+  localparam int unsigned CreditWidth = $clog2(CREDITS + 1);
+  localparam int unsigned CoolWidth = $clog2(Cooldown + 1);
+  localparam int unsigned RowDepth = CREDITS * NUM_LAYER;
+  localparam int unsigned GuardBits = GuardShift;
+  localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
+
+  typedef logic signed [NUM_LAYER-1:0][7:0] layer_exp_t;
+  typedef logic signed [NUM_LAYER-1:0][5:0] layer_norm_t;
+
+  typedef struct packed {
+    inv_tag_t   tag;
+    layer_exp_t shift;
+  } meta_t;
+
+  typedef struct packed {
+    inv_tag_t                 tag;
+    logic [LayerCntWidth-1:0] singular;
+    logic signed [7:0]        exp;
+    logic [LayerCntWidth-1:0] layers;
+    layer_norm_t              norm;
+  } resid_info_t;
+
+  typedef struct packed {
+    inv_tag_t                 tag;
+    logic [LayerCntWidth-1:0] singular;
+    logic                     ill_conditioned;
+    ufloat_t                  residual;
+  } flags_t;
+
+  typedef struct packed {
+    logic [LayerWidth-1:0]   row;
+    logic signed [7:0]       row_exp;
+    ufloat_t                 diag;
+    cplx16_t [NUM_LAYER-1:0] x_row;
+  } out_row_t;
+
+  // ==========================================================================
+  // Request arbitration and admission
+  // ==========================================================================
+  logic     [  NumClient-1:0] client_valid;
+  logic     [  NumClient-1:0] client_ready;
+  inv_req_t                   client_data   [NumClient];
+  logic     [  NumClient-1:0] request;
+  logic     [  NumClient-1:0] grant;
+  logic     [  NumClient-1:0] select;
+  logic                       advance;
+  logic                       in_request_q;
+  logic     [  NumClient-1:0] locked_q;
+  logic     [ LayerWidth-1:0] beat_q;
+  logic     [  CoolWidth-1:0] cool_q;
+  logic     [CreditWidth-1:0] in_flight_q;
+  logic                       can_start;
+  logic                       beat_valid;
+  logic                       beat_last;
+  logic                       parity_q;
+  logic                       matrix_done;
+  inv_req_t                   beat_req;
+  inv_tag_t                   request_tag_q;
+
+  assign client_valid = {downlink_req.valid, firstpass_req.valid, feedback_req.valid};
+  assign client_data[0] = feedback_req.data;
+  assign client_data[1] = firstpass_req.data;
+  assign client_data[2] = downlink_req.data;
+
+  assign feedback_req.ready = client_ready[0];
+  assign firstpass_req.ready = client_ready[1];
+  assign downlink_req.ready = client_ready[2];
+
+  assign can_start = rst_n && !in_request_q && (cool_q == '0)
+                   && (in_flight_q < CreditWidth'(CREDITS));
+  // The arbiter sees the raw requests, so that a waiting downlink keeps its
+  // count across the beats and idle cycles of other requests
+  assign request = client_valid;
+  assign select = in_request_q ? locked_q : (can_start ? grant : '0);
+
+  assign client_ready = rst_n ? select : '0;
+  assign beat_valid = |(client_valid & client_ready);
+  assign advance = can_start && beat_valid;
+  assign beat_last = beat_valid && (beat_q == LayerWidth'(NUM_LAYER - 1));
+
+  always_comb begin
+    beat_req = client_data[0];
+    for (int c = 1; c < NumClient; c++) begin
+      if (select[c]) begin
+        beat_req = client_data[c];
+      end
+    end
+    if ((beat_req.num_layers == '0) || (beat_req.num_layers > LayerCntWidth'(NUM_LAYER))) begin
+      beat_req.num_layers = (beat_req.num_layers == '0) ? LayerCntWidth'(1)
+                                                        : LayerCntWidth'(NUM_LAYER);
+    end
+  end
+
+  zm_wrr_arb #(
+      .NUM_REQ    (NumClient),
+      .SHARE_WIDTH(4)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .advance(advance),
+      .share  (dl_share),
+      .suspend(feedback_burst),
+      .grant  (grant)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_request_q <= 1'b0;
+      locked_q     <= '0;
+      beat_q       <= '0;
+      cool_q       <= '0;
+      parity_q     <= 1'b0;
+    end else begin
+      if (advance) begin
+        locked_q <= grant;
+        parity_q <= !parity_q;
+      end
+      if (beat_last) begin
+        in_request_q <= 1'b0;
+        beat_q       <= '0;
+        cool_q       <= CoolWidth'(Cooldown);
+      end else begin
+        if (beat_valid) begin
+          in_request_q <= 1'b1;
+          beat_q       <= beat_q + 1'b1;
+        end
+        if (cool_q != '0) begin
+          cool_q <= cool_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else if (advance != matrix_done) begin
+      in_flight_q <= advance ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      request_tag_q <= beat_req.tag;
+    end
+  end
+
+  // ==========================================================================
+  // Forming
+  // ==========================================================================
+  logic                           form_param_valid;
+  layer_exp_t                     form_param_shift;
+  logic                           form_valid;
+  logic       [   LayerWidth-1:0] form_row;
+  logic                           form_parity;
+  logic       [LayerCntWidth-1:0] form_layers;
+  slot_t      [    NUM_LAYER-1:0] form_slot;
+
+  zm_inv_form #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_form (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (beat_valid),
+      .in_row     (beat_q),
+      .in_parity  (advance ? !parity_q : parity_q),
+      .in_layers  (beat_req.num_layers),
+      .in_gram_exp(beat_req.gram_exp),
+      .in_load    (beat_req.diag_load),
+      .in_scale   (beat_req.layer_scale),
+      .in_gram    (beat_req.gram_row[NUM_LAYER-1:0]),
+      .param_valid(form_param_valid),
+      .param_shift(form_param_shift),
+      .out_valid  (form_valid),
+      .out_row    (form_row),
+      .out_parity (form_parity),
+      .out_layers (form_layers),
+      .out_slot   (form_slot)
+  );
+
+  // Tag and layer shifts per matrix
+  meta_t meta_in;
+  meta_t meta_out;
+  logic  meta_in_ready;
+  logic  meta_out_valid;
+  logic  meta_pop;
+
+  assign meta_in = '{tag: request_tag_q, shift: form_param_shift};
+
+  zm_fifo #(
+      .WIDTH($bits(meta_t)),
+      .DEPTH(CREDITS)
+  ) u_meta_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (form_param_valid),
+      .in_ready (meta_in_ready),
+      .in_data  (meta_in),
+      .out_valid(meta_out_valid),
+      .out_ready(meta_pop),
+      .out_data (meta_out),
+      .count    ()
+  );
+
+  // M' rows kept for the residual, Q2.14
+  cplx16_t [NUM_LAYER-1:0] formed_row;
+  cplx16_t [NUM_LAYER-1:0] kept_row;
+  cplx16_t [NUM_LAYER-1:0] kept_lower;
+  logic    [NUM_LAYER-1:0] formed_carry;
+  logic    [NUM_LAYER-1:0] kept_carry;
+  logic                    kept_in_ready;
+  logic                    kept_valid;
+  logic                    kept_pop;
+
+  // Lower entries are rounded from the conjugate, which at a rounding tie is one
+  // above the negated upper entry. The carry bit of each lane keeps that difference.
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      logic signed [15:0] conj_im;
+      formed_row[q].re = round_sat16(scale_step(wide_t'(form_slot[q].re), -shift_t'(2)));
+      formed_row[q].im = round_sat16(scale_step(wide_t'(form_slot[q].im), -shift_t'(2)));
+      conj_im          = round_sat16(scale_step(-wide_t'(form_slot[q].im), -shift_t'(2)));
+      formed_carry[q]  = (conj_im != -formed_row[q].im);
+    end
+  end
+
+  zm_fifo #(
+      .WIDTH(NUM_LAYER * (CplxWidth + 1)),
+      .DEPTH(RowDepth)
+  ) u_kept_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (form_valid),
+      .in_ready (kept_in_ready),
+      .in_data  ({formed_carry, formed_row}),
+      .out_valid(kept_valid),
+      .out_ready(kept_pop),
+      .out_data ({kept_carry, kept_row}),
+      .count    ()
+  );
+
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      kept_lower[q].re = kept_row[q].re;
+      kept_lower[q].im = -kept_row[q].im + 16'(kept_carry[q]);
+    end
+  end
+
+  // ==========================================================================
+  // LDL^H array
+  // ==========================================================================
+  logic                      array_valid   [NUM_LAYER+1];
+  logic  [   LayerWidth-1:0] array_row     [NUM_LAYER+1];
+  logic                      array_parity  [NUM_LAYER+1];
+  logic                      array_singular[NUM_LAYER+1];
+  logic  [LayerCntWidth-1:0] array_layers  [NUM_LAYER+1];
+  slot_t [    NUM_LAYER-1:0] array_slot    [NUM_LAYER+1];
+
+  assign array_valid[0]    = form_valid;
+  assign array_row[0]      = form_row;
+  assign array_parity[0]   = form_parity;
+  assign array_singular[0] = 1'b0;
+  assign array_layers[0]   = form_layers;
+  assign array_slot[0]     = form_slot;
+
+  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_stage
+    zm_inv_ldl_stage #(
+        .NUM_LAYER(NUM_LAYER),
+        .STAGE    (k)
+    ) u_stage (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .pivot_min   (pivot_min),
+        .in_valid    (array_valid[k]),
+        .in_row      (array_row[k]),
+        .in_parity   (array_parity[k]),
+        .in_singular (array_singular[k]),
+        .in_layers   (array_layers[k]),
+        .in_slot     (array_slot[k]),
+        .out_valid   (array_valid[k+1]),
+        .out_row     (array_row[k+1]),
+        .out_parity  (array_parity[k+1]),
+        .out_singular(array_singular[k+1]),
+        .out_layers  (array_layers[k+1]),
+        .out_slot    (array_slot[k+1])
+    );
+  end
+
+  // ==========================================================================
+  // Y rows and X = Y^H Y
+  // ==========================================================================
+  logic                            y_valid;
+  logic        [   LayerWidth-1:0] y_row;
+  logic                            y_singular;
+  logic        [LayerCntWidth-1:0] y_layers;
+  logic signed [              7:0] y_exp;
+  cplx16_t     [    NUM_LAYER-1:0] y_data;
+
+  zm_inv_yscale #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_yscale (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (array_valid[NUM_LAYER]),
+      .in_row      (array_row[NUM_LAYER]),
+      .in_singular (array_singular[NUM_LAYER]),
+      .in_layers   (array_layers[NUM_LAYER]),
+      .in_slot     (array_slot[NUM_LAYER]),
+      .out_valid   (y_valid),
+      .out_row     (y_row),
+      .out_singular(y_singular),
+      .out_layers  (y_layers),
+      .out_exp     (y_exp),
+      .out_y       (y_data)
+  );
+
+  logic signed [              7:0]      y_exp_q          [NUM_LAYER];
+  logic        [LayerCntWidth-1:0]      y_layers_q;
+  logic        [LayerCntWidth-1:0]      singular_count_q;
+  logic                                 x_start;
+  logic                                 x_start_q;
+  logic signed [              7:0]      y_exp_max;
+  logic        [    NUM_LAYER-1:0][5:0] x_shift;
+  logic signed [              7:0]      x_exp_q;
+  logic        [LayerCntWidth-1:0]      x_layers_q;
+  logic        [LayerCntWidth-1:0]      x_singular_q;
+
+  assign x_start = y_valid && (y_row == LayerWidth'(NUM_LAYER - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_start_q <= 1'b0;
+    end else begin
+      x_start_q <= x_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (y_valid) begin
+      y_exp_q[y_row[IndexWidth-1:0]] <= y_exp;
+      y_layers_q                     <= y_layers;
+      if (y_row == '0) begin
+        singular_count_q <= LayerCntWidth'(y_singular);
+      end else begin
+        singular_count_q <= singular_count_q + LayerCntWidth'(y_singular);
+      end
+    end
+  end
+
+  // Terms of layers with a small Y row are aligned to the largest active one
+  always_comb begin
+    y_exp_max = -8'sd128;
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      if ((LayerCntWidth'(k) < y_layers_q) && (y_exp_q[k] > y_exp_max)) begin
+        y_exp_max = y_exp_q[k];
+      end
+    end
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      logic signed [9:0] gap;
+      gap = (LayerCntWidth'(k) < y_layers_q) ? 10'(y_exp_max) - 10'(y_exp_q[k]) : '0;
+      if (gap > 10'sd29) begin
+        x_shift[k] = 6'd63;
+      end else begin
+        x_shift[k] = 6'(GuardBits) + 6'(gap <<< 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_start_q) begin
+      x_exp_q      <= y_exp_max;
+      x_layers_q   <= y_layers_q;
+      x_singular_q <= singular_count_q;
+    end
+  end
+
+  logic                   x_valid;
+  logic  [LayerWidth-1:0] x_row;
+  slot_t [ NUM_LAYER-1:0] x_data;
+
+  zm_inv_product #(
+      .NUM_LAYER (NUM_LAYER),
+      .A_MODE    (1),
+      .B_MODE    (0),
+      .DESCENDING(1'b1)
+  ) u_inverse (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .a_write    (y_valid),
+      .a_row      (y_row),
+      .a_data     (y_data),
+      .a_lower    ('0),
+      .b_write    (y_valid),
+      .b_row      (y_row),
+      .b_data     (y_data),
+      .start      (x_start),
+      .start_shift(x_shift),
+      .busy       (),
+      .out_valid  (x_valid),
+      .out_row    (x_row),
+      .out_data   (x_data)
+  );
+
+  // ==========================================================================
+  // Output format
+  // ==========================================================================
+  logic                            fmt_first;
+  logic                            fmt_valid;
+  logic        [   LayerWidth-1:0] fmt_row;
+  cplx16_t     [    NUM_LAYER-1:0] fmt_x;
+  logic signed [              7:0] fmt_exp;
+  ufloat_t                         fmt_diag;
+  logic signed [              5:0] fmt_norm;
+  layer_norm_t                     fmt_norm_all;
+  inv_tag_t                        fmt_tag_q;
+  logic        [LayerCntWidth-1:0] fmt_singular_q;
+  logic signed [              7:0] fmt_exp_q;
+  logic        [LayerCntWidth-1:0] fmt_layers_q;
+
+  zm_inv_xformat #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_xformat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (x_valid),
+      .in_row       (x_row),
+      .in_data      (x_data),
+      .matrix_exp   (x_exp_q),
+      .matrix_layers(x_layers_q),
+      .matrix_shift (meta_out.shift),
+      .first        (fmt_first),
+      .out_valid    (fmt_valid),
+      .out_row      (fmt_row),
+      .out_x        (fmt_x),
+      .out_exp      (fmt_exp),
+      .out_diag     (fmt_diag),
+      .out_norm     (fmt_norm),
+      .out_norm_all (fmt_norm_all)
+  );
+
+  assign meta_pop = fmt_first;
+
+  always_ff @(posedge clk) begin
+    if (fmt_first) begin
+      fmt_tag_q      <= meta_out.tag;
+      fmt_singular_q <= x_singular_q;
+      fmt_exp_q      <= x_exp_q;
+      fmt_layers_q   <= x_layers_q;
+    end
+  end
+
+  // Rows wait for their flags
+  out_row_t out_in;
+  out_row_t out_head;
+  logic     out_in_ready;
+  logic     out_head_valid;
+  logic     out_pop;
+
+  assign out_in = '{row: fmt_row, row_exp: fmt_exp, diag: fmt_diag, x_row: fmt_x};
+
+  zm_fifo #(
+      .WIDTH($bits(out_row_t)),
+      .DEPTH(RowDepth)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fmt_valid),
+      .in_ready (out_in_ready),
+      .in_data  (out_in),
+      .out_valid(out_head_valid),
+      .out_ready(out_pop),
+      .out_data (out_head),
+      .count    ()
+  );
+
+  // ==========================================================================
+  // Residual R = I - M' X'
+  // ==========================================================================
+  logic                              fmt_last;
+  logic        [LayerWidth-1:0]      kept_row_q;
+  logic signed [           5:0]      norm_q      [NUM_LAYER];
+  logic        [ NUM_LAYER-1:0][5:0] resid_shift;
+  logic signed [           5:0]      norm_max;
+
+  assign fmt_last = fmt_valid && (fmt_row == '0);
+  assign kept_pop = fmt_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_row_q <= '0;
+    end else begin
+      if (kept_pop) begin
+        kept_row_q <= (kept_row_q == LayerWidth'(NUM_LAYER - 1)) ? '0 : kept_row_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fmt_valid) begin
+      norm_q[fmt_row[IndexWidth-1:0]] <= fmt_norm;
+    end
+  end
+
+  always_comb begin
+    norm_max = -6'sd32;
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      if ((LayerCntWidth'(k) < fmt_layers_q) && (norm_q[k] > norm_max)) begin
+        norm_max = norm_q[k];
+      end
+    end
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      resid_shift[k] = 6'(GuardBits);
+      if (LayerCntWidth'(k) < fmt_layers_q) begin
+        resid_shift[k] = 6'(GuardBits) + 6'(norm_max - norm_q[k]);
+      end
+    end
+  end
+
+  logic                   resid_valid;
+  logic  [LayerWidth-1:0] resid_row;
+  slot_t [ NUM_LAYER-1:0] resid_data;
+
+  zm_inv_product #(
+      .NUM_LAYER (NUM_LAYER),
+      .A_MODE    (2),
+      .B_MODE    (2),
+      .DESCENDING(1'b0)
+  ) u_residual (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .a_write    (kept_pop),
+      .a_row      (kept_row_q),
+      .a_data     (kept_row),
+      .a_lower    (kept_lower),
+      .b_write    (fmt_valid),
+      .b_row      (fmt_row),
+      .b_data     (fmt_x),
+      .start      (fmt_last),
+      .start_shift(resid_shift),
+      .busy       (),
+      .out_valid  (resid_valid),
+      .out_row    (resid_row),
+      .out_data   (resid_data)
+  );
+
+  // Matrix values for the residual tail
+  resid_info_t info_in;
+  resid_info_t info_out;
+  logic        info_in_ready;
+  logic        info_out_valid;
+  logic        resid_first;
+
+  assign info_in = '{
+          tag: fmt_tag_q,
+          singular: fmt_singular_q,
+          exp: fmt_exp_q,
+          layers: fmt_layers_q,
+          norm: fmt_norm_all
+      };
+
+  zm_fifo #(
+      .WIDTH($bits(resid_info_t)),
+      .DEPTH(4)
+  ) u_info_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fmt_last),
+      .in_ready (info_in_ready),
+      .in_data  (info_in),
+      .out_valid(info_out_valid),
+      .out_ready(resid_first),
+      .out_data (info_out),
+      .count    ()
+  );
+
+  logic                         resid_done;
+  inv_tag_t                     resid_tag;
+  logic     [LayerCntWidth-1:0] resid_singular;
+  logic                         resid_ill;
+  ufloat_t                      resid_value;
+
+  zm_inv_resid #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_resid (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .resid_bound    (resid_bound),
+      .in_valid       (resid_valid),
+      .in_row         (resid_row),
+      .in_data        (resid_data),
+      .matrix_exp     (info_out.exp),
+      .matrix_layers  (info_out.layers),
+      .matrix_norm    (info_out.norm),
+      .matrix_tag     (info_out.tag),
+      .matrix_singular(info_out.singular),
+      .first          (resid_first),
+      .done           (resid_done),
+      .done_tag       (resid_tag),
+      .done_singular  (resid_singular),
+      .ill_conditioned(resid_ill),
+      .residual       (resid_value)
+  );
+
+  // ==========================================================================
+  // Result stream
+  // ==========================================================================
+  flags_t flags_in;
+  flags_t flags_head;
+  logic   flags_in_ready;
+  logic   flags_valid;
+
+  assign flags_in = '{
+          tag: resid_tag,
+          singular: resid_singular,
+          ill_conditioned: resid_ill,
+          residual: resid_value
+      };
+
+  zm_fifo #(
+      .WIDTH($bits(flags_t)),
+      .DEPTH(CREDITS)
+  ) u_flags_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (resid_done),
+      .in_ready (flags_in_ready),
+      .in_data  (flags_in),
+      .out_valid(flags_valid),
+      .out_ready(matrix_done),
+      .out_data (flags_head),
+      .count    ()
+  );
+
+  always_comb begin
+    result.data                      = '0;
+    result.data.tag                  = flags_head.tag;
+    result.data.row                  = out_head.row;
+    result.data.row_exp              = out_head.row_exp;
+    result.data.diag                 = out_head.diag;
+    result.data.singular_count       = flags_head.singular;
+    result.data.ill_conditioned      = flags_head.ill_conditioned;
+    result.data.residual             = flags_head.residual;
+    result.data.x_row[NUM_LAYER-1:0] = out_head.x_row;
+  end
+
+  assign result.valid = rst_n && out_head_valid && flags_valid;
+  assign result.last  = (out_head.row == '0);
+  assign out_pop      = result.valid && result.ready;
+  assign matrix_done  = out_pop && result.last;
+
+endmodule

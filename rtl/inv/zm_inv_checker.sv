@@ -1,0 +1,119 @@
+// ============================================================================
+// zm_inv_checker.sv : handshake, credit and queue assertions of zm_inv
+// ============================================================================
+
+module zm_inv_checker
+  import zm_pkg::*;
+  import zm_inv_pkg::*;
+#(
+    parameter int unsigned CREDITS = 16
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic      [                  2:0] client_valid,
+    input logic      [                  2:0] client_ready,
+    input logic      [                  2:0] select,
+    input logic                              beat_valid,
+    input logic                              beat_last,
+    input logic                              request_last,
+    input logic      [$clog2(CREDITS+1)-1:0] in_flight_q,
+    input logic                              form_param_valid,
+    input logic                              meta_in_ready,
+    input logic                              meta_pop,
+    input logic                              meta_out_valid,
+    input logic                              form_valid,
+    input logic                              kept_in_ready,
+    input logic                              kept_pop,
+    input logic                              kept_valid,
+    input logic                              fmt_valid,
+    input logic                              out_in_ready,
+    input logic                              fmt_last,
+    input logic                              info_in_ready,
+    input logic                              resid_first,
+    input logic                              info_out_valid,
+    input logic                              resid_done,
+    input logic                              flags_in_ready,
+    input logic                              result_valid,
+    input logic                              result_ready,
+    input inv_resp_t                         result_data
+);
+
+  // Request side
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> (client_ready == '0));
+  a_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select));
+  a_last_on_row :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> (request_last == beat_last));
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= ($clog2(
+      CREDITS + 1
+  ))'(CREDITS));
+  for (genvar c = 0; c < 3; c++) begin : g_client
+    a_request_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                                     client_valid[c] && !client_ready[c] |=> client_valid[c]);
+  end
+
+  // Queues never overflow and are never read empty
+  a_meta_push :
+  assert property (@(posedge clk) disable iff (!rst_n) form_param_valid |-> meta_in_ready);
+  a_meta_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_pop |-> meta_out_valid);
+  a_kept_push :
+  assert property (@(posedge clk) disable iff (!rst_n) form_valid |-> kept_in_ready);
+  a_kept_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_pop |-> kept_valid);
+  a_out_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_valid |-> out_in_ready);
+  a_info_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_last |-> info_in_ready);
+  a_info_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) resid_first |-> info_out_valid);
+  a_flags_push :
+  assert property (@(posedge clk) disable iff (!rst_n) resid_done |-> flags_in_ready);
+
+  // Result stream holds its beat until taken
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  result_valid && !result_ready |=> result_valid);
+  a_result_data :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=> $stable(
+      result_data
+  ));
+
+endmodule
+
+bind zm_inv zm_inv_checker #(
+    .CREDITS(CREDITS)
+) u_zm_inv_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .client_valid(client_valid),
+    .client_ready(client_ready),
+    .select(select),
+    .beat_valid(beat_valid),
+    .beat_last(beat_last),
+    .request_last     ((select[0] && feedback_req.last) || (select[1] && firstpass_req.last)
+                     || (select[2] && downlink_req.last)),
+    .in_flight_q(in_flight_q),
+    .form_param_valid(form_param_valid),
+    .meta_in_ready(meta_in_ready),
+    .meta_pop(meta_pop),
+    .meta_out_valid(meta_out_valid),
+    .form_valid(form_valid),
+    .kept_in_ready(kept_in_ready),
+    .kept_pop(kept_pop),
+    .kept_valid(kept_valid),
+    .fmt_valid(fmt_valid),
+    .out_in_ready(out_in_ready),
+    .fmt_last(fmt_last),
+    .info_in_ready(info_in_ready),
+    .resid_first(resid_first),
+    .info_out_valid(info_out_valid),
+    .resid_done(resid_done),
+    .flags_in_ready(flags_in_ready),
+    .result_valid(result.valid),
+    .result_ready(result.ready),
+    .result_data(result.data)
+);

@@ -1,0 +1,260 @@
+// ============================================================================
+// zm_inv_product.sv : 16x16 complex matrix product with per-term shifts
+// ============================================================================
+
+module zm_inv_product
+  import zm_pkg::*;
+  import zm_inv_pkg::*;
+#(
+    parameter int unsigned NUM_LAYER  = 16,
+    parameter int unsigned A_MODE     = 0,
+    parameter int unsigned B_MODE     = 0,
+    parameter bit          DESCENDING = 1'b1
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          a_write,
+    input  logic    [LayerWidth-1:0]      a_row,
+    input  cplx16_t [ NUM_LAYER-1:0]      a_data,
+    input  cplx16_t [ NUM_LAYER-1:0]      a_lower,
+    input  logic                          b_write,
+    input  logic    [LayerWidth-1:0]      b_row,
+    input  cplx16_t [ NUM_LAYER-1:0]      b_data,
+    input  logic                          start,
+    input  logic    [ NUM_LAYER-1:0][5:0] start_shift,
+    output logic                          busy,
+    output logic                          out_valid,
+    output logic    [LayerWidth-1:0]      out_row,
+    output slot_t   [ NUM_LAYER-1:0]      out_data
+);
+
+  localparam int unsigned ModeRow = 0;
+  localparam int unsigned ModeConjCol = 1;
+  localparam int unsigned ModeHermitian = 2;
+  localparam int unsigned Levels = $clog2(NUM_LAYER);
+  localparam int unsigned CountWidth = $clog2(NUM_LAYER + 1);
+  localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
+
+  function automatic cplx16_t conj(cplx16_t value);
+    conj.re = value.re;
+    conj.im = (value.im == -16'sh8000) ? 16'sh7fff : -value.im;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Operand arrays
+  // --------------------------------------------------------------------------
+  cplx16_t operand_a_q[NUM_LAYER][NUM_LAYER];
+  cplx16_t operand_b_q[NUM_LAYER][NUM_LAYER];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_LAYER; i++) begin
+      for (int j = 0; j < NUM_LAYER; j++) begin
+        if (a_write) begin
+          if ((A_MODE == ModeRow) && (LayerWidth'(i) == a_row)) begin
+            operand_a_q[i][j] <= a_data[j];
+          end else if ((A_MODE == ModeConjCol) && (LayerWidth'(j) == a_row)) begin
+            operand_a_q[i][j] <= conj(a_data[i]);
+          end else if (A_MODE == ModeHermitian) begin
+            if ((LayerWidth'(i) == a_row) && (j >= i)) begin
+              operand_a_q[i][j] <= a_data[j];
+            end else if ((LayerWidth'(j) == a_row) && (i > j)) begin
+              operand_a_q[i][j] <= a_lower[i];
+            end
+          end
+        end
+        if (b_write) begin
+          if ((B_MODE == ModeRow) && (LayerWidth'(i) == b_row)) begin
+            operand_b_q[i][j] <= b_data[j];
+          end else if ((B_MODE == ModeConjCol) && (LayerWidth'(j) == b_row)) begin
+            operand_b_q[i][j] <= conj(b_data[i]);
+          end else if (B_MODE == ModeHermitian) begin
+            if ((LayerWidth'(i) == b_row) && (j >= i)) begin
+              operand_b_q[i][j] <= b_data[j];
+            end else if ((LayerWidth'(j) == b_row) && (i > j)) begin
+              operand_b_q[i][j] <= conj(b_data[i]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row sequence
+  // --------------------------------------------------------------------------
+  logic [CountWidth-1:0] remaining_q;
+  logic [LayerWidth-1:0] next_row_q;
+  logic [NUM_LAYER-1:0][5:0] shift_q;
+
+  assign busy = (remaining_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+    end else if (start) begin
+      remaining_q <= CountWidth'(NUM_LAYER);
+    end else if (busy) begin
+      remaining_q <= remaining_q - 1'b1;
+    end
+  end
+
+  // The shifts arrive one cycle after start and are first used in step 4
+  logic start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_q) begin
+      shift_q <= start_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      next_row_q <= DESCENDING ? LayerWidth'(NUM_LAYER - 1) : '0;
+    end else if (busy) begin
+      next_row_q <= DESCENDING ? next_row_q - 1'b1 : next_row_q + 1'b1;
+    end
+  end
+
+  // Step 1: A row
+  logic                     valid1_q;
+  logic    [LayerWidth-1:0] row1_q;
+  cplx16_t [ NUM_LAYER-1:0] row_a1_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid1_q <= 1'b0;
+    end else begin
+      valid1_q <= busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row1_q <= next_row_q;
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      row_a1_q[k] <= operand_a_q[next_row_q[IndexWidth-1:0]][k];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Terms a_pk b_kq 2^-shift_k
+  // --------------------------------------------------------------------------
+  localparam int unsigned Lead = 4;
+
+  logic [        Lead:2] valid_q;
+  logic [LayerWidth-1:0] row_q   [2:Lead];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Lead-1:2], valid1_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_q[2] <= row1_q;
+    for (int s = 3; s <= Lead; s++) begin
+      row_q[s] <= row_q[s-1];
+    end
+  end
+
+  logic signed [       31:0] product2_q[NUM_LAYER][NUM_LAYER][4];
+  wide_t                     sum3_q    [NUM_LAYER][NUM_LAYER][2];
+  logic signed [WideWidth:0] half4_q   [NUM_LAYER][NUM_LAYER][2];
+  logic signed [       31:0] term      [NUM_LAYER][NUM_LAYER][2];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      for (int q = 0; q < NUM_LAYER; q++) begin
+        product2_q[k][q][0] <= row_a1_q[k].re * operand_b_q[k][q].re;
+        product2_q[k][q][1] <= row_a1_q[k].im * operand_b_q[k][q].im;
+        product2_q[k][q][2] <= row_a1_q[k].re * operand_b_q[k][q].im;
+        product2_q[k][q][3] <= row_a1_q[k].im * operand_b_q[k][q].re;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      for (int q = 0; q < NUM_LAYER; q++) begin
+        sum3_q[k][q][0] <= wide_t'(product2_q[k][q][0]) - wide_t'(product2_q[k][q][1]);
+        sum3_q[k][q][1] <= wide_t'(product2_q[k][q][2]) + wide_t'(product2_q[k][q][3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      for (int q = 0; q < NUM_LAYER; q++) begin
+        half4_q[k][q][0] <= scale_step(sum3_q[k][q][0], -shift_t'(shift_q[k]));
+        half4_q[k][q][1] <= scale_step(sum3_q[k][q][1], -shift_t'(shift_q[k]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      for (int q = 0; q < NUM_LAYER; q++) begin
+        term[k][q][0] = round_sat32(half4_q[k][q][0]);
+        term[k][q][1] = round_sat32(half4_q[k][q][1]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Adder tree over k, one level per stage
+  // --------------------------------------------------------------------------
+  logic                         tree_valid_q[Levels+1];
+  logic        [LayerWidth-1:0] tree_row_q  [Levels+1];
+  logic signed [          31:0] tree_q      [Levels+1] [NUM_LAYER][NUM_LAYER][2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l <= Levels; l++) begin
+        tree_valid_q[l] <= 1'b0;
+      end
+    end else begin
+      tree_valid_q[0] <= valid_q[Lead];
+      for (int l = 1; l <= Levels; l++) begin
+        tree_valid_q[l] <= tree_valid_q[l-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tree_row_q[0] <= row_q[Lead];
+    tree_q[0]     <= term;
+    for (int l = 1; l <= Levels; l++) begin
+      tree_row_q[l] <= tree_row_q[l-1];
+      for (int k = 0; k < (NUM_LAYER >> l); k++) begin
+        for (int q = 0; q < NUM_LAYER; q++) begin
+          tree_q[l][k][q][0] <= sat32(
+              wide_t'(tree_q[l-1][2*k][q][0]) + wide_t'(tree_q[l-1][2*k+1][q][0])
+          );
+          tree_q[l][k][q][1] <= sat32(
+              wide_t'(tree_q[l-1][2*k][q][1]) + wide_t'(tree_q[l-1][2*k+1][q][1])
+          );
+        end
+      end
+    end
+  end
+
+  assign out_valid = tree_valid_q[Levels];
+  assign out_row   = tree_row_q[Levels];
+
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      out_data[q].re = tree_q[Levels][0][q][0];
+      out_data[q].im = tree_q[Levels][0][q][1];
+    end
+  end
+
+endmodule
