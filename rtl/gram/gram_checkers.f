@@ -1,0 +1,2 @@
+rtl/gram/zm_gram_checker.sv
+rtl/gram/zm_gram_array_checker.sv

@@ -1,0 +1,513 @@
+// ============================================================================
+// zm_gram.sv : weighted and plain Gram unit
+// ============================================================================
+
+module zm_gram #(
+    parameter int unsigned NUM_ANT   = 64,
+    parameter int unsigned NUM_LAYER = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [3:0] dl_share,
+
+    zm_stream_if.sink ul_req,
+    zm_stream_if.sink ul_rows,
+    zm_stream_if.sink dl_req,
+    zm_stream_if.sink dl_rows,
+
+    zm_stream_if.source gram_out,
+    zm_stream_if.source spill_out,
+
+    zm_mem_if.requester chan_store,
+    zm_stream_if.source store_done
+);
+
+  import zm_pkg::*;
+  import zm_gram_pkg::*;
+
+  localparam int unsigned AntIdxWidth = $clog2(NUM_ANT);
+  localparam int unsigned NoiseBeats = NUM_ANT / WordsPerBeat;
+  localparam int unsigned WordsPerGran = NUM_ANT / RowsPerWord;
+  localparam int unsigned BufferWords = StoreGranules * WordsPerGran;
+  localparam int unsigned NumSlot = MaxSlot;
+
+  localparam int unsigned Ul = 0;
+  localparam int unsigned Dl = 1;
+
+  typedef enum logic [1:0] {
+    LOAD_IDLE  = 2'd0,
+    LOAD_NOISE = 2'd1,
+    LOAD_RECIP = 2'd2,
+    LOAD_ROWS  = 2'd3
+  } load_state_e;
+
+  typedef struct packed {
+    logic [SlotIdxWidth-1:0]   slot;
+    logic [2:0]                index;
+    logic                      error;
+    logic                      store;
+    logic [1:0]                position;
+    logic [StoreAddrWidth-1:0] addr;
+    logic                      job_last;
+    gram_done_t                done;
+  } side_t;
+
+  // --------------------------------------------------------------------------
+  // Job contexts, one per client
+  // --------------------------------------------------------------------------
+  gram_req_t                    request       [2];
+  logic      [             1:0] ctx_valid;
+  logic      [             1:0] ctx_release;
+  logic      [             1:0] req_accept;
+  logic      [GranuleWidth-1:0] ctx_granule   [2];
+  logic      [GranuleWidth-1:0] ctx_left      [2];
+  gram_req_t                    ctx           [2];
+  logic                         noise_pending;
+  logic                         noise_error;
+
+  assign request[Ul] = ul_req.data;
+  assign request[Dl] = dl_req.data;
+
+  // A new job is taken in the cycle that issues the previous job's last row
+  assign ul_req.ready = rst_n && (!ctx_valid[Ul] || ctx_release[Ul]);
+  assign dl_req.ready = rst_n && (!ctx_valid[Dl] || ctx_release[Dl]);
+  assign req_accept[Ul] = ul_req.valid && ul_req.ready;
+  assign req_accept[Dl] = dl_req.valid && dl_req.ready;
+
+  load_state_e                   state;
+  logic                          client;
+  logic        [AntIdxWidth-1:0] antenna;
+  logic                          row_issue;
+  logic                          granule_end;
+
+  assign granule_end = row_issue && antenna == AntIdxWidth'(NUM_ANT - 1);
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      ctx_release[c] = granule_end && client == 1'(c) && ctx_left[c] == GranuleWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (req_accept[c]) begin
+          ctx_valid[c] <= 1'b1;
+        end else if (ctx_release[c]) begin
+          ctx_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (req_accept[c]) begin
+        ctx[c]         <= request[c];
+        ctx_granule[c] <= request[c].first_granule;
+        ctx_left[c]    <= request[c].num_granules;
+      end else if (granule_end && client == 1'(c)) begin
+        ctx_granule[c] <= ctx_granule[c] + 1'b1;
+        ctx_left[c]    <= ctx_left[c] - 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Arbitration per granule
+  // --------------------------------------------------------------------------
+  logic [1:0] arb_request;
+  logic [1:0] arb_grant;
+  logic       advance;
+
+  assign arb_request[Ul] = ctx_valid[Ul] && ul_rows.valid;
+  assign arb_request[Dl] = ctx_valid[Dl] && dl_rows.valid;
+  assign advance         = (state == LOAD_IDLE) && (arb_grant != '0);
+
+  zm_wrr_arb #(
+      .NUM_REQ    (2),
+      .SHARE_WIDTH(4)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(arb_request),
+      .advance(advance),
+      .share  (dl_share),
+      .suspend(1'b0),
+      .grant  (arb_grant)
+  );
+
+  // --------------------------------------------------------------------------
+  // Loader
+  // --------------------------------------------------------------------------
+  localparam int unsigned NoiseBeatWidth = (NoiseBeats > 1) ? $clog2(NoiseBeats) : 1;
+
+  logic        [               1:0] noise_word;
+  logic        [NoiseBeatWidth-1:0] noise_beat;
+  logic                             noise_issue;
+  logic                             noise_start;
+  logic                             noise_done;
+  logic signed [               7:0] exp_max;
+  logic        [  SlotIdxWidth-1:0] fill_slot;
+  logic        [       MaxSlot-1:0] slot_free;
+  logic                             store_credit;
+  logic                             rows_valid;
+  rd_data_t                         rows_data;
+  logic                             slot_ok;
+  logic                             store_ok;
+
+  rd_data_t                         ul_rows_data;
+  rd_data_t                         dl_rows_data;
+
+  assign ul_rows_data = ul_rows.data;
+  assign dl_rows_data = dl_rows.data;
+  assign rows_valid = (client == 1'(Dl)) ? dl_rows.valid : ul_rows.valid;
+  assign rows_data = (client == 1'(Dl)) ? dl_rows_data : ul_rows_data;
+
+  assign noise_start = advance && arb_grant[Ul] && noise_pending;
+  assign noise_issue = (state == LOAD_NOISE) && ul_rows.valid;
+
+  assign slot_ok = antenna[2:0] != 3'd0 || slot_free[fill_slot];
+  assign store_ok = client == 1'(Dl) || antenna[1:0] != 2'd3 || store_credit;
+  assign row_issue = (state == LOAD_ROWS) && rows_valid && slot_ok && store_ok;
+
+  assign ul_rows.ready = rst_n && ((noise_issue && noise_word == 2'd3)
+                                || (row_issue && client == 1'(Ul)));
+  assign dl_rows.ready = rst_n && row_issue && client == 1'(Dl);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state         <= LOAD_IDLE;
+      client        <= 1'b0;
+      antenna       <= '0;
+      noise_word    <= '0;
+      noise_beat    <= '0;
+      noise_pending <= 1'b0;
+      fill_slot     <= '0;
+    end else begin
+      if (req_accept[Ul]) begin
+        noise_pending <= 1'b1;
+      end else if (noise_start) begin
+        noise_pending <= 1'b0;
+      end
+
+      case (state)
+        LOAD_IDLE: begin
+          if (advance) begin
+            client  <= arb_grant[Dl];
+            antenna <= '0;
+            if (noise_start) begin
+              state      <= LOAD_NOISE;
+              noise_word <= '0;
+              noise_beat <= '0;
+            end else begin
+              state <= LOAD_ROWS;
+            end
+          end
+        end
+        LOAD_NOISE: begin
+          if (noise_issue) begin
+            noise_word <= noise_word + 1'b1;
+            if (noise_word == 2'd3) begin
+              noise_beat <= noise_beat + 1'b1;
+              if (noise_beat == NoiseBeatWidth'(NoiseBeats - 1)) begin
+                state <= LOAD_RECIP;
+              end
+            end
+          end
+        end
+        LOAD_RECIP: begin
+          if (noise_done) begin
+            state <= LOAD_ROWS;
+          end
+        end
+        LOAD_ROWS: begin
+          if (row_issue) begin
+            antenna <= antenna + 1'b1;
+            if (antenna[2:0] == 3'd7) begin
+              fill_slot <= (fill_slot == SlotIdxWidth'(NumSlot - 1)) ? '0 : fill_slot + 1'b1;
+            end
+            if (granule_end) begin
+              state <= LOAD_IDLE;
+            end
+          end
+        end
+        default: state <= LOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (noise_start) begin
+      noise_error <= 1'b0;
+    end else if (noise_issue && noise_word == 2'd3) begin
+      noise_error <= noise_error | ul_rows_data.error;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Noise weights
+  // --------------------------------------------------------------------------
+  logic        [AntIdxWidth-1:0] noise_antenna;
+  ufloat_t     [            3:0] noise_variance;
+  logic        [           15:0] weight_mant;
+  logic signed [            7:0] weight_exp;
+  logic                          weight_zero;
+
+  assign noise_antenna = AntIdxWidth'({noise_beat, noise_word, 2'd0});
+
+  // Four variances per cycle keep the noise phase shorter than the two slots
+  // that the array still holds when a job of one granule ends
+  for (genvar i = 0; i < 4; i++) begin : g_variance
+    assign noise_variance[i] = ul_rows_data.data[(4*noise_word+i)*32+:$bits(ufloat_t)];
+  end
+
+  zm_gram_noise #(
+      .NUM_ANT(NUM_ANT)
+  ) u_noise (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (noise_start),
+      .in_valid      (noise_issue),
+      .in_antenna    (noise_antenna),
+      .in_variance   (noise_variance),
+      .done          (noise_done),
+      .exp_max       (exp_max),
+      .lookup_antenna(antenna),
+      .lookup_mant   (weight_mant),
+      .lookup_exp    (weight_exp),
+      .lookup_zero   (weight_zero)
+  );
+
+  // --------------------------------------------------------------------------
+  // Granule fields and exponents
+  // --------------------------------------------------------------------------
+  gram_req_t                      job;
+  logic        [GranuleWidth-1:0] granule;
+  logic                           job_last;
+  logic signed [             9:0] exp_base;
+  logic signed [             9:0] store_exp_wide;
+  logic signed [             7:0] store_exp;
+  gram_tag_t                      claim_tag;
+  logic        [             9:0] weight_shift;
+  cplx16_t     [   NUM_LAYER-1:0] masked_row;
+
+  logic                           unused_fields;
+
+  assign unused_fields = ^{rows_data.tag, job.num_granules, job.first_granule};
+
+  assign job = ctx[client];
+  assign granule = ctx_granule[client];
+  assign job_last = ctx_left[client] == GranuleWidth'(1) && antenna == AntIdxWidth'(NUM_ANT - 1);
+
+  always_comb begin
+    if (client == 1'(Dl)) begin
+      exp_base = 10'(job.chan_exp) + 10'(job.chan_exp) + 10'sd22;
+    end else begin
+      exp_base = 10'(exp_max) + 10'(job.chan_exp) + 10'(job.chan_exp) + 10'sd23;
+    end
+  end
+
+  assign store_exp_wide = 10'(exp_max) + 10'(job.chan_exp) + 10'sd16;
+
+  always_comb begin
+    if (store_exp_wide > 10'sd127) begin
+      store_exp = 8'sd127;
+    end else if (store_exp_wide < -10'sd128) begin
+      store_exp = -8'sd128;
+    end else begin
+      store_exp = 8'(store_exp_wide);
+    end
+  end
+
+  always_comb begin
+    claim_tag.error      = (client == 1'(Ul)) && noise_error;
+    claim_tag.num_layers = job.num_layers;
+    claim_tag.buffer     = job.buffer;
+    claim_tag.granule    = granule;
+    claim_tag.job_tag    = job.job_tag;
+    claim_tag.client     = (client == 1'(Dl)) ? CLIENT_DOWNLINK : CLIENT_FIRSTPASS;
+  end
+
+  assign weight_shift = 10'd1 + 10'(exp_max) - 10'(weight_exp);
+
+  always_comb begin
+    for (int l = 0; l < NUM_LAYER; l++) begin
+      if (LayerCntWidth'(l) < job.num_layers) begin
+        masked_row[l] = rows_data.data[l*CplxWidth+:CplxWidth];
+      end else begin
+        masked_row[l] = '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Weighting pipeline
+  // --------------------------------------------------------------------------
+  side_t                   issue_side;
+  side_t                   out_side;
+  logic                    weighted_valid;
+  cplx16_t [NUM_LAYER-1:0] weighted_row;
+  cplx16_t [NUM_LAYER-1:0] plain_row;
+
+  always_comb begin
+    issue_side.slot = fill_slot;
+    issue_side.index = antenna[2:0];
+    issue_side.error = rows_data.error;
+    issue_side.store = client == 1'(Ul);
+    issue_side.position = antenna[1:0];
+    issue_side.addr          = StoreAddrWidth'(job.buffer ? BufferWords : 0)
+                             + StoreAddrWidth'(granule) * StoreAddrWidth'(WordsPerGran)
+                             + StoreAddrWidth'(antenna >> 2);
+    issue_side.job_last = job_last;
+    issue_side.done.chan_store_exp = store_exp;
+    issue_side.done.buffer = job.buffer;
+    issue_side.done.job_tag = job.job_tag;
+  end
+
+  zm_gram_weight #(
+      .NUM_LAYER (NUM_LAYER),
+      .SIDE_WIDTH($bits(side_t))
+  ) u_weight (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (row_issue),
+      .in_weighted (client == 1'(Ul)),
+      .in_row      (masked_row),
+      .in_mant     (weight_mant),
+      .in_shift    (weight_shift),
+      .in_zero     (weight_zero),
+      .in_side     (issue_side),
+      .out_valid   (weighted_valid),
+      .out_weighted(weighted_row),
+      .out_row     (plain_row),
+      .out_side    (out_side)
+  );
+
+  // --------------------------------------------------------------------------
+  // Channel store writes
+  // --------------------------------------------------------------------------
+  zm_gram_store #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .claim       (row_issue && client == 1'(Ul) && antenna[1:0] == 2'd3),
+      .credit_ok   (store_credit),
+      .row_valid   (weighted_valid && out_side.store),
+      .row_weighted(weighted_row),
+      .row_position(out_side.position),
+      .row_addr    (out_side.addr),
+      .row_job_last(out_side.job_last),
+      .row_done    (out_side.done),
+      .store       (chan_store),
+      .done        (store_done)
+  );
+
+  // --------------------------------------------------------------------------
+  // Multiply-accumulate array
+  // --------------------------------------------------------------------------
+  logic        [             1:0] bank_full;
+  gram_tag_t                      bank_tag     [2];
+  logic signed [             9:0] bank_exp_base[2];
+  logic        [            30:0] bank_diag_or [2];
+  logic                           read_valid;
+  logic                           read_bank;
+  logic        [BeatIdxWidth-1:0] read_group;
+  logic                           read_release;
+  logic        [NUM_ANT/8*64-1:0] read_data;
+
+  zm_gram_array #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) u_array (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .claim_valid   (row_issue && antenna[2:0] == 3'd0),
+      .claim_slot    (fill_slot),
+      .claim_tag     (claim_tag),
+      .claim_exp_base(exp_base),
+      .claim_first   (antenna == '0),
+      .claim_last    (antenna == AntIdxWidth'(NUM_ANT - AntPerGroup)),
+      .slot_free     (slot_free),
+      .row_valid     (weighted_valid),
+      .row_slot      (out_side.slot),
+      .row_index     (out_side.index),
+      .row_error     (out_side.error),
+      .row_weighted  (weighted_row),
+      .row_plain     (plain_row),
+      .bank_full     (bank_full),
+      .bank_tag      (bank_tag),
+      .bank_exp_base (bank_exp_base),
+      .bank_diag_or  (bank_diag_or),
+      .read_valid    (read_valid),
+      .read_bank     (read_bank),
+      .read_group    (read_group),
+      .read_release  (read_release),
+      .read_data     (read_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Quantization and output
+  // --------------------------------------------------------------------------
+  logic       beat_valid;
+  logic       beat_ready;
+  logic       beat_last;
+  gram_beat_t beat;
+
+  zm_gram_readout #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) u_readout (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bank_full    (bank_full),
+      .bank_tag     (bank_tag),
+      .bank_exp_base(bank_exp_base),
+      .bank_diag_or (bank_diag_or),
+      .read_valid   (read_valid),
+      .read_bank    (read_bank),
+      .read_group   (read_group),
+      .read_release (read_release),
+      .read_data    (read_data),
+      .out_valid    (beat_valid),
+      .out_ready    (beat_ready),
+      .out_last     (beat_last),
+      .out_beat     (beat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fork to the inverter and, for uplink Grams, the spill writer
+  // --------------------------------------------------------------------------
+  logic spill;
+  logic gram_sent;
+  logic spill_sent;
+
+  assign spill = beat.tag.client == CLIENT_FIRSTPASS;
+  assign beat_ready = rst_n && beat_valid && (gram_sent || gram_out.ready)
+                   && (!spill || spill_sent || spill_out.ready);
+
+  assign gram_out.valid = rst_n && beat_valid && !gram_sent;
+  assign gram_out.last = beat_last;
+  assign gram_out.data = beat;
+  assign spill_out.valid = rst_n && beat_valid && spill && !spill_sent;
+  assign spill_out.last = beat_last;
+  assign spill_out.data = beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gram_sent  <= 1'b0;
+      spill_sent <= 1'b0;
+    end else if (beat_ready) begin
+      gram_sent  <= 1'b0;
+      spill_sent <= 1'b0;
+    end else begin
+      gram_sent  <= gram_sent || (gram_out.valid && gram_out.ready);
+      spill_sent <= spill_sent || (spill_out.valid && spill_out.ready);
+    end
+  end
+
+endmodule

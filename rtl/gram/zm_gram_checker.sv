@@ -1,0 +1,104 @@
+// ============================================================================
+// zm_gram_checker.sv : Gram unit handshake and credit assertions
+// ============================================================================
+
+module zm_gram_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          ul_req_ready,
+    input logic          dl_req_ready,
+    input logic          ul_rows_ready,
+    input logic          dl_rows_ready,
+    input logic          gram_valid,
+    input logic          gram_ready,
+    input logic [1023:0] gram_data,
+    input logic          spill_valid,
+    input logic          spill_ready,
+    input logic [1023:0] spill_data,
+    input logic          store_req,
+    input logic          store_gnt,
+    input logic          row_issue,
+    input logic [   1:0] state,
+    input logic          readout_push,
+    input logic          readout_room,
+    input logic          store_push,
+    input logic          store_room,
+    input logic          ul_accept,
+    input logic          ul_empty_job,
+    input logic          dl_accept,
+    input logic          dl_empty_job
+);
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk)
+                   !rst_n |-> !ul_req_ready && !dl_req_ready && !ul_rows_ready && !dl_rows_ready)
+  else $error("zm_gram: input ready during reset");
+
+  assert property (@(posedge clk) !rst_n |-> !gram_valid && !spill_valid && !store_req)
+  else $error("zm_gram: output valid during reset");
+
+  // --------------------------------------------------------------------------
+  // Output handshakes
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gram_valid && !gram_ready |=> gram_valid && $stable(
+      gram_data
+  ))
+  else $error("zm_gram: gram_out dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   spill_valid && !spill_ready |=> spill_valid && $stable(
+      spill_data
+  ))
+  else $error("zm_gram: spill_out dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) store_req && !store_gnt |=> store_req)
+  else $error("zm_gram: channel store request withdrawn");
+
+  // --------------------------------------------------------------------------
+  // Loader and queue credits
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) row_issue |-> state == 2'd3)
+  else $error("zm_gram: row taken outside the row state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) readout_push |-> readout_room)
+  else $error("zm_gram: Gram beat pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) store_push |-> store_room)
+  else $error("zm_gram: store word pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (ul_accept || dl_accept) |-> !(ul_accept && ul_empty_job)
+                   && !(dl_accept && dl_empty_job))
+  else $error("zm_gram: job with no granules accepted");
+
+endmodule
+
+bind zm_gram zm_gram_checker u_zm_gram_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ul_req_ready (ul_req.ready),
+    .dl_req_ready (dl_req.ready),
+    .ul_rows_ready(ul_rows.ready),
+    .dl_rows_ready(dl_rows.ready),
+    .gram_valid   (gram_out.valid),
+    .gram_ready   (gram_out.ready),
+    .gram_data    (1024'(gram_out.data)),
+    .spill_valid  (spill_out.valid),
+    .spill_ready  (spill_out.ready),
+    .spill_data   (1024'(spill_out.data)),
+    .store_req    (chan_store.req),
+    .store_gnt    (chan_store.gnt),
+    .row_issue    (row_issue),
+    .state        (state),
+    .readout_push (u_readout.stage2_valid),
+    .readout_room (u_readout.fifo_in_ready),
+    .store_push   (u_store.push),
+    .store_room   (u_store.fifo_in_ready),
+    .ul_accept    (req_accept[0]),
+    .ul_empty_job (request[0].num_granules == '0),
+    .dl_accept    (req_accept[1]),
+    .dl_empty_job (request[1].num_granules == '0)
+);
