@@ -1,0 +1,8 @@
+-f rtl/zm_base.f
+-f rtl/common/common.f
+-f rtl/common/macros.f
+-f rtl/gram/gram.f
+-f rtl/mf/mf.f
+-f rtl/common/common_checkers.f
+-f rtl/mf/mf_checkers.f
+dv/tb/mf/tb_mf.sv

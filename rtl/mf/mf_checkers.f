@@ -1,0 +1,1 @@
+rtl/mf/zm_mf_checker.sv
