@@ -1,0 +1,1 @@
+rtl/prec/zm_prec_checker.sv
