@@ -1,0 +1,395 @@
+=====================================================
+zm_ingest: antenna stream and slot store
+=====================================================
+
+1. Design
+=========
+
+zm_ingest takes the uplink antenna stream at one beat per cycle and writes it
+into the slot store, which holds two slots in 14 symbol regions each. Every
+slot start is shown to the scheduler, which binds the slot to a buffer or drops
+it. A bound slot is written symbol by symbol, each symbol only into a region
+that the scheduler has released. The unit reports each completed symbol and
+each slot outcome, and it serves the later units' reads and writes of the store
+through fixed-latency RAM ports.
+
+Every symbol region has its own banks, built from ``zm_ram_sp`` wrappers: one
+per antenna group, one for the matched-filter (mf) result and one for the soft
+symbols. A writer of one symbol and the readers of other symbols therefore
+never share a macro. Within a region, zm_mf can read antenna samples in every
+cycle while it writes mf words, and soft symbols can be written and read
+beside both. The per-PRB block exponents are kept in a separate exponent store
+built from ``zm_ram_1r1w`` wrappers.
+
+The unit has three modules below ``zm_ingest``: ``zm_ingest_frame`` (framing,
+binding, credits and events), ``zm_ingest_store`` (banks, exponent store and
+ports) and ``zm_ingest_read_mux`` (the registered region select of a read
+port). Types and constants are in ``zm_ingest_pkg``.
+
+2. Ports
+========
+
+The ports are listed in the table below. Streams are ``zm_stream_if`` and
+memory ports are ``zm_mem_if`` responders. Types without a package name are in
+``zm_ingest_pkg``.
+
+=====================  ===========  ===================================  ===============================================
+Port                   Direction    Type                                 Use
+=====================  ===========  ===================================  ===============================================
+``clk``                input        ``logic``                            Clock
+``rst_n``              input        ``logic``                            Synchronous active-low reset
+``ul``                 sink         ``zm_pkg::ul_beat_t``                Antenna stream (``s_axis_ul``)
+``query``              source       ``slot_query_t``                     Slot number of a slot start, to the scheduler
+``answer``             sink         ``slot_answer_t``                    Binding decision for the last query
+``release_valid``      input        ``logic``                            Release one region
+``release_region``     input        ``region_t``                         Buffer and symbol of the released region
+``symbol_done_valid``  output       ``logic``                            One symbol of a bound slot is complete
+``symbol_done``        output       ``region_t``                         Its buffer and symbol
+``slot_event_valid``   output       ``logic``                            Slot outcome
+``slot_event``         output       ``slot_event_t``                     Kind, buffer and slot number
+``ant_rd``             responder    19-bit address, 576-bit data         Antenna samples and exponents of one group
+``exp_rd``             responder    14-bit address, 256-bit data         Exponents of all antennas of one PRB
+``mf_wr``              responder    17-bit address, ``MF_WIDTH`` data    mf write
+``mf_rd``              responder    17-bit address, ``MF_WIDTH`` data    mf read
+``soft_wr``            responder    17-bit address, 512-bit data         Soft-symbol write
+``soft_rd``            responder    17-bit address, 512-bit data         Soft-symbol read
+=====================  ===========  ===================================  ===============================================
+
+The parameters are given in the next table.
+
+==================  ========  ==============================================================
+Parameter           Default   Meaning
+==================  ========  ==============================================================
+``NUM_ANT``         64        Antennas, 64 (large build) or 32 (small build)
+``NUM_SUBCARRIER``  3276      Subcarriers per group. Smaller multiples of 12 shrink the store
+                              and the framing for simulation only
+``MF_WIDTH``        608       Width of the mf field of a row
+==================  ========  ==============================================================
+
+Let A = ``NUM_ANT``/16 be the number of groups and N = ``NUM_SUBCARRIER`` the
+number of subcarriers. The small records are listed below, most significant
+field first.
+
+==================  ==============================================================================
+Type                Fields
+==================  ==============================================================================
+``slot_query_t``    ``slot_num`` (8)
+``slot_answer_t``   ``accept`` (1), ``buffer`` (1)
+``region_t``        ``buffer`` (1), ``symbol`` (4)
+``slot_event_t``    ``kind`` (2), ``buffer`` (1), ``slot_num`` (8)
+``ant_addr_t``      ``buffer`` (1), ``symbol`` (4), ``subcarrier`` (12), ``group`` (2)
+``row_addr_t``      ``buffer`` (1), ``symbol`` (4), ``subcarrier`` (12)
+``exp_addr_t``      ``buffer`` (1), ``symbol`` (4), ``prb`` (9)
+==================  ==============================================================================
+
+The ``query`` beat has ``last`` set, and the ``last`` of ``answer`` is ignored.
+
+3. Slot store
+=============
+
+3.1 Regions and rows
+--------------------
+
+Region r of the store holds symbol s of buffer b, with r = 14 b + s. A region
+has N rows, one per subcarrier k, and each row has the fields below. Each field
+is a separate bank of N words, so every field of a row can be accessed in the
+same cycle as any other field.
+
+==================  ==========  ======================================================
+Field               Bits        Contents
+==================  ==========  ======================================================
+Antenna group g     512         Beat of group g for subcarrier k, as received
+(g = 0 .. A-1)
+mf                  608         Layer p in bits 32p+31:32p as ``cplx16_t``, and its
+                                6-bit exponent in bits 512+6p+5:512+6p
+Soft symbols        512         Layer p in bits 32p+31:32p as ``cplx16_t``
+==================  ==========  ======================================================
+
+In the antenna field, lane a (bits 32a+31:32a) is antenna 16g+a with I in the
+low half. The store keeps the mf and soft-symbol words as written and does not
+interpret them. With ``MF_WIDTH`` set to another width, the mf field is that
+wide and is stored the same way.
+
+3.2 Exponent store
+------------------
+
+The exponent store holds one 64-bit word per group, PRB, symbol and buffer:
+the 16 4-bit exponents of the group's lanes, lane a in bits 4a+3:4a. Group g
+is a separate ``zm_ram_1r1w`` of 28 x N/12 words (7,644 in the product), and
+the word of region r and PRB p is at index r x N/12 + p. The word is written
+from the beat of subcarrier 12p of the group, and the exponents of the other
+11 beats of the PRB are not stored.
+
+3.3 Macros
+----------
+
+The wrappers tile the banks from the ASAP7 macros by the rule of the shared
+blocks specification (section 2.3). The result for the product sizes is given
+below. These figures are computed from that rule and have not been taken from
+a synthesis run.
+
+=================  ===============  ====================  ======  =======================
+Bank               Words x bits     Macro                 Count   Per build
+=================  ===============  ====================  ======  =======================
+Antenna group      3,276 x 512      fakeram7_256x256      26      28 A banks
+mf (608 bits)      3,276 x 608      fakeram7_256x256      39      28 banks
+mf (520 bits)      3,276 x 520      fakeram7_2048x39      28      28 banks
+Soft symbols       3,276 x 512      fakeram7_256x256      26      28 banks
+Exponent group     7,644 x 64       fakeregfile_128x64    60      A banks
+=================  ===============  ====================  ======  =======================
+
+With a 608-bit mf field the large build uses 4,972 macros (15.6 mm^2 with
+halo) and the small build 3,396 macros (10.8 mm^2).
+
+4. Antenna stream
+=================
+
+4.1 Framing and writing
+-----------------------
+
+The framing logic has the states below.
+
+==========  ===================================================================  ============
+State       Action                                                               ``ul.ready``
+==========  ===================================================================  ============
+IDLE        Out of reset and after the last beat of a slot. A beat without       1
+            ``slot_start`` is dropped and reported as a stray beat, then
+            DISCARD
+DISCARD     Beats are dropped                                                    1
+QUERY       ``query`` offers the slot number until it is taken                   0
+ANSWER      ``answer`` is taken. Accept gives FIRST, drop gives DISCARD          0
+FIRST       The slot-start beat, kept from IDLE or DISCARD, is written           0
+WRITE       Beats of the bound slot are written                                  see 4.3
+==========  ===================================================================  ============
+
+In IDLE and DISCARD a beat with ``slot_start`` set is taken, kept in a
+register and begins the binding in QUERY. The slot-start beat is therefore
+handshaken before the answer, and ``ul.ready`` stays low from the next cycle
+until the beat has been written.
+
+A bound slot is written in stream order. The beat of group g, subcarrier k of
+symbol s goes to row k of region (b, s), field "antenna group g", and when k
+is a multiple of 12 its exponents go to word (14 b + s) x N/12 + k/12 of
+exponent group g. Each beat is written to the RAM in the cycle after it is
+taken. After group A-1 of symbol s the unit asserts ``symbol_done`` with
+(b, s) in the cycle in which the last beat is written, and a read of that
+region accepted in the same cycle or later returns the new data. After symbol
+13 the state returns to IDLE.
+
+4.2 Slot binding
+----------------
+
+The slot number of the slot-start beat is offered on ``query``. The scheduler
+answers with ``accept`` and ``buffer``, or with ``accept`` low to drop the
+slot. An accepted slot is reported as ``SLOT_ACCEPTED`` with its buffer and
+number, and a dropped slot as ``SLOT_DROPPED``. A dropped slot is consumed at
+one beat per cycle up to the next slot start and is not checked. The unit
+makes no decision of its own on slot numbers, so a repeated or unknown number
+is dropped only when the scheduler says so.
+
+4.3 Region credits
+------------------
+
+The unit keeps one released bit per region. Reset sets all 28 bits. A release
+input sets the bit of its region from the next cycle, and a release naming a
+symbol above 13 is ignored. In WRITE the first beat of a symbol (group 0,
+subcarrier 0) is taken only while the bit of its region is set, and taking it
+clears the bit. The other beats of a symbol are taken without a check. The
+slot-start beat in FIRST waits for the bit of symbol 0 in the same way.
+
+While ``ul.valid`` is high in WRITE, ``ul.ready`` is high when the beat is not
+the first of a symbol, when its region is released, or when the beat is
+misframed (section 6.1). A misframed beat is taken without its region, so the
+ready output depends on ``ul.last`` and ``ul.data.user.slot_start`` through
+logic only.
+
+The cost of a slot start is the binding round trip. From the cycle in which the
+slot-start beat is taken, ``query`` is valid in the next cycle, and the second
+beat of the slot can be taken two cycles after the answer. Within a slot the
+unit takes one beat per cycle as long as the regions are released.
+
+4.4 Slot events
+---------------
+
+At most one slot event is raised per cycle, in the cycle after its cause. The
+kinds are listed below.
+
+==================  =====  ===========================================================
+Kind                Code   Raised when
+==================  =====  ===========================================================
+``SLOT_ACCEPTED``   0      The answer accepts the slot (``buffer`` is the answer's)
+``SLOT_DROPPED``    1      The answer drops the slot (``buffer`` is not meaningful)
+``SLOT_CORRUPT``    2      A bound slot has a framing error (``buffer`` and number of
+                           the slot)
+``SLOT_STRAY``      3      A beat without ``slot_start`` arrives in IDLE (``buffer``
+                           and ``slot_num`` are zero)
+==================  =====  ===========================================================
+
+5. Memory ports
+===============
+
+5.1 Addresses and data
+----------------------
+
+All addresses are the packed records of section 2 with b the buffer, s the
+symbol (0 to 13), k the subcarrier (0 to N-1), g the group (0 to A-1) and p the
+PRB (0 to N/12-1). The data of each port is given below.
+
+===========  ==============  ===================================================================
+Port         Address         Data
+===========  ==============  ===================================================================
+``ant_rd``   ``ant_addr_t``  Bits 511:0 the antenna word of group g in row k of region (b, s),
+                             bits 575:512 the exponent word of group g and PRB floor(k/12)
+``exp_rd``   ``exp_addr_t``  Exponent word of group g in bits 64g+63:64g, zero for g >= A
+``mf_wr``    ``row_addr_t``  mf word written to row k of region (b, s)
+``mf_rd``    ``row_addr_t``  mf word of row k of region (b, s)
+``soft_wr``  ``row_addr_t``  Soft-symbol word written to row k of region (b, s)
+``soft_rd``  ``row_addr_t``  Soft-symbol word of row k of region (b, s)
+===========  ==============  ===================================================================
+
+The unit computes floor(k/12) as floor(floor(k/4) x 683 / 2048), which is exact
+for every k below 3,276. The read ports take only reads and the write ports
+only writes. A request of the wrong kind is never granted and is flagged by the
+checker, as is an address outside the ranges above.
+
+5.2 Grants
+----------
+
+``gnt`` is combinational and low while ``rst_n`` is low. The rules below decide
+between requests that meet on one bank in the same cycle.
+
+=============================  ==============================================================
+Case                           Outcome
+=============================  ==============================================================
+``ant_rd`` or ``exp_rd`` of a  Not granted while the region's released bit is set, or while
+region                         the region is open for writing (its first beat written and its
+                               ``symbol_done`` not yet raised)
+``exp_rd`` and ``ant_rd``      ``exp_rd`` is granted and ``ant_rd`` waits, because both use
+                               the one read port of the exponent store
+``mf_wr`` and ``mf_rd`` on     ``mf_wr`` is granted and ``mf_rd`` waits
+one region
+``soft_wr`` and ``soft_rd``    ``soft_wr`` is granted and ``soft_rd`` waits
+on one region
+=============================  ==============================================================
+
+Write ports are granted in every cycle. Requests on different regions never
+wait for each other, so zm_mf can read one region at full rate while the
+stream writes another.
+
+5.3 Latency and order
+---------------------
+
+Read data is returned with ``rvalid`` exactly four cycles after the cycle in
+which the read was granted, and a port's reads return in order. A write
+granted in cycle t is in the RAM at the end of cycle t+1, and a read of the
+same row granted in cycle t+1 or later returns the written word. The pipeline
+of a read is: request registered, bank access, symbol select within each
+buffer registered, buffer select registered. Reset empties the read pipelines,
+so no read granted before a reset returns data after it.
+
+6. Special cases
+================
+
+6.1 Framing errors
+------------------
+
+In WRITE and FIRST a beat is misframed when its ``last`` differs from
+(k = N-1), or, in WRITE only, when it carries ``slot_start``. A misframed beat
+is taken, is not written, and raises ``SLOT_CORRUPT`` for the bound slot. The
+state becomes DISCARD, so beats are dropped up to the next slot start. The
+slot start that interrupts a slot is itself dropped, and the following slot
+start is queried normally.
+
+If the region of the interrupted symbol has received its first beat, it was
+never announced by ``symbol_done``, so the unit sets its released bit again
+in the cycle after the error. Regions of the slot that completed before the
+error remain held until the scheduler releases them.
+
+6.2 Stray beats and reset
+-------------------------
+
+Beats before any slot start, and beats between the end of a slot and the next
+slot start, are dropped at one beat per cycle, and the first of each such run
+raises ``SLOT_STRAY``.
+
+Reset returns the framing to IDLE, sets every released bit and empties the
+read pipelines, but does not clear the RAMs. In the first cycle after reset
+``ul.ready`` is high, so a slot-start beat is taken in that cycle and queried
+in the next.
+
+7. Verification
+===============
+
+7.1 Testbench
+-------------
+
+The testbench (``dv/tb/ingest``) drives the stream from ``stream.txt``, which
+a Python generator writes together with the scheduler answers, a release plan
+and the timing checks of the case. A small scheduler model in the testbench
+answers each query after a random delay and issues each planned release a
+given number of cycles after a given count of ``symbol_done`` events. After
+the stream the testbench reads back every region that it holds through
+``ant_rd`` and ``exp_rd``, with random idle cycles on both ports so that the
+exponent port often takes the shared exponent read port. A Python model of
+sections 4 and 6 runs the same stream and answers, and the check script
+compares the queries, slot events and ``symbol_done`` events in order and
+every row and exponent word read back with the model. It also applies the
+timing checks: the beats of a slot from the first beat of symbol 1 to its last
+beat are taken in consecutive cycles when the source has no gaps and the
+regions were released early, a beat waiting for a region is taken in the cycle
+after its release reaches the unit, and the slot start after a reset is taken
+in the first cycle after it.
+
+In some tests the mf and soft-symbol ports carry random writes and reads on
+few regions during the stream, so that writes and reads meet on one bank. The
+testbench checks every read against its own record of the writes. The bound
+checkers assert that a region is opened only while released, that every write
+follows the previous one in group and subcarrier order, that ``symbol_done``
+follows exactly the last beat of the symbol, that a free region takes one beat
+per cycle, that no bank sees two accesses in one cycle and that every request
+address is legal. The testbench has a cycle watchdog.
+
+7.2 Tests
+---------
+
+The tests below are in ``dv/tb/ingest/tests.list`` and are run with
+``python3 dv/scripts/run_tests.py -k ingest``. The tests with N = 48 set
+``NUM_SUBCARRIER`` = 48, and the full tests send real groups of 3,276 beats.
+The full large build instantiates about 5,000 macro models, and it is built
+with ``--output-split-cfuncs 2000`` because its C++ otherwise compiled for
+more than 30 minutes. All eleven tests passed.
+
+=====================  ========  =====  ==================================================================
+Test                   Antennas  N      Contents
+=====================  ========  =====  ==================================================================
+ingest_basic           64        48     Stray beats before the first slot, five slots into alternating
+                                        buffers, mf and soft-symbol traffic on three regions
+ingest_drop            64        48     Dropped slot, repeated slot number answered as drop, stray beats
+                                        after a complete slot
+ingest_framing         64        48     Early ``last``, missing ``last``, slot start inside a slot (at a
+                                        symbol boundary and mid-group), ``last`` on the slot-start beat,
+                                        each followed by a good slot
+ingest_backpressure    64        48     Regions released 150 and 90 cycles late, waits and resumption
+ingest_gaps            64        48     Source gaps on half the beats, slow answers, mf and soft-symbol
+                                        traffic on all regions
+ingest_reset           64        48     Reset in symbol 5, slot start in the first cycle after reset
+ingest_small_basic     32        48     As ingest_basic
+ingest_small_framing   32        48     As ingest_framing
+ingest_small_reset     32        48     As ingest_reset
+ingest_full_large      64        3276   Three full slots, line rate checked on each
+ingest_full_small      32        3276   As ingest_full_large
+=====================  ========  =====  ==================================================================
+
+7.3 Measured figures
+--------------------
+
+The figures below were measured by the tests named in the table. The read
+latency of section 5.3 is a property of the pipeline. The tests check the
+order and contents of returned reads but do not time them.
+
+======================================  ======  ==========  ============================================
+Figure                                  Target  Measured    Command
+======================================  ======  ==========  ============================================
+Beats per cycle within a slot, 64 ant   1       1           ``-k ingest_full_large``
+Beats per cycle within a slot, 32 ant   1       1           ``-k ingest_full_small``
+======================================  ======  ==========  ============================================

@@ -1,0 +1,2 @@
+rtl/ingest/zm_ingest_frame_checker.sv
+rtl/ingest/zm_ingest_store_checker.sv

@@ -1,0 +1,87 @@
+// ============================================================================
+// zm_ingest_pkg.sv : slot store addresses and slot binding records
+// ============================================================================
+
+package zm_ingest_pkg;
+
+  import zm_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Store geometry
+  // --------------------------------------------------------------------------
+  localparam int unsigned NumRegion = NumSlotBuf * NumSymbol;
+  localparam int unsigned RegionWidth = $clog2(NumRegion);
+  localparam int unsigned MaxGroup = MaxAnt / AntPerBeat;
+  localparam int unsigned GroupWidth = $clog2(MaxGroup);
+  localparam int unsigned GroupExpWidth = AntPerBeat * BfpExpWidth;
+  localparam int unsigned AntReadWidth = AxisWidth + GroupExpWidth;
+  localparam int unsigned ExpReadWidth = MaxAnt * BfpExpWidth;
+  localparam int unsigned SoftWidth = MaxLayer * CplxWidth;
+  localparam int unsigned MfExpWidth = 6;
+  localparam int unsigned MfWidth = MaxLayer * (CplxWidth + MfExpWidth);
+  localparam int unsigned ExpIndexWidth = $clog2(NumRegion * NumPrb);
+
+  // --------------------------------------------------------------------------
+  // Port addresses
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [ScWidth-1:0]     subcarrier;
+    logic [GroupWidth-1:0]  group;
+  } ant_addr_t;
+
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [ScWidth-1:0]     subcarrier;
+  } row_addr_t;
+
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [PrbWidth-1:0]    prb;
+  } exp_addr_t;
+
+  // --------------------------------------------------------------------------
+  // Slot binding and credits
+  // --------------------------------------------------------------------------
+  typedef struct packed {logic [SlotNumWidth-1:0] slot_num;} slot_query_t;
+
+  typedef struct packed {
+    logic accept;
+    logic buffer;
+  } slot_answer_t;
+
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+  } region_t;
+
+  typedef enum logic [1:0] {
+    SLOT_ACCEPTED = 2'd0,
+    SLOT_DROPPED  = 2'd1,
+    SLOT_CORRUPT  = 2'd2,
+    SLOT_STRAY    = 2'd3
+  } slot_event_e;
+
+  typedef struct packed {
+    slot_event_e             kind;
+    logic                    buffer;
+    logic [SlotNumWidth-1:0] slot_num;
+  } slot_event_t;
+
+  // --------------------------------------------------------------------------
+  // One accepted beat on its way into the store
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [RegionWidth-1:0]   region;
+    logic [GroupWidth-1:0]    group;
+    logic [ScWidth-1:0]       subcarrier;
+    logic                     exp_write;
+    logic [ExpIndexWidth-1:0] exp_index;
+    logic [GroupExpWidth-1:0] exponent;
+    logic [AxisWidth-1:0]     data;
+  } beat_write_t;
+
+endpackage
