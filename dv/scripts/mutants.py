@@ -104,12 +104,13 @@ def candidates(unit, kind, taken, pattern):
     return found
 
 
-def draw(unit, count, test, pattern):
+def draw(unit, count, test, pattern, start):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
     for index in range(count):
-        kind = "control" if index % 2 == 0 else "data"
+        kinds = ["control", "data"] if start == "control" else ["data", "control"]
+        kind = kinds[index % 2]
         other = "data" if kind == "control" else "control"
         pool = candidates(unit, kind, taken, pattern) or candidates(unit, other, taken, pattern)
         if not pool:
@@ -184,12 +185,13 @@ def main():
     drawing.add_argument("count", type=int)
     drawing.add_argument("test")
     drawing.add_argument("--files", default="*.sv", help="file name pattern within the unit")
+    drawing.add_argument("--start", choices=["control", "data"], default="control")
     running = sub.add_parser("run")
     running.add_argument("ids", nargs="*")
     running.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 2)
     options = parser.parse_args()
     if options.command == "draw":
-        draw(options.unit, options.count, options.test, options.files)
+        draw(options.unit, options.count, options.test, options.files, options.start)
         return 0
     return run(options.ids, options.jobs)
 
