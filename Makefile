@@ -7,8 +7,11 @@ TOP       := zm_top
 BUILD_DIR := build
 PYTHON    ?= python3
 JOBS      ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: all ci lint elab test test-model test-rtl mutants clean
+export FLOW_HOME
+
+.PHONY: all ci lint elab test test-model test-rtl test-long mutants clean
 
 all: ci
 
@@ -21,8 +24,8 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt \
-	  -f rtl/zm_$*.f -f rtl/zm_checkers.f
-	slang --quiet --top $(TOP) -f rtl/zm_$*.f -f rtl/zm_checkers.f
+	  -f rtl/common/macros.f -f rtl/zm_$*.f -f rtl/zm_checkers.f
+	slang --quiet --top $(TOP) -f rtl/common/macros.f -f rtl/zm_$*.f -f rtl/zm_checkers.f
 
 # ----------------------------------------------------------------------------
 # Elaboration
@@ -43,6 +46,10 @@ test-model:
 
 test-rtl:
 	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS)
+
+# Long measurements, outside the per-landing run
+test-long:
+	$(PYTHON) dv/scripts/run_tests.py --long -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate one-line faults, applied to copies only)

@@ -20,9 +20,9 @@ The findings are listed below. Cycle figures are for the large build at full loa
 
 .. table:: Review findings
 
-   =====  ==============================================  ========  ==============================================  =============================================
+   =====  ==============================================  ========  ==============================================  ==============================================
    ID     Failing case                                    Severity  Fix                                             Covering test or run
-   =====  ==============================================  ========  ==============================================  =============================================
+   =====  ==============================================  ========  ==============================================  ==============================================
    R1     Two-pass target load: the feedback pass of      High      Per-symbol slot-store credits. Soft symbols of  Throughput run over 8 back-to-back target
           slot n ends 250,000 to 265,000 cycles after               non-final passes go through DFT #1 and are      slots with a concurrent downlink slot. Not
           its last beat, but slot n+2 needs the buffer              stored in the frequency domain, so the          built yet
@@ -30,68 +30,71 @@ The findings are listed below. Cycle figures are for the large build at full loa
           every slot                                                contexts walk a slot symbol by symbol. Budget
                                                                     about 217,800 cycles, 11% margin
    R2     Slot n's feedback re-inversion, slot n+1's      High      Three X banks in zm_dfe (two first-pass banks   Top-level test of back-to-back two-pass slots
-          first pass and slot n+2's inverses keep three             alternating by slot buffer, one feedback        with a different channel per slot, LLRs bit
-          sets of X live, but two were stored                       bank) plus the feedback G                       exact. Not built yet
+          first pass and slot n+2's inverses keep three             alternating by slot buffer, one feedback bank)  with a different channel per slot, LLRs bit
+          sets of X live, but two were stored                       plus the feedback G                             exact. Not built yet
    R3     Tables posted at slot start: 819 Grams and      High      Slot n+1's C, Grams, first-pass inverses and    Throughput run as in R1, and a top-level test
           their inversions finish 55,000 to 93,000                  downlink weights are computed during slot n.    with tables posted late that checks correct
           cycles after the last input, and the downlink             For the target, tables are in memory one slot   LLRs. Not built yet
-          weights stall ``s_axis_dl``                               ahead; later tables are processed correctly,
+          weights stall ``s_axis_dl``                               ahead. Later tables are processed correctly,
                                                                     only later
-   R4     SINR from (X S G)_pp at 30 dB: X_pp is about    High      kappa from g_p = mean(1 - X_pp) using           ``inv_xpp_30db`` (zm_inv X_pp precision at
-          2e-5 and the rounding error of the 16-term                (S X S G)_pp = 1 - X_pp. SINR from X_pp with    30 dB). The SINR accuracy run is not built
-          product is as large, so SINR is off by several            its own exponent. No X S G product              yet
+   R4     SINR from (X S G)_pp at 30 dB: X_pp is about    High      kappa from g_p = mean(1 - X_pp) using (S X S    ``inv_snr30`` (X_pp precision of zm_inv at 30
+          2e-5 and the rounding error of the 16-term                G)_pp = 1 - X_pp. SINR from X_pp with its own   dB). The SINR accuracy run is not built yet
+          product is as large, so SINR is off by several            exponent. No X S G product
           dB and 1 - beta can be negative
-   R5     A slot with no descriptor is never released     High      Jobs bind to slots by number. An unbound or     Top-level tests of a slot with no job, a job
-          and the input stalls for good. A descriptor               repeated slot start is dropped and flagged.     with no slot, a duplicate slot number, a
-          whose slot never arrives blocks the queue. A              Older unbound jobs complete as slot missing.    duplicate descriptor and overlapping PRBs.
-          repeated number corrupts later slots                      Overlap, a second last-in-slot, over 32 jobs    Descriptor field checks in
-                                                                    and duplicates are rejected                     ``dma_regs_validation``. Slot-level tests not
+   R5     A slot with no descriptor is never released     High      Jobs bind to slots by number. An unbound or     Descriptor field checks in ``dma_desc_check``,
+          and the input stalls for good. A descriptor               repeated slot start is dropped and flagged.     slot start handling of zm_ingest in
+          whose slot never arrives blocks the queue. A              Older unbound jobs complete as slot missing.    ``ingest_drop``. Top-level tests of a slot
+          repeated number corrupts later slots                      Overlap, a second last-in-slot, over 32 jobs    with no job, a job with no slot, a duplicate
+                                                                    and duplicates are rejected                     slot number or descriptor and overlapping PRBs
+                                                                                                                    are not built yet
+   R6     Abort of a two-pass job in pass 1 at symbol 6   High      Per-job output-block pointer. In-flight final-  Abort mid-slot while LLR backpressure crosses
+          leaves symbols 0 to 6 without LLRs. Abort-all             pass blocks finish, non-final work is dropped,  a slot boundary, with the one-LLR-set-per-RE
+          under LLR backpressure frees a buffer that                every unsent block becomes an erasure in        checker, and abort in pass 1 of a two-pass
+          blocks still read                                         order. Rows released after the last reader      job. Not built yet
+                                                                    drains
+   R7     Reset or flush at downlink symbol 6 shifts      High      Slot start and number on ``s_axis_dl``, TLAST   zm_prec alone in ``prec_frame_large``,
+          every later downlink slot by 7 symbols                    checked against the allocation, discard to the  ``prec_startin_small`` and
+                                                                    next slot start with zeros and error status     ``prec_reset_large``. Top-level tests of
+                                                                                                                    downlink reset, flush and framing error not
                                                                                                                     built yet
-   R6     Abort of a two-pass job in pass 1 at symbol 6   High      Per-job output-block pointer. In-flight         Abort mid-slot while LLR backpressure crosses
-          leaves symbols 0 to 6 without LLRs. Abort-all             final-pass blocks finish, non-final work is     a slot boundary, with the one-LLR-set-per-RE
-          under LLR backpressure frees a buffer that                dropped, every unsent block becomes an          checker, and abort in pass 1 of a two-pass
-          blocks still read                                         erasure in order. Rows released after the last  job. Not built yet
-                                                                    reader drains
-   R7     Reset or flush at downlink symbol 6 shifts      High      Slot start and number on ``s_axis_dl``, TLAST   Top-level tests of downlink reset, flush and
-          every later downlink slot by 7 symbols                    checked against the allocation, discard to the  framing error mid-slot. Not built yet
-                                                                    next slot start with zeros and error status
-   R8     Flush after 4 of 16 W beats never ends.         High      Flush stops new AR and AW only, completes       ``dma_regs_flush`` (flush in the middle of a
-          Aborted jobs' completions cannot be written. A            accepted bursts, drains R and B, then writes    write burst). Spill and completion write
+   R8     Flush after 4 of 16 W beats never ends.         High      Flush stops new AR and AW only, completes       ``dma_flush_mid_burst`` and
+          Aborted jobs' completions cannot be written. A            accepted bursts, drains R and B, then writes    ``dma_axi_errors``. Spill and completion write
           spill write error goes unnoticed                          completions. A spill write error fails the      errors at the top not built yet
                                                                     job. A completion write error halts the ring
    R9     Downlink slots posted three ahead with both     Medium    A downlink job requests zm_gram and zm_inv      Top-level test with the downlink three slots
           weight buffers full stall the shared pipeline             only with a free weight buffer. Separate rings  ahead while the uplink runs. Not built yet
           and the uplink                                            and queues per direction
-   R10    Two demapper lanes holding the port for whole   Medium    Two LLR block buffers per lane, store and       ``demap_two_lanes`` (block interleaving at one
-          blocks need 363,000 port cycles per slot                  forward at one beat per cycle                   beat per cycle). Throughput run not built yet
+   R10    Two demapper lanes holding the port for whole   Medium    LLR block buffers per lane, store and forward   ``demap_small`` and ``demap_throughput`` (both
+          blocks need 363,000 port cycles per slot                  at one beat per cycle                           lanes, whole blocks at one beat per cycle).
+                                                                                                                    Throughput run not built yet
    R11    Slot n+1's Gram spill overwrites slot n's       Medium    Spill region indexed per slot set. A reload     Top-level test with a short two-pass job whose
           before its reload, and a reload can overtake              waits for every write response of its spill     descriptor comes after its data and a memory
           its own spill write                                                                                       with long write latency. Not built yet
-   R12    The downlink's 1-in-4 share lets every DL       Medium    The share is suspended during a feedback        ``common_wrr_arb`` (share and suspension).
-          inversion into the feedback re-inversion burst            re-inversion, bounded by one slot's granules    Throughput run not built yet
-   R13    The plan's text gave a wrong equalizer and      Low       Section 3 of the algorithm specification        ``test_ideal`` pytest self-test of the
-          kappa identity (off by a per-layer factor)                restated from the paper's normalized form       double-precision model against the paper's
-                                                                                                                    R x R formula
+   R12    The downlink's 1-in-4 share lets every          Medium    The share is suspended during a feedback re-    ``common_arb`` (share and suspension) and
+          downlink inversion into the feedback re-                  inversion, bounded by one slot's granules       ``inv_mix``. Throughput run not built yet
+          inversion burst
+   R13    The plan's text gave a wrong equalizer and      Low       Section 3 of the algorithm specification        ``test_engine_form_matches_paper_form`` in the
+          kappa identity (off by a per-layer factor)                restated from the paper's normalized form       double-precision model's self-tests
    R14    Two-pass load: slots n and n+2 share a spill    High      Three spill slot sets, taken in turn by         Top-level test with different channels per
           set, and slot n+2's Grams overwrite slot n's              accepted slots, and a credit: a slot's first    slot and long feedback passes. Not built yet
           before its feedback pass reloads them, with no            spill write waits until the previous owner of
           error flagged                                             the set has no feedback pass left
-   R15    Two users with identical channels: a shared     High      Per-layer exponents e_p on X, with x_pp in      ``inv_identical_users`` (zm_inv with two
-          exponent on X leaves the other 14 layers with             [0.25, 1); every entry fits because             identical users at 20 dB)
-          a few LSBs and about 10 dB instead of 37 dB,              ``|X_pq|^2 <= X_pp X_qq``
+   R15    Two users with identical channels: a shared     High      Per-layer exponents e_p on X, with x_pp in      ``inv_twins`` (zm_inv with two identical users
+          exponent on X leaves the other 14 layers with             [0.25, 1). Every entry fits because ``|X_pq|^2  at 20 dB)
+          a few LSBs and about 10 dB instead of 37 dB,              <= X_pp X_qq``
           while their reported SINR stays high
    R16    A gap in the antenna stream fills the queue     High      Every well-framed slot start, accepted or       Top-level test with a gap of two slots at 32
           with stale jobs. No newer slot can be opened,             dropped, advances the newest slot number that   jobs per slot. Not built yet
           so every later slot is dropped                            retires older jobs without a buffer
-   R17    One missing downlink slot shifts or stops the   High      A downlink slot start numbered s completes      Top-level test with a missing downlink slot.
-          downlink for good                                         older downlink jobs as slot missing and         Not built yet
+   R17    One missing downlink slot shifts or stops the   High      A downlink slot start numbered s completes      zm_prec alone in ``prec_missing_large``. Top-
+          downlink for good                                         older downlink jobs as slot missing and         level test not built yet
                                                                     releases their buffers, then uses the weights
                                                                     of s
    R18    32 jobs per slot and two passes keep three      Medium    Uplink queue and per-job state sized for three  Throughput run with 32 jobs per slot. Not
           slots live, but the queue held two slots, so              slots (96 descriptors)                          built yet
           slot n+2's Grams start late and the input is
           backpressured
-   R19    An OFDM layer normalized by the job mean gets   Medium    OFDM layers are normalized per RE with          Top-level OFDM 256QAM test with a layer whose
-          a gain error per RE; at 256QAM outer levels               g_p = 1 - X_pp of the RE's granule; DFT-spread  X_pp varies across the allocation. Not built
+   R19    An OFDM layer normalized by the job mean gets   Medium    OFDM layers are normalized per RE with g_p =    Top-level OFDM 256QAM test with a layer whose
+          a gain error per RE. At 256QAM outer levels               1 - X_pp of the RE's granule. DFT-spread        X_pp varies across the allocation. Not built
           are decided wrong with confident LLRs                     layers keep the job mean                        yet
-   =====  ==============================================  ========  ==============================================  =============================================
+   =====  ==============================================  ========  ==============================================  ==============================================

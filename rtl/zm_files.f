@@ -1,6 +1,10 @@
 -f rtl/zm_base.f
--f rtl/common/macros.f
 -f rtl/common/common.f
 -f rtl/dft/dft.f
 -f rtl/demap/demap.f
+-f rtl/dma_regs/dma_regs.f
+-f rtl/inv/inv.f
+-f rtl/gram/gram.f
+-f rtl/mf/mf.f
+-f rtl/prec/prec.f
 rtl/top/zm_top.sv

@@ -545,6 +545,30 @@ Lint with ``verilator --lint-only -Wall`` and with ``slang`` is clean for every
 block, at its default parameters and at flop and macro sizes of the RAM
 wrappers and the FIFO, with the package, the interfaces, the macro models and
 the checkers. Yosys finds no latch, combinational loop, undriven or multiply
-driven net in any block at those sizes. The RAM wrappers have not been
-synthesized with the macros, and the timing of the read-return path is not
-measured.
+driven net in any block at those sizes.
+
+9. Implementation figures
+=========================
+
+The arithmetic blocks were taken through synthesis, floorplan, placement and
+clock tree synthesis of the OpenROAD flow on ASAP7, each as its own top with
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<config> synth floorplan place
+cts``. The configuration used ``SYNTH_HDL_FRONTEND = slang``,
+``SYNTH_ARGS = -noabc``, ``CORNER = WC``, ``CORE_UTILIZATION = 40`` and
+``PLACE_DENSITY = 0.6``. The constraints were a 2,034 ps clock on ``clk`` and
+input and output delays of 10% of the period on every other port except
+``rst_n``. The slacks below are from the flow's report after clock tree
+synthesis, at the slow corner, with placement parasitics and no routing. Cells
+and area are from synthesis.
+
+================ ======= ============ ======= ============ ============ =====================================
+Block            Cells   Area (um^2)  Flops   Setup slack  Hold slack   Worst setup path
+================ ======= ============ ======= ============ ============ =====================================
+zm_recip         7,107   900          462     +648 ps      +98 ps       Seed register to first residual
+zm_rsqrt         10,909  1,374        719     +557 ps      +96 ps       Seed register to first square
+zm_cmul          8,070   974          198     +389 ps      +103 ps      Input port ``a`` to product register
+================ ======= ============ ======= ============ ============ =====================================
+
+The RAM wrappers, the FIFO and the arbiter were not run through the flow, so
+the read-return path of section 2.3 is not measured. Routing and the fast
+corner were not run.

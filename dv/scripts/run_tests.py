@@ -14,6 +14,7 @@ A list line is ``name key=value ...`` with the keys
   post    command run last in the run folder, a check that must exit 0 (quoted)
   timeout wall-clock limit in seconds (default 900)
   known   reason, when the test is a listed known issue
+  group   "long" for a measurement run only with --long (make test-long)
 
 A test passes when its simulation exits 0, prints TEST PASSED and prints
 no TEST FAILED and no Verilator error, and its post command exits 0. A known-issue test is run and
@@ -46,10 +47,11 @@ VERILATOR_FLAGS = [
     "-Wno-style",
     "-O2",
     "--output-split", "20000",
+    "--output-groups", "32",
 ]
 
 
-def parse_lists(pattern):
+def parse_lists(pattern, long_group):
     tests = []
     for path in sorted(ROOT.glob("dv/tb/*/tests.list")):
         for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -62,12 +64,14 @@ def parse_lists(pattern):
                 if "=" not in word:
                     sys.exit(f"{test['list']}: cannot parse '{word}'")
                 key, value = word.split("=", 1)
-                if key not in ("top", "f", "args", "plus", "pre", "post", "timeout", "known"):
+                if key not in ("top", "f", "args", "plus", "pre", "post", "timeout", "known", "group"):
                     sys.exit(f"{test['list']}: unknown key '{key}'")
                 test[key] = value
             for key in ("top", "f"):
                 if key not in test:
                     sys.exit(f"{test['list']}: missing '{key}'")
+            if (test.get("group") == "long") != long_group:
+                continue
             if pattern is None or re.search(pattern, test["name"]):
                 tests.append(test)
     names = [t["name"] for t in tests]
@@ -143,9 +147,10 @@ def main():
     parser.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--long", action="store_true", help="run the long measurements instead")
     options = parser.parse_args()
 
-    tests = parse_lists(options.pattern)
+    tests = parse_lists(options.pattern, options.long)
     if options.list:
         for test in tests:
             print(test["name"], "(known issue)" if "known" in test else "")

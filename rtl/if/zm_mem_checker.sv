@@ -35,14 +35,10 @@ interface zm_mem_checker #(
     @(posedge clk) disable iff (!rst_n) req |-> !$isunknown(write) && !$isunknown(addr)
   );
 
-  // Read data only for granted reads
+  // Read data only for granted reads. A responder may hold gnt high while
+  // idle, as a ready, so only a granted request counts.
   a_rvalid_requested: assert property (
     @(posedge clk) disable iff (!rst_n) rvalid |-> pending_reads != '0 || (req && gnt && !write)
-  );
-
-  // A grant answers a request
-  a_gnt_requested: assert property (
-    @(posedge clk) disable iff (!rst_n) gnt |-> req
   );
 
 endinterface

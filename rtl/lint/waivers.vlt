@@ -6,11 +6,11 @@
 // Package constants serve every unit, and a build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/zm_pkg.sv"
 
-// Build parameters reach no logic while the top level holds its ports idle
-lint_off -rule UNUSEDPARAM -file "*rtl/top/zm_top.sv" -match "*NUM_*"
-
 // Interfaces carry clock and reset for their bound checkers and modports
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_stream_if.sv" -match "*'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_stream_if.sv" -match "*'rst_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_mem_if.sv" -match "*'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_mem_if.sv" -match "*'rst_n'*"
+
+// Inverter leaves the count and busy outputs of its queues and engines open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/inv/*"

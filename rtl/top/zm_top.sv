@@ -91,6 +91,510 @@ module zm_top
 );
 
   // --------------------------------------------------------------------------
+  // Registers, rings and AXI manager
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_dma_pkg::desc_item_t)) ul_desc (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_dma_pkg::desc_item_t)) dl_desc (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(cpl_rec_t)) cpl (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_req_t)) chan_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_data_t)) chan_data (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_req_t)) noise_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_data_t)) noise_data (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_req_t)) spill_rd_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_data_t)) spill_rd_data (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_req_t)) dl_chan_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_data_t)) dl_chan_data (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(wr_req_t)) spill_wr_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(wr_data_t)) spill_wr_data (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(logic)) spill_wr_rsp (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  logic                    engine_enable;
+  logic                    abort_all;
+  logic                    abort_tag_valid;
+  logic [TagWidth-1:0]     abort_tag;
+  logic                    flush_req;
+  logic [AxiAddrWidth-1:0] spill_base;
+  logic [15:0]             resid_bound;
+  logic [15:0]             pivot_min;
+  logic [3:0]              dl_share;
+  logic                    flush_done;
+  logic                    flush_seen;
+  logic                    dl_error_event;
+
+  zm_dma_regs #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_dma_regs (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_pwrite       (apb_pwrite),
+    .apb_paddr        (apb_paddr),
+    .apb_pwdata       (apb_pwdata),
+    .apb_pstrb        (apb_pstrb),
+    .apb_pprot        (apb_pprot),
+    .apb_pready       (apb_pready),
+    .apb_prdata       (apb_prdata),
+    .apb_pslverr      (apb_pslverr),
+    .irq              (irq),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awsize     (m_axi_awsize),
+    .m_axi_awburst    (m_axi_awburst),
+    .m_axi_awcache    (m_axi_awcache),
+    .m_axi_awprot     (m_axi_awprot),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_bid        (m_axi_bid),
+    .m_axi_bresp      (m_axi_bresp),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_arcache    (m_axi_arcache),
+    .m_axi_arprot     (m_axi_arprot),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_rdata      (m_axi_rdata),
+    .m_axi_rresp      (m_axi_rresp),
+    .m_axi_rlast      (m_axi_rlast),
+    .ul_desc          (ul_desc),
+    .dl_desc          (dl_desc),
+    .cpl              (cpl),
+    .chan_req         (chan_req),
+    .chan_data        (chan_data),
+    .noise_req        (noise_req),
+    .noise_data       (noise_data),
+    .spill_rd_req     (spill_rd_req),
+    .spill_rd_data    (spill_rd_data),
+    .dl_chan_req      (dl_chan_req),
+    .dl_chan_data     (dl_chan_data),
+    .spill_wr_req     (spill_wr_req),
+    .spill_wr_data    (spill_wr_data),
+    .spill_wr_rsp     (spill_wr_rsp),
+    .enable           (engine_enable),
+    .abort_all        (abort_all),
+    .abort_tag_valid  (abort_tag_valid),
+    .abort_tag        (abort_tag),
+    .flush_req        (flush_req),
+    .flush_done       (flush_done),
+    .sched_idle       (1'b1),
+    .spill_base       (spill_base),
+    .resid_bound      (resid_bound),
+    .pivot_min        (pivot_min),
+    .dl_share         (dl_share),
+    .ev_slot_drop     (1'b0),
+    .ev_input_err     (1'b0),
+    .ev_dl_err        (dl_error_event),
+    .ev_ul_job_done   (1'b0),
+    .ev_dl_job_done   (1'b0),
+    .ev_in_stall      (1'b0),
+    .slot_cycles_valid(1'b0),
+    .slot_cycles      ('0)
+  );
+
+  // Descriptors wait for zm_sched, which also answers the flush. No job is
+  // held anywhere yet, so the flush is answered in the cycle after it starts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_seen <= 1'b0;
+      flush_done <= 1'b0;
+    end else begin
+      flush_seen <= flush_req;
+      flush_done <= flush_req && !flush_seen;
+    end
+  end
+
+  assign ul_desc.ready       = 1'b0;
+  assign dl_desc.ready       = 1'b0;
+  assign cpl.valid           = 1'b0;
+  assign cpl.last            = 1'b0;
+  assign cpl.data            = '0;
+  assign chan_req.valid      = 1'b0;
+  assign chan_req.last       = 1'b0;
+  assign chan_req.data       = '0;
+  assign chan_data.ready     = 1'b0;
+  assign noise_req.valid     = 1'b0;
+  assign noise_req.last      = 1'b0;
+  assign noise_req.data      = '0;
+  assign noise_data.ready    = 1'b0;
+  assign spill_rd_req.valid  = 1'b0;
+  assign spill_rd_req.last   = 1'b0;
+  assign spill_rd_req.data   = '0;
+  assign spill_rd_data.ready = 1'b0;
+  assign dl_chan_req.valid   = 1'b0;
+  assign dl_chan_req.last    = 1'b0;
+  assign dl_chan_req.data    = '0;
+  assign dl_chan_data.ready  = 1'b0;
+  assign spill_wr_req.valid  = 1'b0;
+  assign spill_wr_req.last   = 1'b0;
+  assign spill_wr_req.data   = '0;
+  assign spill_wr_data.valid = 1'b0;
+  assign spill_wr_data.last  = 1'b0;
+  assign spill_wr_data.data  = '0;
+  assign spill_wr_rsp.ready  = 1'b0;
+
+  logic unused_settings;
+  assign unused_settings = ^{
+    engine_enable,
+    abort_all,
+    abort_tag_valid,
+    abort_tag,
+    spill_base
+  };
+
+  // --------------------------------------------------------------------------
+  // Gram unit, channel store and matched filter
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_req_t)) gram_ul_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_data_t)) gram_ul_rows (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_req_t)) gram_dl_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(rd_data_t)) gram_dl_rows (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_out (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_spill (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_done_t)) gram_store_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(zm_gram_pkg::StoreAddrWidth),
+    .DATA_WIDTH(zm_gram_pkg::StoreWidth)
+  ) chan_store_write (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(zm_gram_pkg::StoreAddrWidth),
+    .DATA_WIDTH(zm_gram_pkg::StoreWidth)
+  ) chan_store_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_gram #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_gram (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dl_share  (dl_share),
+    .ul_req    (gram_ul_req),
+    .ul_rows   (gram_ul_rows),
+    .dl_req    (gram_dl_req),
+    .dl_rows   (gram_dl_rows),
+    .gram_out  (gram_out),
+    .spill_out (gram_spill),
+    .chan_store(chan_store_write),
+    .store_done(gram_store_done)
+  );
+
+  zm_mf_chan_store #(
+    .NUM_ANT(NUM_ANT)
+  ) u_chan_store (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write_port(chan_store_write),
+    .read_port (chan_store_read)
+  );
+
+  zm_stream_if #(.payload_t(zm_mf_pkg::mf_req_t)) mf_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_mf_pkg::mf_done_t)) mf_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(zm_mf_pkg::BeatAddrWidth),
+    .DATA_WIDTH(AxiDataWidth)
+  ) slot_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(zm_mf_pkg::ExpAddrWidth),
+    .DATA_WIDTH(zm_mf_pkg::ExpDataWidth)
+  ) exponent_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(zm_mf_pkg::RowAddrWidth),
+    .DATA_WIDTH(zm_mf_pkg::MfDataWidth)
+  ) mf_write (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mf #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_mf (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .req    (mf_req),
+    .slot_rd(slot_read),
+    .exp_rd (exponent_read),
+    .chan_rd(chan_store_read),
+    .mf_wr  (mf_write),
+    .done   (mf_done)
+  );
+
+  // Requests come from zm_sched, table rows through it from the AXI side,
+  // and the slot store with zm_ingest
+  assign gram_ul_req.valid     = 1'b0;
+  assign gram_ul_req.last      = 1'b0;
+  assign gram_ul_req.data      = '0;
+  assign gram_ul_rows.valid    = 1'b0;
+  assign gram_ul_rows.last     = 1'b0;
+  assign gram_ul_rows.data     = '0;
+  assign gram_dl_req.valid     = 1'b0;
+  assign gram_dl_req.last      = 1'b0;
+  assign gram_dl_req.data      = '0;
+  assign gram_dl_rows.valid    = 1'b0;
+  assign gram_dl_rows.last     = 1'b0;
+  assign gram_dl_rows.data     = '0;
+  assign gram_out.ready        = 1'b0;
+  assign gram_spill.ready      = 1'b0;
+  assign gram_store_done.ready = 1'b0;
+  assign mf_req.valid          = 1'b0;
+  assign mf_req.last           = 1'b0;
+  assign mf_req.data           = '0;
+  assign mf_done.ready         = 1'b0;
+  assign slot_read.gnt         = 1'b0;
+  assign slot_read.rvalid      = 1'b0;
+  assign slot_read.rdata       = '0;
+  assign exponent_read.gnt     = 1'b0;
+  assign exponent_read.rvalid  = 1'b0;
+  assign exponent_read.rdata   = '0;
+  assign mf_write.gnt          = 1'b0;
+  assign mf_write.rvalid       = 1'b0;
+  assign mf_write.rdata        = '0;
+
+  // --------------------------------------------------------------------------
+  // Downlink precoding
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_prec_pkg::weight_beat_t)) prec_weights (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dl_beat_t)) dl_symbols (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dliq_beat_t)) dl_samples (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_prec_pkg::prec_event_t)) prec_events (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  logic [1:0] prec_free_buffers;
+  logic [SlotNumWidth-1:0] prec_query_slot;
+  logic       prec_slot_seen;
+  logic       prec_framing_error;
+  logic       prec_slot_discard;
+
+  zm_prec #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_prec (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .weight_in    (prec_weights),
+    .dl_in        (dl_symbols),
+    .dliq_out     (dl_samples),
+    .event_out    (prec_events),
+    .abort_valid  (abort_tag_valid),
+    .abort_tag    (abort_tag),
+    .query_slot   (prec_query_slot),
+    .query_queued (1'b0),
+    .free_buffers (prec_free_buffers),
+    .slot_seen    (prec_slot_seen),
+    .framing_error(prec_framing_error),
+    .slot_discard (prec_slot_discard)
+  );
+
+  assign dl_symbols.valid   = s_axis_dl_tvalid;
+  assign dl_symbols.last    = s_axis_dl_tlast;
+  assign dl_symbols.data    = '{user: dl_user_t'(s_axis_dl_tuser), data: s_axis_dl_tdata};
+  assign s_axis_dl_tready   = dl_symbols.ready;
+
+  assign m_axis_dliq_tvalid = dl_samples.valid;
+  assign m_axis_dliq_tlast  = dl_samples.last;
+  assign m_axis_dliq_tdata  = dl_samples.data.data;
+  assign m_axis_dliq_tuser  = dl_samples.data.user;
+  assign dl_samples.ready   = m_axis_dliq_tready;
+
+  // Weights come from zm_dlw and job events go to zm_sched; until zm_sched
+  // queues downlink jobs, every downlink slot start finds no job
+  assign prec_weights.valid = 1'b0;
+  assign prec_weights.last  = 1'b0;
+  assign prec_weights.data  = '0;
+  assign prec_events.ready  = 1'b0;
+
+  assign dl_error_event     = prec_framing_error || prec_slot_discard;
+
+  // --------------------------------------------------------------------------
+  // Shared inverter
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_req_t)) inv_feedback (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_req_t)) inv_firstpass (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_req_t)) inv_downlink (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_result (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  // RESID_BOUND is unsigned Q0.16
+  ufloat_t resid_bound_value;
+  assign resid_bound_value.mant = resid_bound;
+  assign resid_bound_value.exp  = -8'sd1;
+
+  zm_inv #(
+    .NUM_LAYER(NUM_LAYER)
+  ) u_inv (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dl_share      (dl_share),
+    .feedback_burst(1'b0),
+    .pivot_min     (pivot_min),
+    .resid_bound   (resid_bound_value),
+    .feedback_req  (inv_feedback),
+    .firstpass_req (inv_firstpass),
+    .downlink_req  (inv_downlink),
+    .result        (inv_result)
+  );
+
+  // Requests come from zm_sched and zm_dlw, results go to the weight stores
+  assign inv_feedback.valid  = 1'b0;
+  assign inv_feedback.last   = 1'b0;
+  assign inv_feedback.data   = '0;
+  assign inv_firstpass.valid = 1'b0;
+  assign inv_firstpass.last  = 1'b0;
+  assign inv_firstpass.data  = '0;
+  assign inv_downlink.valid  = 1'b0;
+  assign inv_downlink.last   = 1'b0;
+  assign inv_downlink.data   = '0;
+  assign inv_result.ready    = 1'b0;
+
+  // --------------------------------------------------------------------------
   // DFT instances: #0 first-pass IDFT, #1 soft-symbol DFT, #2 feedback IDFT
   // --------------------------------------------------------------------------
   localparam int unsigned NumDft = 3;
@@ -180,74 +684,19 @@ module zm_top
   // --------------------------------------------------------------------------
   assign s_axis_ul_tready   = 1'b0;
 
-  assign s_axis_dl_tready   = 1'b0;
-
-  assign m_axis_dliq_tvalid = 1'b0;
-  assign m_axis_dliq_tdata  = '0;
-  assign m_axis_dliq_tlast  = 1'b0;
-  assign m_axis_dliq_tuser  = '0;
-
-  assign m_axi_awvalid      = 1'b0;
-  assign m_axi_awid         = '0;
-  assign m_axi_awaddr       = '0;
-  assign m_axi_awlen        = '0;
-  assign m_axi_awsize       = '0;
-  assign m_axi_awburst      = '0;
-  assign m_axi_awcache      = '0;
-  assign m_axi_awprot       = '0;
-  assign m_axi_wvalid       = 1'b0;
-  assign m_axi_wdata        = '0;
-  assign m_axi_wstrb        = '0;
-  assign m_axi_wlast        = 1'b0;
-  assign m_axi_bready       = 1'b0;
-  assign m_axi_arvalid      = 1'b0;
-  assign m_axi_arid         = '0;
-  assign m_axi_araddr       = '0;
-  assign m_axi_arlen        = '0;
-  assign m_axi_arsize       = '0;
-  assign m_axi_arburst      = '0;
-  assign m_axi_arcache      = '0;
-  assign m_axi_arprot       = '0;
-  assign m_axi_rready       = 1'b0;
-
-  assign apb_pready         = 1'b0;
-  assign apb_prdata         = '0;
-  assign apb_pslverr        = 1'b0;
-
-  assign irq                = 1'b0;
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    clk,
-    rst_n,
     s_axis_ul_tvalid,
     s_axis_ul_tdata,
     s_axis_ul_tlast,
     s_axis_ul_tuser,
-    s_axis_dl_tvalid,
-    s_axis_dl_tdata,
-    s_axis_dl_tlast,
-    s_axis_dl_tuser,
-    m_axis_dliq_tready,
-    m_axi_awready,
-    m_axi_wready,
-    m_axi_bvalid,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_arready,
-    m_axi_rvalid,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    apb_psel,
-    apb_penable,
-    apb_pwrite,
-    apb_paddr,
-    apb_pwdata,
-    apb_pstrb,
-    apb_pprot
+    prec_free_buffers,
+    prec_slot_seen,
+    prec_query_slot,
+    slot_read.wdata,
+    exponent_read.wdata,
+    mf_write.wdata
   };
-
 
 endmodule

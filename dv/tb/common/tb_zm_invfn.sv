@@ -22,7 +22,7 @@ module tb_zm_invfn
   logic out_zero;
 
   ufloat_t inputs[$];
-  int issue_cycle[$];
+  int send_cycle[$];
   int cycle;
   int sent;
   int received;
@@ -107,7 +107,7 @@ module tb_zm_invfn
           report("unexpected output");
         end else begin
           sample = inputs.pop_front();
-          if (cycle - issue_cycle.pop_front() != latency) begin
+          if (cycle - send_cycle.pop_front() != latency) begin
             report("latency differs from LATENCY");
           end
           if (out_tag != TagWidth'(received)) begin
@@ -120,7 +120,7 @@ module tb_zm_invfn
       end
       if (in_valid) begin
         inputs.push_back(in_value);
-        issue_cycle.push_back(cycle);
+        send_cycle.push_back(cycle);
       end
     end
   end

@@ -1,0 +1,385 @@
+=============================
+Zlarin-MIMO Verification Plan
+=============================
+
+1. Design
+=========
+
+The engine is verified against two reference models written from the specifications. The
+double-precision model (``dv/model/zm_ideal``) gives the ideal IB-DFE receiver, the ideal
+regularized ZF precoder, the channel and the Bussgang quantizer model. The bit-true model
+(``dv/model/zm_model``) predicts every LLR and completion field of the RTL. Expected values come
+from these models or from numpy and scipy, never from the design.
+
+The top-level testbench (``dv/tb/top``) instantiates ``zm_top`` with bus-functional models on
+every port. It is module-based SystemVerilog with tasks. Every test runs from random initial
+state with assertions on, and a cycle watchdog fails a hung test. The hardest units have
+testbenches of their own, which are described in their unit specifications.
+
+Tests are run with the test runner.
+
+.. code-block:: sh
+
+   python3 dv/scripts/run_tests.py -k top
+   python3 -m pytest -q -p no:cacheprovider dv/model/tests_ideal
+
+2. Double-precision model
+=========================
+
+2.1 Quantities
+--------------
+
+The model works in float64 and complex128 on one job of K subcarriers. The channel H has
+antennas as rows and layers as columns. The quantities it computes are listed below.
+
+.. table:: Model quantities
+
+   ========================  =================================================================
+   Quantity                  Definition in the model
+   ========================  =================================================================
+   Channel                   64 taps of equal mean power on consecutive samples of the
+                             4,096-point grid, uncorrelated per antenna and layer, unit mean
+                             gain per link, held over each weight granule at the value of its
+                             first subcarrier
+   Quantizer                 Mid-rise, 2^b cells over [-A, A] per real dimension, with A set
+                             per antenna relative to the input deviation
+   Bussgang gain             alpha = E[w fQ(w)] for w ~ N(0, 1), integrated with scipy
+   Distortion                sigma_d^2 = E[fQ(w)^2] - alpha^2, per real dimension
+   Noise matrix              D = diag(alpha_r^2 sigma_n^2 + sigma_d,r^2) for the channel
+                             diag(alpha) H
+   Paper form                F = (H Delta H^H + D)^-1 H, kappa_p = 1 / mean(F^H H)_pp,
+                             S~ = kappa F^H y - (kappa F^H H - I) S_bar
+   Layer-size form           F = D^-1 H (Delta H^H D^-1 H + I)^-1
+   Engine form               X = (S G S + I)^-1, S~_p = S_bar_p + (s_p / g_p) (X S r)_p
+                             with r = mf - G S_bar
+   Error variance, RE        nu = Delta_p X_pp / (1 - X_pp)
+   Error variance, block     Mean of the per-RE value over the block (DFT-spread)
+   Soft symbols              Bits independent with E[1 - 2b] = tanh(L/2), from max-log LLRs
+   Delta_p                   Mean soft-symbol variance over the job, at least 2^-12
+   Precoder                  W = H^H (H H^H + alpha I)^-1, F = W P^1/2 / norm(W P^1/2, Frobenius)
+   Neumann inverse           (prod_{n<P} (I + E^(2^n))) D, D = diag(1/a_ii), E = I - D A
+   ========================  =================================================================
+
+2.2 Conventions
+---------------
+
+The figures of the model depend on the conventions below. They are stated here because the
+specifications leave them open.
+
+* The SNR of the accuracy target is the SNR of one layer at one antenna, 1 / sigma_n^2,
+  because every link has unit mean gain and every symbol unit power.
+* Eb/N0 of the iteration-gain target counts the energy of a bit received over all antennas, as
+  the matched filter bound of the uplink paper does. The SNR per antenna is then
+  Eb/N0 x Qm / NUM_ANT.
+* The default quantizer level is the one that maximizes alpha^2 / sigma_d^2. For b = 2 it is
+  1.99 times the input deviation per dimension.
+* The transposes of the uplink paper are taken as Hermitian transposes.
+* In passes after the first, the per-RE error variance is Delta_p X_pp / (1 - X_pp), which is
+  the first-pass rule applied to the residual s - S_bar. The specifications give the first pass
+  only.
+* The per-layer SINR of a job is 1 / mean(nu) over its REs. The mean of the per-RE SINR in dB is
+  also printed.
+
+2.3 Limits of the model
+-----------------------
+
+The noise table holds one variance per antenna, so the model keeps D flat over frequency. For a
+full-band allocation the in-band distortion of a 2-bit quantizer matches the flat value within
+5% per antenna. For a job alone on 100 PRBs at 30 dB it is 27% to 40% above it, because the
+distortion of a narrowband signal is concentrated in its own band
+(``test_narrowband_distortion_exceeds_flat_model`` prints the figures).
+
+For a DFT-spread block normalized by g_p = mean(1 - X_pp), the error after the IDFT is
+Delta_p (1 - g_p) / g_p. The block mean of the per-RE value, which the Algorithm Specification
+uses, is never below it. The difference is below 0.01 dB for the 64 x 16 channels of the accuracy
+setup but grows when X_pp varies strongly across the block. ``error_variance_block_exact`` gives
+the smaller value.
+
+2.4 Ideal first-pass SINR
+-------------------------
+
+The ideal per-layer SINR of the accuracy setup is listed below. It is the mean over 100 drawn
+channels (seed 1, granule 4, all 273 PRBs) and is the same for every layer within 0.03 dB. It is
+measured by ``python3 dv/model/zm_ideal/measure_sinr.py`` with ``--build`` and ``--waveform`` as
+given, and ``--prb-count 270`` for the DFT-spread row. No RTL figure exists yet.
+
+.. table:: Ideal first-pass SINR per layer
+
+   ============  =========  ========  ========
+   Build         Waveform   20 dB     30 dB
+   ============  =========  ========  ========
+   Large         OFDM       36.81 dB  46.81 dB
+   Large         DFT-s 270  36.81 dB  46.81 dB
+   Small         OFDM       33.80 dB  43.80 dB
+   ============  =========  ========  ========
+
+2.5 Ideal BER per pass
+----------------------
+
+The ideal uncoded BER of the iteration-gain setup (small build, 2-bit inputs, QPSK, one
+DFT-spread job on 270 PRBs, 4 drawn channels per point, seed 1) crosses the target BERs at the
+Eb/N0 listed below. It is measured by ``python3 dv/model/zm_ideal/measure_ber.py --slots 4`` in
+about 2 minutes. No RTL figure exists yet.
+
+.. table:: Ideal Eb/N0 at the target BERs
+
+   ==========  ===========  ===========
+   Pass        BER 1e-2     BER 1e-3
+   ==========  ===========  ===========
+   1           6.77 dB      10.15 dB
+   2           5.89 dB      8.74 dB
+   3           5.80 dB      8.65 dB
+   4           5.77 dB      8.65 dB
+   ==========  ===========  ===========
+
+3. Model self-tests
+===================
+
+The self-tests of the double-precision model run in about 6 s. They are listed below, with the
+requirement or review finding each one covers. All of them exist and pass.
+
+.. table:: Model self-tests (``dv/model/tests_ideal``)
+
+   ======================================================  ================================================  ====================
+   Test                                                    Check                                             Covers
+   ======================================================  ================================================  ====================
+   ``test_antenna_and_layer_size_forms_agree``             R x R and P x P feedforward agree within 1e-9 on  Layer-size identity
+                                                           20 random cases
+   ``test_engine_form_matches_paper_form``                 Engine form equals the paper's normalized R x R   R13
+                                                           form within 1e-9, job mean and per-RE
+                                                           normalization, random S_bar and Delta
+   ``test_gamma_is_one``                                   gamma_p = 1 within 1e-12                          gamma_p = 1
+   ``test_diagonal_identity``                              (S X S G)_pp = 1 - X_pp                           R4
+   ``test_ofdm_sinr_per_re_monte_carlo``                   Measured error variance matches X_pp / (1 -       R4, R19
+                                                           X_pp) within 5%
+   ``test_dft_spread_error_variance_monte_carlo``          Measured block error matches (1 - g) / g within   Section 2.3
+                                                           5%
+   ``test_levels_of_two_bits``                             Output levels of the 2-bit quantizer              Quantizer
+   ``test_gain_and_distortion_match_monte_carlo``          alpha and sigma_d^2 against 2,000,000 samples     Bussgang model
+                                                           for 1 to 4 bits
+   ``test_one_bit_gain_is_closed_form``                    alpha = sqrt(2/pi) / 2 for one bit                Bussgang model
+   ``test_optimal_two_bit_step``                           Best 2-bit step 0.9957                            Quantizer
+   ``test_frequency_domain_bussgang_per_antenna``          Quantized 4,096-point symbols give alpha H and D  Per-antenna D
+                                                           within 5% per antenna
+   ``test_narrowband_distortion_exceeds_flat_model``       A 100-PRB job sees more than 10% excess           Section 2.3
+                                                           distortion
+   ``test_per_antenna_levels_and_silent_antenna``          Per-antenna levels give their own alpha, a        Per-antenna D
+                                                           silent antenna stays finite
+   ``test_unit_power_and_distinct_points``                 Unit mean power, distinct points                  Mapping
+   ``test_ts38211_points``                                 Constellation points of TS 38.211 section 5.1     Mapping
+   ``test_gray_neighbours``                                Neighbours differ in one bit                      Mapping
+   ``test_qpsk_llr_closed_form``                           QPSK LLR = 2 sqrt(2) y / nu                       LLR sign and scale
+   ``test_noiseless_decisions``                            Hard decisions of clean symbols return the bits   LLR sign
+   ``test_qpsk_soft_symbols_are_exact``                    Bitwise soft symbols equal the posterior          Soft symbols
+   ``test_soft_symbol_limits``                             Mean 0 and variance 1 at zero LLRs, the point at  Soft symbols
+                                                           large LLRs
+   ``test_product_form_equals_truncated_series``           Product form equals the series to E^(2^P - 1)     Neumann product
+                                                           within 1e-12 with 2(P - 1) products, P = 1 to 4
+   ``test_neumann_converges_for_many_antennas_per_layer``  Error falls with every factor, 8 layers on 256    Neumann mode
+                                                           antennas
+   ``test_regularized_reaches_zf``                         W equals the pseudo-inverse and the sum rate the  Precoder
+                                                           ZF sum rate at alpha = 1e-12
+   ``test_frobenius_normalization``                        Frobenius norm of F is 1                          Power normalization
+   ``test_neumann_fraction_grows_with_factors``            Sum-rate fraction rises with P                    Neumann fraction
+   ``test_unit_mean_link_gain``                            Mean link gain 1 over 3,276 subcarriers           Channel
+   ``test_granule_hold``                                   Channel held over a granule                       Channel
+   ``test_high_snr_is_error_free``                         256QAM OFDM at 40 dB has no bit error             Receiver
+   ``test_second_pass_gains_with_two_bit_adc``             Pass 2 has fewer errors than pass 1, small        Iteration gain
+                                                           build, 2-bit ADC, QPSK
+   ======================================================  ================================================  ====================
+
+4. Bus-functional models
+========================
+
+The models in ``dv/bfm`` have parameterized widths. Each one contains the assertion checker of
+its protocol, so every bus it is connected to is checked. Their settings are listed below.
+
+.. table:: Bus-functional models
+
+   ====================  ====================================================  ==============================
+   Model                 Behaviour                                             Settings
+   ====================  ====================================================  ==============================
+   ``zm_axis_source``    Sends beats from a queue, filled one beat at a time   Gap in percent (``+ul_gap``,
+                         by tasks or from a vector file (one line of last,     ``+dl_gap``)
+                         user and data in hex per beat). Queued beats go back
+                         to back, and random idle cycles can be inserted
+                         before a beat. A beat can be offered while ``rst_n``
+                         is low
+   ``zm_axis_sink``      Collects beats with random cycles of ``tready`` low,  Stall in percent
+                         and can write every beat to a dump file               (``+llr_stall``,
+                                                                               ``+dliq_stall``)
+   ``zm_axi_mem``        Sparse byte memory filled by tasks or from a hex      ``+axi_rd_lat_min``,
+                         file. Random read and write latency, responses out    ``+axi_rd_lat_max``,
+                         of order across IDs and in order within one, one      ``+axi_wr_lat_min``,
+                         read burst at a time on R. SLVERR on an address       ``+axi_wr_lat_max`` (cycles),
+                         range for reads and for writes, where a failed write  ``+axi_stall`` (percent)
+                         leaves memory unchanged. Log of write bursts
+   ``zm_apb_manager``    Reads, writes with byte strobes, PSLVERR and data     ``+apb_timeout`` (cycles, 256
+                         checks and a PREADY limit. A transfer in flight is    by default)
+                         dropped when ``rst_n`` falls. After a PREADY
+                         time-out the bus is left in its access phase and
+                         later transfers fail at once until a reset
+   ====================  ====================================================  ==============================
+
+The checkers assert that a valid is held until its ready and that the payload is stable while
+stalled, on every AXI4-Stream, on all five AXI4 channels and on APB. The AXI checker also rejects
+a reserved burst type, a size above the bus width and an INCR burst that crosses 4 KB. The APB
+checker requires a setup phase before every access phase, a request that is stable until PREADY
+and known read data and PSLVERR.
+
+Note that Verilator may commit two nonblocking assignments to one signal in the same time step in
+source order rather than in execution order when they come from a task with timing controls. The
+stream source therefore drives its outputs from one clocked process, and the APB manager leaves an
+idle cycle before a transfer that follows another in the same step.
+
+5. Top-level tests
+==================
+
+5.1 Testbench
+-------------
+
+``tb_zm_top`` has the parameters ``NUM_ANT`` and ``NUM_LAYER`` and passes them to ``zm_top``. The
+large build is the default, and the small build is made with
+``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. The test is selected by ``+test=<name>``, and the watchdog
+limit by ``+max_cycles=<n>`` (200,000 by default). The clock period is 2,034 ps.
+
+Because the reset is synchronous, the ports are checked from the second rising edge of a reset
+on. While ``rst_n`` is low, ``s_axis_ul_tready``, ``s_axis_dl_tready``, ``apb_pready``,
+``m_axis_llr_tvalid``, ``m_axis_dliq_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` must be low in every test.
+
+Three further checks run in every test. Every AR and AW request must be an INCR burst of 64-byte
+beats, at most 16 beats long, with ``AxCACHE`` 4'b0011 and ``AxPROT`` 0. Every APB transfer must
+complete with zero wait states, or one when its setup phase fell in reset, and ``apb_pslverr``
+must stay low.
+
+5.2 Tests that exist
+--------------------
+
+The tests below are in ``dv/tb/top/tests.list``. Each runs in both builds (the small-build name
+ends in ``_small``).
+
+.. table:: Existing top-level tests
+
+   ======================  ==========================================================  ======================
+   Test                    Check                                                       Covers
+   ======================  ==========================================================  ======================
+   ``top_reset``           Both input streams and an APB access held valid through a   Reset requirement,
+                           power-on reset and through a second reset dropped into      Interface section 2
+                           offered traffic. No port accepts a transfer, no output
+                           stream is valid after reset with no job, and ``irq`` stays
+                           low
+   ``top_registers``       ID read in the first cycle after reset. Reset value of      Interface section 10,
+                           every register of the map. ID, VERSION (0x10400001 large,   reset requirement
+                           0x08200001 small) and the ignored address bits 1:0.
+                           Read-back of four patterns in every RW field, every byte
+                           strobe alone, read-only bits and registers unchanged by
+                           writes. Unmapped offsets read zero, ignore writes and
+                           never set PSLVERR. Enabled job rings of size zero halt at
+                           once with ``UlRingErr`` and ``DlRingErr``, halt again
+                           while the cause stays, and resume after the bits are
+                           cleared, with no AXI read. A flush of the idle engine
+                           completes, keeps register values and sets ``FlushDone``.
+                           W1C clearing honours the strobe and clears only the
+                           written bit, and ``irq`` follows the enabled status
+   ``top_apb_reset``       Random register traffic with a reset dropped into a setup   Reset requirement
+                           phase (rounds 0 and 2) and an access phase (rounds 1 and
+                           3), an access in the first cycle after each reset, every
+                           register back at its reset value, then read-back of every
+                           RW register
+   ``top_bfm_selftest``    The models against each other (one build only). 500 pushed  Section 4
+                           beats back to back, 2,000 beats with 30% gaps and 40%
+                           backpressure, 300 beats from a vector file into a dump
+                           file, strobed writes checked byte by byte, 200 reads on
+                           four IDs with latency 1 to 40 and reordering required,
+                           read and write error ranges, hex loading, APB wait states,
+                           strobes and PSLVERR
+   ======================  ==========================================================  ======================
+
+5.3 Planned tests
+-----------------
+
+The tests below do not exist yet. They need the uplink and downlink paths at the top level and
+vector files from both models. The LLRs and completion records are compared bit-exactly with the
+bit-true model, and the one-LLR-set-per-RE checker runs in all of them.
+
+.. table:: Planned top-level tests
+
+   ==============================  ==============================================================  ==================
+   Test                            Stimulus and check                                              Covers
+   ==============================  ==============================================================  ==================
+   ``top_ul_single_pass``          One DFT-spread and one OFDM job, one pass, every unit on the    Build order
+                                   path including the DFT
+   ``top_ul_two_pass``             Back-to-back two-pass slots, a different channel per slot       R2, R14
+   ``top_ul_tables_late``          Tables posted after the slot's data                             R3
+   ``top_ul_slot_binding``         Slot with no job, job with no slot, duplicate slot number,      R5, R16
+                                   duplicate descriptor, overlapping PRBs, a gap of two slots at
+                                   32 jobs per slot
+   ``top_ul_abort``                Abort mid-slot while LLR backpressure crosses a slot            R6, corner case
+                                   boundary, abort in pass 1 of a two-pass job
+   ``top_ul_reset_mid_slot``       Reset in the middle of a slot, a beat in the first cycle        Reset requirement
+                                   after it
+   ``top_dl_reset_flush``          Downlink reset, flush and framing error at symbol 6, a          R7, R17
+                                   missing downlink slot
+   ``top_flush_spill``             Flush in the middle of a spill write, write errors on a spill   R8
+                                   and on a completion
+   ``top_dl_ahead``                Downlink posted three slots ahead while the uplink runs         R9
+   ``top_spill_order``             Short two-pass job whose descriptor follows its data, memory    R11
+                                   with long write latency
+   ``top_ofdm_256qam``             OFDM 256QAM layer whose X_pp varies across the allocation       R19
+   ``top_dft_sizes``               DFT sizes 12, 1,500 and 3,240                                   Corner case
+   ``top_rho_near_one``            A layer with rho near 1 in pass 2                               Corner case
+   ``top_identical_users``         Two layers with identical channels                              R15, corner case
+   ``top_antenna_extremes``        A silent antenna and a saturated antenna                        Corner case
+   ``top_gamma``                   gamma of every layer within 2^-10 of 1 in the completion        Invariant
+   ``top_residual_flag``           Residual below its bound up to the stated condition number,     Invariant
+                                   flag raised above it
+   ==============================  ==============================================================  ==================
+
+6. Measurements
+===============
+
+The targets are measured by runs outside the per-landing CI. None of them has an RTL result
+yet. Their state is listed below.
+
+.. table:: Target measurements
+
+   ======================  ============================================================  ==========================
+   Target                  Method                                                        State
+   ======================  ============================================================  ==========================
+   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Not built (R1, R10, R12,
+                           on the large build, cycles per slot and last-LLR latency      R18)
+   SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
+                           against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), RTL side
+                           layer within 1 dB                                             not built (R4)
+   Iteration gain          Small build, 2-bit inputs, QPSK, BER per pass against the     Model side built
+                           model at BER 1e-2 and 1e-3, within 0.5 dB Eb/N0, pass 2       (section 2.5), RTL side
+                           below pass 1                                                  not built
+   Precoder sum rate       Exact mode within 1% of ideal ZF, Neumann fraction against    Model side built
+                           antennas per layer                                            (``precoder``), RTL side
+                                                                                         not built
+   ======================  ============================================================  ==========================
+
+7. Cover points
+===============
+
+The cover points below are counted by the testbench and required by the test named. The ones
+marked planned do not exist yet.
+
+.. table:: Cover points
+
+   ======================================  ============================  ==========
+   Cover point                             Test                          State
+   ======================================  ============================  ==========
+   Reset in an APB setup phase             ``top_apb_reset``             Exists
+   Reset in an APB access phase            ``top_apb_reset``             Exists
+   Stream beats back to back               ``top_bfm_selftest``          Exists
+   Read returned out of order              ``top_bfm_selftest``          Exists
+   Read and write in an error range        ``top_bfm_selftest``          Exists
+   Job ring halted and resumed             ``top_registers``             Exists
+   Stall on every stream port              Uplink and downlink tests     Planned
+   Every status code in a completion       Uplink and downlink tests     Planned
+   Erasure block with and without error    ``top_ul_abort``              Planned
+   Every DFT size class and modulation     ``top_ul_single_pass``        Planned
+   Neumann fallback to exact               ``top_ul_two_pass``           Planned
+   ======================================  ============================  ==========

@@ -1,0 +1,201 @@
+# ============================================================================
+# test_inv.py : inverter model against scipy.linalg over a condition sweep
+# ============================================================================
+
+import numpy as np
+import pytest
+import scipy.linalg
+
+from zm_model import inv
+
+ENTRY_BOUND = 2.0**-9
+DIAG_BOUND = 2.0**-10
+RESID_BOUND = (0x8000, -3)
+
+
+# ----------------------------------------------------------------------------
+# Requests from double-precision matrices
+# ----------------------------------------------------------------------------
+def ufloat_of(value):
+    if value <= 0:
+        return 0, 0
+    exp = int(np.floor(np.log2(value)))
+    mant = int(round(value / 2.0 ** (exp - 15)))
+    if mant == 1 << 16:
+        mant, exp = 0x8000, exp + 1
+    return mant, exp
+
+
+def make_request(gram, beta, num_layers=16, scales=None, size=16):
+    peak = np.max(np.abs(np.concatenate([gram.real.ravel(), gram.imag.ravel()])))
+    exp = int(np.floor(np.log2(peak))) + 1
+    quantized = np.round(gram / 2.0 ** (exp - 15))
+    rows = [[(0, 0)] * 16 for _ in range(16)]
+    for p in range(min(num_layers, size)):
+        for q in range(p, min(num_layers, size)):
+            value = quantized[p, q]
+            rows[p][q] = (int(np.clip(value.real, -32768, 32767)),
+                          0 if p == q else int(np.clip(value.imag, -32768, 32767)))
+    mant, diag_exp = ufloat_of(beta)
+    return {"num_layers": num_layers, "gram_exp": exp, "diag_mant": mant, "diag_exp": diag_exp,
+            "layer_scale": scales or [0x8000] * 16, "gram": rows}
+
+
+def exact_matrix(request, size=16):
+    layers = inv.effective_layers(request["num_layers"], size)
+    gram = np.zeros((layers, layers), dtype=complex)
+    for p in range(layers):
+        for q in range(p, layers):
+            value = complex(*request["gram"][p][q]) * 2.0 ** (request["gram_exp"] - 15)
+            gram[p, q] = value.real if p == q else value
+            gram[q, p] = np.conj(gram[p, q])
+    scales = np.array([min(s, 0x8000) / 32768 for s in request["layer_scale"][:layers]])
+    beta = request["diag_mant"] * 2.0 ** (request["diag_exp"] - 15)
+    return scales[:, None] * gram * scales[None, :] + beta * np.eye(layers)
+
+
+def delivered(result, layers):
+    return np.array([[inv.delivered_value(result, p, q) for q in range(layers)]
+                     for p in range(layers)])
+
+
+def errors(request, result, size=16):
+    matrix = exact_matrix(request, size)
+    reference = scipy.linalg.inv(matrix)
+    layers = matrix.shape[0]
+    model = delivered(result, layers)
+    norm = np.sqrt(np.abs(np.outer(np.diag(reference).real, np.diag(reference).real)))
+    entry = np.abs(model - reference) / norm
+    diag = np.abs(np.diag(model).real / np.diag(reference).real - 1)
+    return entry, diag, matrix, model
+
+
+def swept_matrix(condition, seed, size=16):
+    rng = np.random.default_rng(seed)
+    basis, _ = np.linalg.qr(rng.normal(size=(size, size)) + 1j * rng.normal(size=(size, size)))
+    eigen = np.geomspace(1, condition, size) * 5.7
+    beta = 5.7
+    return (basis * (eigen - beta)) @ basis.conj().T, beta
+
+
+# ----------------------------------------------------------------------------
+# Accuracy over the condition sweep
+# ----------------------------------------------------------------------------
+# On matrices with random eigenvectors two points are kept as expected failures: the flag
+# stays clear on some matrices at 10^4, below the 3 x 10^4 from which it is specified, and the
+# reported residual saturates once pivots are clamped.
+SWEEP_SEEDS = range(4)
+PIVOT_MIN = 0x0004
+FLAG_OVER = pytest.mark.xfail(strict=True, reason="residual below 2^-3 at condition 10^4")
+SATURATED = pytest.mark.xfail(strict=True, reason="reported residual saturates at 2^7")
+
+
+def sweep(condition):
+    for seed in SWEEP_SEEDS:
+        gram, beta = swept_matrix(condition, seed)
+        request = make_request(gram, beta)
+        yield request, inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+
+
+@pytest.mark.parametrize("condition", [1.5, 10, 30, 100])
+def test_entry_and_diagonal_error(condition):
+    for request, result in sweep(condition):
+        entry, diag, _, _ = errors(request, result)
+        assert entry.max() <= ENTRY_BOUND
+        assert diag.max() <= DIAG_BOUND
+
+
+@pytest.mark.parametrize("condition", [10, 100, 1000])
+def test_residual_below_bound(condition):
+    for _, result in sweep(condition):
+        assert result["ill_conditioned"] == 0
+        assert result["singular_count"] == 0
+        assert result["residual"][0] * 2.0 ** (result["residual"][1] - 15) < 2.0**-3
+
+
+@pytest.mark.parametrize("condition", [1.5, 100, 1e4, pytest.param(1e6, marks=SATURATED)])
+def test_residual_against_recomputed(condition):
+    for request, result in sweep(condition):
+        _, _, matrix, model = errors(request, result)
+        shift = np.diag(2.0 ** -np.array(result["f"][:matrix.shape[0]]))
+        equilibrated = shift @ matrix @ shift
+        delivered_x = np.linalg.inv(shift) @ model @ np.linalg.inv(shift)
+        residual = np.eye(matrix.shape[0]) - equilibrated @ delivered_x
+        largest = np.max(np.maximum(np.abs(residual.real), np.abs(residual.imag)))
+        peak = np.max(np.maximum(np.abs(delivered_x.real), np.abs(delivered_x.imag)))
+        reported = result["residual"][0] * 2.0 ** (result["residual"][1] - 15)
+        allowed = largest * 2.0**-4 + 2.0**-14 * matrix.shape[0] * peak
+        assert abs(reported - largest) <= allowed
+
+
+@pytest.mark.parametrize("condition", [pytest.param(1e4, marks=FLAG_OVER), 1e6, 1e8])
+def test_ill_conditioned_flag(condition):
+    for _, result in sweep(condition):
+        assert result["ill_conditioned"] == 1
+
+
+# ----------------------------------------------------------------------------
+# Corner cases
+# ----------------------------------------------------------------------------
+def channel(seed, antennas=64, layers=16):
+    rng = np.random.default_rng(seed)
+    return (rng.normal(size=(antennas, layers)) + 1j * rng.normal(size=(antennas, layers))) / \
+        np.sqrt(2)
+
+
+def test_identical_users_downlink_singular():
+    h = channel(11)
+    h[:, 5] = h[:, 2]
+    request = make_request(h.conj().T @ h, 0.0)
+    result = inv.invert(request, 16, 0x0040, RESID_BOUND)
+    assert result["singular_count"] == 1
+    assert result["ill_conditioned"] == 1
+
+
+def test_identical_users_other_layers():
+    others = [layer for layer in range(16) if layer not in (2, 5)]
+    for seed in (12, 20, 21, 22, 23):
+        h = channel(seed)
+        h[:, 5] = h[:, 2]
+        request = make_request(h.conj().T @ h * 100, 1.0)
+        result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+        assert result["singular_count"] in (0, 1)
+        entry, _, _, _ = errors(request, result)
+        assert entry[np.ix_(others, others)].max() <= ENTRY_BOUND
+
+
+def test_uplink_layer_scales_and_inactive_layers():
+    h = channel(13)
+    rng = np.random.default_rng(13)
+    scales = [int(value) for value in rng.integers(0x0400, 0x9000, 16)]
+    request = make_request(h.conj().T @ h * 300, 1.0, num_layers=11, scales=scales)
+    result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+    entry, diag, _, _ = errors(request, result)
+    assert entry.max() <= ENTRY_BOUND
+    assert diag.max() <= DIAG_BOUND
+    for p in range(16):
+        if p < 11:
+            assert 1 << 13 <= result["x"][p][p][0] < 1 << 15
+        else:
+            assert result["row_exp"][p] == 0 and result["diag"][p] == (0, 0)
+            assert all(result["x"][q][p] == (0, 0) for q in range(16))
+
+
+def test_small_build():
+    h = channel(14, 32, 8)
+    request = make_request(h.conj().T @ h * 50, 1.0, num_layers=8, size=8)
+    result = inv.invert(request, 8, PIVOT_MIN, RESID_BOUND)
+    entry, diag, _, _ = errors(request, result, size=8)
+    assert entry.max() <= ENTRY_BOUND
+    assert diag.max() <= DIAG_BOUND
+
+
+def test_helpers():
+    assert inv.bits(0) == 1 and inv.bits(-1) == 1 and inv.bits(1) == 2 and inv.bits(-2) == 2
+    assert inv.bits((32767, -32768)) == 16
+    assert inv.ufl(1 << 16, 16) == (0x8000, 0)
+    assert inv.ufl(0x1FFFF, 16) == (0x8000, 1)
+    assert inv.ufl(0, 5) == (0, 0)
+    assert inv.scale16(-70000, 0) == -32767
+    assert inv.ufloat_greater((0x8000, -4), (0xFFFF, -5))
+    assert not inv.ufloat_greater((0, 0), (0, 0))

@@ -1,0 +1,7 @@
+--timescale 1ps/1ps
+-f rtl/common/macros.f
+-f rtl/zm_files.f
+-f rtl/zm_checkers.f
+-f dv/bfm/bfm.f
++incdir+dv/tb/top
+dv/tb/top/tb_zm_top.sv
