@@ -15,7 +15,11 @@ export FLOW_HOME
 
 all: ci
 
-ci: lint elab test
+ci:
+	$(MAKE) lint
+	$(MAKE) -j2 elab
+	$(MAKE) test
+	$(MAKE) mutants
 
 # ----------------------------------------------------------------------------
 # Lint
