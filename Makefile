@@ -11,6 +11,8 @@ FLOW_HOME ?= /opt/orfs/flow
 
 export FLOW_HOME
 
+MAKEFLAGS += --no-print-directory
+
 .PHONY: all ci lint elab test test-model test-rtl test-long mutants clean
 
 all: ci
