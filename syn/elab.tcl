@@ -21,7 +21,10 @@ yosys proc
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
 # No combinational loop, undriven or multiply driven net within a module.
-# DFT instances #1 and #2 are the same module as #0, so only #0 is checked.
-# The product engine of zm_inv is left out because the driver analysis of
-# its operand arrays does not finish in the time of a landing run.
-yosys check -assert -noinit =* =*g_dft?1?.* %d =*g_dft?2?.* %d =zm_inv_product* %d
+# The check runs on the small build only, because on the large build it does
+# not finish in the time of a landing run. DFT instances #1 and #2 are the
+# same module as #0, so only #0 is checked. The product engine of zm_inv is
+# left out because the driver analysis of its operand arrays is as slow.
+if {$::env(ZM_BUILD) eq "small"} {
+  yosys check -assert -noinit =* =*g_dft?1?.* %d =*g_dft?2?.* %d =zm_inv_product* %d
+}

@@ -62,7 +62,7 @@ specification.
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and slang on both builds,
 waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab` (Yosys elaboration of both
-builds with latch, loop and driver checks), `make test` (the model self-tests with pytest, then
+builds with a latch check on both and loop and driver checks on the small build), `make test` (the model self-tests with pytest, then
 every testbench in `dv/tb/*/tests.list` with Verilator, random initial state and assertions on)
 and `make mutants` (the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a
 copy and run against its test). `.ci/run` installs the Python packages and runs it.
@@ -94,7 +94,7 @@ accuracy, iteration gain, precoder sum rate) has been measured, and nothing has 
 | Neumann inversion mode not built | zm_inv runs the exact mode only |
 | No synthesis or layout | `make synth` and `make pnr` do not exist yet; no timing figure is claimed |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
-| `make elab` checks per module | The flattened large build does not fit in memory, so combinational loops across module boundaries are not checked. The driver and loop check leaves out the zm_inv product engine, whose analysis does not finish within a landing run, and DFT instances #1 and #2, which are the same module as #0. The latch check covers everything |
+| `make elab` is partial | The flattened large build does not fit in memory, so the design is elaborated with its hierarchy and combinational loops across module boundaries are not checked. Both builds are elaborated and checked for latches. The driver and loop check (Yosys `check`) runs on the small build only, because on the large build it does not finish within a landing run, and it leaves out the zm_inv product engine for the same reason and DFT instances #1 and #2, which are the same module as #0 |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Two model self-tests are expected failures | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py` |
