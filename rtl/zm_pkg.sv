@@ -293,6 +293,103 @@ package zm_pkg;
   } llr_beat_t;
 
   // --------------------------------------------------------------------------
+  // Slot store views
+  // --------------------------------------------------------------------------
+  // A slot's granule index counts 4-subcarrier units from subcarrier 0, so a
+  // job's granule g sits at 3 * prb_start + g (granule 4) or
+  // 3 * (prb_start + g) (granule 12), and jobs of one slot never share one
+  localparam int unsigned SlotGranules   = NumSubcarrier / 4;
+  localparam int unsigned SampleGroups   = MaxAnt / AntPerBeat;
+  localparam int unsigned SampleGroupWidth = $clog2(SampleGroups);
+
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [ScWidth-1:0]     subcarrier;
+  } slot_row_addr_t;
+
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [ScWidth-1:0]     subcarrier;
+    logic [SampleGroupWidth-1:0] group;
+  } slot_beat_addr_t;
+
+  typedef struct packed {
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [PrbWidth-1:0]    prb;
+  } slot_exp_addr_t;
+
+  // mf of one RE: layer p is m_p * 2^(exp - 15)
+  typedef struct packed {
+    logic signed [7:0]      exp;
+    cplx16_t [MaxLayer-1:0] layer;
+  } mf_word_t;
+
+  // Soft-symbol means of one RE in the frequency domain, Q4.12
+  typedef struct packed {cplx16_t [MaxLayer-1:0] layer;} soft_word_t;
+
+  localparam int unsigned SlotRowAddrWidth  = $bits(slot_row_addr_t);
+  localparam int unsigned SlotBeatAddrWidth = $bits(slot_beat_addr_t);
+  localparam int unsigned SlotExpAddrWidth  = $bits(slot_exp_addr_t);
+  localparam int unsigned MfWordWidth       = $bits(mf_word_t);
+  localparam int unsigned SoftWordWidth     = $bits(soft_word_t);
+
+  // --------------------------------------------------------------------------
+  // Scheduler and equalizer records
+  // --------------------------------------------------------------------------
+  // Inverses of one job's granules, announced before its Gram request
+  typedef struct packed {
+    logic [TagWidth-1:0]      tag;
+    logic                     buffer;
+    logic [1:0]               pass;
+    waveform_e                waveform;
+    logic [LayerCntWidth-1:0] num_layers;
+    logic [3:0]               granule;
+    logic [PrbWidth-1:0]      prb_start;
+    logic [PrbWidth-1:0]      prb_count;
+    logic [MaxLayer-1:0][15:0] layer_scale;
+  } weight_job_t;
+
+  // Per-job figures once every granule of the job is in the weight bank
+  typedef struct packed {
+    logic [TagWidth-1:0]        tag;
+    logic                       buffer;
+    logic [1:0]                 pass;
+    logic [15:0]                singular_count;
+    logic [15:0]                residual_count;
+    logic [15:0]                fallback_count;
+    logic [MaxLayer-1:0][15:0]  kappa;
+    logic [MaxLayer-1:0][15:0]  gamma;
+    logic [MaxLayer-1:0][15:0]  sinr_log2;
+  } weight_stats_t;
+
+  // One job on one symbol in one pass
+  typedef struct packed {
+    logic [TagWidth-1:0]      tag;
+    logic                     buffer;
+    logic [SymbolWidth-1:0]   symbol;
+    logic [1:0]               pass;
+    logic                     final_pass;
+    logic                     erasure;
+    waveform_e                waveform;
+    logic [LayerCntWidth-1:0] num_layers;
+    logic [3:0]               granule;
+    logic [PrbWidth-1:0]      prb_start;
+    logic [PrbWidth-1:0]      prb_count;
+    logic [MaxLayer*4-1:0]    modulation;
+  } eq_cmd_t;
+
+  // The equalizer has read every slot-store row of one command
+  typedef struct packed {
+    logic [TagWidth-1:0]    tag;
+    logic                   buffer;
+    logic [SymbolWidth-1:0] symbol;
+    logic [1:0]             pass;
+  } eq_done_t;
+
+  // --------------------------------------------------------------------------
   // AXI read and write clients
   // --------------------------------------------------------------------------
   typedef enum logic [2:0] {
