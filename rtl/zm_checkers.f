@@ -5,6 +5,7 @@ rtl/if/zm_mem_checker.sv
 -f rtl/demap/demap_checkers.f
 -f rtl/dma_regs/dma_regs_checkers.f
 -f rtl/inv/inv_checkers.f
+-f rtl/ingest/ingest_checkers.f
 -f rtl/gram/gram_checkers.f
 -f rtl/mf/mf_checkers.f
 -f rtl/prec/prec_checkers.f

@@ -4,6 +4,7 @@
 -f rtl/demap/demap.f
 -f rtl/dma_regs/dma_regs.f
 -f rtl/inv/inv.f
+-f rtl/ingest/ingest.f
 -f rtl/gram/gram.f
 -f rtl/mf/mf.f
 -f rtl/prec/prec.f

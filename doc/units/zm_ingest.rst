@@ -24,7 +24,9 @@ built from ``zm_ram_1r1w`` wrappers.
 The unit has three modules below ``zm_ingest``: ``zm_ingest_frame`` (framing,
 binding, credits and events), ``zm_ingest_store`` (banks, exponent store and
 ports) and ``zm_ingest_read_mux`` (the registered region select of a read
-port). Types and constants are in ``zm_ingest_pkg``.
+port). The slot binding records are in ``zm_ingest_pkg``, and the store
+addresses and the mf and soft-symbol words are the slot store views of
+``zm_pkg``, which zm_mf and the later units use as well.
 
 2. Ports
 ========
@@ -47,10 +49,10 @@ Port                   Direction    Type                                 Use
 ``symbol_done``        output       ``region_t``                         Its buffer and symbol
 ``slot_event_valid``   output       ``logic``                            Slot outcome
 ``slot_event``         output       ``slot_event_t``                     Kind, buffer and slot number
-``ant_rd``             responder    19-bit address, 576-bit data         Antenna samples and exponents of one group
+``ant_rd``             responder    19-bit address, 512-bit data         Antenna samples of one group
 ``exp_rd``             responder    14-bit address, 256-bit data         Exponents of all antennas of one PRB
-``mf_wr``              responder    17-bit address, ``MF_WIDTH`` data    mf write
-``mf_rd``              responder    17-bit address, ``MF_WIDTH`` data    mf read
+``mf_wr``              responder    17-bit address, 520-bit data         mf write
+``mf_rd``              responder    17-bit address, 520-bit data         mf read
 ``soft_wr``            responder    17-bit address, 512-bit data         Soft-symbol write
 ``soft_rd``            responder    17-bit address, 512-bit data         Soft-symbol read
 =====================  ===========  ===================================  ===============================================
@@ -63,24 +65,24 @@ Parameter           Default   Meaning
 ``NUM_ANT``         64        Antennas, 64 (large build) or 32 (small build)
 ``NUM_SUBCARRIER``  3276      Subcarriers per group. Smaller multiples of 12 shrink the store
                               and the framing for simulation only
-``MF_WIDTH``        608       Width of the mf field of a row
 ==================  ========  ==============================================================
 
 Let A = ``NUM_ANT``/16 be the number of groups and N = ``NUM_SUBCARRIER`` the
 number of subcarriers. The small records are listed below, most significant
 field first.
 
-==================  ==============================================================================
-Type                Fields
-==================  ==============================================================================
-``slot_query_t``    ``slot_num`` (8)
-``slot_answer_t``   ``accept`` (1), ``buffer`` (1)
-``region_t``        ``buffer`` (1), ``symbol`` (4)
-``slot_event_t``    ``kind`` (2), ``buffer`` (1), ``slot_num`` (8)
-``ant_addr_t``      ``buffer`` (1), ``symbol`` (4), ``subcarrier`` (12), ``group`` (2)
-``row_addr_t``      ``buffer`` (1), ``symbol`` (4), ``subcarrier`` (12)
-``exp_addr_t``      ``buffer`` (1), ``symbol`` (4), ``prb`` (9)
-==================  ==============================================================================
+==================================  ==============================================================
+Type                                Fields
+==================================  ==============================================================
+``slot_query_t``                    ``slot_num`` (8)
+``slot_answer_t``                   ``accept`` (1), ``buffer`` (1)
+``region_t``                        ``buffer`` (1), ``symbol`` (4)
+``slot_event_t``                    ``kind`` (2), ``buffer`` (1), ``slot_num`` (8)
+``zm_pkg::slot_beat_addr_t``        ``buffer`` (1), ``symbol`` (4), ``subcarrier`` (12),
+                                    ``group`` (2)
+``zm_pkg::slot_row_addr_t``         ``buffer`` (1), ``symbol`` (4), ``subcarrier`` (12)
+``zm_pkg::slot_exp_addr_t``         ``buffer`` (1), ``symbol`` (4), ``prb`` (9)
+==================================  ==============================================================
 
 The ``query`` beat has ``last`` set, and the ``last`` of ``answer`` is ignored.
 
@@ -100,15 +102,15 @@ Field               Bits        Contents
 ==================  ==========  ======================================================
 Antenna group g     512         Beat of group g for subcarrier k, as received
 (g = 0 .. A-1)
-mf                  608         Layer p in bits 32p+31:32p as ``cplx16_t``, and its
-                                6-bit exponent in bits 512+6p+5:512+6p
-Soft symbols        512         Layer p in bits 32p+31:32p as ``cplx16_t``
+mf                  520         ``zm_pkg::mf_word_t``, layer p in bits 32p+31:32p as
+                                ``cplx16_t`` and the signed exponent in bits 519:512
+Soft symbols        512         ``zm_pkg::soft_word_t``, layer p in bits 32p+31:32p
+                                as ``cplx16_t``
 ==================  ==========  ======================================================
 
 In the antenna field, lane a (bits 32a+31:32a) is antenna 16g+a with I in the
 low half. The store keeps the mf and soft-symbol words as written and does not
-interpret them. With ``MF_WIDTH`` set to another width, the mf field is that
-wide and is stored the same way.
+interpret them.
 
 3.2 Exponent store
 ------------------
@@ -132,14 +134,13 @@ a synthesis run.
 Bank               Words x bits     Macro                 Count   Per build
 =================  ===============  ====================  ======  =======================
 Antenna group      3,276 x 512      fakeram7_256x256      26      28 A banks
-mf (608 bits)      3,276 x 608      fakeram7_256x256      39      28 banks
-mf (520 bits)      3,276 x 520      fakeram7_2048x39      28      28 banks
+mf                 3,276 x 520      fakeram7_2048x39      28      28 banks
 Soft symbols       3,276 x 512      fakeram7_256x256      26      28 banks
 Exponent group     7,644 x 64       fakeregfile_128x64    60      A banks
 =================  ===============  ====================  ======  =======================
 
-With a 608-bit mf field the large build uses 4,972 macros (15.6 mm^2 with
-halo) and the small build 3,396 macros (10.8 mm^2).
+The large build uses 4,664 macros (15.3 mm^2 with halo) and the small build
+3,088 macros (10.5 mm^2).
 
 4. Antenna stream
 =================
@@ -235,21 +236,22 @@ All addresses are the packed records of section 2 with b the buffer, s the
 symbol (0 to 13), k the subcarrier (0 to N-1), g the group (0 to A-1) and p the
 PRB (0 to N/12-1). The data of each port is given below.
 
-===========  ==============  ===================================================================
-Port         Address         Data
-===========  ==============  ===================================================================
-``ant_rd``   ``ant_addr_t``  Bits 511:0 the antenna word of group g in row k of region (b, s),
-                             bits 575:512 the exponent word of group g and PRB floor(k/12)
-``exp_rd``   ``exp_addr_t``  Exponent word of group g in bits 64g+63:64g, zero for g >= A
-``mf_wr``    ``row_addr_t``  mf word written to row k of region (b, s)
-``mf_rd``    ``row_addr_t``  mf word of row k of region (b, s)
-``soft_wr``  ``row_addr_t``  Soft-symbol word written to row k of region (b, s)
-``soft_rd``  ``row_addr_t``  Soft-symbol word of row k of region (b, s)
-===========  ==============  ===================================================================
+===========  ======================  ===========================================================
+Port         Address                 Data
+===========  ======================  ===========================================================
+``ant_rd``   ``slot_beat_addr_t``    Antenna word of group g in row k of region (b, s)
+``exp_rd``   ``slot_exp_addr_t``     Exponent word of group g and PRB p in bits 64g+63:64g,
+                                     zero for g >= A
+``mf_wr``    ``slot_row_addr_t``     ``mf_word_t`` written to row k of region (b, s)
+``mf_rd``    ``slot_row_addr_t``     ``mf_word_t`` of row k of region (b, s)
+``soft_wr``  ``slot_row_addr_t``     ``soft_word_t`` written to row k of region (b, s)
+``soft_rd``  ``slot_row_addr_t``     ``soft_word_t`` of row k of region (b, s)
+===========  ======================  ===========================================================
 
-The unit computes floor(k/12) as floor(floor(k/4) x 683 / 2048), which is exact
-for every k below 3,276. The read ports take only reads and the write ports
-only writes. A request of the wrong kind is never granted and is flagged by the
+zm_mf reads the sample beats of an RE through ``ant_rd`` and the exponents of
+its PRB once through ``exp_rd``, so the antenna port carries no exponents. In
+the exponent word, antenna a's exponent is in bits 4a+3:4a. The read ports
+take only reads and the write ports only writes. A request of the wrong kind is never granted and is flagged by the
 checker, as is an address outside the ranges above.
 
 5.2 Grants
@@ -264,8 +266,6 @@ Case                           Outcome
 ``ant_rd`` or ``exp_rd`` of a  Not granted while the region's released bit is set, or while
 region                         the region is open for writing (its first beat written and its
                                ``symbol_done`` not yet raised)
-``exp_rd`` and ``ant_rd``      ``exp_rd`` is granted and ``ant_rd`` waits, because both use
-                               the one read port of the exponent store
 ``mf_wr`` and ``mf_rd`` on     ``mf_wr`` is granted and ``mf_rd`` waits
 one region
 ``soft_wr`` and ``soft_rd``    ``soft_wr`` is granted and ``soft_rd`` waits
@@ -329,8 +329,7 @@ and the timing checks of the case. A small scheduler model in the testbench
 answers each query after a random delay and issues each planned release a
 given number of cycles after a given count of ``symbol_done`` events. After
 the stream the testbench reads back every region that it holds through
-``ant_rd`` and ``exp_rd``, with random idle cycles on both ports so that the
-exponent port often takes the shared exponent read port. A Python model of
+``ant_rd`` and ``exp_rd``, with random idle cycles on both ports. A Python model of
 sections 4 and 6 runs the same stream and answers, and the check script
 compares the queries, slot events and ``symbol_done`` events in order and
 every row and exponent word read back with the model. It also applies the

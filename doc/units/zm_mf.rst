@@ -43,7 +43,7 @@ Port         Direction   Type                   Use
 ``rst_n``    input       ``logic``              Synchronous active-low reset
 ``req``      sink        ``mf_req_t``           One job on one symbol
 ``slot_rd``  requester   19-bit address, 512    Sample beats from the slot store
-``exp_rd``   requester   13-bit address, 256    Antenna exponents per PRB and symbol
+``exp_rd``   requester   14-bit address, 256    Antenna exponents per PRB and symbol
 ``chan_rd``  requester   15-bit address, 2,048  Channel store words of C
 ``mf_wr``    requester   17-bit address, 520    mf words into slot-store rows
 ``done``     source      ``mf_done_t``          One beat per request, in request order
@@ -83,17 +83,19 @@ granted the request's last write. Requests complete in order.
 ---------------
 
 The unit addresses the stores as given in the next table, with b the buffer,
-s the symbol, k the subcarrier (0 to 3,275), r = b * 14 + s, A = NUM_ANT/16
-sample beats per RE and W = NUM_ANT/4 channel store words per granule.
+s the symbol, k the subcarrier (0 to 3,275), g the sample beat (0 to A-1 with
+A = NUM_ANT/16) and W = NUM_ANT/4 channel store words per granule. The slot
+store addresses are the slot store views of ``zm_pkg``, written as their
+fields, most significant first.
 
 =============  ===========================================  ==================================================
 Store          Address                                      Word
 =============  ===========================================  ==================================================
-Slot store     (r * 3276 + k) * A + g                       Antennas 16g to 16g+15 of the RE, antenna 16g+i in
-               (read)                                       bits 32i+31 to 32i as ``cplx16_t``
-Exponents      r * 273 + prb                                Antenna a's 4-bit exponent in bits 4a+3 to 4a
+Slot store     ``slot_beat_addr_t`` {b, s, k, g}            Antennas 16g to 16g+15 of the RE, antenna 16g+i in
+(read)                                                      bits 32i+31 to 32i as ``cplx16_t``
+Exponents      ``slot_exp_addr_t`` {b, s, floor(k / 12)}    Antenna a's 4-bit exponent in bits 4a+3 to 4a
 Channel store  (b * 819 + floor(k / granule)) * W + j       zm_gram's layout, antennas 4j to 4j+3
-Slot store     r * 3276 + k                                 mf word, section 3.3
+Slot store     ``slot_row_addr_t`` {b, s, k}                ``mf_word_t``, section 3.3
 (write)
 =============  ===========================================  ==================================================
 
@@ -106,10 +108,10 @@ slot, so zm_gram must be given ``first_granule`` = 12 * ``prb_start`` /
 
 The mf word is 520 bits. Layer p is in bits 32p+31 to 32p as ``cplx16_t``
 (real part low), and bits 519 to 512 hold the signed exponent exp_mf of the
-RE, so that mf_p = m_p * 2^(exp_mf - 15). Layers at or above ``NUM_LAYER`` are
-zero, and layers at or above the job's layer count are zero because their C is
-zero. The slot store places the word at the start of the RE's row, over
-samples that the unit has already read.
+RE, so that mf_p = m_p * 2^(exp_mf - 15). This is ``zm_pkg::mf_word_t``.
+Layers at or above ``NUM_LAYER`` are zero, and layers at or above the job's
+layer count are zero because their C is zero. The slot store keeps the word in
+the mf field of the RE's row, beside the samples.
 
 3.4 Channel store
 -----------------
@@ -271,5 +273,6 @@ Cycles per RE          32/8   4       1.99 (``-k mf_perf_small``)
 =====================  =====  ======  ==================================
 
 The largest error across the unit tests was 0.95 of the bound. The slot store
-and the exponent store are not yet built, so their views in section 3.2 are
-checked only against the testbench's models.
+and the exponent store are zm_ingest's, and the unit tests check the views of
+section 3.2 against the testbench's models of them. No test yet runs zm_mf
+against zm_ingest.

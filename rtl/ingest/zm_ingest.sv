@@ -7,8 +7,7 @@ module zm_ingest
   import zm_ingest_pkg::*;
 #(
     parameter int unsigned NUM_ANT        = 64,
-    parameter int unsigned NUM_SUBCARRIER = NumSubcarrier,
-    parameter int unsigned MF_WIDTH       = MfWidth
+    parameter int unsigned NUM_SUBCARRIER = NumSubcarrier
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,8 +70,7 @@ module zm_ingest
 
   zm_ingest_store #(
       .NUM_ANT       (NUM_ANT),
-      .NUM_SUBCARRIER(NUM_SUBCARRIER),
-      .MF_WIDTH      (MF_WIDTH)
+      .NUM_SUBCARRIER(NUM_SUBCARRIER)
   ) u_store (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -43,35 +43,35 @@ module zm_ingest_frame
     ST_WRITE   = 3'd5
   } state_e;
 
-  state_e                       state;
-  ul_beat_t                     hold_beat;
-  logic                         hold_last;
-  logic                         buffer_q;
-  logic     [ SlotNumWidth-1:0] slot_num_q;
-  logic     [  RegionWidth-1:0] region_q;
-  logic     [  SymbolWidth-1:0] symbol_q;
-  logic     [   GroupWidth-1:0] group_q;
-  logic     [      ScWidth-1:0] subcarrier_q;
-  logic     [     PrbWidth-1:0] prb_q;
-  logic     [              3:0] prb_offset_q;
-  logic     [ExpIndexWidth-1:0] exp_base_q;
-  logic                         region_held_q;
-  logic     [    NumRegion-1:0] released_q;
+  state_e                          state;
+  ul_beat_t                        hold_beat;
+  logic                            hold_last;
+  logic                            buffer_q;
+  logic     [    SlotNumWidth-1:0] slot_num_q;
+  logic     [     RegionWidth-1:0] region_q;
+  logic     [     SymbolWidth-1:0] symbol_q;
+  logic     [SampleGroupWidth-1:0] group_q;
+  logic     [         ScWidth-1:0] subcarrier_q;
+  logic     [        PrbWidth-1:0] prb_q;
+  logic     [                 3:0] prb_offset_q;
+  logic     [   ExpIndexWidth-1:0] exp_base_q;
+  logic                            region_held_q;
+  logic     [       NumRegion-1:0] released_q;
 
-  ul_beat_t                     beat;
-  logic                         beat_last;
-  logic                         beat_valid;
-  logic                         symbol_start;
-  logic                         region_free;
-  logic                         take;
-  logic                         error_start;
-  logic                         error_last;
-  logic                         error;
-  logic                         store;
-  logic                         group_end;
-  logic                         symbol_end;
-  logic                         new_slot;
-  logic     [  RegionWidth-1:0] release_index;
+  ul_beat_t                        beat;
+  logic                            beat_last;
+  logic                            beat_valid;
+  logic                            symbol_start;
+  logic                            region_free;
+  logic                            take;
+  logic                            error_start;
+  logic                            error_last;
+  logic                            error;
+  logic                            store;
+  logic                            group_end;
+  logic                            symbol_end;
+  logic                            new_slot;
+  logic     [     RegionWidth-1:0] release_index;
 
   // --------------------------------------------------------------------------
   // Beat under test
@@ -93,7 +93,7 @@ module zm_ingest_frame
   assign error        = take && (error_start || error_last);
   assign store        = take && !error;
   assign group_end    = subcarrier_q == ScWidth'(NUM_SUBCARRIER - 1);
-  assign symbol_end   = group_end && group_q == GroupWidth'(NumGroup - 1);
+  assign symbol_end   = group_end && group_q == SampleGroupWidth'(NumGroup - 1);
 
   // --------------------------------------------------------------------------
   // Handshakes

@@ -9,35 +9,35 @@ module zm_ingest_frame_checker
     parameter int unsigned NUM_ANT        = 64,
     parameter int unsigned NUM_SUBCARRIER = NumSubcarrier
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      ul_valid,
-    input logic                      ul_ready,
-    input logic                      ul_misframed,
-    input logic                      writing,
-    input logic                      waiting,
-    input logic                      discarding,
-    input logic                      symbol_start,
-    input logic    [RegionWidth-1:0] region,
-    input logic                      release_valid,
-    input region_t                   release_region,
-    input logic                      write_valid,
-    input logic    [ GroupWidth-1:0] write_group,
-    input logic    [    ScWidth-1:0] write_subcarrier,
-    input logic    [RegionWidth-1:0] write_region,
-    input logic                      symbol_done_valid,
-    input logic                      corrupt_event
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ul_valid,
+    input logic                           ul_ready,
+    input logic                           ul_misframed,
+    input logic                           writing,
+    input logic                           waiting,
+    input logic                           discarding,
+    input logic                           symbol_start,
+    input logic    [     RegionWidth-1:0] region,
+    input logic                           release_valid,
+    input region_t                        release_region,
+    input logic                           write_valid,
+    input logic    [SampleGroupWidth-1:0] write_group,
+    input logic    [         ScWidth-1:0] write_subcarrier,
+    input logic    [     RegionWidth-1:0] write_region,
+    input logic                           symbol_done_valid,
+    input logic                           corrupt_event
 );
 
   localparam int unsigned NumGroup = NUM_ANT / AntPerBeat;
 
-  logic [  NumRegion-1:0] released;
-  logic                   open_valid;
-  logic [RegionWidth-1:0] open_region;
-  logic [ GroupWidth-1:0] last_group;
-  logic [    ScWidth-1:0] last_subcarrier;
-  logic                   first_write;
-  logic [RegionWidth-1:0] release_index;
+  logic [       NumRegion-1:0] released;
+  logic                        open_valid;
+  logic [     RegionWidth-1:0] open_region;
+  logic [SampleGroupWidth-1:0] last_group;
+  logic [         ScWidth-1:0] last_subcarrier;
+  logic                        first_write;
+  logic [     RegionWidth-1:0] release_index;
 
   assign first_write = write_valid && write_group == '0 && write_subcarrier == '0;
   assign release_index = release_region.buffer ?
@@ -106,7 +106,7 @@ module zm_ingest_frame_checker
 
   a_symbol_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      symbol_done_valid |-> write_valid && write_group == GroupWidth'(NumGroup - 1) &&
+      symbol_done_valid |-> write_valid && write_group == SampleGroupWidth'(NumGroup - 1) &&
       write_subcarrier == ScWidth'(NUM_SUBCARRIER - 1))
   else $error("zm_ingest: symbol reported before its last beat");
 

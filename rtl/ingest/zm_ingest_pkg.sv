@@ -1,5 +1,5 @@
 // ============================================================================
-// zm_ingest_pkg.sv : slot store addresses and slot binding records
+// zm_ingest_pkg.sv : slot store geometry and slot binding records
 // ============================================================================
 
 package zm_ingest_pkg;
@@ -11,37 +11,9 @@ package zm_ingest_pkg;
   // --------------------------------------------------------------------------
   localparam int unsigned NumRegion = NumSlotBuf * NumSymbol;
   localparam int unsigned RegionWidth = $clog2(NumRegion);
-  localparam int unsigned MaxGroup = MaxAnt / AntPerBeat;
-  localparam int unsigned GroupWidth = $clog2(MaxGroup);
   localparam int unsigned GroupExpWidth = AntPerBeat * BfpExpWidth;
-  localparam int unsigned AntReadWidth = AxisWidth + GroupExpWidth;
   localparam int unsigned ExpReadWidth = MaxAnt * BfpExpWidth;
-  localparam int unsigned SoftWidth = MaxLayer * CplxWidth;
-  localparam int unsigned MfExpWidth = 6;
-  localparam int unsigned MfWidth = MaxLayer * (CplxWidth + MfExpWidth);
   localparam int unsigned ExpIndexWidth = $clog2(NumRegion * NumPrb);
-
-  // --------------------------------------------------------------------------
-  // Port addresses
-  // --------------------------------------------------------------------------
-  typedef struct packed {
-    logic                   buffer;
-    logic [SymbolWidth-1:0] symbol;
-    logic [ScWidth-1:0]     subcarrier;
-    logic [GroupWidth-1:0]  group;
-  } ant_addr_t;
-
-  typedef struct packed {
-    logic                   buffer;
-    logic [SymbolWidth-1:0] symbol;
-    logic [ScWidth-1:0]     subcarrier;
-  } row_addr_t;
-
-  typedef struct packed {
-    logic                   buffer;
-    logic [SymbolWidth-1:0] symbol;
-    logic [PrbWidth-1:0]    prb;
-  } exp_addr_t;
 
   // --------------------------------------------------------------------------
   // Slot binding and credits
@@ -75,13 +47,13 @@ package zm_ingest_pkg;
   // One accepted beat on its way into the store
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [RegionWidth-1:0]   region;
-    logic [GroupWidth-1:0]    group;
-    logic [ScWidth-1:0]       subcarrier;
-    logic                     exp_write;
-    logic [ExpIndexWidth-1:0] exp_index;
-    logic [GroupExpWidth-1:0] exponent;
-    logic [AxisWidth-1:0]     data;
+    logic [RegionWidth-1:0]      region;
+    logic [SampleGroupWidth-1:0] group;
+    logic [ScWidth-1:0]          subcarrier;
+    logic                        exp_write;
+    logic [ExpIndexWidth-1:0]    exp_index;
+    logic [GroupExpWidth-1:0]    exponent;
+    logic [AxisWidth-1:0]        data;
   } beat_write_t;
 
 endpackage

@@ -7,8 +7,7 @@ module zm_ingest_store
   import zm_ingest_pkg::*;
 #(
     parameter int unsigned NUM_ANT        = 64,
-    parameter int unsigned NUM_SUBCARRIER = NumSubcarrier,
-    parameter int unsigned MF_WIDTH       = MfWidth
+    parameter int unsigned NUM_SUBCARRIER = NumSubcarrier
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,25 +46,25 @@ module zm_ingest_store
   // --------------------------------------------------------------------------
   // Request decode
   // --------------------------------------------------------------------------
-  ant_addr_t                   ant_addr;
-  exp_addr_t                   exp_addr;
-  row_addr_t                   mf_wr_addr;
-  row_addr_t                   mf_rd_addr;
-  row_addr_t                   soft_wr_addr;
-  row_addr_t                   soft_rd_addr;
-  logic      [RegionWidth-1:0] ant_region;
-  logic      [RegionWidth-1:0] exp_region;
-  logic      [RegionWidth-1:0] mf_wr_region;
-  logic      [RegionWidth-1:0] mf_rd_region;
-  logic      [RegionWidth-1:0] soft_wr_region;
-  logic      [RegionWidth-1:0] soft_rd_region;
+  slot_beat_addr_t                   ant_addr;
+  slot_exp_addr_t                    exp_addr;
+  slot_row_addr_t                    mf_wr_addr;
+  slot_row_addr_t                    mf_rd_addr;
+  slot_row_addr_t                    soft_wr_addr;
+  slot_row_addr_t                    soft_rd_addr;
+  logic            [RegionWidth-1:0] ant_region;
+  logic            [RegionWidth-1:0] exp_region;
+  logic            [RegionWidth-1:0] mf_wr_region;
+  logic            [RegionWidth-1:0] mf_rd_region;
+  logic            [RegionWidth-1:0] soft_wr_region;
+  logic            [RegionWidth-1:0] soft_rd_region;
 
-  assign ant_addr = ant_addr_t'(ant_rd.addr);
-  assign exp_addr = exp_addr_t'(exp_rd.addr);
-  assign mf_wr_addr = row_addr_t'(mf_wr.addr);
-  assign mf_rd_addr = row_addr_t'(mf_rd.addr);
-  assign soft_wr_addr = row_addr_t'(soft_wr.addr);
-  assign soft_rd_addr = row_addr_t'(soft_rd.addr);
+  assign ant_addr = slot_beat_addr_t'(ant_rd.addr);
+  assign exp_addr = slot_exp_addr_t'(exp_rd.addr);
+  assign mf_wr_addr = slot_row_addr_t'(mf_wr.addr);
+  assign mf_rd_addr = slot_row_addr_t'(mf_rd.addr);
+  assign soft_wr_addr = slot_row_addr_t'(soft_wr.addr);
+  assign soft_rd_addr = slot_row_addr_t'(soft_rd.addr);
 
   assign ant_region = region_of(ant_addr.buffer, ant_addr.symbol);
   assign exp_region = region_of(exp_addr.buffer, exp_addr.symbol);
@@ -77,12 +76,9 @@ module zm_ingest_store
   // --------------------------------------------------------------------------
   // Grants
   // --------------------------------------------------------------------------
-  // Writes win over reads of the same bank, and the exponent port wins over
-  // the antenna port because both use the one read port of the exponent store.
+  // Writes win over reads of the same bank
   assign exp_rd.gnt = rst_n && exp_rd.req && !exp_rd.write && region_readable(exp_region);
-  assign ant_rd.gnt = rst_n && ant_rd.req && !ant_rd.write && region_readable(
-      ant_region
-  ) && !exp_rd.gnt;
+  assign ant_rd.gnt = rst_n && ant_rd.req && !ant_rd.write && region_readable(ant_region);
   assign mf_wr.gnt = rst_n && mf_wr.req && mf_wr.write;
   assign mf_rd.gnt = rst_n && mf_rd.req && !mf_rd.write &&
       !(mf_wr.gnt && mf_wr_region == mf_rd_region);
@@ -93,27 +89,27 @@ module zm_ingest_store
   // --------------------------------------------------------------------------
   // Accepted requests
   // --------------------------------------------------------------------------
-  logic                   ant_valid1;
-  logic [RegionWidth-1:0] ant_region1;
-  logic [ GroupWidth-1:0] ant_group1;
-  logic [   RowWidth-1:0] ant_row1;
-  logic                   exp_valid1;
-  logic [RegionWidth-1:0] exp_region1;
-  logic [   PrbWidth-1:0] exp_prb1;
-  logic                   mf_wr_valid1;
-  logic [RegionWidth-1:0] mf_wr_region1;
-  logic [   RowWidth-1:0] mf_wr_row1;
-  logic [   MF_WIDTH-1:0] mf_wr_data1;
-  logic                   mf_rd_valid1;
-  logic [RegionWidth-1:0] mf_rd_region1;
-  logic [   RowWidth-1:0] mf_rd_row1;
-  logic                   soft_wr_valid1;
-  logic [RegionWidth-1:0] soft_wr_region1;
-  logic [   RowWidth-1:0] soft_wr_row1;
-  logic [  SoftWidth-1:0] soft_wr_data1;
-  logic                   soft_rd_valid1;
-  logic [RegionWidth-1:0] soft_rd_region1;
-  logic [   RowWidth-1:0] soft_rd_row1;
+  logic                              ant_valid1;
+  logic       [     RegionWidth-1:0] ant_region1;
+  logic       [SampleGroupWidth-1:0] ant_group1;
+  logic       [        RowWidth-1:0] ant_row1;
+  logic                              exp_valid1;
+  logic       [     RegionWidth-1:0] exp_region1;
+  logic       [        PrbWidth-1:0] exp_prb1;
+  logic                              mf_wr_valid1;
+  logic       [     RegionWidth-1:0] mf_wr_region1;
+  logic       [        RowWidth-1:0] mf_wr_row1;
+  mf_word_t                          mf_wr_data1;
+  logic                              mf_rd_valid1;
+  logic       [     RegionWidth-1:0] mf_rd_region1;
+  logic       [        RowWidth-1:0] mf_rd_row1;
+  logic                              soft_wr_valid1;
+  logic       [     RegionWidth-1:0] soft_wr_region1;
+  logic       [        RowWidth-1:0] soft_wr_row1;
+  soft_word_t                        soft_wr_data1;
+  logic                              soft_rd_valid1;
+  logic       [     RegionWidth-1:0] soft_rd_region1;
+  logic       [        RowWidth-1:0] soft_rd_row1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -154,11 +150,11 @@ module zm_ingest_store
   // --------------------------------------------------------------------------
   // Symbol regions
   // --------------------------------------------------------------------------
-  logic [ AxisWidth-1:0] ant_rdata   [NumRegion] [MaxGroup];
-  logic [ AxisWidth-1:0] ant_selected[NumRegion];
-  logic [  MF_WIDTH-1:0] mf_rdata    [NumRegion];
-  logic [ SoftWidth-1:0] soft_rdata  [NumRegion];
-  logic [GroupWidth-1:0] ant_group2;
+  logic [       AxisWidth-1:0] ant_rdata   [NumRegion] [SampleGroups];
+  logic [       AxisWidth-1:0] ant_selected[NumRegion];
+  logic [     MfWordWidth-1:0] mf_rdata    [NumRegion];
+  logic [   SoftWordWidth-1:0] soft_rdata  [NumRegion];
+  logic [SampleGroupWidth-1:0] ant_group2;
 
   always_ff @(posedge clk) ant_group2 <= ant_group1;
 
@@ -169,9 +165,9 @@ module zm_ingest_store
       logic read_hit;
 
       assign write_hit = write_valid && write_beat.region == RegionWidth'(r) &&
-          write_beat.group == GroupWidth'(g);
+          write_beat.group == SampleGroupWidth'(g);
       assign read_hit = ant_valid1 && ant_region1 == RegionWidth'(r) &&
-          ant_group1 == GroupWidth'(g);
+          ant_group1 == SampleGroupWidth'(g);
 
       zm_ram_sp #(
           .DEPTH(NUM_SUBCARRIER),
@@ -187,7 +183,7 @@ module zm_ingest_store
       );
     end
 
-    for (genvar g = NumGroup; g < MaxGroup; g++) begin : g_absent
+    for (genvar g = NumGroup; g < SampleGroups; g++) begin : g_absent
       assign ant_rdata[r][g] = '0;
     end
 
@@ -202,7 +198,7 @@ module zm_ingest_store
 
     zm_ram_sp #(
         .DEPTH(NUM_SUBCARRIER),
-        .WIDTH(MF_WIDTH)
+        .WIDTH(MfWordWidth)
     ) u_mf (
         .clk  (clk),
         .rst_n(rst_n),
@@ -222,7 +218,7 @@ module zm_ingest_store
 
     zm_ram_sp #(
         .DEPTH(NUM_SUBCARRIER),
-        .WIDTH(SoftWidth)
+        .WIDTH(SoftWordWidth)
     ) u_soft (
         .clk  (clk),
         .rst_n(rst_n),
@@ -238,35 +234,27 @@ module zm_ingest_store
   // --------------------------------------------------------------------------
   // Exponent store
   // --------------------------------------------------------------------------
-  logic                     exp_lookup2;
-  logic                     exp_for_ant2;
+  logic                     exp_valid2;
   logic [ExpIndexWidth-1:0] exp_base2;
   logic [     PrbWidth-1:0] exp_prb2;
-  logic [   GroupWidth-1:0] exp_group2;
-  logic [   GroupWidth-1:0] exp_group3;
-  logic [GroupExpWidth-1:0] exp_rdata      [MaxGroup];
+  logic [GroupExpWidth-1:0] exp_rdata      [SampleGroups];
   logic [ ExpReadWidth-1:0] exp_word3;
   logic [ ExpReadWidth-1:0] exp_word4;
   logic                     exp_valid3;
   logic                     exp_valid4;
-  logic [GroupExpWidth-1:0] ant_exp4;
   logic [ ExpAddrWidth-1:0] exp_read_index;
 
-  // Region base and PRB of the antenna read, k / 12 as (k / 4) * 683 / 2048
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      exp_lookup2 <= 1'b0;
+      exp_valid2 <= 1'b0;
     end else begin
-      exp_lookup2 <= exp_valid1 || ant_valid1;
+      exp_valid2 <= exp_valid1;
     end
   end
 
   always_ff @(posedge clk) begin
-    exp_for_ant2 <= !exp_valid1;
-    exp_base2    <= ExpIndexWidth'(exp_valid1 ? exp_region1 : ant_region1) *
-        ExpIndexWidth'(NumPrbParam);
-    exp_prb2 <= exp_valid1 ? exp_prb1 : PrbWidth'(((22'(ant_row1) >> 2) * 22'd683) >> 11);
-    exp_group2 <= ant_group1;
+    exp_base2 <= ExpIndexWidth'(exp_region1) * ExpIndexWidth'(NumPrbParam);
+    exp_prb2  <= exp_prb1;
   end
 
   assign exp_read_index = ExpAddrWidth'(exp_base2 + ExpIndexWidth'(exp_prb2));
@@ -278,21 +266,17 @@ module zm_ingest_store
     ) u_exp (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (write_valid && write_beat.exp_write && write_beat.group == GroupWidth'(g)),
+        .wr_en  (write_valid && write_beat.exp_write && write_beat.group == SampleGroupWidth'(g)),
         .wr_addr(ExpAddrWidth'(write_beat.exp_index)),
         .wr_data(write_beat.exponent),
-        .rd_en  (exp_lookup2),
+        .rd_en  (exp_valid2),
         .rd_addr(exp_read_index),
         .rd_data(exp_rdata[g])
     );
   end
 
-  for (genvar g = NumGroup; g < MaxGroup; g++) begin : g_exp_absent
+  for (genvar g = NumGroup; g < SampleGroups; g++) begin : g_exp_absent
     assign exp_rdata[g] = '0;
-  end
-
-  always_ff @(posedge clk) begin
-    exp_group3 <= exp_group2;
   end
 
   always_comb begin
@@ -307,14 +291,13 @@ module zm_ingest_store
       exp_valid3 <= 1'b0;
       exp_valid4 <= 1'b0;
     end else begin
-      exp_valid3 <= exp_lookup2 && !exp_for_ant2;
+      exp_valid3 <= exp_valid2;
       exp_valid4 <= exp_valid3;
     end
   end
 
   always_ff @(posedge clk) begin
     exp_word4 <= exp_word3;
-    ant_exp4  <= exp_rdata[exp_group3];
   end
 
   assign exp_rd.rvalid = exp_valid4;
@@ -363,10 +346,10 @@ module zm_ingest_store
   );
 
   assign ant_rd.rvalid = ant_valid4;
-  assign ant_rd.rdata  = AntReadWidth'({ant_exp4, ant_data4});
+  assign ant_rd.rdata  = ant_data4;
 
   zm_ingest_read_mux #(
-      .WIDTH(MF_WIDTH)
+      .WIDTH(MfWordWidth)
   ) u_mf_mux (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -378,7 +361,7 @@ module zm_ingest_store
   );
 
   zm_ingest_read_mux #(
-      .WIDTH(SoftWidth)
+      .WIDTH(SoftWordWidth)
   ) u_soft_mux (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -39,8 +39,6 @@ module zm_mf_fetch #(
 
   localparam int unsigned Words = NUM_ANT / RowsPerWord;
   localparam int unsigned WordWidth = $clog2(Words);
-  localparam int unsigned BeatsPerRe = NUM_ANT / AntPerBeat;
-  localparam int unsigned BeatShift = $clog2(BeatsPerRe);
   // Deep enough for full rate with up to four cycles of store read latency
   localparam int unsigned ChanDepth = 8;
   localparam int unsigned SampleDepth = 4;
@@ -50,14 +48,12 @@ module zm_mf_fetch #(
   // --------------------------------------------------------------------------
   // Request intake
   // --------------------------------------------------------------------------
-  mf_req_t       request;
-  logic          active;
-  logic          accept;
-  logic          masked_in;
-  logic    [4:0] symbol_index;
+  mf_req_t request;
+  logic    active;
+  logic    accept;
+  logic    masked_in;
 
   assign request            = req.data;
-  assign symbol_index       = {4'd0, request.buffer} * 5'd14 + 5'(request.symbol);
   assign masked_in          = request.symbol_mask[request.symbol];
   assign req.ready          = rst_n && !active && order_ready;
   assign accept             = req.valid && req.ready;
@@ -71,8 +67,8 @@ module zm_mf_fetch #(
   // --------------------------------------------------------------------------
   // Sequencer over groups of four subcarriers
   // --------------------------------------------------------------------------
-  logic        [  RowAddrWidth-1:0] row_base;
-  logic        [  ExpAddrWidth-1:0] exp_base;
+  logic                             buffer;
+  logic        [   SymbolWidth-1:0] symbol;
   logic        [StoreAddrWidth-1:0] chan_base;
   logic        [       ScWidth-1:0] subcarrier;
   logic        [      PrbWidth-1:0] prb;
@@ -112,8 +108,8 @@ module zm_mf_fetch #(
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      row_base <= RowAddrWidth'(symbol_index * 17'(NumSubcarrier));
-      exp_base <= ExpAddrWidth'(symbol_index * 13'(NumPrb));
+      buffer <= request.buffer;
+      symbol <= request.symbol;
       chan_base <= request.buffer ? StoreAddrWidth'(StoreGranules * Words) : '0;
       subcarrier <= ScWidth'(request.prb_start) * ScWidth'(ScPerPrb);
       prb <= request.prb_start;
@@ -143,17 +139,24 @@ module zm_mf_fetch #(
   // --------------------------------------------------------------------------
   // Addresses
   // --------------------------------------------------------------------------
-  logic      [  RowAddrWidth-1:0] row;
-  logic      [ BeatAddrWidth-1:0] sample_addr;
-  logic      [StoreAddrWidth-1:0] chan_addr;
-  logic      [  ExpAddrWidth-1:0] exp_addr;
-  mf_group_t                      group_push;
+  slot_row_addr_t                       row;
+  slot_beat_addr_t                      sample_addr;
+  logic            [StoreAddrWidth-1:0] chan_addr;
+  slot_exp_addr_t                       exp_addr;
+  mf_group_t                            group_push;
 
-  assign row = row_base + RowAddrWidth'(subcarrier);
-  assign sample_addr = (BeatAddrWidth'(row + RowAddrWidth'(element)) << BeatShift)
-                     | BeatAddrWidth'(word >> 2);
+  // A group starts on a multiple of four subcarriers, so its element fills the low bits
+  assign row.buffer = buffer;
+  assign row.symbol = symbol;
+  assign row.subcarrier = subcarrier;
+  assign sample_addr.buffer = buffer;
+  assign sample_addr.symbol = symbol;
+  assign sample_addr.subcarrier = {subcarrier[ScWidth-1:2], element};
+  assign sample_addr.group = SampleGroupWidth'(word >> 2);
   assign chan_addr = chan_base + (StoreAddrWidth'(granule) << WordWidth) + StoreAddrWidth'(word);
-  assign exp_addr = exp_base + ExpAddrWidth'(prb);
+  assign exp_addr.buffer = buffer;
+  assign exp_addr.symbol = symbol;
+  assign exp_addr.prb = prb;
 
   assign group_push.row = row;
   assign group_push.new_prb = third == 2'd0;
@@ -244,16 +247,16 @@ module zm_mf_fetch #(
   // Slot store samples, returned in issue order and dealt to four queues
   localparam int unsigned SampleAddrDepth = 4 * SampleDepth;
 
-  logic                                 sample_addr_valid;
-  logic [            BeatAddrWidth-1:0] sample_addr_head;
-  logic [                          1:0] return_element;
-  logic                                 unused_sample_ready;
-  logic [$clog2(SampleAddrDepth+1)-1:0] unused_sample_count;
-  logic [                          3:0] sample_data_room;
-  logic [    $clog2(SampleDepth+1)-1:0] unused_sample_data_count[4];
+  logic                                            sample_addr_valid;
+  slot_beat_addr_t                                 sample_addr_head;
+  logic            [                          1:0] return_element;
+  logic                                            unused_sample_ready;
+  logic            [$clog2(SampleAddrDepth+1)-1:0] unused_sample_count;
+  logic            [                          3:0] sample_data_room;
+  logic            [    $clog2(SampleDepth+1)-1:0] unused_sample_data_count[4];
 
   zm_fifo #(
-      .WIDTH(BeatAddrWidth),
+      .WIDTH(SlotBeatAddrWidth),
       .DEPTH(SampleAddrDepth)
   ) u_sample_addr (
       .clk      (clk),
@@ -298,14 +301,14 @@ module zm_mf_fetch #(
   end
 
   // Exponent store
-  logic                          exp_addr_valid;
-  logic [      ExpAddrWidth-1:0] exp_addr_head;
-  logic                          unused_exp_ready;
-  logic                          exp_data_room;
-  logic [$clog2(ExpDepth+1)-1:0] unused_exp_count [2];
+  logic                                    exp_addr_valid;
+  slot_exp_addr_t                          exp_addr_head;
+  logic                                    unused_exp_ready;
+  logic                                    exp_data_room;
+  logic           [$clog2(ExpDepth+1)-1:0] unused_exp_count [2];
 
   zm_fifo #(
-      .WIDTH(ExpAddrWidth),
+      .WIDTH(SlotExpAddrWidth),
       .DEPTH(ExpDepth)
   ) u_exp_addr (
       .clk      (clk),

@@ -35,9 +35,9 @@ module zm_mf_out #(
   localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
 
   typedef struct packed {
-    logic                    job_last;
-    logic [RowAddrWidth-1:0] addr;
-    logic [MfDataWidth-1:0]  data;
+    logic           job_last;
+    slot_row_addr_t addr;
+    mf_word_t       data;
   } write_t;
 
   // --------------------------------------------------------------------------
@@ -126,12 +126,12 @@ module zm_mf_out #(
   assign exp_wide = 11'(signed'({1'b0, bit_length})) - 11'sd15 + 11'sd7
                   + 11'(group.chan_store_exp) + 11'(signed'({1'b0, bank_max[read_bank]}));
 
-  logic                           stage1_valid;
-  logic signed [            31:0] stage1_value [Parts];
-  logic signed [             5:0] stage1_shift;
-  logic signed [             7:0] stage1_exp;
-  logic        [RowAddrWidth-1:0] stage1_addr;
-  logic                           stage1_last;
+  logic                  stage1_valid;
+  logic signed    [31:0] stage1_value [Parts];
+  logic signed    [ 5:0] stage1_shift;
+  logic signed    [ 7:0] stage1_exp;
+  slot_row_addr_t        stage1_addr;
+  logic                  stage1_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,8 +144,12 @@ module zm_mf_out #(
   always_ff @(posedge clk) begin
     stage1_value <= bank_value[read_bank][element];
     stage1_shift <= 6'(signed'({1'b0, bit_length})) - 6'sd15;
-    stage1_addr  <= group.row + RowAddrWidth'(element);
-    stage1_last  <= group.job_last && element == 2'd3;
+    stage1_addr <= '{
+        buffer: group.row.buffer,
+        symbol: group.row.symbol,
+        subcarrier: {group.row.subcarrier[ScWidth-1:2], element}
+    };
+    stage1_last <= group.job_last && element == 2'd3;
     if (exp_wide > 11'sd127) begin
       stage1_exp <= 8'sd127;
     end else if (exp_wide < -11'sd128) begin
@@ -175,11 +179,11 @@ module zm_mf_out #(
     return 17'(wide);
   endfunction
 
-  logic                           stage2_valid;
-  logic signed [            16:0] stage2_window[Parts];
-  logic signed [             7:0] stage2_exp;
-  logic        [RowAddrWidth-1:0] stage2_addr;
-  logic                           stage2_last;
+  logic                  stage2_valid;
+  logic signed    [16:0] stage2_window[Parts];
+  logic signed    [ 7:0] stage2_exp;
+  slot_row_addr_t        stage2_addr;
+  logic                  stage2_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,12 +217,13 @@ module zm_mf_out #(
   write_t push_entry;
 
   always_comb begin
-    push_entry.job_last               = stage2_last;
-    push_entry.addr                   = stage2_addr;
-    push_entry.data                   = '0;
-    push_entry.data[MfDataWidth-1-:8] = stage2_exp;
-    for (int j = 0; j < Parts; j++) begin
-      push_entry.data[16*j+:16] = round_window(stage2_window[j]);
+    push_entry.job_last = stage2_last;
+    push_entry.addr     = stage2_addr;
+    push_entry.data     = '0;
+    push_entry.data.exp = stage2_exp;
+    for (int p = 0; p < NUM_LAYER; p++) begin
+      push_entry.data.layer[p].re = round_window(stage2_window[2*p]);
+      push_entry.data.layer[p].im = round_window(stage2_window[2*p+1]);
     end
   end
 

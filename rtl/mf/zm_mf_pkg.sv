@@ -7,14 +7,9 @@ package zm_mf_pkg;
   import zm_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Slot store, exponent store and channel store views
+  // Exponent word and group size
   // --------------------------------------------------------------------------
-  localparam int unsigned RowsPerBuffer = NumSymbol * NumSubcarrier;
-  localparam int unsigned RowAddrWidth = $clog2(NumSlotBuf * RowsPerBuffer);
-  localparam int unsigned BeatAddrWidth = RowAddrWidth + 2;
-  localparam int unsigned ExpAddrWidth = $clog2(NumSlotBuf * NumSymbol * NumPrb);
   localparam int unsigned ExpDataWidth = MaxAnt * BfpExpWidth;
-  localparam int unsigned MfDataWidth = MaxLayer * CplxWidth + 8;
   localparam int unsigned RePerGroup = 4;
 
   // --------------------------------------------------------------------------
@@ -42,10 +37,10 @@ package zm_mf_pkg;
   // Group of four resource elements on their way through the array
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [RowAddrWidth-1:0] row;
-    logic                    new_prb;
-    logic                    job_last;
-    logic signed [7:0]       chan_store_exp;
+    slot_row_addr_t    row;
+    logic              new_prb;
+    logic              job_last;
+    logic signed [7:0] chan_store_exp;
   } mf_group_t;
 
 endpackage

@@ -175,6 +175,9 @@ module zm_top
   logic                    flush_done;
   logic                    flush_seen;
   logic                    dl_error_event;
+  logic                    slot_dropped;
+  logic                    slot_corrupt;
+  logic                    ul_stall;
 
   zm_dma_regs #(
     .NUM_ANT  (NUM_ANT),
@@ -251,12 +254,12 @@ module zm_top
     .resid_bound      (resid_bound),
     .pivot_min        (pivot_min),
     .dl_share         (dl_share),
-    .ev_slot_drop     (1'b0),
-    .ev_input_err     (1'b0),
+    .ev_slot_drop     (slot_dropped),
+    .ev_input_err     (slot_corrupt),
     .ev_dl_err        (dl_error_event),
     .ev_ul_job_done   (1'b0),
     .ev_dl_job_done   (1'b0),
-    .ev_in_stall      (1'b0),
+    .ev_in_stall      (ul_stall),
     .slot_cycles_valid(1'b0),
     .slot_cycles      ('0)
   );
@@ -310,6 +313,132 @@ module zm_top
     abort_tag,
     spill_base
   };
+
+  // --------------------------------------------------------------------------
+  // Antenna stream and slot store
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(ul_beat_t)) ul_samples (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_ingest_pkg::slot_query_t)) slot_query (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_ingest_pkg::slot_answer_t)) slot_answer (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotBeatAddrWidth),
+    .DATA_WIDTH(AxisWidth)
+  ) slot_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotExpAddrWidth),
+    .DATA_WIDTH(zm_ingest_pkg::ExpReadWidth)
+  ) exponent_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(MfWordWidth)
+  ) mf_write (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(MfWordWidth)
+  ) mf_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(SoftWordWidth)
+  ) soft_write (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(SoftWordWidth)
+  ) soft_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  logic                       region_release_valid;
+  zm_ingest_pkg::region_t     region_release;
+  logic                       symbol_done_valid;
+  zm_ingest_pkg::region_t     symbol_done;
+  logic                       slot_event_valid;
+  zm_ingest_pkg::slot_event_t slot_event;
+
+  zm_ingest #(
+    .NUM_ANT(NUM_ANT)
+  ) u_ingest (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ul               (ul_samples),
+    .query            (slot_query),
+    .answer           (slot_answer),
+    .release_valid    (region_release_valid),
+    .release_region   (region_release),
+    .symbol_done_valid(symbol_done_valid),
+    .symbol_done      (symbol_done),
+    .slot_event_valid (slot_event_valid),
+    .slot_event       (slot_event),
+    .ant_rd           (slot_read),
+    .exp_rd           (exponent_read),
+    .mf_wr            (mf_write),
+    .mf_rd            (mf_read),
+    .soft_wr          (soft_write),
+    .soft_rd          (soft_read)
+  );
+
+  assign ul_samples.valid = s_axis_ul_tvalid;
+  assign ul_samples.last  = s_axis_ul_tlast;
+  assign ul_samples.data  = '{user: ul_user_t'(s_axis_ul_tuser), data: s_axis_ul_tdata};
+  assign s_axis_ul_tready = ul_samples.ready;
+
+  assign ul_stall     = s_axis_ul_tvalid && !s_axis_ul_tready;
+  assign slot_dropped = slot_event_valid && slot_event.kind == zm_ingest_pkg::SLOT_DROPPED;
+  assign slot_corrupt = slot_event_valid && slot_event.kind == zm_ingest_pkg::SLOT_CORRUPT;
+
+  // Slot binding, region release and the mf and soft-symbol readers belong to
+  // zm_sched and zm_dfe. Until they are placed, every slot start is answered
+  // with a drop, so slots are consumed at line rate and no region is held.
+  assign slot_query.ready     = 1'b1;
+  assign slot_answer.valid    = 1'b1;
+  assign slot_answer.last     = 1'b1;
+  assign slot_answer.data     = '{accept: 1'b0, buffer: 1'b0};
+  assign region_release_valid = 1'b0;
+  assign region_release       = '0;
+  assign mf_read.req          = 1'b0;
+  assign mf_read.write        = 1'b0;
+  assign mf_read.addr         = '0;
+  assign mf_read.wdata        = '0;
+  assign soft_write.req       = 1'b0;
+  assign soft_write.write     = 1'b1;
+  assign soft_write.addr      = '0;
+  assign soft_write.wdata     = '0;
+  assign soft_read.req        = 1'b0;
+  assign soft_read.write      = 1'b0;
+  assign soft_read.addr       = '0;
+  assign soft_read.wdata      = '0;
 
   // --------------------------------------------------------------------------
   // Gram unit, channel store and matched filter
@@ -401,30 +530,6 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  zm_mem_if #(
-    .ADDR_WIDTH(zm_mf_pkg::BeatAddrWidth),
-    .DATA_WIDTH(AxiDataWidth)
-  ) slot_read (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_mem_if #(
-    .ADDR_WIDTH(zm_mf_pkg::ExpAddrWidth),
-    .DATA_WIDTH(zm_mf_pkg::ExpDataWidth)
-  ) exponent_read (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_mem_if #(
-    .ADDR_WIDTH(zm_mf_pkg::RowAddrWidth),
-    .DATA_WIDTH(zm_mf_pkg::MfDataWidth)
-  ) mf_write (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
   zm_mf #(
     .NUM_ANT  (NUM_ANT),
     .NUM_LAYER(NUM_LAYER)
@@ -439,8 +544,7 @@ module zm_top
     .done   (mf_done)
   );
 
-  // Requests come from zm_sched, table rows through it from the AXI side,
-  // and the slot store with zm_ingest
+  // Requests come from zm_sched, table rows through it from the AXI side
   assign gram_ul_req.valid     = 1'b0;
   assign gram_ul_req.last      = 1'b0;
   assign gram_ul_req.data      = '0;
@@ -460,15 +564,6 @@ module zm_top
   assign mf_req.last           = 1'b0;
   assign mf_req.data           = '0;
   assign mf_done.ready         = 1'b0;
-  assign slot_read.gnt         = 1'b0;
-  assign slot_read.rvalid      = 1'b0;
-  assign slot_read.rdata       = '0;
-  assign exponent_read.gnt     = 1'b0;
-  assign exponent_read.rvalid  = 1'b0;
-  assign exponent_read.rdata   = '0;
-  assign mf_write.gnt          = 1'b0;
-  assign mf_write.rvalid       = 1'b0;
-  assign mf_write.rdata        = '0;
 
   // --------------------------------------------------------------------------
   // Downlink precoding
@@ -680,23 +775,30 @@ module zm_top
   assign llr.ready            = m_axis_llr_tready;
 
   // --------------------------------------------------------------------------
-  // Ports of units not yet built, held idle
+  // Outputs of units whose partners are not yet placed
   // --------------------------------------------------------------------------
-  assign s_axis_ul_tready   = 1'b0;
-
-
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    s_axis_ul_tvalid,
-    s_axis_ul_tdata,
-    s_axis_ul_tlast,
-    s_axis_ul_tuser,
+  logic unused_outputs;
+  assign unused_outputs = ^{
     prec_free_buffers,
     prec_slot_seen,
     prec_query_slot,
-    slot_read.wdata,
-    exponent_read.wdata,
-    mf_write.wdata
+    slot_query.valid,
+    slot_query.last,
+    slot_query.data,
+    slot_answer.ready,
+    symbol_done_valid,
+    symbol_done,
+    slot_event.buffer,
+    slot_event.slot_num,
+    mf_read.gnt,
+    mf_read.rvalid,
+    mf_read.rdata,
+    soft_write.gnt,
+    soft_write.rvalid,
+    soft_write.rdata,
+    soft_read.gnt,
+    soft_read.rvalid,
+    soft_read.rdata
   };
 
 endmodule

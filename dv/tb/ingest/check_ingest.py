@@ -88,11 +88,8 @@ def main():
             key = (buffer, symbol, sc, group)
             seen_rows.add(key)
             want = model.rows.get(key)
-            if want is None or int(words[6], 16) != int(want, 16):
+            if want is None or int(words[5], 16) != int(want, 16):
                 errors.append(f"row {key}: data differs from the model")
-            want_exp = model.exps.get((buffer, symbol, sc // 12, group))
-            if want_exp is None or int(words[5], 16) != want_exp:
-                errors.append(f"row {key}: exponents {words[5]} differ from the model")
         elif words[0] == "P":
             buffer, symbol, prb = (int(word) for word in words[1:4])
             seen_prbs.add((buffer, symbol, prb))

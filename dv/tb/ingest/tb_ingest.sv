@@ -166,43 +166,43 @@ module tb_ingest
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH($bits(ant_addr_t)),
-      .DATA_WIDTH(AntReadWidth)
+      .ADDR_WIDTH($bits(slot_beat_addr_t)),
+      .DATA_WIDTH(AxisWidth)
   ) ant_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH($bits(exp_addr_t)),
+      .ADDR_WIDTH($bits(slot_exp_addr_t)),
       .DATA_WIDTH(ExpReadWidth)
   ) exp_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH($bits(row_addr_t)),
-      .DATA_WIDTH(MfWidth)
+      .ADDR_WIDTH($bits(slot_row_addr_t)),
+      .DATA_WIDTH(MfWordWidth)
   ) mf_wr (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH($bits(row_addr_t)),
-      .DATA_WIDTH(MfWidth)
+      .ADDR_WIDTH($bits(slot_row_addr_t)),
+      .DATA_WIDTH(MfWordWidth)
   ) mf_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH($bits(row_addr_t)),
-      .DATA_WIDTH(SoftWidth)
+      .ADDR_WIDTH($bits(slot_row_addr_t)),
+      .DATA_WIDTH(SoftWordWidth)
   ) soft_wr (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH($bits(row_addr_t)),
-      .DATA_WIDTH(SoftWidth)
+      .ADDR_WIDTH($bits(slot_row_addr_t)),
+      .DATA_WIDTH(SoftWordWidth)
   ) soft_rd (
       .clk  (clk),
       .rst_n(rst_n)
@@ -393,21 +393,21 @@ module tb_ingest
   // --------------------------------------------------------------------------
   // Matched-filter and soft-symbol ports with their own scoreboard
   // --------------------------------------------------------------------------
-  bit          [  MfWidth-1:0] mf_image             [int];
-  bit          [SoftWidth-1:0] soft_image           [int];
-  bit          [  MfWidth-1:0] mf_expect            [$];
-  bit          [SoftWidth-1:0] soft_expect          [$];
-  int unsigned                 mf_keys              [$];
-  int unsigned                 soft_keys            [$];
-  int unsigned                 ops_done = 0;
-  int unsigned                 mem_checks = 0;
-  bit                          mem_running = 1'b0;
-  bit                          mem_final = 1'b0;
-  int unsigned                 mf_final_index = 0;
-  int unsigned                 soft_final_index = 0;
+  bit          [  MfWordWidth-1:0] mf_image             [int];
+  bit          [SoftWordWidth-1:0] soft_image           [int];
+  bit          [  MfWordWidth-1:0] mf_expect            [$];
+  bit          [SoftWordWidth-1:0] soft_expect          [$];
+  int unsigned                     mf_keys              [$];
+  int unsigned                     soft_keys            [$];
+  int unsigned                     ops_done = 0;
+  int unsigned                     mem_checks = 0;
+  bit                              mem_running = 1'b0;
+  bit                              mem_final = 1'b0;
+  int unsigned                     mf_final_index = 0;
+  int unsigned                     soft_final_index = 0;
 
-  function automatic row_addr_t random_row();
-    row_addr_t   addr;
+  function automatic slot_row_addr_t random_row();
+    slot_row_addr_t addr;
     int unsigned region;
     region          = $urandom_range(mem_regions - 1, 0);
     addr.buffer     = region >= NumSymbol;
@@ -416,9 +416,9 @@ module tb_ingest
     return addr;
   endfunction
 
-  function automatic bit [MfWidth-1:0] random_word();
-    bit [MfWidth-1:0] word;
-    for (int i = 0; i < MfWidth; i += 32) word[i+:32] = $urandom();
+  function automatic bit [MfWordWidth-1:0] random_word();
+    bit [MfWordWidth-1:0] word;
+    for (int i = 0; i < MfWordWidth; i += 8) word[i+:8] = 8'($urandom());
     return word;
   endfunction
 
@@ -475,7 +475,7 @@ module tb_ingest
       if (!mf_wr.req || mf_wr.gnt) begin
         mf_wr.req <= 1'b0;
         if (!mem_final && ops_done < mem_ops && $urandom_range(99, 0) < 40) begin
-          row_addr_t addr;
+          slot_row_addr_t addr;
           addr = random_row();
           mf_wr.req   <= 1'b1;
           mf_wr.addr  <= addr;
@@ -486,11 +486,11 @@ module tb_ingest
       if (!soft_wr.req || soft_wr.gnt) begin
         soft_wr.req <= 1'b0;
         if (!mem_final && ops_done < mem_ops && $urandom_range(99, 0) < 40) begin
-          row_addr_t addr;
+          slot_row_addr_t addr;
           addr = random_row();
           soft_wr.req   <= 1'b1;
           soft_wr.addr  <= addr;
-          soft_wr.wdata <= SoftWidth'(random_word());
+          soft_wr.wdata <= SoftWordWidth'(random_word());
           ops_done = ops_done + 1;
         end
       end
@@ -499,12 +499,12 @@ module tb_ingest
         if (mem_final) begin
           if (mf_final_index < mf_keys.size()) begin
             mf_rd.req  <= 1'b1;
-            mf_rd.addr <= $bits(row_addr_t)'(mf_keys[mf_final_index]);
+            mf_rd.addr <= $bits(slot_row_addr_t)'(mf_keys[mf_final_index]);
             mf_final_index = mf_final_index + 1;
           end
         end else if (mf_keys.size() != 0 && $urandom_range(99, 0) < 50) begin
           mf_rd.req  <= 1'b1;
-          mf_rd.addr <= $bits(row_addr_t)'(mf_keys[$urandom_range(mf_keys.size()-1, 0)]);
+          mf_rd.addr <= $bits(slot_row_addr_t)'(mf_keys[$urandom_range(mf_keys.size()-1, 0)]);
         end
       end
       if (!soft_rd.req || soft_rd.gnt) begin
@@ -512,12 +512,12 @@ module tb_ingest
         if (mem_final) begin
           if (soft_final_index < soft_keys.size()) begin
             soft_rd.req  <= 1'b1;
-            soft_rd.addr <= $bits(row_addr_t)'(soft_keys[soft_final_index]);
+            soft_rd.addr <= $bits(slot_row_addr_t)'(soft_keys[soft_final_index]);
             soft_final_index = soft_final_index + 1;
           end
         end else if (soft_keys.size() != 0 && $urandom_range(99, 0) < 50) begin
-          soft_rd.req  <= 1'b1;
-          soft_rd.addr <= $bits(row_addr_t)'(soft_keys[$urandom_range(soft_keys.size()-1, 0)]);
+          soft_rd.req <= 1'b1;
+          soft_rd.addr <= $bits(slot_row_addr_t)'(soft_keys[$urandom_range(soft_keys.size()-1, 0)]);
         end
       end
     end
@@ -526,8 +526,8 @@ module tb_ingest
   // --------------------------------------------------------------------------
   // Read back every held region through the antenna and exponent ports
   // --------------------------------------------------------------------------
-  ant_addr_t ant_pending[$];
-  exp_addr_t exp_pending[$];
+  slot_beat_addr_t ant_pending[$];
+  slot_exp_addr_t  exp_pending[$];
 
   initial begin
     ant_rd.req   = 1'b0;
@@ -544,13 +544,13 @@ module tb_ingest
     if (ant_rd.req && ant_rd.gnt) ant_pending.push_back(ant_rd.addr);
     if (exp_rd.req && exp_rd.gnt) exp_pending.push_back(exp_rd.addr);
     if (ant_rd.rvalid) begin
-      ant_addr_t addr;
+      slot_beat_addr_t addr;
       addr = ant_pending.pop_front();
-      $fwrite(read_file, "A %0d %0d %0d %0d %h %h\n", addr.buffer, addr.symbol, addr.subcarrier,
-              addr.group, ant_rd.rdata[AxisWidth+:GroupExpWidth], ant_rd.rdata[AxisWidth-1:0]);
+      $fwrite(read_file, "A %0d %0d %0d %0d %h\n", addr.buffer, addr.symbol, addr.subcarrier,
+              addr.group, ant_rd.rdata);
     end
     if (exp_rd.rvalid) begin
-      exp_addr_t addr;
+      slot_exp_addr_t addr;
       addr = exp_pending.pop_front();
       $fwrite(read_file, "P %0d %0d %0d %h\n", addr.buffer, addr.symbol, addr.prb, exp_rd.rdata);
     end
@@ -561,19 +561,19 @@ module tb_ingest
   int unsigned exp_next = 0;
   bit          readback_run = 1'b0;
 
-  function automatic ant_addr_t ant_address(input int unsigned index);
-    ant_addr_t   addr;
+  function automatic slot_beat_addr_t ant_address(input int unsigned index);
+    slot_beat_addr_t addr;
     int unsigned region;
     region          = readback_regions[index/(NUM_SUBCARRIER*NumGroup)];
     addr.buffer     = region >= NumSymbol;
     addr.symbol     = SymbolWidth'(region % NumSymbol);
     addr.subcarrier = ScWidth'((index / NumGroup) % NUM_SUBCARRIER);
-    addr.group      = GroupWidth'(index % NumGroup);
+    addr.group      = SampleGroupWidth'(index % NumGroup);
     return addr;
   endfunction
 
-  function automatic exp_addr_t exp_address(input int unsigned index);
-    exp_addr_t   addr;
+  function automatic slot_exp_addr_t exp_address(input int unsigned index);
+    slot_exp_addr_t addr;
     int unsigned region;
     region      = readback_regions[index/NumPrbParam];
     addr.buffer = region >= NumSymbol;
@@ -582,8 +582,7 @@ module tb_ingest
     return addr;
   endfunction
 
-  // Both ports request at random, so the exponent port often takes the shared
-  // exponent read port from the antenna port
+  // Random idle cycles on both ports
   always @(posedge clk) begin
     if (readback_run) begin
       if (!ant_rd.req || ant_rd.gnt) begin

@@ -12,8 +12,7 @@ import sys
 
 import numpy as np
 
-SUBCARRIERS = 3276
-SYMBOLS = 14
+from slot_views import row_address
 
 
 def signed(value, width):
@@ -64,10 +63,9 @@ def main():
         for symbol in job["symbols"]:
             y = arrays[f"y{tag}_{symbol}"]
             e = arrays[f"e{tag}_{symbol}"]
-            row0 = (job["buffer"] * SYMBOLS + symbol) * SUBCARRIERS
             for i in range(job["prb_count"] * 12):
                 sc = job["prb_start"] * 12 + i
-                addr = row0 + sc
+                addr = row_address(job["buffer"], symbol, sc)
                 rows.add(addr)
                 if addr not in words:
                     fail(f"row {addr} missing")

@@ -10,8 +10,7 @@ import sys
 
 import numpy as np
 
-SUBCARRIERS = 3276
-SYMBOLS = 14
+from slot_views import row_address
 
 
 def signed(value, width):
@@ -90,12 +89,11 @@ def main():
         c = arrays[f"c{job['tag']}"][:, :, :top]
         y = arrays[f"y{job['tag']}_{symbol}"]
         e = arrays[f"e{job['tag']}_{symbol}"]
-        row0 = (job["buffer"] * SYMBOLS + symbol) * SUBCARRIERS
         for i in range(job["prb_count"] * 12):
             sc = job["prb_start"] * 12 + i
             prb = i // 12
             k_granule = sc // job["granule"] - job["prb_start"] * 12 // job["granule"]
-            addr = row0 + sc
+            addr = row_address(job["buffer"], symbol, sc)
             expected_rows.add(addr)
             if addr not in writes:
                 fail(f"row {addr} (job {job['tag']}, symbol {symbol}, subcarrier {sc}) missing")

@@ -12,15 +12,13 @@ import sys
 
 import numpy as np
 
+from slot_views import beat_address, exp_address
+
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.environ["ZM_ROOT"], "dv", "tb", "gram"))
 sys.path.insert(0, os.path.join(os.environ["ZM_ROOT"], "dv", "tb", "mf"))
 from gen_gram import pack_noise, pack_request, pack_row  # noqa: E402
 from gen_mf import pack_cplx  # noqa: E402
-
-SUBCARRIERS = 3276
-PRBS = 273
-SYMBOLS = 14
 
 
 def pack_mf_request(job, symbol):
@@ -64,16 +62,16 @@ def main():
                 rows.append(pack_row(h[k, a], 0))
         for symbol in symbols:
             mf_requests.append(pack_mf_request(job, symbol))
-            row0 = (buffer * SYMBOLS + symbol) * SUBCARRIERS
             count = prb_count * 12
             y = rng.normal(0, 2 ** 13, (count, ant)) + 1j * rng.normal(0, 2 ** 13, (count, ant))
             y = np.clip(np.round(y.real), -32768, 32767) + 1j * np.clip(np.round(y.imag), -32768, 32767)
             e = rng.integers(0, 16, (prb_count, ant))
             for i in range(count):
                 for g in range(ant // 16):
-                    slot[(row0 + prb_start * 12 + i) * (ant // 16) + g] = pack_cplx(y[i, 16 * g:16 * g + 16])
+                    slot[beat_address(buffer, symbol, prb_start * 12 + i, g)] = \
+                        pack_cplx(y[i, 16 * g:16 * g + 16])
             for p in range(prb_count):
-                exps[(buffer * SYMBOLS + symbol) * PRBS + prb_start + p] = \
+                exps[exp_address(buffer, symbol, prb_start + p)] = \
                     sum(int(e[p, a]) << (4 * a) for a in range(ant))
             arrays[f"y{tag}_{symbol}"] = y
             arrays[f"e{tag}_{symbol}"] = e

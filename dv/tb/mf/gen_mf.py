@@ -11,9 +11,8 @@ import json
 
 import numpy as np
 
-SUBCARRIERS = 3276
-PRBS = 273
-SYMBOLS = 14
+from slot_views import beat_address, exp_address
+
 GRANULES = 819
 
 
@@ -89,7 +88,6 @@ def main():
         arrays[f"c{job['tag']}"] = c
         for symbol in symbols:
             requests.append(pack_request(job, symbol))
-            row0 = (buffer * SYMBOLS + symbol) * SUBCARRIERS
             sc = np.arange(prb_start * 12, (prb_start + prb_count) * 12)
             y = rng.normal(0, 2 ** 13, (len(sc), ant)) + 1j * rng.normal(0, 2 ** 13, (len(sc), ant))
             y = np.clip(np.round(y.real), -32768, 32767) + 1j * np.clip(np.round(y.imag), -32768, 32767)
@@ -105,12 +103,12 @@ def main():
                     e[:, :] = 0
             for i, s in enumerate(sc):
                 for g in range(ant // 16):
-                    slot[((row0 + s) * (ant // 16)) + g] = pack_cplx(y[i, 16 * g:16 * g + 16])
+                    slot[beat_address(buffer, symbol, s, g)] = pack_cplx(y[i, 16 * g:16 * g + 16])
             for p in range(prb_count):
                 value = 0
                 for a in range(ant):
                     value |= int(e[p, a]) << (4 * a)
-                exps[(buffer * SYMBOLS + symbol) * PRBS + prb_start + p] = value
+                exps[exp_address(buffer, symbol, prb_start + p)] = value
             arrays[f"y{job['tag']}_{symbol}"] = y
             arrays[f"e{job['tag']}_{symbol}"] = e
         meta.append(job)

@@ -143,22 +143,22 @@ module tb_gram_mf
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH(BeatAddrWidth),
+      .ADDR_WIDTH(SlotBeatAddrWidth),
       .DATA_WIDTH(AxiDataWidth)
   ) slot_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH(ExpAddrWidth),
+      .ADDR_WIDTH(SlotExpAddrWidth),
       .DATA_WIDTH(ExpDataWidth)
   ) exp_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
   zm_mem_if #(
-      .ADDR_WIDTH(RowAddrWidth),
-      .DATA_WIDTH(MfDataWidth)
+      .ADDR_WIDTH(SlotRowAddrWidth),
+      .DATA_WIDTH(MfWordWidth)
   ) mf_wr (
       .clk  (clk),
       .rst_n(rst_n)

@@ -40,11 +40,11 @@ specification.
 | zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, placed at the top with idle inputs |
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, placed at the top with idle requests |
 | zm_inv (exact LDL^H inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact, placed at the top with idle requests. Neumann mode not built |
-| zm_mf and the channel store | Built, unit tests, placed at the top; its slot-store side waits for zm_ingest |
+| zm_mf and the channel store | Built, unit tests, placed at the top; its slot-store ports are connected to zm_ingest |
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact; its LLR output drives `m_axis_llr` |
 | zm_prec (downlink precoding apply, slot handling) | Built, unit tests; drives `s_axis_dl` and `m_axis_dliq` |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests; drives `apb`, `m_axi` and `irq` |
-| zm_ingest (antenna stream, slot store, exponent store, framing) | Built, unit tests; not placed at the top |
+| zm_ingest (antenna stream, slot store, exponent store, framing) | Built, unit tests, placed at the top; drives `s_axis_ul`, and every slot is dropped until zm_sched answers its slot starts |
 | zm_sched, zm_dfe, zm_dlw | Not built |
 
 ## Documents
@@ -88,8 +88,7 @@ accuracy, iteration gain, precoder sum rate) has been measured, and nothing has 
 
 | Item | Reason |
 |---|---|
-| No end-to-end path | zm_sched, zm_dfe and zm_dlw are not built. `s_axis_ul_tready` is held low. Descriptors are fetched and validated but not consumed, so no job runs and no completion record is written. Every downlink slot start finds no queued job and is discarded as a downlink error |
-| zm_ingest not placed at the top | Its slot-store read and write ports and those of zm_mf do not match yet (address packing and the mf word format) |
+| No end-to-end path | zm_sched, zm_dfe and zm_dlw are not built. Every uplink slot start is answered with a drop, so uplink slots are consumed at line rate and counted as dropped. Descriptors are fetched and validated but not consumed, so no job runs and no completion record is written. Every downlink slot start finds no queued job and is discarded as a downlink error |
 | Requirement targets not measured | Throughput, SINR accuracy, iteration gain and precoder sum rate need the end-to-end path |
 | Neumann inversion mode not built | zm_inv runs the exact mode only |
 | No synthesis or layout | `make synth` and `make pnr` do not exist yet; no timing figure is claimed |
