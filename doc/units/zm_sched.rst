@@ -1,0 +1,372 @@
+=====================================================
+zm_sched: uplink job scheduler
+=====================================================
+
+1. Design
+=========
+
+zm_sched runs the uplink jobs of the engine. It takes validated descriptors
+from zm_dma_regs, makes the slot-level checks, queues the jobs, has their noise
+and channel tables read and passed to zm_gram, binds arriving slots to slot
+buffers with zm_ingest and sequences the first pass symbol by symbol through
+zm_mf and zm_dfe. It sits on the LLR stream between the demapper and
+``m_axis_llr``, where it counts the blocks of each job and marks the erasure
+blocks of failed jobs, and it writes one completion record per descriptor.
+Aborts, the flush and the event counters of zm_dma_regs are handled here too.
+
+The unit is built from the modules below, listed in compile order in
+``rtl/sched/sched.f``. The bound checker is in ``rtl/sched/sched_checkers.f``.
+
+.. table:: Modules
+
+   ======================  ==================================================================
+   Module                  Function
+   ======================  ==================================================================
+   zm_sched_pkg            Job record, slot entry and command types
+   zm_sched_intake         Slot-level checks, job and slot tables, rejection records
+   zm_sched_tables         Table reads, row stream to zm_gram, weight job announcement
+   zm_sched_seq            Slot binding, first-pass sequencing, region release
+   zm_sched_out            LLR stream, block counts, completion records
+   zm_sched                Unit top level, job state, abort and flush
+   ======================  ==================================================================
+
+The present version runs the first pass only. The feedback context is not
+built, so every job runs its first pass as its final pass, whatever its
+``passes`` field holds, and reports ``passes_done`` = 1. No Gram spill is
+written: the beats of zm_gram's ``spill_out`` are taken and discarded, and
+Delta records are taken and discarded because a final pass produces none.
+
+2. Interfaces
+=============
+
+2.1 Parameters and flat ports
+-----------------------------
+
+``NUM_ANT`` (64 or 32) and ``NUM_LAYER`` (16 or 8) select the build. The flat
+ports are listed below.
+
+.. table:: Flat ports
+
+   =====================  =====  ====  ==============================================================
+   Port                   Width  Dir   Meaning
+   =====================  =====  ====  ==============================================================
+   ``clk``                1      in    Clock
+   ``rst_n``              1      in    Synchronous reset, active low
+   ``enable``             1      in    ``CTRL.ENABLE``, not used by the unit
+   ``abort_all``          1      in    One-cycle abort of every job
+   ``abort_tag_valid``    1      in    One-cycle abort of the jobs with tag ``abort_tag``
+   ``abort_tag``          8      in    Tag of the abort
+   ``flush_req``          1      in    Flush in progress
+   ``flush_done``         1      out   One-cycle pulse once every job of the flush has its record
+                                       handed on
+   ``sched_idle``         1      out   No job is held and no record is waiting
+   ``release_valid``      1      out   Release one slot-store region
+   ``release_region``     5      out   Buffer and symbol of that region
+   ``symbol_done_valid``  1      in    zm_ingest has written one symbol of a bound slot
+   ``symbol_done``        5      in    Its buffer and symbol
+   ``slot_event_valid``   1      in    Slot outcome from zm_ingest
+   ``slot_event``         11     in    Kind, buffer and slot number
+   ``ul_valid``           1      in    ``s_axis_ul_tvalid``, for the stall counter
+   ``ul_ready``           1      in    ``s_axis_ul_tready``, for the stall counter
+   ``ev_slot_drop``       1      out   Pulse per dropped slot
+   ``ev_input_err``       1      out   Pulse per corrupt slot
+   ``ev_ul_job_done``     1      out   Pulse per completion record handed on
+   ``ev_in_stall``        1      out   High in every cycle with ``ul_valid`` high and ``ul_ready`` low
+   ``slot_cycles_valid``  1      out   Loads ``slot_cycles`` into ``CNT_SLOT_CYCLES``
+   ``slot_cycles``        32     out   Cycles from a slot's acceptance to its last symbol
+   =====================  =====  ====  ==============================================================
+
+2.2 Streams
+-----------
+
+Every other port is a ``zm_stream_if`` modport, listed below. Types without a
+package name are in ``zm_pkg``. ``last`` is ignored on every sink except
+``llr_in``, and every source sets ``last`` on each beat except ``gram_rows`` and
+``llr_out``, which carry it through.
+
+.. table:: Stream ports
+
+   ================  =======  ================================  =======================================
+   Port              Modport  Payload                           Meaning
+   ================  =======  ================================  =======================================
+   ``ul_desc``       sink     ``zm_dma_pkg::desc_item_t``       Descriptors with their field status
+   ``cpl``           source   ``cpl_rec_t``                     Completion records
+   ``noise_req``     source   ``rd_req_t``                      Noise table reads
+   ``noise_data``    sink     ``rd_data_t``                     Their data
+   ``chan_req``      source   ``rd_req_t``                      Channel table reads
+   ``chan_data``     sink     ``rd_data_t``                     Their data
+   ``gram_req``      source   ``zm_gram_pkg::gram_req_t``       One request per job
+   ``gram_rows``     source   ``rd_data_t``                     Noise beats, then channel rows, per job
+   ``gram_done``     sink     ``zm_gram_pkg::gram_done_t``      Channel store complete for one job
+   ``gram_spill``    sink     ``zm_gram_pkg::gram_beat_t``      Taken and discarded
+   ``weight_job``    source   ``weight_job_t``                  Job announcement to zm_dfe
+   ``weight_stats``  sink     ``weight_stats_t``                Job figures from zm_dfe
+   ``slot_query``    sink     ``zm_ingest_pkg::slot_query_t``   Slot number of a slot start
+   ``slot_answer``   source   ``zm_ingest_pkg::slot_answer_t``  Accept with buffer, or drop
+   ``mf_req``        source   ``zm_mf_pkg::mf_req_t``           One job on one symbol
+   ``mf_done``       sink     ``zm_mf_pkg::mf_done_t``          Its completion
+   ``eq_cmd``        source   ``eq_cmd_t``                      One job on one symbol, to zm_dfe
+   ``eq_done``       sink     ``eq_done_t``                     zm_dfe has read the rows of one command
+   ``delta``         sink     ``zm_demap_pkg::delta_rec_t``     Taken and discarded
+   ``llr_in``        sink     ``llr_beat_t``                    LLR blocks from the demapper
+   ``llr_out``       source   ``llr_beat_t``                    LLR blocks to ``m_axis_llr``
+   ================  =======  ================================  =======================================
+
+zm_dfe answers every ``eq_cmd``, erasure commands included, with one
+``eq_done``, in command order. Every ``weight_job`` is answered with one
+``weight_stats`` beat, also for a job whose table carried an error.
+
+3. Job queue
+============
+
+3.1 Intake
+----------
+
+A descriptor is taken from ``ul_desc`` in every cycle in which the intake
+register is free. The checks of the Interface Specification, section 9.3,
+are made in two stages. The first stage compares the descriptor with every
+queued job and slot entry. The second stage compares it with the job that
+entered the queue in the cycle before and decides. One descriptor is decided
+per cycle. The checks and their order are given below.
+
+.. table:: Slot-level checks, made after the field checks of zm_dma_regs
+
+   =====================  ===============================================================
+   Status                 Fails when
+   =====================  ===============================================================
+   ``REJ_DUPLICATE``      A queued job of the same slot has the same tag
+   ``REJ_OVERLAP``        A queued job of the same slot has a PRB range that meets it
+   ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
+   ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
+   ``REJ_SLOT_DONE``      The slot number is older than the newest slot number, or the
+                          slot entry of that number is already bound or lost
+   =====================  ===============================================================
+
+An empty-slot descriptor takes part in the duplicate, last, count and slot
+checks and never overlaps. A descriptor that fails any check, in zm_dma_regs
+or here, is passed at once to the completion path with its tag, slot number
+and status, and produces no LLR.
+
+3.2 Tables
+----------
+
+The queue holds 96 jobs (``UlQueueDepth``). Each job has an index of 7 bits,
+taken from a free list (lowest free index first). The job record, about 270
+bits of descriptor fields, is written into two ``zm_ram_1r1w`` copies of
+96 words, one read by the table reader and one by the sequencer. The fields
+that the checks compare (tag, slot number, PRB range, valid) and the job state
+are kept in flops.
+
+Jobs are grouped into slot entries. There are four slot entries, allocated in
+descriptor order and retired in that order. An entry holds the slot number,
+its jobs in queue order (up to 32 indices), the buffer it owns, the
+``last_in_slot`` flag and its state. While the queue is full, or a descriptor
+needs a new slot entry while all four are in use, ``ul_desc.ready`` is low and
+the ring is not read further.
+
+.. table:: Slot entry states
+
+   ==========  =====================================================================
+   State       Meaning
+   ==========  =====================================================================
+   QUEUED      Jobs are queued and the slot has not arrived
+   BOUND       The slot start was accepted into the entry's buffer
+   LOST        The slot is missing, or every job of an unbound entry has failed
+   ==========  =====================================================================
+
+3.3 Buffer ownership
+--------------------
+
+The channel store of zm_gram and the first-pass weight banks of zm_dfe hold
+one slot per slot buffer, so a job's Grams need its buffer before the slot
+arrives. The oldest QUEUED entry without a buffer takes a buffer that no entry
+owns, buffer 0 first. The entry keeps the buffer until it retires, which is
+after the last record of its jobs has been handed on and their table work has
+ended. The answer to a slot start names the entry's buffer. Consecutive slots
+therefore alternate between the buffers, and a slot start whose entry does not
+yet own a buffer is answered once it does.
+
+4. Tables and weights
+=====================
+
+The table reader takes the jobs of the owned entries in entry order and job
+order. For each job that has not failed it sends, in this order, the
+``weight_job`` beat (``layer_scale`` all 1.0 as 0x4000, pass 0), the
+``gram_req`` beat, one noise read and the channel reads. The fields of the
+Gram request are given below.
+
+.. table:: Gram request fields
+
+   =================  ==================================================================
+   Field              Value
+   =================  ==================================================================
+   ``num_granules``   ``prb_count`` x 3 for granule 4, ``prb_count`` for granule 12
+   ``first_granule``  3 x ``prb_start`` for granule 4, ``prb_start`` for granule 12
+   ``chan_exp``       Descriptor ``chan_exp``
+   ``num_layers``     Descriptor ``num_layers``
+   ``buffer``         Buffer of the job's slot entry
+   ``job_tag``        Descriptor tag
+   =================  ==================================================================
+
+The noise read is ``NUM_ANT``/16 beats at ``noise_addr``. The channel table is
+``num_granules`` x ``NUM_ANT`` beats from ``chan_addr``, requested in reads of
+256 beats and a final shorter one. zm_dma_regs cuts them into bursts.
+Once a Gram request has been sent, all its reads are sent, even for a job that
+is aborted meanwhile, because zm_gram waits for every row of a request.
+
+The row stream to zm_gram takes the jobs in the same order, first the noise
+beats from ``noise_data`` and then the channel beats from ``chan_data``. The
+``error`` bits of a job's beats are collected, and a set bit fails the job
+with ``AXI_ERROR``. The ``gram_done`` beat gives the job's ``chan_store_exp``
+for its mf requests, and the ``weight_stats`` beat gives the counts and the
+per-layer kappa, gamma and SINR of the completion record. Both are matched to
+the job by buffer and tag. The weight figures are written into a
+``zm_ram_1r1w`` of 96 words.
+
+5. Slots
+========
+
+5.1 Binding
+-----------
+
+A ``slot_query`` beat is taken when the sequencer is not answering another.
+If its number is newer than the newest number, or no slot has arrived since
+reset, it becomes the newest number, and every QUEUED entry whose number is
+now older becomes LOST with its jobs failing as ``SLOT_MISSING``. The answer
+is then chosen as below.
+
+.. table:: Slot answers
+
+   ================================================  ====================================
+   Case                                              Answer
+   ================================================  ====================================
+   A QUEUED entry has the number and owns buffer b   Accept into b, the entry is BOUND
+   A QUEUED entry has the number, no buffer yet      Wait until it owns one
+   No QUEUED entry has the number, or a flush is     Drop
+   in progress
+   ================================================  ====================================
+
+A slot with a repeated number finds no QUEUED entry and is dropped. A
+``SLOT_DROPPED`` event pulses ``ev_slot_drop``. A ``SLOT_CORRUPT`` event
+fails every job of the BOUND entry of its buffer that has not failed with
+``INPUT_ERROR`` and pulses ``ev_input_err``. Stray beats raise no event here.
+
+5.2 First pass
+--------------
+
+The sequencer takes the oldest entry that is BOUND or LOST and not yet
+sequenced. For a BOUND entry it first waits until every job of the entry that
+has not failed has its ``gram_done`` and ``weight_stats``. It then goes
+through symbols 0 to 13. Before symbol s of a BOUND entry whose slot is not
+corrupt it waits for ``symbol_done`` of that region. Within the symbol it reads
+each job of the entry in queue order and acts as given below.
+
+.. table:: Per job and symbol
+
+   =======================================  =============================================
+   Job                                      Action
+   =======================================  =============================================
+   Empty-slot job, or bit s of the mask     None
+   clear
+   Failed or aborted                        Erasure ``eq_cmd``
+   Otherwise                                ``mf_req``, then ``eq_cmd`` after its
+                                            ``mf_done``
+   =======================================  =============================================
+
+A command queue of eight entries keeps the order. An ``mf_req`` is sent when
+its entry is pushed, and the head entry sends its ``eq_cmd`` when it is an
+erasure or its ``mf_done`` has arrived. When the job has failed by then, the
+command is sent as an erasure. Every ``eq_cmd`` has pass 0 and ``final_pass``
+set. A LOST entry never waits, so its jobs' erasures follow at once.
+
+5.3 Region release
+------------------
+
+Region (b, s) is released to zm_ingest once its ``symbol_done`` has arrived,
+the sequencer has finished symbol s of the entry bound to b, and every
+``mf_req`` and non-erasure ``eq_cmd`` of that region has its ``mf_done`` and
+``eq_done``. A region that was never written is not released, because
+zm_ingest still holds it as released. A region is therefore released once
+per slot and never while a reader may still use it.
+
+6. LLR stream and completion
+============================
+
+6.1 Blocks
+----------
+
+``llr_in`` passes to ``llr_out`` through two registers at one beat per cycle.
+The first looks up the job of the block's tag, the second sets ``error`` on
+every erasure beat of a job that failed with ``SLOT_MISSING``,
+``INPUT_ERROR`` or ``AXI_ERROR`` and counts the block when its last beat
+leaves. The tag map is written when a job's first command is queued, so two
+jobs whose LLR blocks are in flight at the same time must have different
+tags. A job expects ``num_layers`` blocks for every symbol set in its mask.
+
+6.2 Completion
+--------------
+
+A job completes when its entry has been sequenced and all its blocks have
+left. Its record is then handed on, and its index returns to the free list
+once its table work has also ended. The fields of the record are given below.
+
+.. table:: Completion record of an uplink job
+
+   ======================================  ==========================================================
+   Field                                   Value
+   ======================================  ==========================================================
+   ``desc_type``, ``tag``, ``slot_num``    0x81, descriptor tag and slot number
+   ``status``                              First failure reached, else ``OK``
+   ``passes_done``                         1 for ``OK``, 0 otherwise and for an empty-slot job
+   Counts, ``kappa``, ``gamma``,           From ``weight_stats`` when it has arrived, else zero
+   ``sinr_log2``
+   ``delta``                               Zero
+   ======================================  ==========================================================
+
+A rejected descriptor gives a record with its status and zero in every other
+field but ``desc_type``, ``tag`` and ``slot_num``. Rejection records take
+precedence over job records.
+
+7. Abort, flush and counters
+============================
+
+``abort_tag_valid`` fails every queued job with that tag, and ``abort_all``
+every queued job, with ``ABORTED``, unless the job has already failed or its
+record has been handed on. An aborted job goes on as in section 5.2, so its
+blocks already in flight finish and the rest follow as erasures. A QUEUED
+entry whose jobs have all failed becomes LOST.
+
+On the rising edge of ``flush_req`` every job is aborted and every QUEUED
+entry becomes LOST. Slot starts are dropped while ``flush_req`` is high. When
+every job has its record handed on, ``flush_done`` pulses once. A job's table
+work is not waited for, because zm_dma_regs issues reads that were still in
+its splitters only after the flush.
+
+``slot_cycles`` is loaded with the cycles from the ``SLOT_ACCEPTED`` event to
+the ``symbol_done`` of symbol 13 of the same buffer. ``sched_idle`` is high
+when no job is queued and no record is waiting.
+
+8. Verification
+===============
+
+The testbench ``dv/tb/sched`` drives the unit with task models of its
+partners: a descriptor source, table memories behind ``noise_req`` and
+``chan_req``, zm_gram and zm_dfe responders, an mf responder, slot starts and
+symbols from a zm_ingest model that waits for region releases, and a
+demapper model that turns every ``eq_cmd`` into its blocks. Expected records
+and block counts are written from the Interface Specification. The bound
+checker asserts that a region is never released twice without a
+``symbol_done`` between and never while a reader is outstanding, that a
+buffer is never owned by two entries, that each job gets at most one record
+and that the stream sources hold their payload.
+
+The tests are listed in ``dv/tb/sched/tests.list``.
+
+.. table:: Tests
+
+   ==================  ==========================================================================
+   Test                Contents
+   ==================  ==========================================================================
+   sched_basic         Two slots of three jobs, one with a cleared symbol, one empty-slot
+                       descriptor, records and block counts checked
+   ==================  ==========================================================================
