@@ -14,3 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_mem_if.sv" -match "*'rst_n'*"
 
 // Inverter leaves the count and busy outputs of its queues and engines open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/inv/*"
+
+// Scheduler leaves the count outputs of its queues open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sched/*"

@@ -1,0 +1,776 @@
+// ============================================================================
+// tb_sched.sv : zm_sched unit testbench with partner models
+// ============================================================================
+
+module tb_sched
+  import zm_pkg::*;
+  import zm_sched_pkg::*;
+#(
+    parameter int unsigned NUM_ANT   = 32,
+    parameter int unsigned NUM_LAYER = 8
+);
+
+  import zm_ingest_pkg::region_t;
+  import zm_ingest_pkg::slot_event_t;
+  import zm_ingest_pkg::slot_query_t;
+  import zm_ingest_pkg::slot_answer_t;
+
+  localparam int unsigned NoiseBeats = NUM_ANT / AntPerBeat;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+  string test_name;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Streams
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_dma_pkg::desc_item_t)) ul_desc (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(cpl_rec_t)) cpl (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_req_t)) noise_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_data_t)) noise_data (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_req_t)) chan_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_data_t)) chan_data (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_req_t)) gram_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_data_t)) gram_rows (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_done_t)) gram_done (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_spill (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(weight_job_t)) weight_job (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(weight_stats_t)) weight_stats (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(slot_query_t)) slot_query (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(slot_answer_t)) slot_answer (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_mf_pkg::mf_req_t)) mf_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_mf_pkg::mf_done_t)) mf_done (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_cmd_t)) eq_cmd (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_done_t)) eq_done (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_demap_pkg::delta_rec_t)) delta (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(llr_beat_t)) llr_in (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(llr_beat_t)) llr_out (.clk(clk), .rst_n(rst_n));
+
+  logic        release_valid;
+  region_t     release_region;
+  logic        symbol_done_valid;
+  region_t     symbol_done;
+  logic        slot_event_valid;
+  slot_event_t slot_event;
+  logic        abort_all;
+  logic        abort_tag_valid;
+  logic [7:0]  abort_tag;
+  logic        flush_req;
+  logic        flush_done;
+  logic        sched_idle;
+  logic        ev_slot_drop;
+  logic        ev_input_err;
+  logic        ev_ul_job_done;
+  logic        ev_in_stall;
+  logic        slot_cycles_valid;
+  logic [31:0] slot_cycles;
+
+  zm_sched #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ul_desc          (ul_desc),
+      .cpl              (cpl),
+      .noise_req        (noise_req),
+      .noise_data       (noise_data),
+      .chan_req         (chan_req),
+      .chan_data        (chan_data),
+      .gram_req         (gram_req),
+      .gram_rows        (gram_rows),
+      .gram_done        (gram_done),
+      .gram_spill       (gram_spill),
+      .weight_job       (weight_job),
+      .weight_stats     (weight_stats),
+      .slot_query       (slot_query),
+      .slot_answer      (slot_answer),
+      .release_valid    (release_valid),
+      .release_region   (release_region),
+      .symbol_done_valid(symbol_done_valid),
+      .symbol_done      (symbol_done),
+      .slot_event_valid (slot_event_valid),
+      .slot_event       (slot_event),
+      .ul_valid         (1'b0),
+      .ul_ready         (1'b0),
+      .mf_req           (mf_req),
+      .mf_done          (mf_done),
+      .eq_cmd           (eq_cmd),
+      .eq_done          (eq_done),
+      .delta            (delta),
+      .llr_in           (llr_in),
+      .llr_out          (llr_out),
+      .enable           (1'b1),
+      .abort_all        (abort_all),
+      .abort_tag_valid  (abort_tag_valid),
+      .abort_tag        (abort_tag),
+      .flush_req        (flush_req),
+      .flush_done       (flush_done),
+      .sched_idle       (sched_idle),
+      .ev_slot_drop     (ev_slot_drop),
+      .ev_input_err     (ev_input_err),
+      .ev_ul_job_done   (ev_ul_job_done),
+      .ev_in_stall      (ev_in_stall),
+      .slot_cycles_valid(slot_cycles_valid),
+      .slot_cycles      (slot_cycles)
+  );
+
+  task automatic fail(input string text);
+    $display("ERROR %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  function automatic bit chance(input int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Expected jobs, written by the scenarios
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int unsigned slot;
+    status_e     status;
+    int unsigned blocks;
+    bit          queued;
+    bit          empty;
+    int unsigned layers;
+    int unsigned prb_count;
+    logic [15:0] mask;
+    logic [63:0] modulation;
+  } expect_t;
+
+  expect_t     expected [int];
+  int unsigned records  [int];
+  status_e     extra_rejects [int];
+  int unsigned blocks   [int];
+  int unsigned next_symbol [int];
+  int unsigned next_layer  [int];
+  int unsigned drops;
+  int unsigned input_errors;
+  int unsigned job_done_events;
+  int unsigned record_count;
+
+  // --------------------------------------------------------------------------
+  // Descriptor source
+  // --------------------------------------------------------------------------
+  zm_dma_pkg::desc_item_t desc_queue[$];
+  int unsigned            desc_gap = 30;
+
+  function automatic void add_job(input int unsigned tag, input int unsigned slot,
+                                  input int unsigned prb_start, input int unsigned prb_count,
+                                  input int unsigned layers, input logic [13:0] mask,
+                                  input bit last, input status_e field_status,
+                                  input status_e outcome, input bit expect_it = 1'b1);
+    ul_desc_t               desc;
+    zm_dma_pkg::desc_item_t item;
+    expect_t                job;
+    desc                 = '0;
+    desc.desc_type       = DESC_UL_JOB;
+    desc.tag             = 8'(tag);
+    desc.slot_num        = 8'(slot);
+    desc.last_in_slot    = last;
+    desc.prb_start       = 9'(prb_start);
+    desc.prb_count       = 9'(prb_count);
+    desc.num_layers      = 5'(layers);
+    desc.passes          = 3'd1;
+    desc.granule         = 4'(tag % 2 == 0 ? 4 : 12);
+    desc.symbol_mask     = mask;
+    desc.chan_exp        = 8'(tag);
+    for (int l = 0; l < MaxLayer; l++) desc.modulation[4*l+:4] = 4'(2 + 2 * ((tag + l) % 4));
+    desc.chan_addr       = 64'h1000 + 64'(tag) * 64'h10000;
+    desc.noise_addr      = 64'h8000_0000 + 64'(tag) * 64'h100;
+    item.desc            = desc;
+    item.status          = field_status;
+    desc_queue.push_back(item);
+    job.slot       = slot;
+    job.status     = outcome;
+    job.queued     = outcome < ST_REJ_TYPE;
+    job.empty      = 1'b0;
+    job.layers     = layers;
+    job.prb_count  = prb_count;
+    job.mask       = 16'(mask);
+    job.modulation = desc.modulation;
+    job.blocks     = job.queued ? layers * $countones(mask) : 0;
+    if (expect_it) expected[tag] = job;
+  endfunction
+
+  function automatic void add_empty(input int unsigned tag, input int unsigned slot,
+                                    input status_e outcome);
+    ul_desc_t               desc;
+    zm_dma_pkg::desc_item_t item;
+    expect_t                job;
+    desc           = '0;
+    desc.desc_type = DESC_UL_EMPTY;
+    desc.tag       = 8'(tag);
+    desc.slot_num  = 8'(slot);
+    item.desc      = desc;
+    item.status    = ST_OK;
+    desc_queue.push_back(item);
+    job.slot      = slot;
+    job.status    = outcome;
+    job.queued    = outcome < ST_REJ_TYPE;
+    job.empty     = 1'b1;
+    job.blocks    = 0;
+    job.layers    = 0;
+    job.prb_count = 0;
+    job.mask      = '0;
+    expected[tag] = job;
+  endfunction
+
+  initial begin
+    ul_desc.valid = 1'b0;
+    ul_desc.last  = 1'b1;
+    ul_desc.data  = '0;
+    forever begin
+      @(posedge clk);
+      if (ul_desc.valid && ul_desc.ready) ul_desc.valid <= 1'b0;
+      if ((!ul_desc.valid || ul_desc.ready) && desc_queue.size() != 0 && rst_n &&
+          chance(desc_gap)) begin
+        ul_desc.valid <= 1'b1;
+        ul_desc.data  <= desc_queue.pop_front();
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Table memory: data is a function of the address, errors in one page
+  // --------------------------------------------------------------------------
+  logic [63:0] error_page = '1;
+
+  function automatic rd_data_t table_beat(input logic [63:0] addr, input logic [7:0] tag);
+    rd_data_t beat;
+    beat.data  = {8{addr}};
+    beat.tag   = tag;
+    beat.error = (addr >> 12) == (error_page >> 12);
+    return beat;
+  endfunction
+
+  rd_data_t noise_beats[$];
+  rd_data_t chan_beats[$];
+
+  initial begin
+    noise_req.ready = 1'b0;
+    chan_req.ready  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (noise_req.valid && noise_req.ready) begin
+        for (int b = 0; b < (noise_req.data.beats == 0 ? 256 : noise_req.data.beats); b++) begin
+          noise_beats.push_back(table_beat(noise_req.data.addr + 64'(64 * b), noise_req.data.tag));
+        end
+      end
+      if (chan_req.valid && chan_req.ready) begin
+        for (int b = 0; b < (chan_req.data.beats == 0 ? 256 : chan_req.data.beats); b++) begin
+          chan_beats.push_back(table_beat(chan_req.data.addr + 64'(64 * b), chan_req.data.tag));
+        end
+      end
+      noise_req.ready <= rst_n && chance(60);
+      chan_req.ready  <= rst_n && chance(60);
+    end
+  end
+
+  initial begin
+    noise_data.valid = 1'b0;
+    noise_data.last  = 1'b0;
+    chan_data.valid  = 1'b0;
+    chan_data.last   = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (noise_data.valid && noise_data.ready) noise_data.valid <= 1'b0;
+      if (chan_data.valid && chan_data.ready) chan_data.valid <= 1'b0;
+      if ((!noise_data.valid || noise_data.ready) && noise_beats.size() != 0 && chance(70)) begin
+        noise_data.valid <= 1'b1;
+        noise_data.data  <= noise_beats.pop_front();
+      end
+      if ((!chan_data.valid || chan_data.ready) && chan_beats.size() != 0 && chance(80)) begin
+        chan_data.valid <= 1'b1;
+        chan_data.data  <= chan_beats.pop_front();
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gram unit and equalizer weights
+  // --------------------------------------------------------------------------
+  zm_gram_pkg::gram_req_t gram_jobs[$];
+  weight_job_t            weight_jobs[$];
+  weight_stats_t          stats_queue[$];
+  zm_gram_pkg::gram_done_t store_queue[$];
+  int unsigned            row_count;
+
+  function automatic int unsigned job_rows(input zm_gram_pkg::gram_req_t request);
+    return NoiseBeats + int'(request.num_granules) * NUM_ANT;
+  endfunction
+
+  initial begin
+    gram_req.ready   = 1'b0;
+    gram_rows.ready  = 1'b0;
+    weight_job.ready = 1'b0;
+    gram_spill.valid = 1'b0;
+    gram_spill.last  = 1'b0;
+    gram_spill.data  = '0;
+    row_count        = 0;
+    forever begin
+      @(posedge clk);
+      if (weight_job.valid && weight_job.ready) weight_jobs.push_back(weight_job.data);
+      if (gram_req.valid && gram_req.ready) begin
+        if (weight_jobs.size() == 0 || weight_jobs[$].tag != gram_req.data.job_tag) begin
+          fail($sformatf("gram request of tag %0d without its weight job", gram_req.data.job_tag));
+        end
+        gram_jobs.push_back(gram_req.data);
+      end
+      if (gram_rows.valid && gram_rows.ready) begin
+        if (gram_jobs.size() == 0) begin
+          fail("gram row without a request");
+        end else begin
+          automatic zm_gram_pkg::gram_req_t request = gram_jobs[0];
+          automatic int unsigned tag = request.job_tag;
+          automatic logic [63:0] addr = row_count < NoiseBeats ?
+              64'h8000_0000 + 64'(tag) * 64'h100 + 64'(64 * row_count) :
+              64'h1000 + 64'(tag) * 64'h10000 + 64'(64 * (row_count - NoiseBeats));
+          if (gram_rows.data.data != {8{addr}}) begin
+            fail($sformatf("tag %0d row %0d carries the wrong table data", tag, row_count));
+          end
+          row_count++;
+          if (row_count == job_rows(request)) begin
+            automatic zm_gram_pkg::gram_done_t done;
+            automatic weight_stats_t stats;
+            void'(gram_jobs.pop_front());
+            row_count = 0;
+            done.job_tag        = request.job_tag;
+            done.buffer         = request.buffer;
+            done.chan_store_exp = 8'(request.job_tag + 3);
+            store_queue.push_back(done);
+            stats = '0;
+            stats.tag            = request.job_tag;
+            stats.buffer         = request.buffer;
+            stats.singular_count = 16'(request.job_tag + 1);
+            stats.residual_count = 16'(request.job_tag + 2);
+            stats.fallback_count = 16'(request.job_tag + 5);
+            for (int l = 0; l < MaxLayer; l++) begin
+              stats.kappa[l]     = 16'(request.job_tag * 256 + l);
+              stats.gamma[l]     = 16'(request.job_tag * 256 + l + 16);
+              stats.sinr_log2[l] = 16'(request.job_tag * 256 + l + 32);
+            end
+            stats_queue.push_back(stats);
+          end
+        end
+      end
+      gram_req.ready   <= rst_n && chance(50);
+      gram_rows.ready  <= rst_n && chance(85);
+      weight_job.ready <= rst_n && chance(50);
+    end
+  end
+
+  initial begin
+    gram_done.valid    = 1'b0;
+    gram_done.last     = 1'b1;
+    weight_stats.valid = 1'b0;
+    weight_stats.last  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (gram_done.valid && gram_done.ready) gram_done.valid <= 1'b0;
+      if (weight_stats.valid && weight_stats.ready) weight_stats.valid <= 1'b0;
+      if ((!gram_done.valid || gram_done.ready) && store_queue.size() != 0 && chance(30)) begin
+        gram_done.valid <= 1'b1;
+        gram_done.data  <= store_queue.pop_front();
+      end
+      if ((!weight_stats.valid || weight_stats.ready) && stats_queue.size() != 0 && chance(20)) begin
+        weight_stats.valid <= 1'b1;
+        weight_stats.data  <= stats_queue.pop_front();
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot store model: regions, readers and the antenna stream side
+  // --------------------------------------------------------------------------
+  bit          released [NumSlotBuf * NumSymbol];
+  bit          written  [NumSlotBuf * NumSymbol];
+  int          readers  [NumSlotBuf * NumSymbol];
+
+  function automatic int region_index(input logic buffer, input logic [3:0] symbol);
+    return int'(buffer) * NumSymbol + int'(symbol);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && release_valid) begin
+      automatic int r = region_index(release_region.buffer, release_region.symbol);
+      if (released[r]) fail($sformatf("region %0d released twice", r));
+      if (!written[r]) fail($sformatf("region %0d released before it was written", r));
+      if (readers[r] != 0) fail($sformatf("region %0d released with %0d readers", r, readers[r]));
+      released[r] = 1'b1;
+      written[r]  = 1'b0;
+    end
+  end
+
+  // Sends one slot start and, when accepted, its 14 symbols; corrupt_after
+  // marks the slot corrupt after that many symbols
+  task automatic send_slot(input int unsigned slot, input int corrupt_after = -1,
+                           input int unsigned symbol_cycles = 40);
+    logic buffer;
+    slot_query.valid         <= 1'b1;
+    slot_query.data.slot_num <= 8'(slot);
+    do @(posedge clk); while (!slot_query.ready);
+    slot_query.valid <= 1'b0;
+    do @(posedge clk); while (!slot_answer.valid);
+    slot_answer.ready <= 1'b1;
+    @(posedge clk);
+    slot_answer.ready <= 1'b0;
+    buffer = slot_answer.data.buffer;
+    slot_event_valid  <= 1'b1;
+    slot_event.kind   <= slot_answer.data.accept ? zm_ingest_pkg::SLOT_ACCEPTED :
+                                                   zm_ingest_pkg::SLOT_DROPPED;
+    slot_event.buffer <= buffer;
+    slot_event.slot_num <= 8'(slot);
+    @(posedge clk);
+    slot_event_valid <= 1'b0;
+    if (!slot_answer.data.accept) begin
+      repeat (NumSymbol * symbol_cycles) @(posedge clk);
+      return;
+    end
+    for (int s = 0; s < NumSymbol; s++) begin
+      automatic int r = region_index(buffer, 4'(s));
+      if (s == corrupt_after) begin
+        slot_event_valid  <= 1'b1;
+        slot_event.kind   <= zm_ingest_pkg::SLOT_CORRUPT;
+        slot_event.buffer <= buffer;
+        @(posedge clk);
+        slot_event_valid <= 1'b0;
+        return;
+      end
+      while (!released[r]) @(posedge clk);
+      released[r] = 1'b0;
+      repeat (symbol_cycles) @(posedge clk);
+      written[r] = 1'b1;
+      symbol_done_valid  <= 1'b1;
+      symbol_done.buffer <= buffer;
+      symbol_done.symbol <= 4'(s);
+      @(posedge clk);
+      symbol_done_valid <= 1'b0;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Matched filter model
+  // --------------------------------------------------------------------------
+  zm_mf_pkg::mf_req_t mf_queue[$];
+  int unsigned        mf_delay;
+
+  initial begin
+    mf_req.ready  = 1'b0;
+    mf_done.valid = 1'b0;
+    mf_done.last  = 1'b1;
+    mf_delay      = 0;
+    forever begin
+      @(posedge clk);
+      if (mf_req.valid && mf_req.ready) begin
+        automatic int r = region_index(mf_req.data.buffer, mf_req.data.symbol);
+        if (!written[r]) fail($sformatf("mf request on region %0d before its symbol", r));
+        if (!expected.exists(mf_req.data.job_tag)) fail("mf request of an unknown tag");
+        else if (mf_req.data.chan_store_exp != 8'(mf_req.data.job_tag + 3)) begin
+          fail($sformatf("mf request of tag %0d with the wrong store exponent", mf_req.data.job_tag));
+        end
+        readers[r]++;
+        mf_queue.push_back(mf_req.data);
+      end
+      if (mf_done.valid && mf_done.ready) begin
+        readers[region_index(mf_done.data.buffer, mf_done.data.symbol)]--;
+        mf_done.valid <= 1'b0;
+      end
+      if ((!mf_done.valid || mf_done.ready) && mf_queue.size() != 0) begin
+        if (mf_delay == 0) begin
+          automatic zm_mf_pkg::mf_req_t request = mf_queue.pop_front();
+          mf_done.valid        <= 1'b1;
+          mf_done.data.skipped <= !request.symbol_mask[request.symbol];
+          mf_done.data.symbol  <= request.symbol;
+          mf_done.data.buffer  <= request.buffer;
+          mf_done.data.job_tag <= request.job_tag;
+          mf_delay = $urandom_range(12, 2);
+        end else begin
+          mf_delay--;
+        end
+      end
+      mf_req.ready <= rst_n && chance(60);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Equalizer and demapper model: each command gives its blocks in order
+  // --------------------------------------------------------------------------
+  eq_cmd_t     eq_queue[$];
+  eq_cmd_t     eq_done_queue[$];
+  llr_beat_t   llr_queue[$];
+  bit          llr_last_queue[$];
+
+  function automatic int unsigned block_beats(input eq_cmd_t command, input int unsigned layer);
+    int unsigned bytes = 12 * int'(command.prb_count) * int'(command.modulation[4*layer+:4]);
+    return (bytes + 63) / 64;
+  endfunction
+
+  initial begin
+    eq_cmd.ready  = 1'b0;
+    eq_done.valid = 1'b0;
+    eq_done.last  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (eq_cmd.valid && eq_cmd.ready) begin
+        automatic eq_cmd_t command = eq_cmd.data;
+        if (!command.erasure) begin
+          readers[region_index(command.buffer, command.symbol)]++;
+        end
+        eq_done_queue.push_back(command);
+        for (int l = 0; l < int'(command.num_layers); l++) begin
+          automatic int unsigned beats = block_beats(command, l);
+          for (int b = 0; b < beats; b++) begin
+            automatic llr_beat_t beat;
+            beat.llr          = command.erasure ? '0 : {64{8'(command.tag + b)}};
+            beat.keep         = '1;
+            beat.user         = '0;
+            beat.user.tag     = command.tag;
+            beat.user.symbol  = command.symbol;
+            beat.user.layer   = 4'(l);
+            beat.user.pass    = command.pass;
+            beat.user.erasure = command.erasure;
+            llr_queue.push_back(beat);
+            llr_last_queue.push_back(b == beats - 1);
+          end
+        end
+      end
+      if (eq_done.valid && eq_done.ready) eq_done.valid <= 1'b0;
+      if ((!eq_done.valid || eq_done.ready) && eq_done_queue.size() != 0 && chance(25)) begin
+        automatic eq_cmd_t command = eq_done_queue.pop_front();
+        if (!command.erasure) readers[region_index(command.buffer, command.symbol)]--;
+        eq_done.valid       <= 1'b1;
+        eq_done.data.tag    <= command.tag;
+        eq_done.data.buffer <= command.buffer;
+        eq_done.data.symbol <= command.symbol;
+        eq_done.data.pass   <= command.pass;
+      end
+      eq_cmd.ready <= rst_n && chance(50);
+    end
+  end
+
+  initial begin
+    llr_in.valid = 1'b0;
+    llr_in.last  = 1'b0;
+    delta.valid  = 1'b0;
+    delta.last   = 1'b1;
+    delta.data   = '0;
+    forever begin
+      @(posedge clk);
+      if (llr_in.valid && llr_in.ready) llr_in.valid <= 1'b0;
+      if ((!llr_in.valid || llr_in.ready) && llr_queue.size() != 0 && chance(80)) begin
+        llr_in.valid <= 1'b1;
+        llr_in.data  <= llr_queue.pop_front();
+        llr_in.last  <= llr_last_queue.pop_front();
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // LLR output and completion checks
+  // --------------------------------------------------------------------------
+  bit in_block;
+
+  initial begin
+    llr_out.ready = 1'b0;
+    cpl.ready     = 1'b0;
+    in_block      = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && llr_out.valid && llr_out.ready && llr_out.last) begin
+        automatic llr_user_t user = llr_out.data.user;
+        automatic int tag = user.tag;
+        if (!expected.exists(tag) || !expected[tag].queued) begin
+          fail($sformatf("block of tag %0d, which has no queued job", tag));
+        end else begin
+          automatic expect_t job = expected[tag];
+          automatic bit failure = job.status inside {ST_SLOT_MISSING, ST_INPUT_ERROR, ST_AXI_ERROR};
+          if (!next_symbol.exists(tag)) begin
+            next_symbol[tag] = 0;
+            next_layer[tag]  = 0;
+            blocks[tag]      = 0;
+          end
+          while (next_symbol[tag] < NumSymbol && !job.mask[next_symbol[tag]]) next_symbol[tag]++;
+          if (user.symbol != next_symbol[tag] || user.layer != next_layer[tag]) begin
+            fail($sformatf("tag %0d block symbol %0d layer %0d, expected symbol %0d layer %0d",
+                           tag, user.symbol, user.layer, next_symbol[tag], next_layer[tag]));
+          end
+          if (job.status == ST_OK && user.erasure) fail($sformatf("tag %0d erasure in an OK job", tag));
+          if (user.error != (failure && user.erasure)) begin
+            fail($sformatf("tag %0d error bit %0d on a block with erasure %0d", tag, user.error,
+                           user.erasure));
+          end
+          if (user.pass != 0) fail("block with a pass other than 0");
+          blocks[tag]++;
+          next_layer[tag]++;
+          if (next_layer[tag] == job.layers) begin
+            next_layer[tag] = 0;
+            next_symbol[tag]++;
+          end
+        end
+      end
+      if (rst_n && cpl.valid && cpl.ready) begin
+        automatic cpl_rec_t rec = cpl.data;
+        automatic int tag = rec.tag;
+        record_count++;
+        if (extra_rejects.exists(tag) && rec.status == extra_rejects[tag]) begin
+          extra_rejects.delete(tag);
+        end else if (!expected.exists(tag)) begin
+          fail($sformatf("record of unknown tag %0d", tag));
+        end else begin
+          automatic expect_t job = expected[tag];
+          automatic int unsigned seen = blocks.exists(tag) ? blocks[tag] : 0;
+          records[tag] = records.exists(tag) ? records[tag] + 1 : 1;
+          if (records[tag] != 1) fail($sformatf("second record of tag %0d", tag));
+          if (rec.desc_type != DESC_UL_CPL) fail("record type");
+          if (rec.slot_num != 8'(job.slot)) fail($sformatf("tag %0d record slot", tag));
+          if (rec.status != job.status) begin
+            fail($sformatf("tag %0d status %s, expected %s", tag, rec.status.name(),
+                           job.status.name()));
+          end
+          if (seen != job.blocks) begin
+            fail($sformatf("tag %0d record after %0d of %0d blocks", tag, seen, job.blocks));
+          end
+          if (job.status == ST_OK && !job.empty) begin
+            if (rec.passes_done != 1) fail($sformatf("tag %0d passes_done", tag));
+            if (rec.singular_count != 16'(tag + 1) || rec.residual_count != 16'(tag + 2) ||
+                rec.fallback_count != 16'(tag + 5)) begin
+              fail($sformatf("tag %0d counts", tag));
+            end
+            for (int l = 0; l < MaxLayer; l++) begin
+              if (rec.kappa[16*l+:16] != 16'(tag * 256 + l) ||
+                  rec.gamma[16*l+:16] != 16'(tag * 256 + l + 16) ||
+                  rec.sinr_log2[16*l+:16] != 16'(tag * 256 + l + 32)) begin
+                fail($sformatf("tag %0d layer %0d figures", tag, l));
+              end
+            end
+          end else if (rec.passes_done != 0) begin
+            fail($sformatf("tag %0d passes_done %0d", tag, rec.passes_done));
+          end
+          if (rec.delta != '0) fail("delta not zero");
+        end
+      end
+      llr_out.ready <= rst_n && chance(70);
+      cpl.ready     <= rst_n && chance(60);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ev_slot_drop) drops++;
+    if (rst_n && ev_input_err) input_errors++;
+    if (rst_n && ev_ul_job_done) job_done_events++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+  task automatic wait_records(input int unsigned limit = 200000);
+    int unsigned count;
+    int unsigned started = cycle;
+    forever begin
+      count = 0;
+      foreach (expected[tag]) if (records.exists(tag)) count++;
+      if (count == expected.size()) break;
+      if (cycle - started > limit) begin
+        fail($sformatf("%0d of %0d records after %0d cycles", count, expected.size(), limit));
+        foreach (expected[tag]) begin
+          if (!records.exists(tag)) $display("  tag %0d has no record", tag);
+        end
+        break;
+      end
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic scenario_basic();
+    add_job(1, 10, 0, 4, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(2, 10, 4, 2, 1, 14'h3ff7, 1'b0, ST_OK, ST_OK);
+    add_job(5, 10, 6, 1, NUM_LAYER, 14'h0101, 1'b1, ST_OK, ST_OK);
+    add_empty(3, 11, ST_OK);
+    add_job(4, 12, 10, 3, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    send_slot(10);
+    send_slot(11);
+    send_slot(12);
+    send_slot(13);
+    wait_records();
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
+  task automatic scenario_reject();
+    add_job(10, 20, 0, 4, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(11, 20, 2, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_OVERLAP);
+    add_job(12, 20, 4, 2, 1, 14'h00ff, 1'b1, ST_OK, ST_OK);
+    add_job(13, 20, 8, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_LAST);
+    add_job(14, 20, 20, 1, 1, 14'h3fff, 1'b0, ST_REJ_PRB, ST_REJ_PRB);
+    add_job(15, 21, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(16, 21, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    send_slot(20);
+    // A descriptor of the bound slot, and a duplicate tag in the next slot
+    add_job(17, 20, 30, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_LAST);
+    add_job(18, 19, 30, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    add_job(15, 21, 40, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_DUPLICATE, 1'b0);
+    extra_rejects[15] = ST_REJ_DUPLICATE;
+    send_slot(21);
+    wait_records();
+    if (extra_rejects.size() != 0) fail("no record for the duplicate tag");
+  endtask
+
+  initial begin
+    rst_n             = 1'b0;
+    cycle             = 0;
+    errors            = 0;
+    drops             = 0;
+    input_errors      = 0;
+    job_done_events   = 0;
+    record_count      = 0;
+    slot_query.valid  = 1'b0;
+    slot_query.last   = 1'b1;
+    slot_query.data   = '0;
+    slot_answer.ready = 1'b0;
+    symbol_done_valid = 1'b0;
+    symbol_done       = '0;
+    slot_event_valid  = 1'b0;
+    slot_event        = '0;
+    abort_all         = 1'b0;
+    abort_tag_valid   = 1'b0;
+    abort_tag         = '0;
+    flush_req         = 1'b0;
+    for (int r = 0; r < NumSlotBuf * NumSymbol; r++) begin
+      released[r] = 1'b1;
+      written[r]  = 1'b0;
+      readers[r]  = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    case (test_name)
+      "basic":  scenario_basic();
+      "reject": scenario_reject();
+      default:  fail({"unknown test ", test_name});
+    endcase
+    if (job_done_events != record_count) begin
+      fail($sformatf("%0d job done events for %0d records", job_done_events, record_count));
+    end
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #600000;
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/sched/zm_sched_pkg.sv
+rtl/sched/zm_sched_intake.sv
+rtl/sched/zm_sched_tables.sv
+rtl/sched/zm_sched_seq.sv
+rtl/sched/zm_sched_out.sv
+rtl/sched/zm_sched.sv

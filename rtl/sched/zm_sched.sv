@@ -1,0 +1,758 @@
+// ============================================================================
+// zm_sched.sv : uplink job scheduler
+// ============================================================================
+
+module zm_sched
+  import zm_pkg::*;
+  import zm_sched_pkg::*;
+#(
+    parameter int unsigned NUM_ANT   = 64,
+    parameter int unsigned NUM_LAYER = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors and records
+    zm_stream_if.sink   ul_desc,
+    zm_stream_if.source cpl,
+
+    // Tables
+    zm_stream_if.source noise_req,
+    zm_stream_if.sink   noise_data,
+    zm_stream_if.source chan_req,
+    zm_stream_if.sink   chan_data,
+
+    // Gram unit and equalizer weights
+    zm_stream_if.source gram_req,
+    zm_stream_if.source gram_rows,
+    zm_stream_if.sink   gram_done,
+    zm_stream_if.sink   gram_spill,
+    zm_stream_if.source weight_job,
+    zm_stream_if.sink   weight_stats,
+
+    // Slot binding and regions
+    zm_stream_if.sink                    slot_query,
+    zm_stream_if.source                  slot_answer,
+    output logic                         release_valid,
+    output zm_ingest_pkg::region_t       release_region,
+    input  logic                         symbol_done_valid,
+    input  zm_ingest_pkg::region_t       symbol_done,
+    input  logic                         slot_event_valid,
+    input  zm_ingest_pkg::slot_event_t   slot_event,
+    input  logic                         ul_valid,
+    input  logic                         ul_ready,
+
+    // First pass
+    zm_stream_if.source mf_req,
+    zm_stream_if.sink   mf_done,
+    zm_stream_if.source eq_cmd,
+    zm_stream_if.sink   eq_done,
+
+    // LLR stream
+    zm_stream_if.sink   delta,
+    zm_stream_if.sink   llr_in,
+    zm_stream_if.source llr_out,
+
+    // Control and events
+    input  logic                      enable,
+    input  logic                      abort_all,
+    input  logic                      abort_tag_valid,
+    input  logic [TagWidth-1:0]       abort_tag,
+    input  logic                      flush_req,
+    output logic                      flush_done,
+    output logic                      sched_idle,
+    output logic                      ev_slot_drop,
+    output logic                      ev_input_err,
+    output logic                      ev_ul_job_done,
+    output logic                      ev_in_stall,
+    output logic                      slot_cycles_valid,
+    output logic [31:0]               slot_cycles
+);
+
+  import zm_ingest_pkg::SLOT_ACCEPTED;
+  import zm_ingest_pkg::SLOT_DROPPED;
+  import zm_ingest_pkg::SLOT_CORRUPT;
+
+  if (!((NUM_ANT == 64 && NUM_LAYER == 16) || (NUM_ANT == 32 && NUM_LAYER == 8))) begin : g_build
+    $error("zm_sched: only the 64/16 and 32/8 builds are supported");
+  end
+
+  // --------------------------------------------------------------------------
+  // Job state
+  // --------------------------------------------------------------------------
+  logic         [NumJob-1:0]                   job_valid;
+  logic         [NumJob-1:0][EntryWidth-1:0]   job_entry;
+  logic         [NumJob-1:0][TagWidth-1:0]     job_tag;
+  logic         [NumJob-1:0][SlotNumWidth-1:0] job_slot;
+  logic         [NumJob-1:0][PrbWidth-1:0]     job_prb_first;
+  logic         [NumJob-1:0][PrbWidth:0]       job_prb_last;
+  logic         [NumJob-1:0]                   job_empty;
+  status_e      [NumJob-1:0]                   job_status;
+  logic         [NumJob-1:0]                   job_passed;
+  logic         [NumJob-1:0]                   job_table_busy;
+  logic         [NumJob-1:0]                   job_has_store;
+  logic         [NumJob-1:0]                   job_has_stats;
+  logic         [NumJob-1:0][7:0]              job_store_exp;
+  logic         [NumJob-1:0][BlockWidth-1:0]   job_expected;
+  logic         [NumJob-1:0][BlockWidth-1:0]   job_sent;
+  logic         [NumJob-1:0]                   job_recorded;
+  logic         [NumJob-1:0]                   job_failed;
+  logic         [NumJob-1:0]                   job_error;
+
+  // --------------------------------------------------------------------------
+  // Slot entries
+  // --------------------------------------------------------------------------
+  entry_state_e [NumEntry-1:0]                      entry_state;
+  logic         [NumEntry-1:0][SlotNumWidth-1:0]    entry_slot;
+  logic         [NumEntry-1:0][PosWidth-1:0]        entry_count;
+  logic         [NumEntry-1:0][MaxJobPerSlot-1:0][JobWidth-1:0] entry_list;
+  logic         [NumEntry-1:0]                      entry_last;
+  logic         [NumEntry-1:0]                      entry_owns;
+  logic         [NumEntry-1:0]                      entry_buffer;
+  logic         [NumEntry-1:0]                      entry_started;
+  logic         [NumEntry-1:0]                      entry_sequenced;
+  logic         [NumEntry-1:0]                      entry_corrupt;
+  logic         [NumEntry-1:0]                      entry_read;
+  logic         [EntryWidth-1:0]                    entry_head;
+  logic         [EntryWidth-1:0]                    entry_tail;
+  logic         [EntryWidth:0]                      entry_used;
+
+  logic                    newest_valid;
+  logic [SlotNumWidth-1:0] newest_slot;
+  logic                    flush_active;
+  logic                    flush_seen;
+  logic                    flush_rise;
+
+  // --------------------------------------------------------------------------
+  // Intake
+  // --------------------------------------------------------------------------
+  logic                  accept_valid;
+  intake_t               accept;
+  logic                  accept_new_entry;
+  logic [EntryWidth-1:0] accept_entry;
+  logic [EntryWidth-1:0] insert_entry;
+  logic                  reject_valid;
+  logic                  reject_ready;
+  reject_t               reject;
+  logic                  intake_busy;
+  logic                  free_found;
+  logic [JobWidth-1:0]   free_job;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_job   = '0;
+    for (int j = NumJob - 1; j >= 0; j--) begin
+      if (!job_valid[j]) begin
+        free_found = 1'b1;
+        free_job   = JobWidth'(j);
+      end
+    end
+  end
+
+  zm_sched_intake u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ul_desc         (ul_desc),
+      .job_valid       (job_valid),
+      .job_empty       (job_empty),
+      .job_tag         (job_tag),
+      .job_slot        (job_slot),
+      .job_prb_first   (job_prb_first),
+      .job_prb_last    (job_prb_last),
+      .entry_state     (entry_state),
+      .entry_slot      (entry_slot),
+      .entry_count     (entry_count),
+      .entry_last      (entry_last),
+      .entry_room      (entry_used != (EntryWidth + 1)'(NumEntry)),
+      .job_room        (free_found),
+      .newest_valid    (newest_valid),
+      .newest_slot     (newest_slot),
+      .accept_valid    (accept_valid),
+      .accept          (accept),
+      .accept_new_entry(accept_new_entry),
+      .accept_entry    (accept_entry),
+      .reject_valid    (reject_valid),
+      .reject_ready    (reject_ready),
+      .reject          (reject),
+      .busy            (intake_busy)
+  );
+
+  assign insert_entry = accept_new_entry ? entry_tail : accept_entry;
+
+  // --------------------------------------------------------------------------
+  // Tables and weights
+  // --------------------------------------------------------------------------
+  logic [EntryWidth-1:0] reader_entry;
+  logic [PosWidth-1:0]   reader_position;
+  logic                  reader_valid;
+  logic [JobWidth-1:0]   reader_job;
+  logic                  reader_skip;
+  logic                  reader_ready;
+  logic                  reader_take;
+  logic                  reader_leave;
+  logic                  table_error_valid;
+  logic [JobWidth-1:0]   table_error_job;
+  logic                  tables_busy;
+
+  assign reader_job   = entry_list[reader_entry][reader_position[PosWidth-2:0]];
+  assign reader_valid = entry_state[reader_entry] != ENTRY_FREE &&
+                        reader_position != entry_count[reader_entry] &&
+                        (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST);
+  assign reader_skip  = !entry_owns[reader_entry] || job_status[reader_job] != ST_OK ||
+                        job_empty[reader_job];
+  assign reader_take  = reader_valid && reader_ready;
+  assign reader_leave = entry_state[reader_entry] != ENTRY_FREE &&
+                        reader_position == entry_count[reader_entry] &&
+                        (entry_state[reader_entry] != ENTRY_QUEUED || entry_last[reader_entry]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reader_entry    <= '0;
+      reader_position <= '0;
+    end else if (reader_take) begin
+      reader_position <= reader_position + 1'b1;
+    end else if (reader_leave) begin
+      reader_entry    <= reader_entry + 1'b1;
+      reader_position <= '0;
+    end
+  end
+
+  zm_sched_tables #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) u_tables (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .offer_valid   (reader_valid),
+      .offer_job     (reader_job),
+      .offer_buffer  (entry_buffer[reader_entry]),
+      .offer_skip    (reader_skip),
+      .offer_ready   (reader_ready),
+      .rec_write     (accept_valid),
+      .rec_write_job (free_job),
+      .rec_write_data(accept.rec),
+      .noise_req     (noise_req),
+      .noise_data    (noise_data),
+      .chan_req      (chan_req),
+      .chan_data     (chan_data),
+      .gram_req      (gram_req),
+      .gram_rows     (gram_rows),
+      .weight_job    (weight_job),
+      .error_valid   (table_error_valid),
+      .error_job     (table_error_job),
+      .busy          (tables_busy)
+  );
+
+  // Store completions and weight figures name the job by buffer and tag
+  logic [NumSlotBuf-1:0][(1<<TagWidth)-1:0][JobWidth-1:0] owner_job;
+  logic [JobWidth-1:0] store_job;
+  logic [JobWidth-1:0] stats_job;
+  stats_t              stats_data;
+
+  always_ff @(posedge clk) begin
+    if (reader_take && !reader_skip) begin
+      owner_job[entry_buffer[reader_entry]][job_tag[reader_job]] <= reader_job;
+    end
+  end
+
+  assign store_job          = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
+  assign stats_job          = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
+  assign gram_done.ready    = rst_n;
+  assign weight_stats.ready = rst_n;
+  assign gram_spill.ready   = rst_n;
+  assign delta.ready        = rst_n;
+
+  assign stats_data.singular_count = weight_stats.data.singular_count;
+  assign stats_data.residual_count = weight_stats.data.residual_count;
+  assign stats_data.fallback_count = weight_stats.data.fallback_count;
+  assign stats_data.kappa          = weight_stats.data.kappa;
+  assign stats_data.gamma          = weight_stats.data.gamma;
+  assign stats_data.sinr_log2      = weight_stats.data.sinr_log2;
+
+  // --------------------------------------------------------------------------
+  // Buffer ownership
+  // --------------------------------------------------------------------------
+  logic [NumSlotBuf-1:0] owned;
+  logic                  owner_found;
+  logic [EntryWidth-1:0] owner_entry;
+  logic                  free_buffer;
+
+  always_comb begin
+    owned = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      if (entry_state[e] != ENTRY_FREE && entry_owns[e]) owned[entry_buffer[e]] = 1'b1;
+    end
+    owner_found = 1'b0;
+    owner_entry = '0;
+    for (int i = NumEntry - 1; i >= 0; i--) begin
+      if (entry_state[entry_head + EntryWidth'(i)] == ENTRY_QUEUED &&
+          !entry_owns[entry_head + EntryWidth'(i)]) begin
+        owner_found = 1'b1;
+        owner_entry = entry_head + EntryWidth'(i);
+      end
+    end
+    free_buffer = owned[0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot binding
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    QS_IDLE,
+    QS_DECIDE,
+    QS_ANSWER
+  } query_state_e;
+
+  query_state_e            query_state;
+  logic [SlotNumWidth-1:0] query_slot;
+  logic                    answer_accept;
+  logic                    answer_buffer;
+  logic [EntryWidth-1:0]   answer_entry;
+  logic                    query_fire;
+  logic                    query_newer;
+  logic [7:0]              query_age;
+  logic                    match_found;
+  logic [EntryWidth-1:0]   match_entry;
+  logic                    bind_valid;
+  logic [NumEntry-1:0]     lost_now;
+  logic [NumEntry-1:0]     missing_now;
+  logic [NumEntry-1:0]     corrupt_now;
+  logic [NumEntry-1:0]     all_failed;
+  logic [NumEntry-1:0]     locked;
+
+  assign slot_query.ready = rst_n && query_state == QS_IDLE;
+  assign query_fire       = slot_query.valid && slot_query.ready;
+  assign query_age        = slot_query.data.slot_num - newest_slot;
+  assign query_newer      = !newest_valid || (query_age != 8'd0 && !query_age[7]);
+
+  always_comb begin
+    match_found = 1'b0;
+    match_entry = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      if (entry_state[e] == ENTRY_QUEUED && entry_slot[e] == query_slot) begin
+        match_found = 1'b1;
+        match_entry = EntryWidth'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_state  <= QS_IDLE;
+      newest_valid <= 1'b0;
+      newest_slot  <= '0;
+    end else begin
+      case (query_state)
+        QS_IDLE: begin
+          if (query_fire) begin
+            query_state <= QS_DECIDE;
+            if (query_newer) begin
+              newest_valid <= 1'b1;
+              newest_slot  <= slot_query.data.slot_num;
+            end
+          end
+        end
+        QS_DECIDE: begin
+          if (flush_active || !match_found || entry_owns[match_entry]) query_state <= QS_ANSWER;
+        end
+        QS_ANSWER: begin
+          if (slot_answer.ready) query_state <= QS_IDLE;
+        end
+        default: query_state <= QS_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (query_fire) query_slot <= slot_query.data.slot_num;
+    if (query_state == QS_DECIDE) begin
+      answer_accept <= !flush_active && match_found;
+      answer_buffer <= entry_buffer[match_entry];
+      answer_entry  <= match_entry;
+    end
+  end
+
+  assign slot_answer.valid       = query_state == QS_ANSWER;
+  assign slot_answer.last        = 1'b1;
+  assign slot_answer.data.accept = answer_accept;
+  assign slot_answer.data.buffer = answer_buffer;
+  assign bind_valid              = slot_answer.valid && slot_answer.ready && answer_accept;
+
+  // The entry being answered keeps its state until the answer is taken
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      locked[e] = query_state == QS_ANSWER && answer_accept && answer_entry == EntryWidth'(e);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry failures
+  // --------------------------------------------------------------------------
+  logic [NumEntry-1:0][7:0] entry_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      entry_age[e]   = slot_query.data.slot_num - entry_slot[e];
+      missing_now[e] = query_fire && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
+                       entry_age[e] != 8'd0 && !entry_age[e][7];
+      corrupt_now[e] = slot_event_valid && slot_event.kind == SLOT_CORRUPT &&
+                       entry_state[e] == ENTRY_BOUND && entry_owns[e] &&
+                       entry_buffer[e] == slot_event.buffer;
+      all_failed[e]  = 1'b1;
+      for (int j = 0; j < NumJob; j++) begin
+        if (job_valid[j] && job_entry[j] == EntryWidth'(e) && job_status[j] == ST_OK) begin
+          all_failed[e] = 1'b0;
+        end
+      end
+      lost_now[e] = missing_now[e] ||
+                    (entry_state[e] == ENTRY_QUEUED && !locked[e] &&
+                     !(accept_valid && insert_entry == EntryWidth'(e)) &&
+                     (all_failed[e] || flush_active));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  logic                  seq_found;
+  logic [EntryWidth-1:0] seq_entry;
+  logic                  seq_ready;
+  logic [EntryWidth-1:0] seq_current;
+  logic                  seq_done;
+  logic                  seq_busy;
+  logic [NumEntry-1:0]   weights_ready;
+  logic                  map_valid;
+  logic [TagWidth-1:0]   map_tag;
+  logic [JobWidth-1:0]   map_job;
+
+  always_comb begin
+    seq_found = 1'b0;
+    seq_entry = '0;
+    for (int i = NumEntry - 1; i >= 0; i--) begin
+      if ((entry_state[entry_head + EntryWidth'(i)] == ENTRY_BOUND ||
+           entry_state[entry_head + EntryWidth'(i)] == ENTRY_LOST) &&
+          !entry_started[entry_head + EntryWidth'(i)]) begin
+        seq_found = 1'b1;
+        seq_entry = entry_head + EntryWidth'(i);
+      end
+    end
+    for (int e = 0; e < NumEntry; e++) begin
+      weights_ready[e] = 1'b1;
+      for (int j = 0; j < NumJob; j++) begin
+        if (job_valid[j] && job_entry[j] == EntryWidth'(e) && job_status[j] == ST_OK &&
+            !job_empty[j] && !(job_has_store[j] && job_has_stats[j])) begin
+          weights_ready[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  zm_sched_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .entry_valid      (seq_found),
+      .entry_index      (seq_entry),
+      .entry_bound      (entry_state[seq_entry] == ENTRY_BOUND),
+      .entry_buffer     (entry_buffer[seq_entry]),
+      .entry_count      (entry_count[seq_entry]),
+      .entry_list       (entry_list[seq_entry]),
+      .entry_ready      (seq_ready),
+      .current_entry    (seq_current),
+      .weights_ready    (weights_ready[seq_current]),
+      .corrupt          (entry_corrupt[seq_current] || flush_active),
+      .entry_done       (seq_done),
+      .rec_write        (accept_valid),
+      .rec_write_job    (free_job),
+      .rec_write_data   (accept.rec),
+      .job_failed       (job_failed),
+      .job_store_exp    (job_store_exp),
+      .mf_req           (mf_req),
+      .mf_done          (mf_done),
+      .eq_cmd           (eq_cmd),
+      .eq_done          (eq_done),
+      .bind_valid       (bind_valid),
+      .bind_buffer      (answer_buffer),
+      .symbol_done_valid(symbol_done_valid),
+      .symbol_done      (symbol_done),
+      .release_valid    (release_valid),
+      .release_region   (release_region),
+      .map_valid        (map_valid),
+      .map_tag          (map_tag),
+      .map_job          (map_job),
+      .busy             (seq_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // LLR stream and records
+  // --------------------------------------------------------------------------
+  logic                  block_valid;
+  logic [JobWidth-1:0]   block_job;
+  logic                  done_found;
+  logic [JobWidth-1:0]   done_job;
+  logic                  done_ready;
+  logic                  done_take;
+  logic                  record_sent;
+  logic                  out_busy;
+
+  always_comb begin
+    for (int j = 0; j < NumJob; j++) begin
+      job_failed[j] = job_status[j] != ST_OK;
+      job_error[j]  = job_status[j] == ST_SLOT_MISSING || job_status[j] == ST_INPUT_ERROR ||
+                      job_status[j] == ST_AXI_ERROR;
+    end
+    done_found = 1'b0;
+    done_job   = '0;
+    for (int j = NumJob - 1; j >= 0; j--) begin
+      if (job_valid[j] && !job_recorded[j] && entry_sequenced[job_entry[j]] &&
+          job_sent[j] == job_expected[j]) begin
+        done_found = 1'b1;
+        done_job   = JobWidth'(j);
+      end
+    end
+  end
+
+  assign done_take = done_found && done_ready;
+
+  zm_sched_out u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .llr_in        (llr_in),
+      .llr_out       (llr_out),
+      .map_valid     (map_valid),
+      .map_tag       (map_tag),
+      .map_job       (map_job),
+      .job_error     (job_error),
+      .block_valid   (block_valid),
+      .block_job     (block_job),
+      .reject_valid  (reject_valid),
+      .reject_ready  (reject_ready),
+      .reject        (reject),
+      .done_valid    (done_found),
+      .done_job      (done_job),
+      .done_tag      (job_tag[done_job]),
+      .done_slot     (job_slot[done_job]),
+      .done_status   (job_status[done_job]),
+      .done_passes   (PassWidth'(job_status[done_job] == ST_OK && !job_empty[done_job])),
+      .done_has_stats(job_has_stats[done_job]),
+      .done_ready    (done_ready),
+      .stats_write   (weight_stats.valid && weight_stats.ready),
+      .stats_job     (stats_job),
+      .stats_data    (stats_data),
+      .cpl           (cpl),
+      .record_sent   (record_sent),
+      .busy          (out_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Job table update
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid      <= '0;
+      job_passed     <= '0;
+      job_table_busy <= '0;
+      job_has_store  <= '0;
+      job_has_stats  <= '0;
+      job_recorded   <= '0;
+      job_sent       <= '0;
+      for (int j = 0; j < NumJob; j++) job_status[j] <= ST_OK;
+    end else begin
+      for (int j = 0; j < NumJob; j++) begin
+        automatic logic       inserting = accept_valid && free_job == JobWidth'(j);
+        automatic logic [EntryWidth-1:0] entry = inserting ? insert_entry : job_entry[j];
+        automatic status_e    status = inserting ? (flush_active ? ST_ABORTED : ST_OK) :
+                                                   job_status[j];
+        automatic logic       live = (job_valid[j] || inserting) && !job_recorded[j];
+
+        if (live && status == ST_OK) begin
+          if (missing_now[entry]) status = ST_SLOT_MISSING;
+          else if (corrupt_now[entry]) status = ST_INPUT_ERROR;
+          else if (table_error_valid && table_error_job == JobWidth'(j)) status = ST_AXI_ERROR;
+          else if (abort_all || flush_rise ||
+                   (abort_tag_valid && abort_tag == (inserting ? accept.rec.tag : job_tag[j]))) begin
+            status = ST_ABORTED;
+          end
+        end
+        job_status[j] <= status;
+
+        if (inserting) begin
+          job_valid[j]      <= 1'b1;
+          job_passed[j]     <= 1'b0;
+          job_table_busy[j] <= 1'b0;
+          job_has_store[j]  <= 1'b0;
+          job_has_stats[j]  <= 1'b0;
+          job_recorded[j]   <= 1'b0;
+          job_sent[j]       <= '0;
+        end else begin
+          if (reader_take && reader_job == JobWidth'(j)) begin
+            job_passed[j]     <= 1'b1;
+            job_table_busy[j] <= !reader_skip;
+          end
+          if (gram_done.valid && store_job == JobWidth'(j)) job_has_store[j] <= 1'b1;
+          if (weight_stats.valid && stats_job == JobWidth'(j)) begin
+            job_has_stats[j]  <= 1'b1;
+            job_table_busy[j] <= 1'b0;
+          end
+          if (block_valid && block_job == JobWidth'(j)) job_sent[j] <= job_sent[j] + 1'b1;
+          if (done_take && done_job == JobWidth'(j)) job_recorded[j] <= 1'b1;
+          if (job_valid[j] && job_recorded[j] && job_passed[j] && !job_table_busy[j]) begin
+            job_valid[j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NumJob; j++) begin
+      if (accept_valid && free_job == JobWidth'(j)) begin
+        job_entry[j]     <= insert_entry;
+        job_tag[j]       <= accept.rec.tag;
+        job_slot[j]      <= accept.rec.slot_num;
+        job_prb_first[j] <= accept.rec.prb_start;
+        job_prb_last[j]  <= accept.prb_last;
+        job_empty[j]     <= accept.rec.empty;
+        job_expected[j]  <= accept.blocks;
+      end
+      if (gram_done.valid && store_job == JobWidth'(j)) begin
+        job_store_exp[j] <= gram_done.data.chan_store_exp;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry table update
+  // --------------------------------------------------------------------------
+  logic retire;
+
+  function automatic logic [NumJob-1:0] entry_jobs(logic [EntryWidth-1:0] entry);
+    for (int j = 0; j < NumJob; j++) entry_jobs[j] = job_valid[j] && job_entry[j] == entry;
+  endfunction
+
+  assign retire = entry_state[entry_head] != ENTRY_FREE && entry_sequenced[entry_head] &&
+                  entry_read[entry_head] && !(|entry_jobs(entry_head));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NumEntry; e++) entry_state[e] <= ENTRY_FREE;
+      entry_owns      <= '0;
+      entry_started   <= '0;
+      entry_sequenced <= '0;
+      entry_corrupt   <= '0;
+      entry_read      <= '0;
+      entry_last      <= '0;
+      entry_count     <= '0;
+      entry_head      <= '0;
+      entry_tail      <= '0;
+      entry_used      <= '0;
+    end else begin
+      for (int e = 0; e < NumEntry; e++) begin
+        if (lost_now[e]) entry_state[e] <= ENTRY_LOST;
+        if (corrupt_now[e]) entry_corrupt[e] <= 1'b1;
+      end
+
+      if (accept_valid) begin
+        entry_count[insert_entry] <= entry_count[insert_entry] + 1'b1;
+        if (accept.last_in_slot) entry_last[insert_entry] <= 1'b1;
+        if (accept_new_entry) begin
+          entry_state[entry_tail]     <= ENTRY_QUEUED;
+          entry_owns[entry_tail]      <= 1'b0;
+          entry_started[entry_tail]   <= 1'b0;
+          entry_sequenced[entry_tail] <= 1'b0;
+          entry_corrupt[entry_tail]   <= 1'b0;
+          entry_read[entry_tail]      <= 1'b0;
+          entry_last[entry_tail]      <= accept.last_in_slot;
+          entry_count[entry_tail]     <= PosWidth'(1);
+          entry_tail                  <= entry_tail + 1'b1;
+        end
+      end
+
+      if (owner_found && !(&owned)) begin
+        entry_owns[owner_entry] <= 1'b1;
+      end
+      if (bind_valid) entry_state[answer_entry] <= ENTRY_BOUND;
+      if (seq_found && seq_ready) entry_started[seq_entry] <= 1'b1;
+      if (seq_done) entry_sequenced[seq_current] <= 1'b1;
+      if (reader_leave && !reader_take) entry_read[reader_entry] <= 1'b1;
+
+      if (retire) begin
+        entry_state[entry_head] <= ENTRY_FREE;
+        entry_head              <= entry_head + 1'b1;
+      end
+      entry_used <= entry_used + (EntryWidth + 1)'(accept_valid && accept_new_entry) -
+                    (EntryWidth + 1)'(retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_valid) begin
+      entry_list[insert_entry][entry_count[insert_entry][PosWidth-2:0]] <= free_job;
+      if (accept_new_entry) entry_slot[entry_tail] <= accept.rec.slot_num;
+    end
+    if (owner_found && !(&owned)) entry_buffer[owner_entry] <= free_buffer;
+  end
+
+  // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+  logic all_recorded;
+
+  assign flush_rise   = flush_req && !flush_seen;
+  assign all_recorded = !(|(job_valid & ~job_recorded)) && !intake_busy && !out_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_seen   <= 1'b0;
+      flush_active <= 1'b0;
+      flush_done   <= 1'b0;
+    end else begin
+      flush_seen <= flush_req;
+      flush_done <= 1'b0;
+      if (flush_rise) flush_active <= 1'b1;
+      else if (flush_active && all_recorded && !flush_done) begin
+        flush_active <= 1'b0;
+        flush_done   <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Events and counters
+  // --------------------------------------------------------------------------
+  logic [31:0]                 cycle_count;
+  logic [NumSlotBuf-1:0][31:0] slot_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count       <= '0;
+      ev_slot_drop      <= 1'b0;
+      ev_input_err      <= 1'b0;
+      ev_ul_job_done    <= 1'b0;
+      ev_in_stall       <= 1'b0;
+      slot_cycles_valid <= 1'b0;
+    end else begin
+      cycle_count       <= cycle_count + 1'b1;
+      ev_slot_drop      <= slot_event_valid && slot_event.kind == SLOT_DROPPED;
+      ev_input_err      <= slot_event_valid && slot_event.kind == SLOT_CORRUPT;
+      ev_ul_job_done    <= record_sent;
+      ev_in_stall       <= ul_valid && !ul_ready;
+      slot_cycles_valid <= symbol_done_valid &&
+                           symbol_done.symbol == SymbolWidth'(NumSymbol - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_event_valid && slot_event.kind == SLOT_ACCEPTED) begin
+      slot_start[slot_event.buffer] <= cycle_count;
+    end
+    if (symbol_done_valid) slot_cycles <= cycle_count - slot_start[symbol_done.buffer];
+  end
+
+  assign sched_idle = !(|job_valid) && !intake_busy && !out_busy && !tables_busy && !seq_busy;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{enable, seq_busy, slot_event.slot_num, gram_done.last, weight_stats.last,
+                           weight_stats.data.pass, weight_stats.data.buffer, gram_spill.data,
+                           gram_spill.last, delta.data, delta.last, slot_query.last};
+
+endmodule

@@ -1,0 +1,106 @@
+// ============================================================================
+// zm_sched_checker.sv : scheduler credit, ownership and record assertions
+// ============================================================================
+
+module zm_sched_checker
+  import zm_pkg::*;
+  import zm_sched_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input entry_state_e [NumEntry-1:0]           entry_state,
+    input logic         [NumEntry-1:0]           entry_owns,
+    input logic         [NumEntry-1:0]           entry_buffer,
+    input logic         [NumJob-1:0]             job_valid,
+    input logic         [NumJob-1:0]             job_recorded,
+    input logic         [NumJob-1:0][BlockWidth-1:0] job_sent,
+    input logic         [NumJob-1:0][BlockWidth-1:0] job_expected,
+    input logic                                  done_take,
+    input logic         [JobWidth-1:0]           done_job,
+    input logic                                  block_valid,
+    input logic         [JobWidth-1:0]           block_job,
+    input logic                                  release_valid,
+    input logic                                  release_found,
+    input logic         [RegionWidth-1:0]        release_index,
+    input logic         [NumRegion-1:0]          arrived,
+    input logic         [NumRegion-1:0][4:0]     pending,
+    input logic                                  eq_done_valid,
+    input logic                                  track_valid,
+    input logic                                  mf_done_valid,
+    input logic         [$clog2(CmdDepth+1)-1:0] mf_credit
+);
+
+  logic [NumSlotBuf-1:0][EntryWidth:0] owners;
+
+  always_comb begin
+    owners = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      if (entry_state[e] != ENTRY_FREE && entry_owns[e]) owners[entry_buffer[e]] += 1'b1;
+    end
+  end
+
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) owners[0] <= 1 && owners[1] <= 1)
+  else $error("zm_sched: a slot buffer is owned by two entries");
+
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_take |-> job_valid[done_job] && !job_recorded[done_job])
+  else $error("zm_sched: second record of job %0d", done_job);
+
+  a_record_after_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_take |-> job_sent[done_job] == job_expected[done_job])
+  else $error("zm_sched: record of job %0d before its last block", done_job);
+
+  a_block_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid |-> job_valid[block_job] && !job_recorded[block_job] &&
+                      job_sent[block_job] < job_expected[block_job])
+  else $error("zm_sched: block of job %0d beyond its count", block_job);
+
+  a_release_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_found |-> arrived[release_index] && pending[release_index] == '0)
+  else $error("zm_sched: region %0d released while it has readers", release_index);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_found |=> !arrived[$past(release_index)] && release_valid)
+  else $error("zm_sched: region kept after its release");
+
+  a_eq_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_done_valid |-> track_valid)
+  else $error("zm_sched: eq_done with no command outstanding");
+
+  a_mf_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_done_valid |-> 32'(mf_credit) < CmdDepth)
+  else $error("zm_sched: more mf_done beats than requests");
+
+endmodule
+
+bind zm_sched zm_sched_checker u_zm_sched_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .entry_state  (entry_state),
+    .entry_owns   (entry_owns),
+    .entry_buffer (entry_buffer),
+    .job_valid    (job_valid),
+    .job_recorded (job_recorded),
+    .job_sent     (job_sent),
+    .job_expected (job_expected),
+    .done_take    (done_take),
+    .done_job     (done_job),
+    .block_valid  (block_valid),
+    .block_job    (block_job),
+    .release_valid(release_valid),
+    .release_found(u_seq.release_found),
+    .release_index(u_seq.release_index),
+    .arrived      (u_seq.arrived),
+    .pending      (u_seq.pending),
+    .eq_done_valid(eq_done.valid),
+    .track_valid  (u_seq.track_valid),
+    .mf_done_valid(mf_done.valid),
+    .mf_credit    (u_seq.mf_credit)
+);

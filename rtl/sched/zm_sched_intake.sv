@@ -1,0 +1,227 @@
+// ============================================================================
+// zm_sched_intake.sv : descriptor intake and slot-level checks
+// ============================================================================
+
+module zm_sched_intake
+  import zm_pkg::*;
+  import zm_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    zm_stream_if.sink ul_desc,
+
+    // Queue view
+    input logic         [NumJob-1:0]                   job_valid,
+    input logic         [NumJob-1:0]                   job_empty,
+    input logic         [NumJob-1:0][  TagWidth-1:0]   job_tag,
+    input logic         [NumJob-1:0][SlotNumWidth-1:0] job_slot,
+    input logic         [NumJob-1:0][  PrbWidth-1:0]   job_prb_first,
+    input logic         [NumJob-1:0][    PrbWidth:0]   job_prb_last,
+    input entry_state_e [NumEntry-1:0]                 entry_state,
+    input logic         [NumEntry-1:0][SlotNumWidth-1:0] entry_slot,
+    input logic         [NumEntry-1:0][ PosWidth-1:0]  entry_count,
+    input logic         [NumEntry-1:0]                 entry_last,
+    input logic                                        entry_room,
+    input logic                                        job_room,
+    input logic                                        newest_valid,
+    input logic         [SlotNumWidth-1:0]             newest_slot,
+
+    // Decision
+    output logic                    accept_valid,
+    output intake_t                 accept,
+    output logic                    accept_new_entry,
+    output logic [EntryWidth-1:0]   accept_entry,
+    output logic                    reject_valid,
+    input  logic                    reject_ready,
+    output reject_t                 reject,
+    output logic                    busy
+);
+
+  // --------------------------------------------------------------------------
+  // Stage A: descriptor against every queued job
+  // --------------------------------------------------------------------------
+  logic                        a_valid;
+  zm_dma_pkg::desc_item_t      a_item;
+  ul_desc_t                    a_desc;
+  logic                        a_empty;
+  logic [PrbWidth:0]           a_prb_last;
+  logic [NumJob-1:0]           a_duplicate;
+  logic [NumJob-1:0]           a_overlap;
+  logic                        a_advance;
+
+  logic                        b_valid;
+  zm_dma_pkg::desc_item_t      b_item;
+  ul_desc_t                    b_desc;
+  logic                        b_empty;
+  logic [PrbWidth:0]           b_prb_last;
+  logic [NumJob-1:0]           b_duplicate;
+  logic [NumJob-1:0]           b_overlap;
+  logic                        b_done;
+
+  logic                        bypass_valid;
+  logic [TagWidth-1:0]         bypass_tag;
+  logic [SlotNumWidth-1:0]     bypass_slot;
+  logic                        bypass_empty;
+  logic [PrbWidth-1:0]         bypass_prb_first;
+  logic [PrbWidth:0]           bypass_prb_last;
+
+  assign a_desc     = ul_desc_t'(a_item.desc);
+  assign a_empty    = a_desc.desc_type == DESC_UL_EMPTY;
+  assign a_prb_last = {1'b0, a_desc.prb_start} + {1'b0, a_desc.prb_count} - 1'b1;
+
+  always_comb begin
+    for (int j = 0; j < NumJob; j++) begin
+      a_duplicate[j] = job_valid[j] && job_slot[j] == a_desc.slot_num && job_tag[j] == a_desc.tag;
+      a_overlap[j] = job_valid[j] && !job_empty[j] && !a_empty &&
+          job_slot[j] == a_desc.slot_num &&
+          {1'b0, job_prb_first[j]} <= a_prb_last &&
+          {1'b0, a_desc.prb_start} <= job_prb_last[j];
+    end
+  end
+
+  assign ul_desc.ready = rst_n && (!a_valid || a_advance);
+  assign a_advance     = !b_valid || b_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+    end else if (ul_desc.valid && ul_desc.ready) begin
+      a_valid <= 1'b1;
+    end else if (a_advance) begin
+      a_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ul_desc.valid && ul_desc.ready) a_item <= ul_desc.data;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage B registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid      <= 1'b0;
+      bypass_valid <= 1'b0;
+    end else if (a_advance) begin
+      b_valid      <= a_valid;
+      bypass_valid <= accept_valid;
+    end
+  end
+
+  // The job accepted while this descriptor was compared in stage A is not
+  // yet in the queue view, so it is compared here
+  always_ff @(posedge clk) begin
+    if (a_advance) begin
+      b_item           <= a_item;
+      b_empty          <= a_empty;
+      b_prb_last       <= a_prb_last;
+      b_duplicate      <= a_duplicate;
+      b_overlap        <= a_overlap;
+      bypass_tag       <= accept.rec.tag;
+      bypass_slot      <= accept.rec.slot_num;
+      bypass_empty     <= accept.rec.empty;
+      bypass_prb_first <= accept.rec.prb_start;
+      bypass_prb_last  <= accept.prb_last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage B: checks against the slot entry and decision
+  // --------------------------------------------------------------------------
+  logic                  entry_found;
+  logic [EntryWidth-1:0] entry_index;
+  logic                  same_slot;
+  logic                  duplicate;
+  logic                  overlap;
+  logic                  second_last;
+  logic                  too_many;
+  logic                  slot_done;
+  logic [7:0]            age;
+  status_e               status;
+  logic [3:0]            active_symbols;
+
+  assign b_desc = ul_desc_t'(b_item.desc);
+
+  always_comb begin
+    entry_found = 1'b0;
+    entry_index = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      if (entry_state[e] != ENTRY_FREE && entry_slot[e] == b_desc.slot_num) begin
+        entry_found = 1'b1;
+        entry_index = EntryWidth'(e);
+      end
+    end
+  end
+
+  assign same_slot   = bypass_valid && bypass_slot == b_desc.slot_num;
+  assign duplicate   = |(b_duplicate & job_valid) || (same_slot && bypass_tag == b_desc.tag);
+  assign overlap     = |(b_overlap & job_valid) ||
+      (same_slot && !bypass_empty && !b_empty &&
+       {1'b0, bypass_prb_first} <= b_prb_last && {1'b0, b_desc.prb_start} <= bypass_prb_last);
+  assign second_last = entry_found && entry_last[entry_index];
+  assign too_many    = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
+  assign age         = newest_slot - b_desc.slot_num;
+  assign slot_done   = (newest_valid && age != 8'd0 && !age[7]) ||
+      (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+
+  always_comb begin
+    if (b_item.status != ST_OK) status = b_item.status;
+    else if (duplicate) status = ST_REJ_DUPLICATE;
+    else if (overlap) status = ST_REJ_OVERLAP;
+    else if (second_last) status = ST_REJ_LAST;
+    else if (too_many) status = ST_REJ_JOB_COUNT;
+    else if (slot_done) status = ST_REJ_SLOT_DONE;
+    else status = ST_OK;
+  end
+
+  always_comb begin
+    active_symbols = '0;
+    for (int s = 0; s < NumSymbol; s++) active_symbols += 4'(b_desc.symbol_mask[s]);
+  end
+
+  assign accept_valid     = b_valid && status == ST_OK && job_room && (entry_found || entry_room);
+  assign accept_new_entry = !entry_found;
+  assign accept_entry     = entry_index;
+  assign reject_valid     = b_valid && status != ST_OK;
+  assign b_done           = accept_valid || (reject_valid && reject_ready);
+  assign busy             = a_valid || b_valid;
+
+  assign reject.tag      = b_desc.tag;
+  assign reject.slot_num = b_desc.slot_num;
+  assign reject.status   = status;
+
+  // --------------------------------------------------------------------------
+  // Job record
+  // --------------------------------------------------------------------------
+  always_comb begin
+    accept.rec.empty           = b_empty;
+    accept.rec.tag             = b_desc.tag;
+    accept.rec.slot_num        = b_desc.slot_num;
+    accept.rec.waveform        = b_desc.waveform;
+    accept.rec.inv_mode        = b_desc.inv_mode;
+    accept.rec.prb_start       = b_desc.prb_start;
+    accept.rec.prb_count       = b_desc.prb_count;
+    accept.rec.num_layers      = b_desc.num_layers;
+    accept.rec.passes          = b_desc.passes;
+    accept.rec.granule         = b_desc.granule;
+    accept.rec.neumann_factors = b_desc.neumann_factors;
+    accept.rec.symbol_mask     = b_empty ? '0 : b_desc.symbol_mask;
+    accept.rec.chan_exp        = b_desc.chan_exp;
+    accept.rec.modulation      = b_desc.modulation;
+    accept.rec.chan_addr       = b_desc.chan_addr;
+    accept.rec.noise_addr      = b_desc.noise_addr;
+    accept.last_in_slot        = b_desc.last_in_slot;
+    accept.prb_last            = b_prb_last;
+    accept.blocks              = b_empty ? '0 :
+        BlockWidth'(b_desc.num_layers) * BlockWidth'(active_symbols);
+  end
+
+  logic unused_desc;
+  assign unused_desc = ^{b_desc.reserved, b_desc.reserved0a, b_desc.reserved0b, b_desc.reserved1,
+                         b_desc.reserved1a, b_desc.reserved1b, b_desc.reserved1c, b_desc.reserved2,
+                         b_desc.reserved3, b_desc.flags_reserved, b_desc.desc_type, a_desc,
+                         ul_desc.last};
+
+endmodule

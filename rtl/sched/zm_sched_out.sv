@@ -1,0 +1,247 @@
+// ============================================================================
+// zm_sched_out.sv : LLR block counting and completion records
+// ============================================================================
+
+module zm_sched_out
+  import zm_pkg::*;
+  import zm_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    zm_stream_if.sink   llr_in,
+    zm_stream_if.source llr_out,
+
+    // Tag map and job state
+    input  logic                     map_valid,
+    input  logic [TagWidth-1:0]      map_tag,
+    input  logic [JobWidth-1:0]      map_job,
+    input  logic [NumJob-1:0]        job_error,
+    output logic                     block_valid,
+    output logic [JobWidth-1:0]      block_job,
+
+    // Rejected descriptors
+    input  logic                     reject_valid,
+    output logic                     reject_ready,
+    input  reject_t                  reject,
+
+    // Finished jobs
+    input  logic                     done_valid,
+    input  logic [JobWidth-1:0]      done_job,
+    input  logic [TagWidth-1:0]      done_tag,
+    input  logic [SlotNumWidth-1:0]  done_slot,
+    input  status_e                  done_status,
+    input  logic [PassWidth-1:0]     done_passes,
+    input  logic                     done_has_stats,
+    output logic                     done_ready,
+
+    // Weight figures
+    input  logic                     stats_write,
+    input  logic [JobWidth-1:0]      stats_job,
+    input  stats_t                   stats_data,
+
+    zm_stream_if.source cpl,
+    output logic        record_sent,
+    output logic        busy
+);
+
+  // --------------------------------------------------------------------------
+  // Tag map
+  // --------------------------------------------------------------------------
+  localparam int unsigned NumTag = 1 << TagWidth;
+
+  logic [NumTag-1:0][JobWidth-1:0] tag_job;
+
+  always_ff @(posedge clk) begin
+    if (map_valid) tag_job[map_tag] <= map_job;
+  end
+
+  // --------------------------------------------------------------------------
+  // LLR stream, two registers
+  // --------------------------------------------------------------------------
+  logic                s1_valid;
+  llr_beat_t           s1_beat;
+  logic                s1_last;
+  logic [JobWidth-1:0] s1_job;
+  logic                advance;
+  logic                block_start;
+  logic                block_error;
+  logic                s1_error;
+  logic [JobWidth-1:0] out_job;
+
+  assign advance      = !llr_out.valid || llr_out.ready;
+  assign llr_in.ready = rst_n && (!s1_valid || advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (llr_in.valid && llr_in.ready) begin
+      s1_valid <= 1'b1;
+    end else if (advance) begin
+      s1_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llr_in.valid && llr_in.ready) begin
+      s1_beat <= llr_in.data;
+      s1_last <= llr_in.last;
+      s1_job  <= tag_job[llr_in.data.user.tag];
+    end
+  end
+
+  // The error bit is decided on a block's first beat and held, because the
+  // sideband is constant within a block and a job may fail in between
+  assign s1_error = block_start ? s1_beat.user.erasure && job_error[s1_job] : block_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      llr_out.valid <= 1'b0;
+      block_start   <= 1'b1;
+      block_error   <= 1'b0;
+    end else if (advance) begin
+      llr_out.valid <= s1_valid;
+      if (s1_valid) begin
+        block_start <= s1_last;
+        block_error <= s1_error;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s1_valid) begin
+      llr_out.data            <= s1_beat;
+      llr_out.data.user.error <= s1_error;
+      llr_out.last            <= s1_last;
+      out_job                 <= s1_job;
+    end
+  end
+
+  assign block_valid = llr_out.valid && llr_out.ready && llr_out.last;
+  assign block_job   = out_job;
+
+  // --------------------------------------------------------------------------
+  // Weight figures
+  // --------------------------------------------------------------------------
+  logic [StatsWidth-1:0] stats_bits;
+  stats_t                stats;
+
+  zm_ram_1r1w #(
+      .DEPTH(NumJob),
+      .WIDTH(StatsWidth)
+  ) u_stats (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (stats_write),
+      .wr_addr(stats_job),
+      .wr_data(stats_data),
+      .rd_en  (done_valid && done_ready),
+      .rd_addr(done_job),
+      .rd_data(stats_bits)
+  );
+
+  assign stats = stats_t'(stats_bits);
+
+  // --------------------------------------------------------------------------
+  // Rejections wait here
+  // --------------------------------------------------------------------------
+  localparam int unsigned RejectWidth = $bits(reject_t);
+
+  logic                   pending_valid;
+  logic [RejectWidth-1:0] pending_bits;
+  reject_t                pending;
+  logic                   pending_take;
+
+  zm_fifo #(
+      .WIDTH(RejectWidth),
+      .DEPTH(RejectDepth)
+  ) u_rejects (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (reject_valid),
+      .in_ready (reject_ready),
+      .in_data  (reject),
+      .out_valid(pending_valid),
+      .out_ready(pending_take),
+      .out_data (pending_bits),
+      .count    ()
+  );
+
+  assign pending = reject_t'(pending_bits);
+
+  // --------------------------------------------------------------------------
+  // Record writer
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_SEND
+  } state_e;
+
+  state_e               state;
+  logic [TagWidth-1:0]  tag_q;
+  logic [SlotNumWidth-1:0] slot_q;
+  status_e              status_q;
+  logic [PassWidth-1:0] passes_q;
+  logic                 has_stats_q;
+
+  assign pending_take = state == ST_IDLE && pending_valid;
+  assign done_ready   = rst_n && state == ST_IDLE && !pending_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (pending_valid) state <= ST_SEND;
+          else if (done_valid) state <= ST_READ;
+        end
+        ST_READ: state <= ST_SEND;
+        ST_SEND: begin
+          if (cpl.ready) state <= ST_IDLE;
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid && done_ready) begin
+      tag_q       <= done_tag;
+      slot_q      <= done_slot;
+      status_q    <= done_status;
+      passes_q    <= done_passes;
+      has_stats_q <= done_has_stats;
+    end
+    if (pending_take) begin
+      cpl.data           <= '0;
+      cpl.data.desc_type <= DESC_UL_CPL;
+      cpl.data.tag       <= pending.tag;
+      cpl.data.slot_num  <= pending.slot_num;
+      cpl.data.status    <= pending.status;
+    end
+    if (state == ST_READ) begin
+      cpl.data             <= '0;
+      cpl.data.desc_type   <= DESC_UL_CPL;
+      cpl.data.tag         <= tag_q;
+      cpl.data.slot_num    <= slot_q;
+      cpl.data.status      <= status_q;
+      cpl.data.passes_done <= passes_q;
+      if (has_stats_q) begin
+        cpl.data.singular_count <= stats.singular_count;
+        cpl.data.residual_count <= stats.residual_count;
+        cpl.data.fallback_count <= stats.fallback_count;
+        cpl.data.kappa          <= stats.kappa;
+        cpl.data.gamma          <= stats.gamma;
+        cpl.data.sinr_log2      <= stats.sinr_log2;
+      end
+    end
+  end
+
+  assign cpl.valid   = state == ST_SEND;
+  assign cpl.last    = 1'b1;
+  assign record_sent = cpl.valid && cpl.ready;
+  assign busy        = pending_valid || state != ST_IDLE || reject_valid;
+
+endmodule

@@ -1,0 +1,362 @@
+// ============================================================================
+// zm_sched_seq.sv : first-pass sequencing and region release
+// ============================================================================
+
+module zm_sched_seq
+  import zm_pkg::*;
+  import zm_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Next entry to sequence
+    input  logic                                    entry_valid,
+    input  logic [EntryWidth-1:0]                   entry_index,
+    input  logic                                    entry_bound,
+    input  logic                                    entry_buffer,
+    input  logic [PosWidth-1:0]                     entry_count,
+    input  logic [MaxJobPerSlot-1:0][JobWidth-1:0]  entry_list,
+    output logic                                    entry_ready,
+    output logic [EntryWidth-1:0]                   current_entry,
+    input  logic                                    weights_ready,
+    input  logic                                    corrupt,
+    output logic                                    entry_done,
+
+    // Job record copy and job state
+    input logic                                rec_write,
+    input logic [JobWidth-1:0]                 rec_write_job,
+    input job_rec_t                            rec_write_data,
+    input logic [NumJob-1:0]                   job_failed,
+    input logic [NumJob-1:0][7:0]              job_store_exp,
+
+    zm_stream_if.source mf_req,
+    zm_stream_if.sink   mf_done,
+    zm_stream_if.source eq_cmd,
+    zm_stream_if.sink   eq_done,
+
+    // Slot store regions
+    input  logic                             bind_valid,
+    input  logic                             bind_buffer,
+    input  logic                             symbol_done_valid,
+    input  zm_ingest_pkg::region_t           symbol_done,
+    output logic                             release_valid,
+    output zm_ingest_pkg::region_t           release_region,
+
+    // First command of a job, for the tag map
+    output logic                             map_valid,
+    output logic [TagWidth-1:0]              map_tag,
+    output logic [JobWidth-1:0]              map_job,
+    output logic                             busy
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_WEIGHTS,
+    ST_SYMBOL,
+    ST_STEP,
+    ST_DECIDE
+  } state_e;
+
+  localparam int unsigned CmdWidth    = $bits(cmd_entry_t);
+  localparam int unsigned TrackWidth  = $bits(eq_track_t);
+  localparam int unsigned CreditWidth = $clog2(CmdDepth + 1);
+
+  state_e                                state;
+  logic                                  bound_q;
+  logic                                  buffer_q;
+  logic [PosWidth-1:0]                   count_q;
+  logic [MaxJobPerSlot-1:0][JobWidth-1:0] list_q;
+  logic [PosWidth-1:0]                   position;
+  logic [SymbolWidth-1:0]                symbol;
+  logic [JobWidth-1:0]                   job;
+  logic                                  use_mf;
+  logic [RegionWidth-1:0]                symbol_region;
+
+  logic [NumRegion-1:0]                  arrived;
+  logic [NumRegion-1:0]                  sequenced;
+  logic [NumRegion-1:0][4:0]             pending;
+
+  job_rec_t                              rec;
+  logic [JobRecWidth-1:0]                rec_bits;
+  logic                                  active;
+  logic                                  push;
+  logic                                  push_room;
+  cmd_entry_t                            push_entry;
+
+  logic                                  head_valid;
+  cmd_entry_t                            head;
+  logic [CmdWidth-1:0]                   head_bits;
+  logic                                  head_go;
+  logic [CreditWidth-1:0]                mf_credit;
+  logic                                  track_room;
+  logic                                  track_valid;
+  eq_track_t                             track_head;
+  logic [TrackWidth-1:0]                 track_bits;
+  eq_track_t                             track_push;
+  logic                                  cmd_fire;
+  logic                                  eq_counted;
+  logic                                  mf_done_fire;
+  logic                                  eq_done_fire;
+
+  assign symbol_region = region_of(buffer_q, symbol);
+
+  // --------------------------------------------------------------------------
+  // Job record copy
+  // --------------------------------------------------------------------------
+  zm_ram_1r1w #(
+      .DEPTH(NumJob),
+      .WIDTH(JobRecWidth)
+  ) u_records (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (rec_write),
+      .wr_addr(rec_write_job),
+      .wr_data(rec_write_data),
+      .rd_en  (state == ST_STEP && position != count_q),
+      .rd_addr(list_q[position[PosWidth-2:0]]),
+      .rd_data(rec_bits)
+  );
+
+  assign rec = job_rec_t'(rec_bits);
+
+  // --------------------------------------------------------------------------
+  // Symbol by symbol over the entry's jobs
+  // --------------------------------------------------------------------------
+  assign entry_ready   = rst_n && state == ST_IDLE;
+  assign active        = rec.symbol_mask[symbol];
+  assign push          = state == ST_DECIDE && active && push_room && (!use_mf || mf_req.ready);
+  assign entry_done    = state == ST_STEP && position == count_q &&
+                         symbol == SymbolWidth'(NumSymbol - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (entry_valid) state <= entry_bound ? ST_WEIGHTS : ST_SYMBOL;
+        end
+        ST_WEIGHTS: begin
+          if (weights_ready) state <= ST_SYMBOL;
+        end
+        ST_SYMBOL: begin
+          if (!bound_q || corrupt || arrived[symbol_region]) state <= ST_STEP;
+        end
+        ST_STEP: begin
+          if (position != count_q) state <= ST_DECIDE;
+          else if (entry_done) state <= ST_IDLE;
+          else state <= ST_SYMBOL;
+        end
+        ST_DECIDE: begin
+          if (!active || push) state <= ST_STEP;
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE && entry_valid) begin
+      current_entry <= entry_index;
+      bound_q       <= entry_bound;
+      buffer_q      <= entry_buffer;
+      count_q       <= entry_count;
+      list_q        <= entry_list;
+      symbol        <= '0;
+      position      <= '0;
+    end
+    if (state == ST_STEP) begin
+      if (position != count_q) begin
+        job    <= list_q[position[PosWidth-2:0]];
+        use_mf <= bound_q && !corrupt && !job_failed[list_q[position[PosWidth-2:0]]];
+      end else begin
+        position <= '0;
+        symbol   <= symbol + 1'b1;
+      end
+    end
+    if (state == ST_DECIDE && (!active || push)) position <= position + 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Requests into the command queue
+  // --------------------------------------------------------------------------
+  always_comb begin
+    push_entry.wait_mf         = use_mf;
+    push_entry.job             = job;
+    push_entry.cmd.tag         = rec.tag;
+    push_entry.cmd.buffer      = buffer_q;
+    push_entry.cmd.symbol      = symbol;
+    push_entry.cmd.pass        = 2'd0;
+    push_entry.cmd.final_pass  = 1'b1;
+    push_entry.cmd.erasure     = !use_mf;
+    push_entry.cmd.waveform    = rec.waveform;
+    push_entry.cmd.num_layers  = rec.num_layers;
+    push_entry.cmd.granule     = rec.granule;
+    push_entry.cmd.prb_start   = rec.prb_start;
+    push_entry.cmd.prb_count   = rec.prb_count;
+    push_entry.cmd.modulation  = rec.modulation;
+  end
+
+  assign mf_req.valid               = state == ST_DECIDE && active && use_mf && push_room;
+  assign mf_req.last                = 1'b1;
+  assign mf_req.data.chan_store_exp = job_store_exp[job];
+  assign mf_req.data.granule        = rec.granule;
+  assign mf_req.data.prb_count      = rec.prb_count;
+  assign mf_req.data.prb_start      = rec.prb_start;
+  assign mf_req.data.symbol_mask    = rec.symbol_mask;
+  assign mf_req.data.symbol         = symbol;
+  assign mf_req.data.buffer         = buffer_q;
+  assign mf_req.data.job_tag        = rec.tag;
+
+  assign map_valid = push;
+  assign map_tag   = rec.tag;
+  assign map_job   = job;
+
+  zm_fifo #(
+      .WIDTH(CmdWidth),
+      .DEPTH(CmdDepth)
+  ) u_commands (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (push_room),
+      .in_data  (push_entry),
+      .out_valid(head_valid),
+      .out_ready(head_go),
+      .out_data (head_bits),
+      .count    ()
+  );
+
+  assign head = cmd_entry_t'(head_bits);
+
+  // --------------------------------------------------------------------------
+  // Equalizer commands, in queue order
+  // --------------------------------------------------------------------------
+  // A job that failed after its mf request still gets its command, as an
+  // erasure, so that its blocks keep their order behind the ones in flight
+  assign head_go = head_valid && (!head.wait_mf || mf_credit != '0) && track_room &&
+                   (!eq_cmd.valid || eq_cmd.ready);
+  assign cmd_fire = eq_cmd.valid && eq_cmd.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eq_cmd.valid <= 1'b0;
+    end else if (head_go) begin
+      eq_cmd.valid <= 1'b1;
+    end else if (eq_cmd.ready) begin
+      eq_cmd.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_go) begin
+      eq_counted          <= head.wait_mf;
+      eq_cmd.data         <= head.cmd;
+      eq_cmd.data.erasure <= head.cmd.erasure || job_failed[head.job];
+    end
+  end
+
+  assign eq_cmd.last = 1'b1;
+
+  assign mf_done_fire  = mf_done.valid && mf_done.ready;
+  assign mf_done.ready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mf_credit <= '0;
+    end else begin
+      mf_credit <= mf_credit + CreditWidth'(mf_done_fire) -
+                   CreditWidth'(head_go && head.wait_mf);
+    end
+  end
+
+  assign track_push.counted = eq_counted;
+  assign track_push.region  = region_of(eq_cmd.data.buffer, eq_cmd.data.symbol);
+
+  zm_fifo #(
+      .WIDTH(TrackWidth),
+      .DEPTH(EqDepth)
+  ) u_tracking (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_fire),
+      .in_ready (track_room),
+      .in_data  (track_push),
+      .out_valid(track_valid),
+      .out_ready(eq_done_fire),
+      .out_data (track_bits),
+      .count    ()
+  );
+
+  assign track_head    = eq_track_t'(track_bits);
+  assign eq_done.ready = rst_n && track_valid;
+  assign eq_done_fire  = eq_done.valid && eq_done.ready;
+
+  // --------------------------------------------------------------------------
+  // Readers per region
+  // --------------------------------------------------------------------------
+  // A region counts a reader from the push of its mf request until the
+  // eq_done of its command, so the gap between mf_done and the command
+  // never looks like a free region
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      for (int r = 0; r < NumRegion; r++) begin
+        pending[r] <= pending[r] + 5'(push && use_mf && symbol_region == RegionWidth'(r)) -
+                      5'(eq_done_fire && track_head.counted && track_head.region == RegionWidth'(r));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Region release
+  // --------------------------------------------------------------------------
+  logic                   release_found;
+  logic [RegionWidth-1:0] release_index;
+
+  always_comb begin
+    release_found = 1'b0;
+    release_index = '0;
+    for (int r = NumRegion - 1; r >= 0; r--) begin
+      if (arrived[r] && sequenced[r] && pending[r] == '0) begin
+        release_found = 1'b1;
+        release_index = RegionWidth'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived       <= '0;
+      sequenced     <= '0;
+      release_valid <= 1'b0;
+    end else begin
+      if (bind_valid) begin
+        for (int s = 0; s < NumSymbol; s++) sequenced[region_of(bind_buffer, SymbolWidth'(s))] <= 1'b0;
+      end
+      if (state == ST_STEP && position == count_q && bound_q) sequenced[symbol_region] <= 1'b1;
+      if (symbol_done_valid) arrived[region_of(symbol_done.buffer, symbol_done.symbol)] <= 1'b1;
+      if (release_found) begin
+        arrived[release_index]   <= 1'b0;
+        sequenced[release_index] <= 1'b0;
+      end
+      release_valid <= release_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_found) begin
+      release_region.buffer <= release_index >= RegionWidth'(NumSymbol);
+      release_region.symbol <= release_index >= RegionWidth'(NumSymbol) ?
+          SymbolWidth'(release_index - RegionWidth'(NumSymbol)) : SymbolWidth'(release_index);
+    end
+  end
+
+  assign busy = state != ST_IDLE || head_valid || eq_cmd.valid || track_valid;
+
+  logic unused_fields;
+  assign unused_fields = ^{rec.empty, rec.slot_num, rec.inv_mode, rec.passes, rec.neumann_factors,
+                           rec.chan_exp, rec.chan_addr, rec.noise_addr, mf_done.data, mf_done.last, eq_done.data, eq_done.last};
+
+endmodule
