@@ -1,0 +1,517 @@
+=====================================================
+zm_dfe: uplink weights, equalizer and corner turn
+=====================================================
+
+1. Design
+=========
+
+zm_dfe is the uplink equalizer of the first-pass context. It prepares the
+inverter requests of every granule of a job, keeps the inverses in the UL
+weight store, derives the per-job normalization and SINR figures, equalizes
+the matched-filter output of every resource element (RE) and turns the result
+from RE order into per-layer blocks for zm_dft and the demapper.
+
+The unit is built from five parts that work concurrently.
+
+1. The inverter feed collects the Gram beats of one granule in a register
+   bank and sends the upper triangle to zm_inv as NUM_LAYER request rows with
+   the layer scales of the job and a diagonal load of 1.0, so that zm_inv
+   inverts M = S G S + I.
+2. The weight writer takes zm_inv's result rows, packs X into the X store in
+   pairs of rows, and sends the diagonal X_pp of every row through a scalar
+   pipeline that forms 1 - X_pp, the per-granule gain and weight and the
+   job sums.
+3. The job pipeline turns the job sums into g_p, kappa_p, nu_p, gamma and
+   the SINR, sends one weight_stats_t record per job and, for a DFT-spread
+   job, stores the job's gain and weight in the scalar store.
+4. The equalizer reads the mf rows of one command from the slot store, loads
+   X and the scalars of each granule into operand registers and computes
+   S~_p = kappa_p (X mf)_p for every layer of one RE per cycle.
+5. The corner turn writes RE rows into one of two halves of the turn buffer
+   and reads them back as blocks of one layer, four samples per beat.
+   DFT-spread blocks pass through zm_dft #0 (IDFT) and every block leaves on
+   the demapper lane 0 with its weights, in command order.
+
+The first-pass algorithm is that of the Zlarin-MIMO Algorithm Specification,
+sections 2 to 4, with S = I. In that pass S~_p = (X mf)_p / g_p, where g_p is
+the mean over the job's granules of 1 - X_pp for a DFT-spread layer and
+1 - X_pp of the RE's granule for an OFDM layer.
+
+The storage of the large build is listed below. Every array above 4,096
+bits is a zm_ram_1r1w (placed as register-file macros) or a zm_fifo, and all
+other storage is flops.
+
+======================  ====================================  =============
+Store                   Organization                          Size (bits)
+======================  ====================================  =============
+X store                 4 banks x 3,276 words x 560           7,338,240
+Scalar store            1,638 words x 768                     1,257,984
+Turn buffer, samples    4 banks x 1,638 words x 512           3,354,624
+Turn buffer, weights    1,638 words x 384                     628,992
+mf return queue         zm_fifo, 8 x 520                      4,160
+Gram bank               Flops, upper triangle                 4,096
+X operand registers     Flops, 2 entries of X and scalars     about 11,000
+======================  ====================================  =============
+
+The feedback context (the third X bank and the feedback Gram) is not part
+of this version. Its X bank will sit beside the two first-pass halves of the
+X store with the same word layout.
+
+The parameters are given in the table below.
+
+===========  =======  =========================================================
+Parameter    Default  Meaning
+===========  =======  =========================================================
+NUM_ANT      64       Antennas, 64 (large build) or 32 (small build), kept for
+                      the common parameter list and not used by the arithmetic
+NUM_LAYER    16       Layers L, 16 (large build) or 8 (small build)
+===========  =======  =========================================================
+
+2. Interfaces
+=============
+
+2.1 Ports
+---------
+
+The ports are listed below. Streams are ``zm_stream_if`` and the mf port is a
+``zm_mem_if`` requester with ADDR_WIDTH = SlotRowAddrWidth (17) and
+DATA_WIDTH = MfWordWidth (520). Types without a package name are in
+``zm_pkg``.
+
+================  =========  ============================  =============================================
+Port              Direction  Payload                       Use
+================  =========  ============================  =============================================
+``clk``           input      ``logic``                     Clock
+``rst_n``         input      ``logic``                     Synchronous active-low reset
+``weight_job``    sink       ``weight_job_t``              One record per job and pass, before its Grams
+``gram_in``       sink       ``zm_gram_pkg::gram_beat_t``  Gram beats of the job's granules
+``inv_req``       source     ``zm_inv_pkg::inv_req_t``     Requests to zm_inv's ``firstpass_req``
+``inv_resp``      sink       ``zm_inv_pkg::inv_resp_t``    Results of zm_inv
+``weight_stats``  source     ``weight_stats_t``            One record per job, after its last result
+``eq_cmd``        sink       ``eq_cmd_t``                  One job on one symbol in one pass
+``eq_done``       source     ``eq_done_t``                 One record per command, in command order
+``mf_rd``         requester  ``slot_row_addr_t``           mf rows (``mf_word_t``) from the slot store
+``dft_in``        source     ``dft_beat_t``                DFT-spread blocks to zm_dft #0
+``dft_out``       sink       ``dft_beat_t``                The same blocks back from zm_dft #0
+``demap_out``     source     ``sym_beat_t``                Blocks with weights to demapper lane 0
+================  =========  ============================  =============================================
+
+``last`` is set on the final beat of every request, result and block and
+always on the single-beat records (``weight_stats`` and ``eq_done``). The
+unit ignores ``last`` on ``weight_job``, ``eq_cmd`` and ``gram_in`` and
+counts beats instead.
+
+2.2 Weight job record
+---------------------
+
+A ``weight_job_t`` record announces the inverses of one job. zm_dfe keeps up
+to four records ahead of the Grams and four ahead of the results. The fields
+are used as follows.
+
+===============  ======  ============================================================
+Field            Bits    Use
+===============  ======  ============================================================
+``tag``          8       Job tag, copied into the request tag and the stats record
+``buffer``       1       Slot buffer, selects the half of the X and scalar stores
+``pass``         2       Copied into the stats record
+``waveform``     1       WAVE_DFTS or WAVE_OFDM, selects the normalization
+``num_layers``   5       Layers of the job, 0 taken as 1 and above L taken as L
+``granule``      4       12 for granules of 12 subcarriers, any other value means 4
+``prb_start``    9       First PRB of the job
+``prb_count``    9       PRBs of the job, 1 to 273
+``layer_scale``  16x16   s_p as unsigned Q1.15, 16'h8000 is 1.0, copied to the request
+===============  ======  ============================================================
+
+The number of granules of the job is K = 3 prb_count for granule 4 and
+K = prb_count for granule 12. The granule unit u counts groups of four
+subcarriers from subcarrier 0 of the slot. The g-th granule of a job has
+u = 3 prb_start + g for granule 4 and u = 3 (prb_start + g) for granule 12,
+and every store address below is formed from u.
+
+2.3 Gram beats and inverter requests
+------------------------------------
+
+Gram beats follow the zm_gram specification, section 3.3. NG = L (L + 1) / 16
+beats (17 in the large build, 9 in the small one) of E = L / 2 entries form one
+granule's matrix, entry n = E b + i of the row-major upper triangle in
+``entry[i]`` of beat b. Beats whose ``tag.client`` is not CLIENT_FIRSTPASS are
+taken and dropped. The granules of a job arrive in the order of its
+``weight_job`` record, and the unit takes K granules for every record.
+``tag.error`` is not used by the unit, because zm_sched sets the status of
+such a job.
+
+Once the last beat of a granule is in, the unit sends NUM_LAYER request beats,
+row p in beat p, with these fields.
+
+===============  ==============================================================
+Field            Value
+===============  ==============================================================
+``tag``          client CLIENT_FIRSTPASS, job ``tag.job_tag``, granule
+                 ``tag.granule``, slot buffer ``tag.buffer`` of the Gram beats
+``num_layers``   ``tag.num_layers`` of the Gram beats
+``gram_exp``     ``exp`` of the Gram beats
+``diag_load``    1.0 (mantissa 16'h8000, exponent 0)
+``layer_scale``  ``layer_scale`` of the job record
+``gram_row``     g_pq in lane q for q >= p and zero for q < p. The imaginary
+                 part of g_pp is sent as zero
+===============  ==============================================================
+
+``tag.granule`` of the Gram beats must be the granule unit u of section 2.2,
+because the results are stored at the granule index that they carry.
+
+2.4 Inverter results
+--------------------
+
+zm_inv's results are taken one row per cycle. A result of a client other than
+CLIENT_FIRSTPASS is taken and dropped. First-pass results are attributed to
+the jobs in the order of the ``weight_job`` records, K results per job, and
+must carry the job's tag and buffer. Row p carries ``row_exp`` e_p, ``diag``
+X_pp as ``ufloat_t`` and x_pq in lane q for q >= p, and rows arrive from
+p = L - 1 down to 0. ``singular_count`` and ``ill_conditioned`` are read from
+row 0.
+
+2.5 Weight stats record
+-----------------------
+
+After the last result of a job, one ``weight_stats_t`` record is sent. Its
+fields are given below. The per-layer fields are in element p for layer p, and
+elements of layers at or above the job's layer count are zero. Section 4.4
+gives the values.
+
+==================  =======  ==========================================================
+Field               Bits     Value
+==================  =======  ==========================================================
+``tag``             8        Job tag
+``buffer``          1        Slot buffer
+``pass``            2        Pass of the job record
+``singular_count``  16       Sum of ``singular_count`` over the job's results,
+                             saturated at 65,535
+``residual_count``  16       Number of the job's results with ``ill_conditioned`` set,
+                             saturated at 65,535
+``fallback_count``  16       Zero, because the first pass inverts in exact mode
+``kappa``           16x16    kappa_p, unsigned Q4.12, at most 32,767
+``gamma``           16x16    gamma_p, unsigned Q2.14, at most 32,767
+``sinr_log2``       16x16    256 log2(1 / nu_p), signed
+==================  =======  ==========================================================
+
+2.6 Equalizer commands
+----------------------
+
+An ``eq_cmd_t`` command covers the REs of one job on one symbol, subcarriers
+k = 12 prb_start to 12 (prb_start + prb_count) - 1, N = 12 prb_count REs. A
+command that is not an erasure may be sent only after the ``weight_stats``
+record of its job and buffer has left the unit, and the stores of that job
+must not be overwritten (by a later job of the same buffer) until its last
+block has left. ``num_layers`` and ``granule`` are read as in section 2.2, and
+a DFT-spread command must have one of the 53 DFT sizes of zm_dft.
+
+For each RE the unit reads one slot-store row at address {buffer, symbol, k}
+(``slot_row_addr_t``), in ascending k. The returned ``mf_word_t`` holds
+mf_q = m_q 2^(exp_mf - 15) in ``layer[q]``, as written by zm_mf.
+
+One ``eq_done_t`` record (tag, buffer, symbol, pass of the command) leaves
+when the read data of the command's last RE has returned. An erasure command
+makes no read, and its record leaves as soon as every earlier command has sent
+its own. The records keep the command order.
+
+2.7 Blocks
+----------
+
+Every command produces one block per layer p = 0 to num_layers - 1, in
+ascending p, and the blocks of successive commands leave in command order. A
+block has N / 4 beats, and lane i of beat t holds sample 4 t + i, which is the
+RE at subcarrier 12 prb_start + 4 t + i. The block tag holds these fields.
+
+================  ===============================================================
+Field             Value
+================  ===============================================================
+``tag``           Command tag
+``symbol``        Command symbol
+``layer``         p
+``pass``          Command pass
+``final_pass``    Command final_pass
+``erasure``       Command erasure
+``modulation``    Bits 4p + 3 to 4p of the command's ``modulation``
+``prb_count``     Command prb_count
+================  ===============================================================
+
+A DFT-spread block of a command that is not an erasure is sent on ``dft_in``
+with ``inverse`` set, taken back from ``dft_out`` and sent on ``demap_out``
+with the samples of the transform and the job weight w_p in all four weight
+lanes. Every other block goes straight to ``demap_out``. For an OFDM block,
+the four weight lanes of beat t all hold the RE weight w_p of the granule of
+the beat's REs (the four REs of a beat always share one granule). An erasure
+block has zero samples and zero weights (mantissa and exponent zero).
+
+3. Conventions
+==============
+
+All values are integers in two's complement unless marked unsigned. ``>>`` is
+an arithmetic shift right, which is floor division by a power of two.
+
+* rnd(v, s) is v 2^-s rounded half up, floor(v 2^-s + 1/2), for s > 0, and
+  v 2^-s (exact) for s <= 0.
+* sat16(v) clamps v to [-32768, 32767].
+* bits(v) is the width of the shortest two's-complement field that holds v
+  (bits(0) = bits(-1) = 1). For a complex value it is the larger of the widths
+  of the two parts.
+* msb(v) is the index of the highest set bit of a positive v.
+* A ufloat_t (m, e) has the value m 2^(e - 15), with an unsigned 16-bit m and
+  a signed 8-bit e.
+* ufl(v, F) converts a non-negative integer v with F fraction bits to
+  ufloat_t, as in the zm_inv specification. Zero gives (0, 0). Otherwise, with
+  b = msb(v), m = rnd(v, b - 15). If m = 2^16 the result is (16'h8000,
+  b + 1 - F), otherwise (m, b - F).
+* recip(u) is zm_recip, bit-exact as given in the common blocks
+  specification. A zero mantissa gives (16'hffff, 127).
+* fmul(a, b) multiplies two ufloat_t values. If either mantissa is zero the
+  result is (0, 0). Otherwise P = a_m b_m. If P >= 2^31 then m = rnd(P, 16)
+  and e = a_e + b_e + 1, otherwise m = rnd(P, 15) and e = a_e + b_e. If
+  m = 2^16 then m = 2^15 and e = e + 1. Finally an e above 127 gives
+  (16'hffff, 127) and an e below -128 gives (0, 0).
+* fix(u, F) converts a ufloat_t to an unsigned fixed-point field with F
+  fraction bits, min(rnd(u_m, -(u_e - 15 + F)), 32767).
+
+4. Arithmetic
+=============
+
+4.1 Gain and weight of one row
+------------------------------
+
+Every first-pass result row p with X_pp = (m_x, e_x) gives the following
+values.
+
+::
+
+    xq    = min(floor(m_x 2^(e_x + 16)), 2^31)       X_pp in Q0.31
+    d     = 2^31 - xq                                 1 - X_pp in Q0.31
+    du    = ufl(d, 31)
+    kr    = recip(du)                                 per-RE gain 1 / (1 - X_pp)
+    rx    = recip(X_pp)
+    nu    = fmul(X_pp, kr)                            X_pp / (1 - X_pp)
+    wr    = fmul(du, rx)                              per-RE weight (1 - X_pp) / X_pp
+    vnu   = min(floor(nu_m 2^(nu_e + 25)), 2^54 - 1)  nu in Q14.40
+
+The floor in xq and vnu truncates when the exponent is negative. kr and wr
+are the scalars of layer p in the granule's scalar word for an OFDM job.
+
+4.2 Job sums
+------------
+
+For every layer p below the job's layer count, the unit forms the exact sums
+over the job's K results
+
+::
+
+    Gsum_p = sum of d      (below 2^41)
+    Nsum_p = sum of vnu    (below 2^64)
+
+together with the singular and residual counts of section 2.5.
+
+4.3 Job figures
+---------------
+
+When the last result of a job is in, each layer p below the layer count gets
+
+::
+
+    rK      = recip(ufl(K, 0))
+    gm      = fmul(ufl(Gsum_p, 31), rK)        g_p, mean of 1 - X_pp
+    nm      = fmul(ufl(Nsum_p, 40), rK)        nu_p, mean of X_pp / (1 - X_pp)
+    kj      = recip(gm)                        kappa_p
+    wj      = recip(nm)                        w_p = 1 / nu_p
+    gj      = fmul(kj, gm)                     gamma_p
+
+For a DFT-spread job, kj and wj of every layer are written into the scalar
+word of granule unit 3 prb_start of the job's buffer, and the equalizer uses
+them for every RE of the job. For an OFDM job the job figures are only
+reported.
+
+4.4 Stats fields
+----------------
+
+For each layer p below the layer count,
+
+::
+
+    kappa_p     = fix(kj, 12)
+    gamma_p     = fix(gj, 14)
+    sinr_log2_p = 256 wj_e + LOG[bits 14 to 9 of wj_m]
+
+with the 64-entry table LOG[i] = floor(256 log2(1 + (2 i + 1) / 128) + 1/2),
+so that sinr_log2 is 256 log2(1 / nu_p) to within 3 units. The table is
+generated by ``rtl/dfe/gen_log_table.py``. wj_m always has bit 15 set, and the
+field stays within [-32768, 32767]. The reported SINR is 1 / nu_p, the inverse
+of the job's mean error variance, for both waveforms. For an OFDM job it is a
+summary only, because the demapper weights of such a job are set per RE.
+
+4.5 Equalizer
+-------------
+
+For one RE of a command, with mf_q = (m_q, exp_mf) from the slot store and the
+granule's X (x_pq, e_p), the unit first takes the largest exponent of the
+active layers, emax = max over q < num_layers of e_q. For every layer p (both
+p and q run over 0 to L - 1) the operand of entry (p, q) is x_pq for q >= p and
+conj(x_qp) for q < p, and
+
+::
+
+    P_pq = operand(p, q) m_q                   exact complex product
+    t_pq = rnd(P_pq, emax - e_q + 5)           per part, zero when q >= num_layers
+    R_p  = sum over q of t_pq                  exact, within 2^30
+    z_p  = max(0, bits(R_p) - 16)
+    r_p  = sat16(rnd(R_p, z_p))                per part
+
+The result is scaled by the layer's gain (kappa_m, kappa_e) and placed in
+Q4.12.
+
+::
+
+    sh_p = z_p + emax + e_p + exp_mf + kappa_e - 28
+    s_p  = sat16(r_p kappa_m 2^sh_p)           if sh_p >= 0, per part
+    s_p  = sat16(rnd(r_p kappa_m, -sh_p))      if sh_p < 0, per part
+
+The gain is kr of layer p in the RE's granule for an OFDM command and kj of
+layer p for a DFT-spread command. The same scalar word also gives the
+weight, wr or wj. The rounding shift of t_pq is at least 5 bits, so every
+term lies within 2^26 and no sum can wrap.
+
+The equalized value is S~_p = s_p 2^-12 with unit mean constellation power,
+because (X G)_pp = 1 - X_pp in the first pass. Layers at or above
+num_layers give samples that are not sent.
+
+4.6 Accuracy
+------------
+
+The arithmetic above is exact except for the listed roundings, so a model of
+sections 3 and 4 predicts every output bit, and the unit tests compare
+bit for bit. r_p keeps at least 15 magnitude bits of the sum and every gain
+has a 16-bit mantissa, so the equalizer adds little to the error of X and mf.
+gamma_p is the product of gm and its own reciprocal, so it lies within 2^-10
+of 1 whenever gm is not zero, and the unit tests check this for every job.
+
+5. Stores
+=========
+
+5.1 X store
+-----------
+
+The X store holds each granule's X as L/2 pair words. Word k (k = 0 to L/2 - 1)
+joins row k and its partner row k' = L - 1 - k, which together hold L + 1
+upper-triangle entries. The word is 32 L + 48 bits wide (560 in the large
+build) and its layout is given below.
+
+==================================  =====================================
+Bits                                Contents
+==================================  =====================================
+32 j + 31 to 32 j, j < k            x_{k', k' + 1 + j}
+32 j + 31 to 32 j, k <= j < L       x_{k, j}
+32 L + 31 to 32 L                   x_{k', k'}
+32 L + 39 to 32 L + 32              e_k
+32 L + 47 to 32 L + 40              e_k'
+==================================  =====================================
+
+Word k is in bank k mod 4 at address (b 819 + u) L / 8 + floor(k / 4), with b
+the slot buffer and u the granule unit, so a granule is read in L / 8 cycles
+(2 in the large build, 1 in the small one) from the four banks. Row k' is held
+in a register when it arrives, and word k is written when row k arrives.
+
+5.2 Scalar store
+----------------
+
+The scalar store holds one word per buffer and granule unit at address
+b 819 + u. Layer p takes bits 48 p + 47 to 48 p, the gain (kr or kj) in the
+low 24 bits and the weight (wr or wj) in the high 24 bits, each as
+``ufloat_t``. An OFDM job writes the word of every granule when its row 0 has
+passed the scalar pipeline. A DFT-spread job writes only the word of unit
+3 prb_start, once its figures are known.
+
+5.3 Turn buffer
+---------------
+
+The turn buffer has two halves of 819 rows in each of four sample banks. RE n
+of a command (n = 0 to N - 1) is written to bank n mod 4, row
+h 819 + floor(n / 4) of half h, with layer p in bits 32 p + 31 to 32 p. The
+weights of RE n with n mod 4 = 0 go to the same row of the weight bank, layer
+p in bits 24 p + 23 to 24 p. A block beat t of layer p reads row h 819 + t of
+all five banks.
+
+6. Flow control
+===============
+
+6.1 Inverter side
+-----------------
+
+The Gram bank takes one beat per cycle. After the last beat of a granule the
+unit sends the NUM_LAYER request rows, one per cycle while ``inv_req.ready``
+is high, and takes no further Gram beat until the last row has gone. A
+granule therefore occupies the feed for NG + L cycles (33 in the large
+build), well below the 136 cycles of zm_gram. A Gram beat is taken only when
+the job record of its granule is present.
+
+Results are taken one row per cycle. The first row of a job's last result
+is taken only while the stats queue (two records) has room for the job's record,
+counting the records still in the job pipeline. Neither store ever refuses a
+write, because both have their own write port.
+
+6.2 Equalizer
+-------------
+
+The mf reader issues one read per cycle while the slot store grants and the
+mf return queue (8 words) has room for every read in flight, so the unit
+keeps one RE per cycle for a slot-store read latency of up to six cycles. The
+X loader reads the L/2 pair words and the scalar word of the next granule into
+the second of two operand registers while the array uses the first. Granules
+of 4 REs keep one RE per cycle in both builds.
+
+The array starts an RE when its mf word and its granule's operands are
+present and the RE's turn buffer half is owned by its command. A command takes
+the next half when that half has been read out completely. The array is a
+fixed pipeline and never stalls once an RE has started.
+
+6.3 Blocks
+----------
+
+The block reader starts a command once its half has been written, or at once
+for an erasure command. It reads one beat per cycle while the output queue has
+room. A block starts only when the route queue (16 blocks) and, for a
+DFT-spread block, the weight queue (8 blocks) have room. The route queue keeps
+the order of all blocks, so ``demap_out`` takes the next block from
+``dft_out`` or from the direct path exactly in command order. A half is
+released after its last layer has been read.
+
+The command throughput is therefore set by the block output, L N / 4 cycles
+for a command of L layers, while the equalizer takes N cycles. Backpressure on
+``demap_out`` or ``dft_in`` holds the block reader and, once both halves are
+full, the equalizer and the mf reads.
+
+6.4 Reset
+---------
+
+Reset returns every control register to idle, empties all queues, drops the
+Gram bank, the pending rows and the job sums, and releases both turn buffer
+halves. The contents of the X, scalar and turn stores are kept but must be
+written again before use. No port accepts or offers a transfer while
+``rst_n`` is low, and every sink accepts in the first cycle after reset.
+
+7. Special cases
+================
+
+A layer with X_pp = 1 (a layer with no signal) gives d = 0, so its gain kr is
+(16'hffff, 127) and its samples may saturate, while its weight wr is zero and
+the demapper gives it zero LLRs. A DFT-spread job whose layer has Gsum_p = 0 gets
+the same saturated kj and a zero gamma. An X_pp of zero (only for layers above
+num_layers) gives xq = 0 and is never used. Two users with identical channels
+give X_pp near 0.5 for both layers, which the per-layer exponents of X keep
+at full precision. An mf word of zero gives zero samples with z_p = 0.
+
+8. Verification
+===============
+
+The unit testbench (``dv/tb/dfe``) drives the ports from a vector file, with
+random gaps on every input, random backpressure on every output, random
+grant stalls on ``mf_rd`` and an echo of ``dft_in`` to ``dft_out`` in place
+of zm_dft. The expected blocks, records and requests come from the bit-true
+model ``dv/model/zm_model/dfe.py`` written from this specification, and every
+output is compared bit for bit. The tests are listed in
+``dv/tb/dfe/tests.list``.
