@@ -1,0 +1,326 @@
+// ============================================================================
+// zm_dfe_array.sv : per-RE product X mf with gain and Q4.12 output
+// ============================================================================
+
+module zm_dfe_array
+  import zm_pkg::*;
+  import zm_dfe_pkg::*;
+#(
+    parameter  int unsigned NUM_LAYER  = 16,
+    localparam int unsigned XWordWidth = 32 * NUM_LAYER + 48,
+    localparam int unsigned SWordWidth = ScalarWidth * NUM_LAYER,
+    localparam int unsigned PairWords  = NUM_LAYER / 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                      issue,
+    input logic                                      issue_entry,
+    input mf_word_t                                  issue_mf,
+    input logic                                      issue_half,
+    input logic                                      issue_last,
+    input logic [1:0][PairWords-1:0][XWordWidth-1:0] entry_words,
+    input logic [1:0][SWordWidth-1:0]                entry_scalars,
+    input logic [1:0][LayerCntWidth-1:0]             entry_layers,
+
+    output logic                          out_valid,
+    output cplx16_t [NUM_LAYER-1:0]       out_sample,
+    output ufloat_t [NUM_LAYER-1:0]       out_weight,
+    output logic                          out_half,
+    output logic                          out_last
+);
+
+  localparam int unsigned Levels  = $clog2(NUM_LAYER);
+  localparam int unsigned Latency = Levels + 7;
+  localparam int unsigned SumStage = Levels + 4;
+
+  // Word and lane of x_pq (p <= q) in the pair words
+  function automatic int unsigned word_of(int unsigned p);
+    word_of = (p < PairWords) ? p : NUM_LAYER - 1 - p;
+  endfunction
+
+  function automatic int unsigned lane_of(int unsigned p, int unsigned q);
+    if (p < PairWords) lane_of = q;
+    else if (q == p) lane_of = NUM_LAYER;
+    else lane_of = q - p - 1;
+  endfunction
+
+  function automatic int unsigned exp_bit(int unsigned p);
+    exp_bit = (p < PairWords) ? 32 * NUM_LAYER + 32 : 32 * NUM_LAYER + 40;
+  endfunction
+
+  typedef struct packed {
+    logic                                  half;
+    logic                                  last;
+    logic signed [7:0]                     mf_exp;
+    exp_t                                  emax;
+    logic [NUM_LAYER-1:0][7:0]             exps;
+    scalar_t [NUM_LAYER-1:0]               scalars;
+  } side_t;
+
+  logic  [Latency-1:0] valid_q;
+  side_t               side_q [Latency];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], issue};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 0: RE and granule operands
+  // --------------------------------------------------------------------------
+  logic                      sel0_q;
+  cplx16_t [NUM_LAYER-1:0]   mf0_q;
+  logic [NUM_LAYER-1:0]      active0_q;
+  logic [LayerCntWidth-1:0]  layers;
+
+  assign layers = (entry_layers[issue_entry] == '0) ? LayerCntWidth'(1) :
+      entry_layers[issue_entry];
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      sel0_q            <= issue_entry;
+      mf0_q             <= issue_mf.layer[NUM_LAYER-1:0];
+      side_q[0].half    <= issue_half;
+      side_q[0].last    <= issue_last;
+      side_q[0].mf_exp  <= issue_mf.exp;
+      side_q[0].emax    <= '0;
+      side_q[0].scalars <= entry_scalars[issue_entry];
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        side_q[0].exps[p] <= entry_words[issue_entry][word_of(p)][exp_bit(p)+:8];
+        active0_q[p]      <= (32'(p) < 32'(layers));
+      end
+    end
+  end
+
+  for (genvar s = 1; s < Latency; s++) begin : g_side
+    if (s != 1) begin : g_copy
+      always_ff @(posedge clk) begin
+        if (valid_q[s-1]) begin
+          side_q[s] <= side_q[s-1];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: products and exponent alignment
+  // --------------------------------------------------------------------------
+  exp_t emax;
+  logic [5:0] shift1_q [NUM_LAYER];
+
+  always_comb begin
+    emax = -exp_t'(128);
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      if (active0_q[q] && exp_t'($signed(side_q[0].exps[q])) > emax) begin
+        emax = exp_t'($signed(side_q[0].exps[q]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      side_q[1]      <= side_q[0];
+      side_q[1].emax <= emax;
+      for (int q = 0; q < NUM_LAYER; q++) begin
+        if (!active0_q[q]) begin
+          shift1_q[q] <= 6'(EqShift);
+        end else if (emax - exp_t'($signed(side_q[0].exps[q])) > exp_t'(34 - EqShift)) begin
+          shift1_q[q] <= 6'd34;
+        end else begin
+          shift1_q[q] <= 6'(emax - exp_t'($signed(side_q[0].exps[q])) + exp_t'(EqShift));
+        end
+      end
+    end
+  end
+
+  logic signed [31:0] re_re_q [NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] im_im_q [NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] re_im_q [NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] im_re_q [NUM_LAYER][NUM_LAYER];
+
+  for (genvar p = 0; p < NUM_LAYER; p++) begin : g_row
+    for (genvar q = 0; q < NUM_LAYER; q++) begin : g_col
+      localparam int unsigned Low  = (q >= p) ? p : q;
+      localparam int unsigned High = (q >= p) ? q : p;
+      cplx16_t operand;
+      assign operand = entry_words[sel0_q][word_of(Low)][32*lane_of(Low, High)+:32];
+      always_ff @(posedge clk) begin
+        if (valid_q[0]) begin
+          re_re_q[p][q] <= operand.re * mf0_q[q].re;
+          im_im_q[p][q] <= operand.im * mf0_q[q].im;
+          re_im_q[p][q] <= operand.re * mf0_q[q].im;
+          im_re_q[p][q] <= operand.im * mf0_q[q].re;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: complex sums, lower triangle conjugated
+  // --------------------------------------------------------------------------
+  logic signed [32:0] product_re_q [NUM_LAYER][NUM_LAYER];
+  logic signed [32:0] product_im_q [NUM_LAYER][NUM_LAYER];
+  logic [5:0]         shift2_q [NUM_LAYER];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      shift2_q <= shift1_q;
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        for (int q = 0; q < NUM_LAYER; q++) begin
+          if (q >= p) begin
+            product_re_q[p][q] <= 33'(re_re_q[p][q]) - 33'(im_im_q[p][q]);
+            product_im_q[p][q] <= 33'(re_im_q[p][q]) + 33'(im_re_q[p][q]);
+          end else begin
+            product_re_q[p][q] <= 33'(re_re_q[p][q]) + 33'(im_im_q[p][q]);
+            product_im_q[p][q] <= 33'(re_im_q[p][q]) - 33'(im_re_q[p][q]);
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: rounding shift of every term
+  // --------------------------------------------------------------------------
+  function automatic logic signed [31:0] round_term(logic signed [32:0] value, logic [5:0] shift);
+    logic signed [40:0] wide;
+    wide = (41'(value) + (41'sd1 <<< (shift - 6'd1))) >>> shift;
+    round_term = wide[31:0];
+  endfunction
+
+  logic signed [31:0] tree_re_q [Levels+1][NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] tree_im_q [Levels+1][NUM_LAYER][NUM_LAYER];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        for (int q = 0; q < NUM_LAYER; q++) begin
+          tree_re_q[0][p][q] <= round_term(product_re_q[p][q], shift2_q[q]);
+          tree_im_q[0][p][q] <= round_term(product_im_q[p][q], shift2_q[q]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Adder tree, one level per stage
+  // --------------------------------------------------------------------------
+  for (genvar level = 1; level <= Levels; level++) begin : g_level
+    always_ff @(posedge clk) begin
+      if (valid_q[level+2]) begin
+        for (int p = 0; p < NUM_LAYER; p++) begin
+          for (int node = 0; node < (NUM_LAYER >> level); node++) begin
+            tree_re_q[level][p][node] <= tree_re_q[level-1][p][2*node] +
+                tree_re_q[level-1][p][2*node+1];
+            tree_im_q[level][p][node] <= tree_im_q[level-1][p][2*node] +
+                tree_im_q[level-1][p][2*node+1];
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Normalization to 16 bits and the output shift
+  // --------------------------------------------------------------------------
+  function automatic logic [5:0] signed_bits32(logic signed [31:0] value);
+    logic [31:0] folded;
+    folded        = value[31] ? ~value : value;
+    signed_bits32 = 6'd1;
+    for (int i = 0; i < 32; i++) begin
+      if (folded[i]) begin
+        signed_bits32 = 6'(i + 2);
+      end
+    end
+  endfunction
+
+  function automatic logic signed [15:0] sat16(logic signed [47:0] value);
+    if (value > 48'sd32767) sat16 = 16'sh7fff;
+    else if (value < -48'sd32768) sat16 = -16'sh8000;
+    else sat16 = value[15:0];
+  endfunction
+
+  function automatic logic signed [15:0] round_sat16(logic signed [31:0] value, logic [4:0] shift);
+    logic signed [47:0] wide;
+    if (shift == '0) begin
+      wide = 48'(value);
+    end else begin
+      wide = (48'(value) + (48'sd1 <<< (shift - 5'd1))) >>> shift;
+    end
+    round_sat16 = sat16(wide);
+  endfunction
+
+  cplx16_t [NUM_LAYER-1:0] norm_q;
+  exp_t                    out_shift_q [NUM_LAYER];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[SumStage-1]) begin
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        logic [5:0] width_re;
+        logic [5:0] width_im;
+        logic [5:0] width;
+        logic [4:0] z;
+        width_re = signed_bits32(tree_re_q[Levels][p][0]);
+        width_im = signed_bits32(tree_im_q[Levels][p][0]);
+        width    = (width_re > width_im) ? width_re : width_im;
+        z        = (width > 6'd16) ? 5'(width - 6'd16) : 5'd0;
+        norm_q[p].re <= round_sat16(tree_re_q[Levels][p][0], z);
+        norm_q[p].im <= round_sat16(tree_im_q[Levels][p][0], z);
+        out_shift_q[p] <= exp_t'(z) + side_q[SumStage-1].emax +
+            exp_t'($signed(side_q[SumStage-1].exps[p])) +
+            exp_t'(side_q[SumStage-1].mf_exp) +
+            exp_t'(side_q[SumStage-1].scalars[p].gain.exp) - exp_t'(28);
+      end
+    end
+  end
+
+  logic signed [32:0] gain_re_q [NUM_LAYER];
+  logic signed [32:0] gain_im_q [NUM_LAYER];
+  exp_t               gain_shift_q [NUM_LAYER];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[SumStage]) begin
+      gain_shift_q <= out_shift_q;
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        gain_re_q[p] <= 33'(norm_q[p].re) * $signed({1'b0, side_q[SumStage].scalars[p].gain.mant});
+        gain_im_q[p] <= 33'(norm_q[p].im) * $signed({1'b0, side_q[SumStage].scalars[p].gain.mant});
+      end
+    end
+  end
+
+  function automatic logic signed [15:0] place(logic signed [32:0] value, exp_t shift);
+    logic signed [79:0] wide;
+    if (shift >= 0) begin
+      if (shift > exp_t'(20)) begin
+        place = (value == '0) ? 16'sd0 : (value < 0 ? -16'sh8000 : 16'sh7fff);
+      end else begin
+        wide  = 80'(value) <<< shift;
+        place = sat16(48'(wide));
+      end
+    end else if (shift < -exp_t'(40)) begin
+      place = 16'sd0;
+    end else begin
+      wide  = (80'(value) + (80'sd1 <<< (-shift - exp_t'(1)))) >>> (-shift);
+      place = sat16(48'(wide));
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[SumStage+1]) begin
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        out_sample[p].re <= place(gain_re_q[p], gain_shift_q[p]);
+        out_sample[p].im <= place(gain_im_q[p], gain_shift_q[p]);
+        out_weight[p]    <= side_q[SumStage+1].scalars[p].weight;
+      end
+      out_half <= side_q[SumStage+1].half;
+      out_last <= side_q[SumStage+1].last;
+    end
+  end
+
+  assign out_valid = valid_q[Latency-1];
+
+endmodule

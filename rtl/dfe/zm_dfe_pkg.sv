@@ -1,0 +1,110 @@
+// ============================================================================
+// zm_dfe_pkg.sv : equalizer store layouts and number helpers
+// ============================================================================
+
+package zm_dfe_pkg;
+
+  import zm_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Store geometry
+  // --------------------------------------------------------------------------
+  localparam int unsigned UnitCount    = SlotGranules;
+  localparam int unsigned UnitWidth    = GranuleWidth;
+  localparam int unsigned XBanks       = 4;
+  localparam int unsigned TurnBanks    = 4;
+  localparam int unsigned TurnRows     = NumSubcarrier / TurnBanks;
+  localparam int unsigned TurnAddrWidth = $clog2(2 * TurnRows);
+  localparam int unsigned ScalarAddrWidth = $clog2(2 * UnitCount);
+  localparam int unsigned EqShift      = 5;
+  localparam int unsigned ExpWidth     = 12;
+
+  typedef logic signed [ExpWidth-1:0] exp_t;
+
+  // Gain in the low half, weight in the high half
+  typedef struct packed {
+    ufloat_t weight;
+    ufloat_t gain;
+  } scalar_t;
+
+  localparam int unsigned ScalarWidth = $bits(scalar_t);
+
+  // --------------------------------------------------------------------------
+  // Rounding helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [6:0] msb64(logic [63:0] value);
+    msb64 = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) begin
+        msb64 = 7'(i);
+      end
+    end
+  endfunction
+
+  // Unsigned integer with frac fraction bits to ufloat_t
+  function automatic ufloat_t to_ufloat(logic [63:0] value, int frac);
+    logic [ 6:0] top;
+    logic [64:0] shifted;
+    logic [16:0] mant;
+    exp_t        exponent;
+    to_ufloat = '0;
+    if (value != '0) begin
+      top = msb64(value);
+      if (top > 7'd15) begin
+        shifted = ({1'b0, value} + (65'd1 << (top - 7'd16))) >> (top - 7'd15);
+      end else begin
+        shifted = {1'b0, value} << (7'd15 - top);
+      end
+      mant     = shifted[16:0];
+      exponent = exp_t'(top) - exp_t'(frac);
+      if (mant[16]) begin
+        to_ufloat.mant = 16'h8000;
+        to_ufloat.exp  = 8'(exponent + exp_t'(1));
+      end else begin
+        to_ufloat.mant = mant[15:0];
+        to_ufloat.exp  = 8'(exponent);
+      end
+    end
+  endfunction
+
+  // Second step of a ufloat_t product: round the 32-bit mantissa product
+  function automatic ufloat_t product_round(logic [31:0] product, exp_t exponent, logic zero);
+    logic [16:0] mant;
+    exp_t        exp_sum;
+    if (product[31]) begin
+      mant    = 17'((33'(product) + 33'd32768) >> 16);
+      exp_sum = exponent + exp_t'(1);
+    end else begin
+      mant    = 17'((33'(product) + 33'd16384) >> 15);
+      exp_sum = exponent;
+    end
+    if (mant[16]) begin
+      mant    = 17'h08000;
+      exp_sum = exp_sum + exp_t'(1);
+    end
+    if (zero || exp_sum < -exp_t'(128)) begin
+      product_round = '0;
+    end else if (exp_sum > exp_t'(127)) begin
+      product_round = '{exp: 8'sd127, mant: 16'hffff};
+    end else begin
+      product_round = '{exp: 8'(exp_sum), mant: mant[15:0]};
+    end
+  endfunction
+
+  // Unsigned fixed-point field with frac fraction bits, at most 32767
+  function automatic logic [15:0] to_fixed(ufloat_t value, int frac);
+    exp_t        shift;
+    logic [47:0] wide;
+    shift = exp_t'(value.exp) - exp_t'(15) + exp_t'(frac);
+    if (shift >= 0) begin
+      wide = (shift > exp_t'(16)) ? ((value.mant != '0) ? 48'h7fff : 48'h0) :
+          (48'(value.mant) << shift);
+    end else if (shift < -exp_t'(17)) begin
+      wide = '0;
+    end else begin
+      wide = (48'(value.mant) + (48'd1 << (-shift - exp_t'(1)))) >> (-shift);
+    end
+    to_fixed = (wide > 48'h7fff) ? 16'h7fff : wide[15:0];
+  endfunction
+
+endpackage

@@ -1,0 +1,330 @@
+// ============================================================================
+// zm_dfe_turn.sv : corner turn from RE rows to layer blocks
+// ============================================================================
+
+module zm_dfe_turn
+  import zm_pkg::*;
+  import zm_dfe_pkg::*;
+#(
+    parameter int unsigned NUM_LAYER = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    row_valid,
+    input cplx16_t [NUM_LAYER-1:0] row_sample,
+    input ufloat_t [NUM_LAYER-1:0] row_weight,
+    input logic                    row_half,
+    input logic                    row_last,
+
+    input  logic       claim,
+    input  logic       claim_half,
+    output logic [1:0] half_owned,
+
+    input  logic    cmd_valid,
+    input  eq_cmd_t cmd,
+    output logic    cmd_pop,
+
+    zm_stream_if.source dft_in,
+    zm_stream_if.sink   dft_out,
+    zm_stream_if.source demap_out
+);
+
+  localparam int unsigned SampleWidth = CplxWidth * NUM_LAYER;
+  localparam int unsigned WeightWidth = $bits(ufloat_t) * NUM_LAYER;
+  localparam int unsigned RowWidth    = $clog2(TurnRows);
+  localparam int unsigned LayerBits   = $clog2(NUM_LAYER);
+  localparam int unsigned OutDepth    = 4;
+  localparam int unsigned WeightDepth = 8;
+
+  typedef struct packed {
+    cplx16_t [DftLanes-1:0] sample;
+    ufloat_t                weight;
+    block_tag_t             block;
+    logic                   route;
+    logic                   first;
+    logic                   last;
+  } out_beat_t;
+
+  // --------------------------------------------------------------------------
+  // Row writes
+  // --------------------------------------------------------------------------
+  logic [1:0]             write_bank_q;
+  logic [RowWidth-1:0]    write_row_q;
+  logic [1:0]             written_q;
+  logic [TurnAddrWidth-1:0] write_addr;
+  logic [TurnAddrWidth-1:0] read_addr;
+  logic                   read_en;
+  logic [SampleWidth-1:0] bank_data [TurnBanks];
+  logic [WeightWidth-1:0] weight_data;
+  logic                   release_half;
+  logic                   read_half_q;
+
+  assign write_addr = (row_half ? TurnAddrWidth'(TurnRows) : '0) + TurnAddrWidth'(write_row_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_bank_q <= '0;
+      write_row_q  <= '0;
+    end else if (row_valid) begin
+      write_bank_q <= row_last ? '0 : write_bank_q + 2'd1;
+      if (row_last) begin
+        write_row_q <= '0;
+      end else if (write_bank_q == 2'd3) begin
+        write_row_q <= write_row_q + RowWidth'(1);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < TurnBanks; bank++) begin : g_bank
+    zm_ram_1r1w #(
+        .DEPTH(2 * TurnRows),
+        .WIDTH(SampleWidth)
+    ) u_samples (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .wr_en  (row_valid && write_bank_q == 2'(bank)),
+        .wr_addr(write_addr),
+        .wr_data(row_sample),
+        .rd_en  (read_en),
+        .rd_addr(read_addr),
+        .rd_data(bank_data[bank])
+    );
+  end
+
+  zm_ram_1r1w #(
+      .DEPTH(2 * TurnRows),
+      .WIDTH(WeightWidth)
+  ) u_weights (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (row_valid && write_bank_q == 2'd0),
+      .wr_addr(write_addr),
+      .wr_data(row_weight),
+      .rd_en  (read_en),
+      .rd_addr(read_addr),
+      .rd_data(weight_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Half ownership
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_owned <= '0;
+      written_q  <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (claim && claim_half == 1'(h)) begin
+          half_owned[h] <= 1'b1;
+        end else if (release_half && read_half_q == 1'(h)) begin
+          half_owned[h] <= 1'b0;
+        end
+        if (row_valid && row_last && row_half == 1'(h)) begin
+          written_q[h] <= 1'b1;
+        end else if (release_half && read_half_q == 1'(h)) begin
+          written_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Block reads
+  // --------------------------------------------------------------------------
+  logic                       running_q;
+  logic                       zero_q;
+  logic                       route_q;
+  eq_cmd_t                    cmd_q;
+  logic [LayerBits-1:0]       layer_q;
+  logic [LayerBits-1:0]       layer_end_q;
+  logic [RowWidth-1:0]        beat_q;
+  logic [RowWidth-1:0]        beat_end_q;
+  logic                       start;
+  logic                       step;
+  logic                       block_end;
+  logic                       command_end;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic [1:0]                 in_flight_q;
+  logic                       fetch_q;
+  logic                       fetch_zero_q;
+  logic                       fetch_route_q;
+  logic                       fetch_first_q;
+  logic                       fetch_last_q;
+  logic [LayerBits-1:0]       fetch_layer_q;
+  block_tag_t                 fetch_block_q;
+  out_beat_t                  beat_in;
+  out_beat_t                  head;
+  logic                       head_valid;
+  logic                       head_pop;
+  logic                       unused_out_ready;
+  logic [LayerCntWidth-1:0]   layers;
+
+  assign layers = (cmd.num_layers == '0) ? LayerCntWidth'(1) :
+      ((32'(cmd.num_layers) > NUM_LAYER) ? LayerCntWidth'(NUM_LAYER) : cmd.num_layers);
+
+  assign start = rst_n && !running_q && cmd_valid && (cmd.erasure || written_q[read_half_q]);
+  assign cmd_pop = start;
+  assign step = running_q && (32'(out_count) + 32'(in_flight_q) < OutDepth);
+  assign block_end   = step && (beat_q == beat_end_q);
+  assign command_end = block_end && (layer_q == layer_end_q);
+  assign release_half = command_end && !zero_q;
+  assign read_en   = step && !zero_q;
+  assign read_addr = (read_half_q ? TurnAddrWidth'(TurnRows) : '0) + TurnAddrWidth'(beat_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q   <= 1'b0;
+      read_half_q <= 1'b0;
+      in_flight_q <= '0;
+      fetch_q     <= 1'b0;
+    end else begin
+      if (start) begin
+        running_q <= 1'b1;
+      end else if (command_end) begin
+        running_q <= 1'b0;
+      end
+      if (release_half) begin
+        read_half_q <= !read_half_q;
+      end
+      in_flight_q <= in_flight_q + 2'(step) - 2'(fetch_q);
+      fetch_q     <= step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      cmd_q       <= cmd;
+      zero_q      <= cmd.erasure;
+      route_q     <= !cmd.erasure && (cmd.waveform == WAVE_DFTS);
+      layer_q     <= '0;
+      layer_end_q <= LayerBits'(layers - LayerCntWidth'(1));
+      beat_q      <= '0;
+      beat_end_q  <= RowWidth'(3 * cmd.prb_count - 1);
+    end else if (step) begin
+      beat_q <= block_end ? '0 : beat_q + RowWidth'(1);
+      if (block_end) begin
+        layer_q <= layer_q + LayerBits'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      fetch_zero_q             <= zero_q;
+      fetch_route_q            <= route_q;
+      fetch_first_q            <= (beat_q == '0);
+      fetch_last_q             <= block_end;
+      fetch_layer_q            <= layer_q;
+      fetch_block_q.tag        <= cmd_q.tag;
+      fetch_block_q.symbol     <= cmd_q.symbol;
+      fetch_block_q.layer      <= LayerWidth'(layer_q);
+      fetch_block_q.pass       <= cmd_q.pass;
+      fetch_block_q.final_pass <= cmd_q.final_pass;
+      fetch_block_q.erasure    <= cmd_q.erasure;
+      fetch_block_q.modulation <= modulation_e'(cmd_q.modulation[4*layer_q+:4]);
+      fetch_block_q.prb_count  <= cmd_q.prb_count;
+    end
+  end
+
+  always_comb begin
+    beat_in       = '0;
+    beat_in.block = fetch_block_q;
+    beat_in.route = fetch_route_q;
+    beat_in.first = fetch_first_q;
+    beat_in.last  = fetch_last_q;
+    if (!fetch_zero_q) begin
+      for (int lane = 0; lane < DftLanes; lane++) begin
+        beat_in.sample[lane] = bank_data[lane][CplxWidth*fetch_layer_q+:CplxWidth];
+      end
+      beat_in.weight = weight_data[$bits(ufloat_t)*fetch_layer_q+:$bits(ufloat_t)];
+    end
+  end
+
+  zm_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fetch_q),
+      .in_ready (unused_out_ready),
+      .in_data  (beat_in),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (out_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Routing to zm_dft and the demapper, in block order
+  // --------------------------------------------------------------------------
+  logic       weight_ready;
+  logic       weight_valid;
+  ufloat_t    weight_head;
+  logic       weight_pop;
+  logic [3:0] unused_weight_count;
+  logic [3:0] outstanding_q;
+  logic       dft_take;
+  logic       dft_first;
+  logic       direct_take;
+  logic       returned_last;
+
+  assign dft_in.valid = rst_n && head_valid && head.route && (!head.first || weight_ready);
+  assign dft_in.last  = head.last;
+  assign dft_in.data  = '{sample: head.sample, inverse: 1'b1, block: head.block};
+  assign dft_take     = dft_in.valid && dft_in.ready;
+  assign dft_first    = dft_take && head.first;
+
+  assign direct_take = head_valid && !head.route && (outstanding_q == '0) && demap_out.ready;
+  assign head_pop    = dft_take || direct_take;
+
+  zm_fifo #(
+      .WIDTH($bits(ufloat_t)),
+      .DEPTH(WeightDepth)
+  ) u_weight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dft_first),
+      .in_ready (weight_ready),
+      .in_data  (head.weight),
+      .out_valid(weight_valid),
+      .out_ready(weight_pop),
+      .out_data (weight_head),
+      .count    (unused_weight_count)
+  );
+
+  always_comb begin
+    demap_out.data = '0;
+    if (outstanding_q != '0) begin
+      demap_out.valid        = rst_n && dft_out.valid && weight_valid;
+      demap_out.last         = dft_out.last;
+      demap_out.data.sample  = dft_out.data.sample;
+      demap_out.data.block   = dft_out.data.block;
+      for (int lane = 0; lane < DftLanes; lane++) begin
+        demap_out.data.weight[lane] = weight_head;
+      end
+    end else begin
+      demap_out.valid        = rst_n && head_valid && !head.route;
+      demap_out.last         = head.last;
+      demap_out.data.sample  = head.sample;
+      demap_out.data.block   = head.block;
+      for (int lane = 0; lane < DftLanes; lane++) begin
+        demap_out.data.weight[lane] = head.weight;
+      end
+    end
+  end
+
+  assign dft_out.ready  = rst_n && (outstanding_q != '0) && weight_valid && demap_out.ready;
+  assign returned_last  = dft_out.valid && dft_out.ready && dft_out.last;
+  assign weight_pop     = returned_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 4'(dft_first) - 4'(returned_last);
+    end
+  end
+
+endmodule
