@@ -8,3 +8,4 @@ rtl/if/zm_mem_checker.sv
 -f rtl/gram/gram_checkers.f
 -f rtl/mf/mf_checkers.f
 -f rtl/prec/prec_checkers.f
+-f rtl/dfe/dfe_checkers.f

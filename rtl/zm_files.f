@@ -8,3 +8,4 @@
 -f rtl/mf/mf.f
 -f rtl/prec/prec.f
 rtl/top/zm_top.sv
+-f rtl/dfe/dfe.f

@@ -55,7 +55,7 @@ module zm_dfe #(
   logic        unused_job_last;
 
   assign weight_job.ready = feed_job_ready && result_job_ready;
-  assign unused_job_last  = weight_job.last;
+  assign unused_job_last  = weight_job.last ^ gram_in.last ^ inv_resp.last;
 
   zm_fifo #(
       .WIDTH($bits(weight_job_t)),

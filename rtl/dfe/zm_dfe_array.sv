@@ -186,10 +186,8 @@ module zm_dfe_array
   // --------------------------------------------------------------------------
   // Stage 3: rounding shift of every term
   // --------------------------------------------------------------------------
-  function automatic logic signed [31:0] round_term(logic signed [32:0] value, logic [5:0] shift);
-    logic signed [40:0] wide;
-    wide = (41'(value) + (41'sd1 <<< (shift - 6'd1))) >>> shift;
-    round_term = wide[31:0];
+  function automatic logic signed [40:0] round_term(logic signed [32:0] value, logic [5:0] shift);
+    round_term = (41'(value) + (41'sd1 <<< (shift - 6'd1))) >>> shift;
   endfunction
 
   logic signed [31:0] tree_re_q [Levels+1][NUM_LAYER][NUM_LAYER];
@@ -199,8 +197,8 @@ module zm_dfe_array
     if (valid_q[2]) begin
       for (int p = 0; p < NUM_LAYER; p++) begin
         for (int q = 0; q < NUM_LAYER; q++) begin
-          tree_re_q[0][p][q] <= round_term(product_re_q[p][q], shift2_q[q]);
-          tree_im_q[0][p][q] <= round_term(product_im_q[p][q], shift2_q[q]);
+          tree_re_q[0][p][q] <= 32'(round_term(product_re_q[p][q], shift2_q[q]));
+          tree_im_q[0][p][q] <= 32'(round_term(product_im_q[p][q], shift2_q[q]));
         end
       end
     end
@@ -238,10 +236,10 @@ module zm_dfe_array
     end
   endfunction
 
-  function automatic logic signed [15:0] sat16(logic signed [47:0] value);
-    if (value > 48'sd32767) sat16 = 16'sh7fff;
-    else if (value < -48'sd32768) sat16 = -16'sh8000;
-    else sat16 = value[15:0];
+  function automatic logic signed [15:0] sat16(logic signed [79:0] value);
+    if (value > 80'sd32767) sat16 = 16'sh7fff;
+    else if (value < -80'sd32768) sat16 = -16'sh8000;
+    else sat16 = 16'(value);
   endfunction
 
   function automatic logic signed [15:0] round_sat16(logic signed [31:0] value, logic [4:0] shift);
@@ -251,7 +249,7 @@ module zm_dfe_array
     end else begin
       wide = (48'(value) + (48'sd1 <<< (shift - 5'd1))) >>> shift;
     end
-    round_sat16 = sat16(wide);
+    round_sat16 = sat16(80'(wide));
   endfunction
 
   cplx16_t [NUM_LAYER-1:0] norm_q;
@@ -299,13 +297,13 @@ module zm_dfe_array
         place = (value == '0) ? 16'sd0 : (value < 0 ? -16'sh8000 : 16'sh7fff);
       end else begin
         wide  = 80'(value) <<< shift;
-        place = sat16(48'(wide));
+        place = sat16(wide);
       end
     end else if (shift < -exp_t'(40)) begin
       place = 16'sd0;
     end else begin
       wide  = (80'(value) + (80'sd1 <<< (-shift - exp_t'(1)))) >>> (-shift);
-      place = sat16(48'(wide));
+      place = sat16(wide);
     end
   endfunction
 

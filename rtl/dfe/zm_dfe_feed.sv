@@ -53,6 +53,11 @@ module zm_dfe_feed
   inv_req_t                 request;
 
   assign beat           = gram_in.data;
+
+  // Fields that the feed does not read
+  logic unused_fields;
+  assign unused_fields = ^{job.tag, job.buffer, job.pass, job.waveform, job.num_layers,
+                           job.prb_start, beat.beat, beat.tag.error, tag_q.error, tag_q.client};
   assign beat_firstpass = (beat.tag.client == CLIENT_FIRSTPASS);
 
   // --------------------------------------------------------------------------

@@ -90,6 +90,13 @@ module zm_dfe_fetch
   logic [ScWidth-1:0]      first_subcarrier;
   logic [ScWidth-1:0]      command_rows;
 
+  // Fields that the reader and the loader do not read
+  logic unused_fields;
+  assign unused_fields = ^{read_cmd.final_pass, read_cmd.waveform, read_cmd.num_layers,
+                           read_cmd.granule, read_cmd.modulation, load_cmd.tag, load_cmd.symbol,
+                           load_cmd.pass, load_cmd.final_pass, load_cmd.erasure,
+                           load_cmd.modulation};
+
   assign first_subcarrier = ScWidth'(read_cmd.prb_start) * ScWidth'(ScPerPrb);
   assign command_rows     = ScWidth'(read_cmd.prb_count) * ScWidth'(ScPerPrb);
   assign credit_ok        = (32'(in_flight_q) + 32'(mf_count) < MfDepth);

@@ -42,20 +42,18 @@ package zm_dfe_pkg;
   endfunction
 
   // Unsigned integer with frac fraction bits to ufloat_t
-  function automatic ufloat_t to_ufloat(logic [63:0] value, int frac);
+  function automatic ufloat_t to_ufloat(logic [63:0] value, logic [6:0] frac);
     logic [ 6:0] top;
-    logic [64:0] shifted;
     logic [16:0] mant;
     exp_t        exponent;
     to_ufloat = '0;
     if (value != '0) begin
       top = msb64(value);
       if (top > 7'd15) begin
-        shifted = ({1'b0, value} + (65'd1 << (top - 7'd16))) >> (top - 7'd15);
+        mant = 17'(({1'b0, value} + (65'd1 << (top - 7'd16))) >> (top - 7'd15));
       end else begin
-        shifted = {1'b0, value} << (7'd15 - top);
+        mant = 17'({1'b0, value} << (7'd15 - top));
       end
-      mant     = shifted[16:0];
       exponent = exp_t'(top) - exp_t'(frac);
       if (mant[16]) begin
         to_ufloat.mant = 16'h8000;
@@ -92,7 +90,7 @@ package zm_dfe_pkg;
   endfunction
 
   // Unsigned fixed-point field with frac fraction bits, at most 32767
-  function automatic logic [15:0] to_fixed(ufloat_t value, int frac);
+  function automatic logic [15:0] to_fixed(ufloat_t value, logic [6:0] frac);
     exp_t        shift;
     logic [47:0] wide;
     shift = exp_t'(value.exp) - exp_t'(15) + exp_t'(frac);

@@ -160,6 +160,11 @@ module zm_dfe_turn
   logic                       unused_out_ready;
   logic [LayerCntWidth-1:0]   layers;
 
+  // Fields that the block reader takes from the command itself
+  logic unused_fields;
+  assign unused_fields = ^{cmd_q.buffer, cmd_q.waveform, cmd_q.num_layers, cmd_q.granule,
+                           cmd_q.prb_start};
+
   assign layers = (cmd.num_layers == '0) ? LayerCntWidth'(1) :
       ((32'(cmd.num_layers) > NUM_LAYER) ? LayerCntWidth'(NUM_LAYER) : cmd.num_layers);
 

@@ -184,12 +184,12 @@ module zm_dfe_weights
   cplx16_t [NUM_LAYER-1:0] hold_row[Half];
   logic signed [7:0]       hold_exp[Half];
   logic [RowWidth-1:0]     row;
-  logic [RowWidth-1:0]     partner;
+  logic [RowWidth-2:0]     partner;
   logic [XWordWidth-1:0]   word;
   logic [ScalarAddrWidth-1:0] unit_addr;
 
-  assign row       = resp.row[RowWidth-1:0];
-  assign partner   = RowWidth'(NUM_LAYER - 1) - row;
+  assign row       = RowWidth'(resp.row);
+  assign partner   = (RowWidth - 1)'(RowWidth'(NUM_LAYER - 1) - row);
   assign unit_addr = (resp.tag.slot_buf ? ScalarAddrWidth'(UnitCount) : '0) +
       ScalarAddrWidth'(resp.tag.granule);
 
@@ -307,7 +307,7 @@ module zm_dfe_weights
   assign recip_valid            = valid3_q;
   assign recip_tag_in.side      = side3_q;
   assign recip_tag_in.gap       = gap3_q;
-  assign recip_tag_in.gap_float = to_ufloat(64'(gap3_q), 31);
+  assign recip_tag_in.gap_float = to_ufloat(64'(gap3_q), 7'd31);
   assign recip_tag_in.diag      = diag3_q;
 
   logic recip_out_valid;
@@ -565,9 +565,9 @@ module zm_dfe_weights
     if (job0_q) begin
       job1_side_q.row     <= job_row0_q;
       job1_side_q.active  <= job_active0_q;
-      job1_side_q.gap_sum <= to_ufloat(64'(gap_sum0_q), 31);
-      job1_side_q.nu_sum  <= to_ufloat(nu_sum0_q, 40);
-      count1_q            <= to_ufloat(64'(granules0_q), 0);
+      job1_side_q.gap_sum <= to_ufloat(64'(gap_sum0_q), 7'd31);
+      job1_side_q.nu_sum  <= to_ufloat(nu_sum0_q, 7'd40);
+      count1_q            <= to_ufloat(64'(granules0_q), 7'd0);
     end
   end
 
@@ -586,7 +586,8 @@ module zm_dfe_weights
   );
 
   logic        job2_q, job3_q;
-  gain_side_t  job2_side_q;
+  logic [RowWidth-1:0] job2_row_q;
+  logic        job2_active_q;
   logic [31:0] gap_product2_q, nu_product2_q;
   exp_t        gap_exp2_q, nu_exp2_q;
   logic        gap_zero2_q, nu_zero2_q;
@@ -605,9 +606,8 @@ module zm_dfe_weights
 
   always_ff @(posedge clk) begin
     if (count_valid) begin
-      job2_side_q.row    <= count_tag_out.row;
-      job2_side_q.active <= count_tag_out.active;
-      job2_side_q.gain   <= '0;
+      job2_row_q         <= count_tag_out.row;
+      job2_active_q      <= count_tag_out.active;
       gap_product2_q     <= count_tag_out.gap_sum.mant * count_inverse.mant;
       gap_exp2_q         <= exp_t'(count_tag_out.gap_sum.exp) + exp_t'(count_inverse.exp);
       gap_zero2_q        <= (count_tag_out.gap_sum.mant == '0);
@@ -619,8 +619,8 @@ module zm_dfe_weights
 
   always_ff @(posedge clk) begin
     if (job2_q) begin
-      job3_side_q.row    <= job2_side_q.row;
-      job3_side_q.active <= job2_side_q.active;
+      job3_side_q.row    <= job2_row_q;
+      job3_side_q.active <= job2_active_q;
       job3_side_q.gain   <= product_round(gap_product2_q, gap_exp2_q, gap_zero2_q);
       nu_mean3_q         <= product_round(nu_product2_q, nu_exp2_q, nu_zero2_q);
     end
@@ -705,7 +705,7 @@ module zm_dfe_weights
       gamma_product4_q <= kappa_raw.mant * kappa_tag_out.gain.mant;
       gamma_exp4_q     <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.gain.exp);
       gamma_zero4_q    <= (kappa_raw.mant == '0) || (kappa_tag_out.gain.mant == '0);
-      kappa_field4_q   <= to_fixed(kappa_raw, 12);
+      kappa_field4_q   <= to_fixed(kappa_raw, 7'd12);
       sinr_field4_q    <= {weight_raw.exp, log_value};
     end
   end
@@ -730,7 +730,7 @@ module zm_dfe_weights
       job_weight6_q      <= job_weight5_q;
       kappa_field6_q <= kappa_field5_q;
       sinr_field6_q  <= sinr_field5_q;
-      gamma_field6_q <= to_fixed(gamma5_q, 14);
+      gamma_field6_q <= to_fixed(gamma5_q, 7'd14);
     end
   end
 
@@ -805,5 +805,9 @@ module zm_dfe_weights
 
   assign weight_stats.last = 1'b1;
   assign stats_pop         = weight_stats.valid && weight_stats.ready;
+
+  // Fields that this part of the unit does not read
+  logic unused_fields;
+  assign unused_fields = ^{job.layer_scale, resp.residual, side8_q.ofdm, side8_q.scalar_addr};
 
 endmodule

@@ -136,11 +136,12 @@ module tb_dfe
   assign eq_cmd.data      = cmd_mem[cmd_index];
   assign eq_cmd.last      = 1'b1;
 
+  // A gap is drawn only between transfers, so valid holds until ready
   always_ff @(posedge clk) begin
-    job_gap  <= ($urandom_range(99) < gap);
-    gram_gap <= ($urandom_range(99) < gap);
-    resp_gap <= ($urandom_range(99) < gap);
-    cmd_gap  <= ($urandom_range(99) < gap);
+    if (!weight_job.valid || weight_job.ready) job_gap <= ($urandom_range(99) < gap);
+    if (!gram_in.valid || gram_in.ready) gram_gap <= ($urandom_range(99) < gap);
+    if (!inv_resp.valid || inv_resp.ready) resp_gap <= ($urandom_range(99) < gap);
+    if (!eq_cmd.valid || eq_cmd.ready) cmd_gap <= ($urandom_range(99) < gap);
     if (!rst_n) begin
       job_index  <= 0;
       gram_index <= 0;
@@ -201,7 +202,7 @@ module tb_dfe
 
   always_ff @(posedge clk) begin
     dft_in_stall  <= ($urandom_range(99) < stall);
-    dft_out_stall <= ($urandom_range(99) < stall);
+    if (!dft_out.valid || dft_out.ready) dft_out_stall <= ($urandom_range(99) < stall);
     if (!rst_n) begin
       echo_queue.delete();
       echo_last.delete();

@@ -1,0 +1,1 @@
+rtl/dfe/zm_dfe_checker.sv
