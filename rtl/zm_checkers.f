@@ -10,3 +10,4 @@ rtl/if/zm_mem_checker.sv
 -f rtl/mf/mf_checkers.f
 -f rtl/prec/prec_checkers.f
 -f rtl/dfe/dfe_checkers.f
+-f rtl/sched/sched_checkers.f

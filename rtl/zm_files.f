@@ -8,5 +8,6 @@
 -f rtl/gram/gram.f
 -f rtl/mf/mf.f
 -f rtl/prec/prec.f
-rtl/top/zm_top.sv
+-f rtl/sched/sched.f
 -f rtl/dfe/dfe.f
+rtl/top/zm_top.sv

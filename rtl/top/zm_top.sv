@@ -173,11 +173,14 @@ module zm_top
   logic [15:0]             pivot_min;
   logic [3:0]              dl_share;
   logic                    flush_done;
-  logic                    flush_seen;
+  logic                    sched_idle;
   logic                    dl_error_event;
-  logic                    slot_dropped;
-  logic                    slot_corrupt;
-  logic                    ul_stall;
+  logic                    sched_slot_drop;
+  logic                    sched_input_err;
+  logic                    sched_in_stall;
+  logic                    ul_job_done;
+  logic                    slot_cycles_valid;
+  logic [31:0]             slot_cycles;
 
   zm_dma_regs #(
     .NUM_ANT  (NUM_ANT),
@@ -249,46 +252,23 @@ module zm_top
     .abort_tag        (abort_tag),
     .flush_req        (flush_req),
     .flush_done       (flush_done),
-    .sched_idle       (1'b1),
+    .sched_idle       (sched_idle),
     .spill_base       (spill_base),
     .resid_bound      (resid_bound),
     .pivot_min        (pivot_min),
     .dl_share         (dl_share),
-    .ev_slot_drop     (slot_dropped),
-    .ev_input_err     (slot_corrupt),
+    .ev_slot_drop     (sched_slot_drop),
+    .ev_input_err     (sched_input_err),
     .ev_dl_err        (dl_error_event),
-    .ev_ul_job_done   (1'b0),
+    .ev_ul_job_done   (ul_job_done),
     .ev_dl_job_done   (1'b0),
-    .ev_in_stall      (ul_stall),
-    .slot_cycles_valid(1'b0),
-    .slot_cycles      ('0)
+    .ev_in_stall      (sched_in_stall),
+    .slot_cycles_valid(slot_cycles_valid),
+    .slot_cycles      (slot_cycles)
   );
 
-  // Descriptors wait for zm_sched, which also answers the flush. No job is
-  // held anywhere yet, so the flush is answered in the cycle after it starts.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush_seen <= 1'b0;
-      flush_done <= 1'b0;
-    end else begin
-      flush_seen <= flush_req;
-      flush_done <= flush_req && !flush_seen;
-    end
-  end
-
-  assign ul_desc.ready       = 1'b0;
+  // Downlink descriptors wait for zm_dlw
   assign dl_desc.ready       = 1'b0;
-  assign cpl.valid           = 1'b0;
-  assign cpl.last            = 1'b0;
-  assign cpl.data            = '0;
-  assign chan_req.valid      = 1'b0;
-  assign chan_req.last       = 1'b0;
-  assign chan_req.data       = '0;
-  assign chan_data.ready     = 1'b0;
-  assign noise_req.valid     = 1'b0;
-  assign noise_req.last      = 1'b0;
-  assign noise_req.data      = '0;
-  assign noise_data.ready    = 1'b0;
   assign spill_rd_req.valid  = 1'b0;
   assign spill_rd_req.last   = 1'b0;
   assign spill_rd_req.data   = '0;
@@ -306,13 +286,7 @@ module zm_top
   assign spill_wr_rsp.ready  = 1'b0;
 
   logic unused_settings;
-  assign unused_settings = ^{
-    engine_enable,
-    abort_all,
-    abort_tag_valid,
-    abort_tag,
-    spill_base
-  };
+  assign unused_settings = ^spill_base;
 
   // --------------------------------------------------------------------------
   // Antenna stream and slot store
@@ -414,23 +388,8 @@ module zm_top
   assign ul_samples.data  = '{user: ul_user_t'(s_axis_ul_tuser), data: s_axis_ul_tdata};
   assign s_axis_ul_tready = ul_samples.ready;
 
-  assign ul_stall     = s_axis_ul_tvalid && !s_axis_ul_tready;
-  assign slot_dropped = slot_event_valid && slot_event.kind == zm_ingest_pkg::SLOT_DROPPED;
-  assign slot_corrupt = slot_event_valid && slot_event.kind == zm_ingest_pkg::SLOT_CORRUPT;
 
-  // Slot binding, region release and the mf and soft-symbol readers belong to
-  // zm_sched and zm_dfe. Until they are placed, every slot start is answered
-  // with a drop, so slots are consumed at line rate and no region is held.
-  assign slot_query.ready     = 1'b1;
-  assign slot_answer.valid    = 1'b1;
-  assign slot_answer.last     = 1'b1;
-  assign slot_answer.data     = '{accept: 1'b0, buffer: 1'b0};
-  assign region_release_valid = 1'b0;
-  assign region_release       = '0;
-  assign mf_read.req          = 1'b0;
-  assign mf_read.write        = 1'b0;
-  assign mf_read.addr         = '0;
-  assign mf_read.wdata        = '0;
+  // Soft symbols are written and read by the feedback context
   assign soft_write.req       = 1'b0;
   assign soft_write.write     = 1'b1;
   assign soft_write.addr      = '0;
@@ -545,25 +504,12 @@ module zm_top
   );
 
   // Requests come from zm_sched, table rows through it from the AXI side
-  assign gram_ul_req.valid     = 1'b0;
-  assign gram_ul_req.last      = 1'b0;
-  assign gram_ul_req.data      = '0;
-  assign gram_ul_rows.valid    = 1'b0;
-  assign gram_ul_rows.last     = 1'b0;
-  assign gram_ul_rows.data     = '0;
   assign gram_dl_req.valid     = 1'b0;
   assign gram_dl_req.last      = 1'b0;
   assign gram_dl_req.data      = '0;
   assign gram_dl_rows.valid    = 1'b0;
   assign gram_dl_rows.last     = 1'b0;
   assign gram_dl_rows.data     = '0;
-  assign gram_out.ready        = 1'b0;
-  assign gram_spill.ready      = 1'b0;
-  assign gram_store_done.ready = 1'b0;
-  assign mf_req.valid          = 1'b0;
-  assign mf_req.last           = 1'b0;
-  assign mf_req.data           = '0;
-  assign mf_done.ready         = 1'b0;
 
   // --------------------------------------------------------------------------
   // Downlink precoding
@@ -681,13 +627,9 @@ module zm_top
   assign inv_feedback.valid  = 1'b0;
   assign inv_feedback.last   = 1'b0;
   assign inv_feedback.data   = '0;
-  assign inv_firstpass.valid = 1'b0;
-  assign inv_firstpass.last  = 1'b0;
-  assign inv_firstpass.data  = '0;
   assign inv_downlink.valid  = 1'b0;
   assign inv_downlink.last   = 1'b0;
   assign inv_downlink.data   = '0;
-  assign inv_result.ready    = 1'b0;
 
   // --------------------------------------------------------------------------
   // DFT instances: #0 first-pass IDFT, #1 soft-symbol DFT, #2 feedback IDFT
@@ -712,11 +654,13 @@ module zm_top
       .out_stream(dft_out[number])
     );
 
-    // Equalizer and demapper connections come with zm_dfe
-    assign dft_in[number].valid  = 1'b0;
-    assign dft_in[number].last   = 1'b0;
-    assign dft_in[number].data   = '0;
-    assign dft_out[number].ready = 1'b0;
+    // The soft-symbol DFT and the feedback IDFT wait for the feedback context
+    if (number != 0) begin : g_idle
+      assign dft_in[number].valid  = 1'b0;
+      assign dft_in[number].last   = 1'b0;
+      assign dft_in[number].data   = '0;
+      assign dft_out[number].ready = 1'b0;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -758,21 +702,17 @@ module zm_top
   );
 
   // Equalized symbols arrive with zm_dfe, soft symbols and Delta go to zm_sched
-  assign demap_first.valid    = 1'b0;
-  assign demap_first.last     = 1'b0;
-  assign demap_first.data     = '0;
   assign demap_feedback.valid = 1'b0;
   assign demap_feedback.last  = 1'b0;
   assign demap_feedback.data  = '0;
-  assign soft_symbols.ready   = 1'b0;
-  assign delta.ready          = 1'b0;
+  assign soft_symbols.ready   = 1'b1;
 
-  assign m_axis_llr_tvalid    = llr.valid;
-  assign m_axis_llr_tdata     = llr.data.llr;
-  assign m_axis_llr_tlast     = llr.last;
-  assign m_axis_llr_tkeep     = llr.data.keep;
-  assign m_axis_llr_tuser     = llr.data.user;
-  assign llr.ready            = m_axis_llr_tready;
+  assign m_axis_llr_tvalid    = llr_port.valid;
+  assign m_axis_llr_tdata     = llr_port.data.llr;
+  assign m_axis_llr_tlast     = llr_port.last;
+  assign m_axis_llr_tkeep     = llr_port.data.keep;
+  assign m_axis_llr_tuser     = llr_port.data.user;
+  assign llr_port.ready       = m_axis_llr_tready;
 
   // --------------------------------------------------------------------------
   // Outputs of units whose partners are not yet placed
@@ -800,5 +740,102 @@ module zm_top
     soft_read.rvalid,
     soft_read.rdata
   };
+
+  // --------------------------------------------------------------------------
+  // Scheduler and equalizer
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(weight_job_t)) weight_job (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(weight_stats_t)) weight_stats (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_cmd_t)) eq_cmd (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_done_t)) eq_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(llr_beat_t)) llr_port (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_sched #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_sched (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ul_desc          (ul_desc),
+    .cpl              (cpl),
+    .noise_req        (noise_req),
+    .noise_data       (noise_data),
+    .chan_req         (chan_req),
+    .chan_data        (chan_data),
+    .gram_req         (gram_ul_req),
+    .gram_rows        (gram_ul_rows),
+    .gram_done        (gram_store_done),
+    .gram_spill       (gram_spill),
+    .weight_job       (weight_job),
+    .weight_stats     (weight_stats),
+    .slot_query       (slot_query),
+    .slot_answer      (slot_answer),
+    .release_valid    (region_release_valid),
+    .release_region   (region_release),
+    .symbol_done_valid(symbol_done_valid),
+    .symbol_done      (symbol_done),
+    .slot_event_valid (slot_event_valid),
+    .slot_event       (slot_event),
+    .ul_valid         (s_axis_ul_tvalid),
+    .ul_ready         (s_axis_ul_tready),
+    .mf_req           (mf_req),
+    .mf_done          (mf_done),
+    .eq_cmd           (eq_cmd),
+    .eq_done          (eq_done),
+    .delta            (delta),
+    .llr_in           (llr),
+    .llr_out          (llr_port),
+    .enable           (engine_enable),
+    .abort_all        (abort_all),
+    .abort_tag_valid  (abort_tag_valid),
+    .abort_tag        (abort_tag),
+    .flush_req        (flush_req),
+    .flush_done       (flush_done),
+    .sched_idle       (sched_idle),
+    .ev_slot_drop     (sched_slot_drop),
+    .ev_input_err     (sched_input_err),
+    .ev_ul_job_done   (ul_job_done),
+    .ev_in_stall      (sched_in_stall),
+    .slot_cycles_valid(slot_cycles_valid),
+    .slot_cycles      (slot_cycles)
+  );
+
+  zm_dfe #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_dfe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .weight_job  (weight_job),
+    .gram_in     (gram_out),
+    .inv_req     (inv_firstpass),
+    .inv_resp    (inv_result),
+    .weight_stats(weight_stats),
+    .eq_cmd      (eq_cmd),
+    .eq_done     (eq_done),
+    .mf_rd       (mf_read),
+    .dft_in      (dft_in[0]),
+    .dft_out     (dft_out[0]),
+    .demap_out   (demap_first)
+  );
 
 endmodule
