@@ -89,8 +89,10 @@ first.
 =================  ======  ================================================================
 Field              Bits    Meaning
 =================  ======  ================================================================
+``granule``        4       Granule size of an uplink job, 4 or 12. Ignored for the downlink
 ``num_granules``   10      Granules (uplink) or PRBs (downlink) in the job, 1 to 819
-``first_granule``  10      Index of the first granule in the slot, used for tags and store
+``first_granule``  10      Slot granule index of the job's first granule (uplink) or its
+                           first PRB (downlink), used for tags and store
 ``chan_exp``       8       Signed exponent of the table, value = h * 2^chan_exp
 ``num_layers``     5       Layers, 1 to ``NUM_LAYER``; higher layers of each row are zeroed
 ``buffer``         1       Slot buffer (uplink) or DL weight buffer (downlink)
@@ -127,7 +129,7 @@ Field                Bits    Meaning
 ``tag.error``        1       A row or noise beat of this granule carried ``error``
 ``tag.num_layers``   5       Copied from the request
 ``tag.buffer``       1       Copied from the request
-``tag.granule``      10      ``first_granule`` plus the granule's position in the job
+``tag.granule``      10      Slot granule index of the granule, section 3.4
 ``tag.job_tag``      8       Copied from the request
 ``tag.client``       2       ``CLIENT_FIRSTPASS`` or ``CLIENT_DOWNLINK``
 ``exp``              8       Shared exponent exp_G, signed
@@ -148,7 +150,18 @@ once both have taken it.
 The channel store holds the weighted rows c_a of uplink jobs. One store word is
 2,048 bits and holds four antenna rows, antenna 4j + r in bits 512r+511 to
 512r of word j. Each row has the table row layout, with layers at or above
-``num_layers`` or ``NUM_LAYER`` set to zero. The word address is ::
+``num_layers`` or ``NUM_LAYER`` set to zero.
+
+The granule index of the store counts units of four subcarriers from
+subcarrier 0 of the slot, so jobs of one slot with different granule sizes
+never share an index. An uplink job starting at PRB ``prb_start`` is requested
+with ``first_granule`` = 3 * ``prb_start``, and granule n of the job (n from 0)
+has the slot granule index ::
+
+    granule = first_granule + n          (granule size 4)
+    granule = first_granule + 3 n        (granule size 12)
+
+For a downlink job the index is ``first_granule`` + n. The word address is ::
 
     addr = buffer * 819 * W + granule * W + j,    W = NUM_ANT / 4
 
@@ -381,6 +394,9 @@ gram_perf_large          64/16    One uplink job of 120 granules, no gaps or bac
 gram_perf_small          32/8     As above
 gram_perf_short_large    64/16    Thirty uplink jobs of one granule each, no gaps
 gram_perf_short_small    32/8     As above, a listed known issue (52 cycles per granule)
+gram_slot_large          64/16    Two uplink jobs in one buffer, granule 4 on PRBs 0 to 9 and
+                                  granule 12 on PRBs 10 to 19, and two in the other buffer
+gram_slot_small          32/8     As above
 =======================  =======  ==============================================================
 
 The double-precision check alone cannot detect a rounding change that stays

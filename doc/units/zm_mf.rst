@@ -94,14 +94,16 @@ Store          Address                                      Word
 Slot store     ``slot_beat_addr_t`` {b, s, k, g}            Antennas 16g to 16g+15 of the RE, antenna 16g+i in
 (read)                                                      bits 32i+31 to 32i as ``cplx16_t``
 Exponents      ``slot_exp_addr_t`` {b, s, floor(k / 12)}    Antenna a's 4-bit exponent in bits 4a+3 to 4a
-Channel store  (b * 819 + floor(k / granule)) * W + j       zm_gram's layout, antennas 4j to 4j+3
+Channel store  (b * 819 + n) * W + j                        zm_gram's layout, antennas 4j to 4j+3
 Slot store     ``slot_row_addr_t`` {b, s, k}                ``mf_word_t``, section 3.3
 (write)
 =============  ===========================================  ==================================================
 
-The granule index floor(k / granule) counts granules from subcarrier 0 of the
-slot, so zm_gram must be given ``first_granule`` = 12 * ``prb_start`` /
-``granule`` for the same job.
+The slot granule index n counts units of four subcarriers from subcarrier 0
+of the slot. It is floor(k / 4) for granule 4 and 3 * floor(k / 12) for
+granule 12, so jobs of one slot with different granule sizes never share a
+store granule. zm_gram stores a job with ``first_granule`` = 3 * ``prb_start``
+under the same rule.
 
 3.3 mf word
 -----------
@@ -234,30 +236,34 @@ File            Line format
 The tests below are in ``dv/tb/mf/tests.list`` and all of them passed with
 ``python3 dv/scripts/run_tests.py -k mf_``.
 
-===================  =======  ===========================================================
-Test                 Build    Contents
-===================  =======  ===========================================================
-mf_random_large      64/16    Four jobs on both buffers, granules 4 and 12, 16 and 8
-                              layers, masked symbols, 20% grant and done stalls
-mf_random_small      32/8     As above with 8 and 4 layers
-mf_special_large     64/16    Silent and saturated antennas, exponents 0 and 15 in one
-                              PRB, all-zero REs, a symbol with all exponents zero, PRB 272
-mf_special_small     32/8     As above
-mf_backpressure      64/16    Random jobs with 60% grant and done stalls
-mf_reset_large       64/16    Reset during a job, then a request in the first cycle after
-mf_reset_small       32/8     As above
-mf_perf_large        64/16    One job of 40 PRBs, no stalls
-mf_perf_small        32/8     As above
-mf_chan_store_large  64/16    Channel store at 8 granules per bank, 20,000 cycles of
-                              random reads and writes on both banks against a model
-mf_chan_store_small  32/8     As above
-mf_from_gram_large   64/16    zm_gram writes two uplink jobs (granules 4 and 12) into
-                              the channel store, and zm_mf filters three job symbols with
-                              the exponent from ``store_done``, checked against
-                              (D^-1 H)^H y in double precision within the C bound of the
-                              zm_gram specification plus the bound of section 4
-mf_from_gram_small   32/8     As above
-===================  =======  ===========================================================
+=========================  =======  ============================================================
+Test                       Build    Contents
+=========================  =======  ============================================================
+mf_random_large            64/16    Four jobs on both buffers, granules 4 and 12, 16 and 8
+                                    layers, masked symbols, 20% grant and done stalls
+mf_random_small            32/8     As above with 8 and 4 layers
+mf_special_large           64/16    Silent and saturated antennas, exponents 0 and 15 in one
+                                    PRB, all-zero REs, a symbol with all exponents zero, PRB 272
+mf_special_small           32/8     As above
+mf_backpressure            64/16    Random jobs with 60% grant and done stalls
+mf_grant_stall             64/16    Random jobs with 75% grant stalls on every port
+mf_reset_large             64/16    Reset during a job, then a request in the first cycle after
+mf_reset_small             32/8     As above
+mf_perf_large              64/16    One job of 40 PRBs, no stalls
+mf_perf_small              32/8     As above
+mf_chan_store_large        64/16    Channel store at 8 granules per bank, 20,000 cycles of
+                                    random reads and writes on both banks against a model
+mf_chan_store_small        32/8     As above
+mf_from_gram_large         64/16    zm_gram writes two uplink jobs (granules 4 and 12) into
+                                    the channel store, and zm_mf filters three job symbols with
+                                    the exponent from ``store_done``, checked against
+                                    (D^-1 H)^H y in double precision within the C bound of the
+                                    zm_gram specification plus the bound of section 4
+mf_from_gram_small         32/8     As above
+mf_from_gram_slot_large    64/16    As mf_from_gram_large with two jobs in one slot buffer,
+                                    granule 4 on PRBs 0 to 9 and granule 12 on PRBs 10 to 19
+mf_from_gram_slot_small    32/8     As above
+=========================  =======  ============================================================
 
 7.3 Measured figures
 --------------------

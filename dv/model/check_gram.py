@@ -21,7 +21,7 @@ BEAT_DIGITS = 74
 
 # gram_req_t and the tag of gram_beat_t, least significant field first
 REQUEST_FIELDS = (("job_tag", 8), ("buffer", 1), ("num_layers", 5), ("chan_exp", 8),
-                  ("first_granule", 10), ("num_granules", 10))
+                  ("first_granule", 10), ("num_granules", 10), ("granule", 4))
 BEAT_FIELDS = (("beat", 5), ("exp", 8), ("client", 2), ("job_tag", 8), ("granule", 10),
                ("buffer", 1), ("num_layers", 5), ("error", 1))
 
@@ -44,7 +44,7 @@ def signed8(value):
 def read_requests(path):
     requests = []
     for number, line in report.read_lines(path):
-        request = unpack(report.hex_field(line, 11, path, number), REQUEST_FIELDS)
+        request = unpack(report.hex_field(line, 12, path, number), REQUEST_FIELDS)
         request["chan_exp"] = signed8(request["chan_exp"])
         request["line"] = number
         requests.append(request)
@@ -98,7 +98,9 @@ def expected_matrices(requests, rows, rows_path, client, options):
             g_re, g_im, exp_g, c_re, c_im = gram.granule_gram(
                 h_re, h_im, request["num_layers"], options.layers, request["chan_exp"],
                 weights, e_max)
-            granule = (request["first_granule"] + position) & 0x3FF
+            # Slot granules count four subcarriers, so an uplink granule of 12 takes three
+            step = 3 if client == CLIENT_FIRSTPASS and request["granule"] == 12 else 1
+            granule = (request["first_granule"] + step * position) & 0x3FF
             tag = {"error": noise_error | max(row[1] for row in granule_rows),
                    "num_layers": request["num_layers"], "buffer": request["buffer"],
                    "granule": granule, "job_tag": request["job_tag"], "client": client}

@@ -62,6 +62,7 @@ module zm_gram #(
   logic      [             1:0] req_accept;
   logic      [GranuleWidth-1:0] ctx_granule   [2];
   logic      [GranuleWidth-1:0] ctx_left      [2];
+  logic      [GranuleWidth-1:0] ctx_step      [2];
   gram_req_t                    ctx           [2];
   logic                         noise_pending;
   logic                         noise_error;
@@ -103,6 +104,10 @@ module zm_gram #(
     end
   end
 
+  // Slot granules count four subcarriers, so an uplink granule of 12 steps by three
+  assign ctx_step[Ul] = (ctx[Ul].granule == 4'd12) ? GranuleWidth'(3) : GranuleWidth'(1);
+  assign ctx_step[Dl] = GranuleWidth'(1);
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
       if (req_accept[c]) begin
@@ -110,7 +115,7 @@ module zm_gram #(
         ctx_granule[c] <= request[c].first_granule;
         ctx_left[c]    <= request[c].num_granules;
       end else if (granule_end && client == 1'(c)) begin
-        ctx_granule[c] <= ctx_granule[c] + 1'b1;
+        ctx_granule[c] <= ctx_granule[c] + ctx_step[c];
         ctx_left[c]    <= ctx_left[c] - 1'b1;
       end
     end
@@ -297,7 +302,7 @@ module zm_gram #(
 
   logic                           unused_fields;
 
-  assign unused_fields = ^{rows_data.tag, job.num_granules, job.first_granule};
+  assign unused_fields = ^{rows_data.tag, job.num_granules, job.first_granule, job.granule};
 
   assign job = ctx[client];
   assign granule = ctx_granule[client];

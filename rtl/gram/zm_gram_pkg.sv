@@ -34,6 +34,7 @@ package zm_gram_pkg;
   // Request from the first-pass context or the downlink
   // --------------------------------------------------------------------------
   typedef struct packed {
+    logic [3:0]               granule;
     logic [GranuleWidth-1:0]  num_granules;
     logic [GranuleWidth-1:0]  first_granule;
     logic signed [7:0]        chan_exp;

@@ -115,8 +115,7 @@ module zm_mf_fetch #(
       prb <= request.prb_start;
       third <= 2'd0;
       wide_granule <= request.granule == 4'd12;
-      granule        <= (request.granule == 4'd12) ? GranuleWidth'(request.prb_start)
-                                                   : GranuleWidth'(request.prb_start) * 10'd3;
+      granule <= GranuleWidth'(request.prb_start) * GranuleWidth'(3);
       groups_left <= 11'(request.prb_count) * 11'd3;
       word <= '0;
       chan_store_exp <= request.chan_store_exp;
@@ -129,8 +128,10 @@ module zm_mf_fetch #(
         if (third == 2'd2) begin
           prb <= prb + 1'b1;
         end
-        if (!wide_granule || third == 2'd2) begin
+        if (!wide_granule) begin
           granule <= granule + 1'b1;
+        end else if (third == 2'd2) begin
+          granule <= granule + GranuleWidth'(3);
         end
       end
     end

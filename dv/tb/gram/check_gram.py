@@ -121,7 +121,7 @@ class Checker:
                     error = bool(job["noise_error"]) or (
                         job["error_row"] is not None and job["error_row"][0] == k)
                     key = (CLIENT_FIRSTPASS if client == "ul" else CLIENT_DOWNLINK,
-                           job["tag"], job["first_granule"] + k)
+                           job["tag"], job["slot_granules"][k])
                     wanted[key] = (client, index, job, model, k, error)
         return wanted
 
@@ -329,7 +329,7 @@ class Checker:
             model = self.job_model("ul", index, job)
             scale = 2.0 ** (model["exp_c"] - 15)
             for k in range(job["num_granules"]):
-                base = (job["buffer"] * 819 + job["first_granule"] + k) * words_per_granule
+                base = (job["buffer"] * 819 + job["slot_granules"][k]) * words_per_granule
                 for j in range(words_per_granule):
                     addr = base + j
                     expected_words.add(addr)

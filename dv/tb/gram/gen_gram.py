@@ -14,16 +14,25 @@ import json
 import numpy as np
 
 STORE_GRANULES = 819
+PRBS = 273
+
+
+def slot_granules(prb_start, prbs, granule_size):
+    """Slot granule indices of a job, in 4-subcarrier units from subcarrier 0."""
+    if granule_size == 12:
+        return [3 * (prb_start + g) for g in range(prbs)]
+    return [3 * prb_start + g for g in range(3 * prbs)]
 
 
 def pack_request(job):
-    value = job["num_granules"]
+    value = job["granule_size"]
+    value = (value << 10) | job["num_granules"]
     value = (value << 10) | job["first_granule"]
     value = (value << 8) | (job["chan_exp"] & 0xFF)
     value = (value << 5) | job["num_layers"]
     value = (value << 1) | job["buffer"]
     value = (value << 8) | job["tag"]
-    return f"{value:011x}"
+    return f"{value:012x}"
 
 
 def pack_row(row, error):
@@ -47,7 +56,7 @@ class Generator:
         self.rng = np.random.default_rng(options.seed)
         self.jobs = {"ul": [], "dl": []}
         self.tags = {"ul": 0, "dl": 128}
-        self.next_granule = {0: 0, 1: 0}
+        self.next_prb = {0: 0, 1: 0}
 
     def channel(self, granules, layers, kind="random"):
         ant = self.options.ant
@@ -79,15 +88,18 @@ class Generator:
             mant[11] = 0xFFFF
         return mant, exp
 
-    def add_ul(self, layers, granule_size, prbs, kind="random", error_row=None, noise_error=False):
+    def add_ul(self, layers, granule_size, prbs, kind="random", error_row=None, noise_error=False,
+               buffer=None):
         granules = prbs * 12 // granule_size
-        buffer = len(self.jobs["ul"]) % 2
-        first = self.next_granule[buffer]
-        self.next_granule[buffer] += granules
-        assert self.next_granule[buffer] <= STORE_GRANULES
+        if buffer is None:
+            buffer = len(self.jobs["ul"]) % 2
+        prb_start = self.next_prb[buffer]
+        self.next_prb[buffer] += prbs
+        assert self.next_prb[buffer] <= PRBS
         mant, exp = self.noise(kind)
         job = {
-            "tag": self.tags["ul"], "buffer": buffer, "first_granule": first,
+            "tag": self.tags["ul"], "buffer": buffer, "first_granule": 3 * prb_start,
+            "slot_granules": slot_granules(prb_start, prbs, granule_size),
             "num_granules": granules, "num_layers": layers,
             "chan_exp": int(self.rng.integers(-3, 6)), "granule_size": granule_size,
             "h": self.channel(granules, layers, kind), "mant": mant, "exp": exp,
@@ -97,9 +109,11 @@ class Generator:
         self.jobs["ul"].append(job)
 
     def add_dl(self, layers, prbs, kind="random", error_row=None):
+        first = int(self.rng.integers(0, PRBS - prbs))
         job = {
             "tag": self.tags["dl"], "buffer": len(self.jobs["dl"]) % 2,
-            "first_granule": int(self.rng.integers(0, 273 - prbs)), "num_granules": prbs,
+            "first_granule": first, "slot_granules": list(range(first, first + prbs)),
+            "num_granules": prbs,
             "num_layers": layers, "chan_exp": int(self.rng.integers(-3, 6)), "granule_size": 12,
             "h": self.channel(prbs, layers, kind), "error_row": error_row, "noise_error": False,
         }
@@ -213,6 +227,11 @@ def main():
         settings.update(req_gap=0, row_gap=0, gram_stall=0, spill_stall=0, store_stall=0,
                         done_stall=0)
         options.perf = 1
+    elif options.case == "slot":
+        gen.add_ul(top, 4, 10, buffer=0)
+        gen.add_ul(min(8, top), 12, 10, buffer=0)
+        gen.add_ul(top, 12, 3, buffer=1)
+        gen.add_ul(top, 4, 2, buffer=1)
     elif options.case == "reset":
         gen.add_ul(top, 4, 4)
         gen.add_dl(top, 3)

@@ -74,7 +74,7 @@ def main():
                 exp_mf = signed(word >> 512, 8)
                 m = np.array([signed(word >> (32 * p), 16) + 1j * signed(word >> (32 * p + 16), 16)
                               for p in range(top)])
-                k_granule = sc // job["granule"] - job["first_granule"]
+                k_granule = i // job["granule"]
                 prb = i // 12
                 big_y = y[i] * 2.0 ** e[prb]
                 c_true = weight[:, None] * h[k_granule] * 2.0 ** job["chan_exp"]

@@ -37,18 +37,25 @@ def main():
     parser.add_argument("--ant", type=int, default=64)
     parser.add_argument("--layers", type=int, default=16)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", default="pair")
     options = parser.parse_args()
     rng = np.random.default_rng(options.seed)
     ant, top = options.ant, options.layers
 
-    specs = [(0, 0, 2, 4, top, (0, 3)), (1, 6, 3, 12, max(1, top // 2), (1,))]
+    if options.case == "pair":
+        specs = [(0, 0, 2, 4, top, (0, 3)), (1, 6, 3, 12, max(1, top // 2), (1,))]
+    elif options.case == "slot":
+        specs = [(0, 0, 10, 4, top, (2,)), (0, 10, 10, 12, max(1, top // 2), (2,))]
+    else:
+        parser.error(f"unknown case {options.case}")
     gram_requests, rows, mf_requests, slot, exps, arrays, meta = [], [], [], {}, {}, {}, []
     writes = 0
     for tag, (buffer, prb_start, prb_count, granule, layers, symbols) in enumerate(specs):
         granules = prb_count * 12 // granule
         job = {"tag": tag, "buffer": buffer, "prb_start": prb_start, "prb_count": prb_count,
-               "granule": granule, "num_layers": layers, "num_granules": granules,
-               "first_granule": prb_start * 12 // granule, "chan_exp": int(rng.integers(-2, 4)),
+               "granule": granule, "granule_size": granule, "num_layers": layers,
+               "num_granules": granules, "first_granule": 3 * prb_start,
+               "chan_exp": int(rng.integers(-2, 4)),
                "symbols": list(symbols)}
         mant = rng.integers(0x8002, 0x10000, ant)
         exp = 20 + rng.integers(-3, 4, ant)

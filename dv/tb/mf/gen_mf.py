@@ -72,8 +72,10 @@ def main():
                "granule": granule, "mask": mask, "chan_exp": int(rng.integers(-20, -5)),
                "symbols": list(symbols), "layers": layers}
         tag += 1
-        first = prb_start * 12 // granule
         count = prb_count * 12 // granule
+        # Slot granules count four subcarriers from subcarrier 0
+        slot_granules = [3 * prb_start + k if granule == 4 else 3 * (prb_start + k)
+                         for k in range(count)]
         c = (rng.normal(0, 2 ** 12.5, (count, ant, 16)) + 1j * rng.normal(0, 2 ** 12.5, (count, ant, 16)))
         c = np.clip(np.round(c.real), -32768, 32767) + 1j * np.clip(np.round(c.imag), -32768, 32767)
         c[:, :, layers:] = 0
@@ -83,7 +85,7 @@ def main():
             c[:, 3, :] = 0
         for k in range(count):
             for word in range(ant // 4):
-                chan[(buffer * GRANULES + first + k) * (ant // 4) + word] = \
+                chan[(buffer * GRANULES + slot_granules[k]) * (ant // 4) + word] = \
                     sum(pack_cplx(c[k, 4 * word + r]) << (512 * r) for r in range(4))
         arrays[f"c{job['tag']}"] = c
         for symbol in symbols:

@@ -13,7 +13,7 @@ module tb_gram_mf
 
   localparam int unsigned MaxReq = 64;
   localparam int unsigned MaxRows = 1 << 14;
-  localparam int unsigned Granules = 16;
+  localparam int unsigned Granules = 64;
 
   logic                              clk;
   logic                              rst_n;
