@@ -151,6 +151,7 @@ module tb_sched
   int unsigned blocks   [int];
   int unsigned next_symbol [int];
   int unsigned next_layer  [int];
+  bit          erasing     [int];
   int unsigned drops;
   int unsigned input_errors;
   int unsigned job_done_events;
@@ -362,7 +363,7 @@ module tb_sched
         end
       end
       gram_req.ready   <= rst_n && chance(50);
-      gram_rows.ready  <= rst_n && chance(85);
+      gram_rows.ready  <= rst_n && chance(85) && gram_jobs.size() != 0;
       weight_job.ready <= rst_n && chance(50);
     end
   end
@@ -603,6 +604,13 @@ module tb_sched
                            tag, user.symbol, user.layer, next_symbol[tag], next_layer[tag]));
           end
           if (job.status == ST_OK && user.erasure) fail($sformatf("tag %0d erasure in an OK job", tag));
+          if (erasing.exists(tag) && !user.erasure) begin
+            fail($sformatf("tag %0d block with data after an erasure", tag));
+          end
+          if (user.erasure) erasing[tag] = 1'b1;
+          if (job.status inside {ST_SLOT_MISSING, ST_AXI_ERROR} && !user.erasure) begin
+            fail($sformatf("tag %0d block with data in a job that never had its slot", tag));
+          end
           if (user.error != (failure && user.erasure)) begin
             fail($sformatf("tag %0d error bit %0d on a block with erasure %0d", tag, user.error,
                            user.erasure));
@@ -725,6 +733,143 @@ module tb_sched
     if (extra_rejects.size() != 0) fail("no record for the duplicate tag");
   endtask
 
+  task automatic scenario_missing();
+    add_job(20, 30, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    add_job(21, 31, 0, 2, 1, 14'h0fff, 1'b0, ST_OK, ST_OK);
+    add_job(22, 31, 2, 2, 2, 14'h3ff0, 1'b1, ST_OK, ST_OK);
+    add_job(23, 33, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    repeat (2000) @(posedge clk);
+    send_slot(31);
+    send_slot(31);
+    send_slot(34);
+    wait_records();
+    if (drops != 2) fail($sformatf("%0d dropped slots, expected 2", drops));
+  endtask
+
+  task automatic scenario_corrupt();
+    add_job(30, 40, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_INPUT_ERROR);
+    add_job(31, 40, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_INPUT_ERROR);
+    add_job(32, 41, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(40, 5);
+    send_slot(41);
+    wait_records();
+    if (input_errors != 1) fail($sformatf("%0d input errors, expected 1", input_errors));
+  endtask
+
+  task automatic scenario_axi_error();
+    error_page = 64'h1000 + 64'(41) * 64'h10000;
+    add_job(40, 50, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(41, 50, 2, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_AXI_ERROR);
+    add_job(42, 50, 3, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(50);
+    wait_records();
+  endtask
+
+  task automatic scenario_abort();
+    add_job(50, 60, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(51, 60, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_job(52, 61, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_job(53, 62, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    fork
+      send_slot(60);
+      begin
+        repeat (300) @(posedge clk);
+        abort_tag       <= 8'd51;
+        abort_tag_valid <= 1'b1;
+        @(posedge clk);
+        abort_tag_valid <= 1'b0;
+        repeat (3) @(posedge clk);
+        abort_tag_valid <= 1'b1;
+        @(posedge clk);
+        abort_tag_valid <= 1'b0;
+      end
+    join
+    while (!records.exists(50) || !records.exists(51)) @(posedge clk);
+    abort_all <= 1'b1;
+    @(posedge clk);
+    abort_all <= 1'b0;
+    repeat (500) @(posedge clk);
+    send_slot(61);
+    send_slot(62);
+    wait_records();
+    if (drops != 2) fail($sformatf("%0d dropped slots, expected 2", drops));
+  endtask
+
+  task automatic scenario_flush();
+    int unsigned done_pulses = 0;
+    add_job(60, 70, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
+    add_job(61, 70, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_job(62, 71, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_empty(63, 72, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    fork
+      send_slot(70);
+      begin
+        repeat (200) @(posedge clk);
+        flush_req <= 1'b1;
+        forever begin
+          @(posedge clk);
+          if (flush_done) begin
+            done_pulses++;
+            foreach (expected[tag]) begin
+              if (!records.exists(tag)) fail($sformatf("flush done before the record of tag %0d", tag));
+            end
+            flush_req <= 1'b0;
+            break;
+          end
+        end
+        repeat (100) @(posedge clk);
+        if (flush_done) done_pulses++;
+      end
+    join
+    wait_records();
+    if (done_pulses != 1) fail($sformatf("%0d flush done pulses", done_pulses));
+    // Work goes on after the flush
+    add_job(64, 73, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (1000) @(posedge clk);
+    send_slot(73);
+    wait_records();
+    if (!sched_idle) fail("not idle after the last record");
+  endtask
+
+  task automatic scenario_queue_full();
+    int unsigned taken = 0;
+    for (int slot = 0; slot < 4; slot++) begin
+      for (int j = 0; j < 32; j++) begin
+        add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK, ST_OK);
+      end
+    end
+    add_job(200, 80, 40, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_SLOT_DONE);
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          if (ul_desc.valid && ul_desc.ready) taken++;
+        end
+      end
+      begin
+        repeat (20000) @(posedge clk);
+      end
+    join_any
+    // 96 queued and one in each intake register
+    if (taken != 98) fail($sformatf("%0d descriptors taken with the queue full, expected 98", taken));
+    disable fork;
+    for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
+    wait_records(400000);
+  endtask
+
+  task automatic scenario_job_count();
+    for (int j = 0; j < 32; j++) add_job(100 + j, 90, 2 * j, 2, 1, 14'h0003, 1'b0, ST_OK, ST_OK);
+    add_job(140, 90, 100, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_JOB_COUNT);
+    add_job(141, 90, 101, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_JOB_COUNT);
+    repeat (8000) @(posedge clk);
+    send_slot(90);
+    wait_records();
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -757,10 +902,23 @@ module tb_sched
     case (test_name)
       "basic":  scenario_basic();
       "reject": scenario_reject();
+      "missing": scenario_missing();
+      "corrupt": scenario_corrupt();
+      "axi_error": scenario_axi_error();
+      "abort": scenario_abort();
+      "flush": scenario_flush();
+      "queue_full": scenario_queue_full();
+      "job_count": scenario_job_count();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
       fail($sformatf("%0d job done events for %0d records", job_done_events, record_count));
+    end
+    begin
+      int unsigned block_total = 0;
+      foreach (blocks[tag]) block_total += blocks[tag];
+      $display("%0d records, %0d blocks, %0d dropped slots, %0d input errors, %0d cycles",
+               record_count, block_total, drops, input_errors, cycle);
     end
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
