@@ -6,7 +6,9 @@
 expected file of dfe_gen.py beat for beat, and every active layer's gamma must
 lie within 2^-10 of 1."""
 
+import argparse
 import pathlib
+import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
@@ -19,14 +21,30 @@ STREAMS = ("req", "stats", "done", "dft", "demap")
 def read(name):
     lines = []
     for line in pathlib.Path(name).read_text().split("\n"):
-        if line.strip():
+        if line.strip() == "reset":
+            lines = []
+        elif line.strip():
             last, word = line.split()
             lines.append((int(last), int(word, 16)))
     return lines
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rate", type=float, default=0.0,
+                        help="smallest equalizer rate in rows per cycle")
+    args = parser.parse_args()
     failures = 0
+    if args.rate:
+        match = re.search(r"rate (\d+) rows in (\d+) cycles", pathlib.Path("sim.log").read_text())
+        if not match:
+            failures += 1
+            print("no rate line in sim.log")
+        else:
+            rate = int(match.group(1)) / int(match.group(2))
+            print(f"equalizer rate {rate:.3f} rows per cycle, limit {args.rate}")
+            if rate < args.rate:
+                failures += 1
     for stream in STREAMS:
         seen = read(f"{stream}.txt")
         expected = read(f"exp_{stream}.txt")

@@ -55,12 +55,17 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--max-prb", type=int, default=4)
+    parser.add_argument("--min-prb", type=int, default=1)
     parser.add_argument("--snr-db", type=float, default=20.0)
     parser.add_argument("--erasure", type=int, default=15, help="percent of erasure commands")
     parser.add_argument("--gap", type=int, default=20, help="percent of idle input cycles")
     parser.add_argument("--stall", type=int, default=30, help="percent of output stalls")
     parser.add_argument("--gnt-stall", type=int, default=30, help="percent of denied grants")
     parser.add_argument("--mf-latency", type=int, default=2)
+    parser.add_argument("--reset-at", type=int, default=0, help="cycle of a reset, 0 for none")
+    parser.add_argument("--symbols", type=int, default=2, help="commands per job")
+    parser.add_argument("--granule", type=int, default=0, help="4 or 12, 0 for random")
+    parser.add_argument("--waveform", type=int, default=-1, help="0 OFDM, 1 DFT-spread")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -79,14 +84,14 @@ def main():
     # Jobs, Grams and inverses
     for index in range(args.jobs):
         buffer = int(rng.integers(0, 2))
-        prb_count = int(rng.integers(1, args.max_prb + 1))
+        prb_count = int(rng.integers(args.min_prb, args.max_prb + 1))
         job = {
             "tag": int(rng.integers(0, 256)),
             "buffer": buffer,
             "pass": 0,
-            "waveform": int(rng.integers(0, 2)),
+            "waveform": int(rng.integers(0, 2)) if args.waveform < 0 else args.waveform,
             "num_layers": int(rng.choice([1, max(1, layers // 2), layers, layers - 1])),
-            "granule": int(rng.choice([4, 12])),
+            "granule": int(rng.choice([4, 12])) if args.granule == 0 else args.granule,
             "prb_start": next_prb[buffer],
             "prb_count": prb_count,
             "layer_scale": [0x8000] * dfe.MAX_LAYER,
@@ -154,7 +159,7 @@ def main():
 
     # Commands
     for job in jobs:
-        symbols = sorted(rng.choice(14, size=2, replace=False))
+        symbols = sorted(rng.choice(14, size=args.symbols, replace=False))
         active = dfe.clamp_layers(job["num_layers"], layers)
         for symbol in symbols:
             cmd = {
@@ -217,6 +222,7 @@ def main():
         "dones": len(exp_done), "dfts": len(exp_dft), "demaps": len(exp_demap),
         "gap": args.gap, "stall": args.stall, "gnt_stall": args.gnt_stall,
         "mf_latency": args.mf_latency, "max_cycles": 200000 + 40 * len(exp_demap),
+        "reset_at": args.reset_at,
     }
     pathlib.Path("tb_config.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
 

@@ -24,6 +24,7 @@ module tb_dfe
   int unsigned gnt_stall;
   int unsigned mf_latency;
   int unsigned max_cycles;
+  int unsigned reset_at;
 
   logic [$bits(weight_job_t)-1:0]              job_mem   [MaxWords];
   logic [$bits(zm_gram_pkg::gram_beat_t)-1:0]  gram_mem  [MaxWords];
@@ -54,6 +55,7 @@ module tb_dfe
     gnt_stall  = get("gnt_stall", 0);
     mf_latency = get("mf_latency", 2);
     max_cycles = get("max_cycles", 100000);
+    reset_at   = get("reset_at", 0);
     $readmemh("jobs.hex", job_mem);
     $readmemh("grams.hex", gram_mem);
     $readmemh("results.hex", resp_mem);
@@ -274,8 +276,35 @@ module tb_dfe
   end
 
   // --------------------------------------------------------------------------
+  // Equalizer rate: rows written into the turn buffer and the cycles they span
+  // --------------------------------------------------------------------------
+  int unsigned rows_written;
+  int unsigned first_row_cycle;
+  int unsigned last_row_cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_written <= 0;
+    end else if (u_dfe.row_valid) begin
+      if (rows_written == 0) first_row_cycle <= cycle;
+      last_row_cycle <= cycle;
+      rows_written   <= rows_written + 1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sequence and watchdog
   // --------------------------------------------------------------------------
+  // A reset in mid-traffic restarts every input from its first word, and the
+  // output files mark it, so only the outputs after the last mark are checked
+  task automatic mark_reset();
+    $fdisplay(req_file, "reset");
+    $fdisplay(stats_file, "reset");
+    $fdisplay(done_file, "reset");
+    $fdisplay(dft_file, "reset");
+    $fdisplay(demap_file, "reset");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -284,6 +313,13 @@ module tb_dfe
     while (cycle < max_cycles) begin
       @(posedge clk);
       cycle++;
+      if (reset_at != 0 && cycle == reset_at) begin
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        mark_reset();
+        rst_n <= 1'b1;
+        continue;
+      end
       if (req_seen == get("reqs", 0) && stats_seen == get("stats", 0) &&
           done_seen == get("dones", 0) && dft_seen == get("dfts", 0) &&
           demap_seen == get("demaps", 0) && cmd_index == get("cmds", 0)) begin
@@ -302,6 +338,8 @@ module tb_dfe
       $display("TEST FAILED");
     end else begin
       $display("tb_dfe: all outputs seen after %0d cycles", cycle);
+      $display("tb_dfe: rate %0d rows in %0d cycles", rows_written,
+               last_row_cycle - first_row_cycle + 1);
       $display("TEST PASSED");
     end
     $finish;
