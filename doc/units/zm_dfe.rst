@@ -37,9 +37,11 @@ sections 2 to 4, with S = I. In that pass S~_p = (X mf)_p / g_p, where g_p is
 the mean over the job's granules of 1 - X_pp for a DFT-spread layer and
 1 - X_pp of the RE's granule for an OFDM layer.
 
-The storage of the large build is listed below. Every array above 4,096
-bits is a zm_ram_1r1w (placed as register-file macros) or a zm_fifo, and all
-other storage is flops.
+The storage of the large build is listed below. Every store above 4,096
+bits that is read one word at a time is a zm_ram_1r1w (placed as
+register-file macros) or a zm_fifo. The Gram bank, the operand registers and
+the pipeline registers of the array are flops, because they are written at
+fixed positions or read in full every cycle.
 
 ======================  ====================================  =============
 Store                   Organization                          Size (bits)
@@ -458,8 +460,8 @@ write, because both have their own write port.
 -------------
 
 The mf reader issues one read per cycle while the slot store grants and the
-mf return queue (8 words) has room for every read in flight, so the unit
-keeps one RE per cycle for a slot-store read latency of up to six cycles. The
+mf return queue (8 words) has room for every read in flight. The queue is
+sized for one RE per cycle at a slot-store read latency of up to six cycles. The
 X loader reads the L/2 pair words and the scalar word of the next granule into
 the second of two operand registers while the array uses the first. Granules
 of 4 REs keep one RE per cycle in both builds.
@@ -508,10 +510,75 @@ at full precision. An mf word of zero gives zero samples with z_p = 0.
 8. Verification
 ===============
 
-The unit testbench (``dv/tb/dfe``) drives the ports from a vector file, with
-random gaps on every input, random backpressure on every output, random
-grant stalls on ``mf_rd`` and an echo of ``dft_in`` to ``dft_out`` in place
-of zm_dft. The expected blocks, records and requests come from the bit-true
-model ``dv/model/zm_model/dfe.py`` written from this specification, and every
-output is compared bit for bit. The tests are listed in
-``dv/tb/dfe/tests.list``.
+8.1 Testbench
+-------------
+
+The unit testbench (``dv/tb/dfe``) drives the ports from files written by
+``dv/tb/dfe/dfe_gen.py``, with random gaps on every input, random
+backpressure on every output and random grant stalls on ``mf_rd``, whose
+read data returns in order after a fixed latency. An echo of ``dft_in`` to
+``dft_out`` stands in for zm_dft, so a DFT-spread block reaches the demapper
+with the samples it had before the transform. The generator draws a channel
+per granule, forms the Gram beats from it, puts the double-precision inverse
+of G + I into zm_inv's result format and forms mf = H^H y of the same
+channel, so the equalized samples lie near the transmitted QPSK points. It
+also inserts Gram beats and results of the downlink client, which the unit
+must drop. Equalizer commands are sent once every stats record has left, as
+section 2.6 requires.
+
+The expected requests, stats records, completion records, transform blocks
+and demapper blocks come from the bit-true model
+``dv/model/zm_model/dfe.py``, which follows sections 3 to 5, and
+``dv/tb/dfe/dfe_check.py`` compares every beat bit for bit, including
+``last``. It also requires every reported gamma of an active layer to lie
+within 2^-10 of 1 (16,384 plus or minus 16). The testbench has a cycle
+watchdog, runs with random initial state, and carries the stream and RAM
+port checkers and ``zm_dfe_checker``. A reset in mid-traffic restarts every
+input, and only the outputs after it are compared.
+
+The tests are listed in ``dv/tb/dfe/tests.list`` and run with
+``python3 dv/scripts/run_tests.py -k dfe_``. All ten passed.
+
+=======================  =====  ==============================================================
+Test                     Build  Contents
+=======================  =====  ==============================================================
+dfe_random_large         64/16  Four jobs on both buffers, OFDM and DFT-spread, granules 4
+                                and 12, 1 to 16 layers, two users with one channel in some
+                                granules, 15% erasure commands, 20% gaps, 30% output and
+                                grant stalls
+dfe_random_small         32/8   As above with up to 8 layers
+dfe_backpressure_large   64/16  40% gaps, 70% output stalls, 60% grant stalls, read latency 5
+dfe_backpressure_small   32/8   As above
+dfe_erasure_small        32/8   Six jobs, 60% erasure commands
+dfe_long_small           32/8   Eight jobs of up to 20 PRBs at 30 dB
+dfe_reset_large          64/16  Reset in mid-traffic, then the whole sequence again
+dfe_reset_small          32/8   As above
+dfe_rate_large           64/16  One OFDM job of 50 PRBs with granule 4, no stalls
+dfe_rate_small           32/8   As above
+=======================  =====  ==============================================================
+
+8.2 Measured figures
+--------------------
+
+The rate tests count the RE rows written into the turn buffer and the cycles
+between the first and the last of them.
+
+==========================  =====  ======  ======================================
+Figure                      Build  Target  Measured
+==========================  =====  ======  ======================================
+Equalizer REs per cycle     64/16  1       1.000, 600 REs in 600 cycles
+                                           (``-k dfe_rate_large``)
+Equalizer REs per cycle     32/8   1       1.000, 600 REs in 600 cycles
+                                           (``-k dfe_rate_small``)
+==========================  =====  ======  ======================================
+
+8.3 Coverage limits
+-------------------
+
+The unit tests use the echo in place of zm_dft and inverter results formed
+in double precision, so the joint behaviour with zm_dft and zm_inv is left to
+the top-level tests. The tests keep prb_count small (up to 20 PRBs, 50 in
+the rate tests), so the largest blocks of 3,240 samples and the last rows
+of each turn-buffer half are not reached. Layer scales other than 1.0 and
+jobs of more than one pass are not exercised, because the feedback context
+is not part of this version.
