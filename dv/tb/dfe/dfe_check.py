@@ -12,8 +12,9 @@ import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from zm_model import dfe  # noqa: E402
+import dfe_ref as dfe  # noqa: E402
 
 STREAMS = ("req", "stats", "done", "dft", "demap")
 

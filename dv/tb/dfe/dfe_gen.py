@@ -17,8 +17,9 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from zm_model import dfe  # noqa: E402
+import dfe_ref as dfe  # noqa: E402
 
 DL_CLIENT = 2
 

@@ -8,7 +8,7 @@ Every function follows the zm_dfe specification, sections 2 to 5.
 
 import math
 
-from .common import recip
+from zm_model.common import recip
 
 MAX_LAYER = 16
 UNIT_COUNT = 819
