@@ -1,0 +1,342 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_top_case.py : top-level uplink case files from a case definition
+# ============================================================================
+"""Write the stimulus and expected files of one named top-level case."""
+
+import argparse
+import json
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+from zm_ideal import channel as channel_model  # noqa: E402
+from zm_ideal import constellation, quantizer  # noqa: E402
+from zm_model import records, top  # noqa: E402
+from zm_model.memory import NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory, slot_beats  # noqa: E402
+
+CASE_DIR = HERE.parent / "tests" / "cases" / "top"
+
+# ----------------------------------------------------------------------------
+# Memory map of a case
+# ----------------------------------------------------------------------------
+UL_RING_BASE = 0x0001_0000
+DL_RING_BASE = 0x0002_0000
+CPL_RING_BASE = 0x0004_0000
+SPILL_BASE = 0x0100_0000
+TABLE_BASE = 0x1000_0000
+TABLE_ALIGN = 0x0010_0000
+NOISE_OFFSET = 0x000F_F000
+
+SAMPLE_SCALE = 2.0**12
+WAVEFORMS = {"ofdm": 0, "dfts": 1}
+
+DEFAULTS = {
+    "resid_bound": 0x0100,
+    "pivot_min": 0x0010,
+    "dl_share": 4,
+}
+
+
+def ring_size(count):
+    size = 2
+    while size < count:
+        size *= 2
+    return size
+
+
+# ----------------------------------------------------------------------------
+# Case definition
+# ----------------------------------------------------------------------------
+def load_case(name):
+    path = CASE_DIR / f"{name}.json"
+    if not path.is_file():
+        raise SystemExit(f"no case definition {path}")
+    return json.loads(path.read_text())
+
+
+def descriptor(entry, num_layer, index):
+    layers = entry.get("num_layers", "all")
+    layers = num_layer if layers == "all" else int(layers)
+    modulation = entry.get("modulation", [2])
+    modulation = tuple(modulation[layer % len(modulation)] for layer in range(max(layers, 1)))
+    mask = entry.get("symbol_mask", 0x3FFF)
+    return records.UplinkDescriptor(
+        desc_type=int(str(entry.get("desc_type", 1)), 0),
+        tag=entry.get("tag", index),
+        slot_num=entry.get("slot_num", 0),
+        last_in_slot=entry.get("last_in_slot", 0),
+        waveform=WAVEFORMS[entry.get("waveform", "ofdm")],
+        inv_mode=entry.get("inv_mode", 0),
+        prb_start=entry.get("prb_start", 0),
+        prb_count=entry.get("prb_count", 1),
+        num_layers=layers,
+        passes=entry.get("passes", 1),
+        granule=entry.get("granule", 4),
+        neumann_factors=entry.get("neumann_factors", 1),
+        symbol_mask=int(str(mask), 0),
+        modulation=modulation,
+    )
+
+
+def transmitted(desc):
+    return desc.desc_type == records.DESC_UL_JOB and \
+        records.static_status(desc, 16) in (records.OK, records.REJ_LAYERS) and \
+        desc.prb_start + desc.prb_count <= NUM_PRB
+
+
+# ----------------------------------------------------------------------------
+# Fixed-point helpers
+# ----------------------------------------------------------------------------
+def to_ufloat(value):
+    if value <= 0:
+        return 0, 0
+    exp = math.floor(math.log2(value))
+    mant = round(value * 2.0 ** (15 - exp))
+    if mant >= 1 << 16:
+        mant, exp = 1 << 15, exp + 1
+    return mant, exp
+
+
+def exponent_for(peak):
+    """Smallest block exponent that keeps round(peak / 2^e) within int16."""
+    exponent = 0
+    while exponent < 15 and round(peak / 2.0**exponent) > 32767:
+        exponent += 1
+    return exponent
+
+
+# ----------------------------------------------------------------------------
+# Jobs and slots
+# ----------------------------------------------------------------------------
+class Job:
+    """Transmitted symbols, channel and tables of one descriptor."""
+
+    def __init__(self, rng, desc, num_ant, case):
+        self.desc = desc
+        first = 12 * desc.prb_start
+        count = desc.subcarriers()
+        layers = desc.num_layers
+        response = channel_model.rayleigh(rng, num_ant, layers)[first:first + count]
+        for left, right in case.get("identical_layers", []):
+            if max(left, right) < layers:
+                response[:, :, right] = response[:, :, left]
+        self.channel = channel_model.hold_per_granule(response, desc.granule)
+
+        self.symbols = np.zeros((NUM_SYMBOL, count, layers), complex)
+        for symbol in desc.active_symbols():
+            for layer in range(layers):
+                qm = desc.layer_modulation(layer)
+                bits = rng.integers(0, 2, count * qm, dtype=np.int8)
+                values = constellation.modulate(bits, qm)
+                if desc.waveform:
+                    values = np.fft.fft(values, norm="ortho")
+                self.symbols[symbol, :, layer] = values
+
+    def received(self):
+        return np.einsum("krp,tkp->tkr", self.channel, self.symbols)
+
+
+def antenna_gains(rng, num_ant, case):
+    spread = case.get("gain_spread_db", 6.0)
+    gains = 10.0 ** (rng.uniform(-spread, spread, num_ant) / 20.0)
+    for antenna in case.get("silent_antennas", []):
+        gains[antenna % num_ant] = 0.0
+    return gains
+
+
+def quantized_slot(rng, clean, noise_var, bits):
+    """Antenna spectrum after a mid-rise ADC on the 4,096-point time signal."""
+    load = quantizer.optimal_load(bits)
+    grid = np.zeros((NUM_SYMBOL, clean.shape[2], channel_model.FFT_SIZE), complex)
+    bins = channel_model.subcarrier_bins()
+    grid[:, :, bins] = np.swapaxes(clean, 1, 2)
+    time = np.fft.ifft(grid, axis=-1, norm="ortho")
+    time += np.sqrt(noise_var / 2.0) * (rng.standard_normal(time.shape)
+                                        + 1j * rng.standard_normal(time.shape))
+    sigma = np.sqrt(np.mean(np.abs(time) ** 2, axis=(0, 2)) / 2.0)
+    output = quantizer.quantize(np.swapaxes(time, 0, 1), bits, load, sigma)
+    spectrum = np.fft.fft(np.swapaxes(output, 0, 1), axis=-1, norm="ortho")
+    gain, total = quantizer.antenna_model(bits, load, sigma, noise_var)
+    return np.swapaxes(spectrum[:, :, bins], 1, 2), gain, total
+
+
+def slot_samples(rng, jobs, num_ant, case, gains, noise_var):
+    """Integer samples and exponents of one slot, with the receiver's view per antenna."""
+    clean = np.zeros((NUM_SYMBOL, NUM_SUBCARRIER, num_ant), complex)
+    for job in jobs:
+        first = 12 * job.desc.prb_start
+        clean[:, first:first + job.desc.subcarriers()] += job.received()
+    adc_bits = case.get("adc_bits")
+    if adc_bits:
+        spectrum, adc_gain, variance = quantized_slot(rng, clean, noise_var, adc_bits)
+    else:
+        noise = np.sqrt(noise_var / 2.0) * (rng.standard_normal(clean.shape)
+                                            + 1j * rng.standard_normal(clean.shape))
+        spectrum = clean + noise
+        adc_gain = np.ones(num_ant)
+        variance = np.full(num_ant, noise_var)
+    value = spectrum * (gains * SAMPLE_SCALE)[None, None, :]
+
+    # block exponents per symbol, PRB and antenna
+    peak = np.maximum(np.abs(value.real), np.abs(value.imag))
+    peak = peak.reshape(NUM_SYMBOL, NUM_PRB, 12, num_ant).max(axis=2)
+    exponents = np.vectorize(exponent_for)(peak)
+    for antenna in case.get("saturated_antennas", []):
+        exponents[:, :, antenna % num_ant] = 0
+    scale = 2.0 ** np.repeat(exponents, 12, axis=1)
+    samples = np.stack([np.round(value.real / scale), np.round(value.imag / scale)], axis=-1)
+    samples = np.clip(samples, -32768, 32767).astype(np.int64)
+    return samples, exponents, adc_gain, variance
+
+
+# ----------------------------------------------------------------------------
+# Tables
+# ----------------------------------------------------------------------------
+def channel_table(job, gains, adc_gain, num_ant):
+    """Table bytes and chan_exp of one job, one row per granule and antenna."""
+    desc = job.desc
+    held = job.channel[::desc.granule] * (gains * adc_gain * SAMPLE_SCALE)[None, :, None]
+    peak = max(np.abs(held.real).max(), np.abs(held.imag).max(), 1.0)
+    chan_exp = max(-128, math.ceil(math.log2(peak / 32767.0)))
+    entries = np.zeros((held.shape[0], num_ant, 16, 2), dtype=np.int64)
+    scaled = held / 2.0**chan_exp
+    entries[:, :, :desc.num_layers, 0] = np.round(scaled.real)
+    entries[:, :, :desc.num_layers, 1] = np.round(scaled.imag)
+    entries = np.clip(entries, -32768, 32767)
+    return entries.astype("<i2").tobytes(), chan_exp
+
+
+def noise_table(gains, variance):
+    words = []
+    for gain, value in zip(gains, variance):
+        mant, exp = to_ufloat(value * (gain * SAMPLE_SCALE) ** 2)
+        words.append(mant | (exp & 0xFF) << 16)
+    return words
+
+
+# ----------------------------------------------------------------------------
+# Case assembly
+# ----------------------------------------------------------------------------
+def build_case(case, build, seed):
+    num_ant, num_layer = top.BUILDS[build]
+    rng = np.random.default_rng(seed)
+    memory = Memory()
+    noise_var = 10.0 ** (-case.get("snr_db", 30.0) / 10.0)
+
+    descs = [descriptor(entry, num_layer, index)
+             for index, entry in enumerate(case["descriptors"])]
+    jobs = {}
+    for index, desc in enumerate(descs):
+        desc.chan_addr = TABLE_BASE + index * TABLE_ALIGN
+        desc.noise_addr = desc.chan_addr + NOISE_OFFSET
+        if transmitted(desc):
+            jobs[index] = Job(rng, desc, num_ant, case)
+
+    # slots on the stream
+    gains = antenna_gains(rng, num_ant, case)
+    beats = []
+    receiver = {}
+    for slot in case["slots"]:
+        number = slot["slot_num"]
+        bound = [jobs[index] for index, desc in enumerate(descs)
+                 if index in jobs and desc.slot_num == number]
+        samples, exponents, adc_gain, variance = slot_samples(rng, bound, num_ant, case, gains,
+                                                              noise_var)
+        for antenna in case.get("saturated_antennas", []):
+            antenna %= num_ant
+            samples[:, :, antenna, :] = np.where(samples[:, :, antenna, :] < 0, -32768, 32767)
+        for job in bound:
+            receiver.setdefault(id(job), (adc_gain, variance))
+        slot_stream = slot_beats(number, samples, exponents, num_ant)
+        framing = slot.get("framing_error_beat")
+        if framing is not None:
+            slot_stream[framing].last ^= 1
+        beats.extend(slot_stream)
+
+    # tables and descriptors
+    for index, desc in enumerate(descs):
+        if index in jobs:
+            adc_gain, variance = receiver.get(id(jobs[index]),
+                                              (np.ones(num_ant), np.full(num_ant, noise_var)))
+            data, desc.chan_exp = channel_table(jobs[index], gains, adc_gain, num_ant)
+            memory.write(desc.chan_addr, data + bytes(-len(data) % 64))
+            memory.write_words(desc.noise_addr, noise_table(gains, variance))
+    size = ring_size(len(descs))
+    for index, desc in enumerate(descs):
+        memory.write_words(UL_RING_BASE + (index % size) * 64, desc.words())
+
+    error_table = case.get("error_table")
+    if error_table is not None:
+        desc = descs[error_table]
+        low = desc.chan_addr + 64 * num_ant
+        memory.error_ranges.append((low, low + 64 * num_ant - 1))
+
+    config = {
+        "num_ant": num_ant,
+        "num_layer": num_layer,
+        "ul_ring_base": UL_RING_BASE,
+        "ul_ring_size": size,
+        "dl_ring_base": DL_RING_BASE,
+        "dl_ring_size": 2,
+        "cpl_ring_base": CPL_RING_BASE,
+        "cpl_ring_size": ring_size(len(descs) + 1),
+        "spill_base": SPILL_BASE,
+        "resid_bound": DEFAULTS["resid_bound"],
+        "pivot_min": DEFAULTS["pivot_min"],
+        "dl_share": DEFAULTS["dl_share"],
+        "ul_desc_count": len(descs),
+        "slots": len(case["slots"]),
+        "watchdog_cycles": 2 * len(beats) + 2_000_000,
+    }
+    config.update(case.get("config", {}))
+    return config, memory, beats
+
+
+def expected(config, memory, beats):
+    settings = top.Settings(config["num_ant"], config["num_layer"], config["ul_ring_base"],
+                            config["ul_ring_size"], config["ul_desc_count"],
+                            config["pivot_min"], config["resid_bound"])
+    return top.run(settings, memory, beats)
+
+
+def write_case(out, config, memory, beats, result):
+    out.mkdir(parents=True, exist_ok=True)
+    lines = [f"{key} {value}" for key, value in config.items()]
+    for low, high in memory.error_ranges:
+        lines.append(f"error_range {low:x} {high:x}")
+    (out / "config.txt").write_text("\n".join(lines) + "\n")
+    (out / "memory.txt").write_text("\n".join(memory.lines()) + "\n")
+    with open(out / "ul_stream.txt", "w") as handle:
+        for beat in beats:
+            handle.write(beat.line() + "\n")
+    (out / "expect_llr.txt").write_text("".join(block.line() + "\n" for block in result.blocks))
+    (out / "expect_cpl.txt").write_text("".join(
+        " ".join(f"{word:08x}" for word in record.words()) + "\n" for record in result.completions))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--build", choices=sorted(top.BUILDS), default="small")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    args = parser.parse_args()
+
+    case = load_case(args.case)
+    config, memory, beats = build_case(case, args.build, args.seed)
+    result = expected(config, memory, beats)
+    config["expect_drop_slots"] = result.dropped_slots
+    write_case(args.out, config, memory, beats, result)
+    print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "
+          f"{len(result.completions)} completions, {len(beats)} stream beats")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,209 @@
+# ============================================================================
+# dfe.py : bit-true first-pass gains, job figures and equalizer
+# ============================================================================
+
+import math
+from functools import lru_cache
+
+import numpy as np
+
+from . import common
+
+SATURATED = (0xFFFF, 127)
+ZERO = (0, 0)
+
+
+# ----------------------------------------------------------------------------
+# Scalar helpers
+# ----------------------------------------------------------------------------
+def rnd(value, shift):
+    """value 2^-shift, rounded half up for a positive shift and exact otherwise."""
+    if shift <= 0:
+        return value << -shift
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def ufl(value, fraction):
+    if value == 0:
+        return ZERO
+    top = value.bit_length() - 1
+    mant = rnd(value, top - 15)
+    if mant == 1 << 16:
+        return 0x8000, top + 1 - fraction
+    return mant, top - fraction
+
+
+def recip(value):
+    mant, exp, _ = common.recip(*value)
+    return mant, exp
+
+
+def fmul(a, b):
+    if a[0] == 0 or b[0] == 0:
+        return ZERO
+    product = a[0] * b[0]
+    if product >= 1 << 31:
+        mant, exp = rnd(product, 16), a[1] + b[1] + 1
+    else:
+        mant, exp = rnd(product, 15), a[1] + b[1]
+    if mant == 1 << 16:
+        mant, exp = 1 << 15, exp + 1
+    if exp > 127:
+        return SATURATED
+    if exp < -128:
+        return ZERO
+    return mant, exp
+
+
+def fix(value, fraction):
+    return min(rnd(value[0], -(value[1] - 15 + fraction)), 32767)
+
+
+def floor_scale(mant, shift):
+    return mant << shift if shift >= 0 else mant >> -shift
+
+
+@lru_cache(maxsize=None)
+def log_table():
+    return tuple(math.floor(256 * math.log2(1 + (2 * i + 1) / 128) + 0.5) for i in range(64))
+
+
+# ----------------------------------------------------------------------------
+# Rows and jobs
+# ----------------------------------------------------------------------------
+def row_figures(diag):
+    """Gain kr, weight wr, d and vnu of one result row from X_pp."""
+    xq = min(floor_scale(diag[0], diag[1] + 16), 1 << 31)
+    d = (1 << 31) - xq
+    du = ufl(d, 31)
+    kr = recip(du)
+    rx = recip(diag)
+    nu = fmul(diag, kr)
+    wr = fmul(du, rx)
+    vnu = min(floor_scale(nu[0], nu[1] + 25), (1 << 54) - 1)
+    return {"kr": kr, "wr": wr, "d": d, "vnu": vnu}
+
+
+def job_statistics(desc, inverses, num_layer):
+    """Per-granule scalars and the weight_stats figures of one job."""
+    layers = max(1, min(desc.num_layers, num_layer))
+    count = len(inverses)
+    rows = [[row_figures(result["diag"][p]) for p in range(layers)] for result in inverses]
+    rk = recip(ufl(count, 0))
+    kappa = [0] * num_layer
+    gamma = [0] * num_layer
+    sinr = [0] * num_layer
+    job_gain = []
+    job_weight = []
+    for p in range(layers):
+        gsum = sum(row[p]["d"] for row in rows)
+        nsum = sum(row[p]["vnu"] for row in rows)
+        gm = fmul(ufl(gsum, 31), rk)
+        nm = fmul(ufl(nsum, 40), rk)
+        kj = recip(gm)
+        wj = recip(nm)
+        gj = fmul(kj, gm)
+        kappa[p] = fix(kj, 12)
+        gamma[p] = fix(gj, 14)
+        value = 256 * wj[1] + log_table()[wj[0] >> 9 & 0x3F]
+        sinr[p] = max(-32768, min(32767, value))
+        job_gain.append(kj)
+        job_weight.append(wj)
+
+    if desc.waveform:
+        gains = [job_gain] * count
+        weights = [job_weight] * count
+    else:
+        gains = [[row[p]["kr"] for p in range(layers)] for row in rows]
+        weights = [[row[p]["wr"] for p in range(layers)] for row in rows]
+    return {
+        "layers": layers,
+        "gains": gains,
+        "weights": weights,
+        "kappa": kappa,
+        "gamma": gamma,
+        "sinr_log2": sinr,
+        "singular_count": min(sum(result["singular_count"] for result in inverses), 0xFFFF),
+        "residual_count": min(sum(result["ill_conditioned"] for result in inverses), 0xFFFF),
+    }
+
+
+# ----------------------------------------------------------------------------
+# Equalizer
+# ----------------------------------------------------------------------------
+def width(value):
+    """bits() of every element: shortest two's-complement width."""
+    folded = np.where(value < 0, -value - 1, value)
+    length = np.ones(folded.shape, dtype=np.int64)
+    for bit in range(40):
+        length += folded >= (1 << bit)
+    return length
+
+
+def rnd_array(value, shift):
+    shift = np.asarray(shift, dtype=np.int64)
+    down = np.clip(shift, 0, 62)
+    up = np.clip(-shift, 0, 31)
+    half = np.where(down > 0, np.int64(1) << np.maximum(down - 1, 0), 0)
+    return np.where(shift > 0, (value + half) >> down, value << up)
+
+
+def sat16(value):
+    return np.clip(value, -32768, 32767)
+
+
+def operands(result, size):
+    x_re = np.zeros((size, size), dtype=np.int64)
+    x_im = np.zeros((size, size), dtype=np.int64)
+    for p in range(size):
+        for q in range(p, size):
+            x_re[p, q], x_im[p, q] = result["x"][p][q]
+            x_re[q, p], x_im[q, p] = result["x"][p][q][0], -result["x"][p][q][1]
+    return x_re, x_im, np.array(result["row_exp"][:size], dtype=np.int64)
+
+
+def equalize_granule(result, layers, m_re, m_im, exp_mf, gains):
+    """Q4.12 samples of the REs of one granule, shape (RE, layers)."""
+    size = m_re.shape[1]
+    x_re, x_im, e = operands(result, size)
+    emax = int(e[:layers].max())
+    shift = (emax - e + 5)[None, None, :]
+    active = (np.arange(size) < layers)[None, None, :]
+
+    # products and exact sums
+    p_re = x_re[None] * m_re[:, None, :] - x_im[None] * m_im[:, None, :]
+    p_im = x_re[None] * m_im[:, None, :] + x_im[None] * m_re[:, None, :]
+    sum_re = np.where(active, rnd_array(p_re, shift), 0).sum(axis=2)[:, :layers]
+    sum_im = np.where(active, rnd_array(p_im, shift), 0).sum(axis=2)[:, :layers]
+
+    # renormalize to 16 bits
+    z = np.maximum(0, np.maximum(width(sum_re), width(sum_im)) - 16)
+    r_re = sat16(rnd_array(sum_re, z))
+    r_im = sat16(rnd_array(sum_im, z))
+
+    # gain into Q4.12
+    kappa_m = np.array([gain[0] for gain in gains], dtype=np.int64)[None, :]
+    kappa_e = np.array([gain[1] for gain in gains], dtype=np.int64)[None, :]
+    sh = z + emax + e[None, :layers] + exp_mf[:, None] + kappa_e - 28
+    sh = np.maximum(sh, -62)
+    s_re = sat16(rnd_array(r_re * kappa_m, -np.minimum(sh, 31)))
+    s_im = sat16(rnd_array(r_im * kappa_m, -np.minimum(sh, 31)))
+    return s_re, s_im
+
+
+def equalize(desc, inverses, statistics, m_re, m_im, exp_mf):
+    """Samples and demapper weights of one command, shape (N, layers)."""
+    layers = statistics["layers"]
+    count = m_re.shape[0]
+    granule = 12 if desc.granule == 12 else 4
+    s_re = np.zeros((count, layers), dtype=np.int64)
+    s_im = np.zeros_like(s_re)
+    w_mant = np.zeros_like(s_re)
+    w_exp = np.zeros_like(s_re)
+    for index, result in enumerate(inverses):
+        rows = slice(index * granule, (index + 1) * granule)
+        s_re[rows], s_im[rows] = equalize_granule(result, layers, m_re[rows], m_im[rows],
+                                                  exp_mf[rows], statistics["gains"][index])
+        w_mant[rows] = [weight[0] for weight in statistics["weights"][index]]
+        w_exp[rows] = [weight[1] for weight in statistics["weights"][index]]
+    return {"re": s_re, "im": s_im, "weight_mant": w_mant, "weight_exp": w_exp}

@@ -1,0 +1,273 @@
+# ============================================================================
+# top.py : transaction-level model of the uplink first pass
+# ============================================================================
+
+import dataclasses
+
+import numpy as np
+
+from . import demap, dfe, dft, gram, inv, mf, records
+from .memory import NUM_SUBCARRIER, parse_stream
+from .records import UplinkDescriptor
+
+BUILDS = {"large": (64, 16), "small": (32, 8)}
+DESC_BYTES = 64
+DIAG_ONE = (0x8000, 0)
+SCALE_ONE = 0x8000
+
+# Delta of a job whose last pass is the first, 1.0 clamped to unsigned Q0.16
+DELTA_FIRST_PASS = 0xFFFF
+
+
+@dataclasses.dataclass
+class Block:
+    tag: int
+    symbol: int
+    layer: int
+    pass_number: int
+    erasure: int
+    error: int
+    data: bytes
+
+    def line(self):
+        return (f"{self.tag} {self.symbol} {self.layer} {self.pass_number} {self.erasure} "
+                f"{self.error} {len(self.data)} {self.data.hex()}")
+
+
+@dataclasses.dataclass
+class Settings:
+    num_ant: int
+    num_layer: int
+    ul_ring_base: int
+    ul_ring_size: int
+    ul_desc_count: int
+    pivot_min: int = 0x0010
+    resid_bound: int = 0x0100
+
+    def resid_bound_ufloat(self):
+        return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
+
+
+@dataclasses.dataclass
+class Result:
+    blocks: list
+    completions: list
+    dropped_slots: int = 0
+    input_errors: int = 0
+
+
+# ----------------------------------------------------------------------------
+# Descriptors
+# ----------------------------------------------------------------------------
+def signed8(value):
+    return value - 0x100 if value & 0x80 else value
+
+
+def read_descriptor(memory, addr):
+    words = memory.read_words(addr, 16)
+    modulation_bits = words[4] | words[5] << 32
+    return UplinkDescriptor(
+        desc_type=words[0] & 0xFF,
+        tag=words[0] >> 8 & 0xFF,
+        slot_num=words[0] >> 16 & 0xFF,
+        last_in_slot=words[0] >> 24 & 1,
+        waveform=words[0] >> 25 & 1,
+        inv_mode=words[0] >> 26 & 1,
+        prb_start=words[1] & 0x1FF,
+        prb_count=words[1] >> 16 & 0x1FF,
+        num_layers=words[2] & 0x1F,
+        passes=words[2] >> 8 & 0x7,
+        granule=words[2] >> 16 & 0xF,
+        neumann_factors=words[2] >> 24 & 0x7,
+        symbol_mask=words[3] & 0x3FFF,
+        chan_exp=signed8(words[3] >> 16 & 0xFF),
+        modulation=tuple(modulation_bits >> (4 * layer) & 0xF for layer in range(16)),
+        chan_addr=words[6] | words[7] << 32,
+        noise_addr=words[8] | words[9] << 32,
+    )
+
+
+# ----------------------------------------------------------------------------
+# Tables
+# ----------------------------------------------------------------------------
+def table_lengths(desc, num_ant):
+    granules = desc.subcarriers() // desc.granule
+    return granules, granules * num_ant * 64, num_ant * 4
+
+
+def read_noise(memory, desc, num_ant):
+    words = memory.read_words(desc.noise_addr, num_ant)
+    return [(word & 0xFFFF, signed8(word >> 16 & 0xFF)) for word in words]
+
+
+def read_channel(memory, desc, num_ant):
+    """Table entries as (granules, NUM_ANT, 16) real and imaginary parts."""
+    granules, length, _ = table_lengths(desc, num_ant)
+    raw = np.frombuffer(memory.read(desc.chan_addr, length), dtype="<i2").astype(np.int64)
+    raw = raw.reshape(granules, num_ant, 16, 2)
+    return raw[..., 0], raw[..., 1]
+
+
+def table_error(memory, desc, num_ant):
+    _, chan_length, noise_length = table_lengths(desc, num_ant)
+    return memory.fails(desc.chan_addr, chan_length) or \
+        memory.fails(desc.noise_addr, noise_length)
+
+
+# ----------------------------------------------------------------------------
+# Weights of one job
+# ----------------------------------------------------------------------------
+def job_weights(memory, desc, settings):
+    """Channel store entries, exp_C and the first-pass inverse of every granule."""
+    num_ant, num_layer = settings.num_ant, settings.num_layer
+    weights, e_max = gram.antenna_weights(read_noise(memory, desc, num_ant))
+    h_re, h_im = read_channel(memory, desc, num_ant)
+    granules = h_re.shape[0]
+    c_re = np.zeros((granules, num_ant, num_layer), dtype=np.int64)
+    c_im = np.zeros_like(c_re)
+    inverses = []
+    for index in range(granules):
+        g_re, g_im, exp_g, row_re, row_im = gram.granule_gram(
+            h_re[index], h_im[index], desc.num_layers, num_layer, desc.chan_exp, weights, e_max)
+        c_re[index] = row_re[:, :num_layer]
+        c_im[index] = row_im[:, :num_layer]
+        request = {
+            "num_layers": desc.num_layers,
+            "gram_exp": int(exp_g),
+            "diag_mant": DIAG_ONE[0],
+            "diag_exp": DIAG_ONE[1],
+            "layer_scale": [SCALE_ONE] * num_layer,
+            "gram": [[(int(g_re[p, q]), int(g_im[p, q])) for q in range(num_layer)]
+                     for p in range(num_layer)],
+        }
+        inverses.append(inv.invert(request, num_layer, settings.pivot_min,
+                                   settings.resid_bound_ufloat()))
+    return c_re, c_im, gram.store_exponent(e_max, desc.chan_exp), inverses
+
+
+# ----------------------------------------------------------------------------
+# LLR blocks
+# ----------------------------------------------------------------------------
+def llr_bytes(codes):
+    return (np.asarray(codes, dtype=np.int64).reshape(-1) & 0xFF).astype(np.uint8).tobytes()
+
+
+def erasure_blocks(desc, error):
+    blocks = []
+    for symbol in desc.active_symbols():
+        for layer in range(desc.num_layers):
+            length = desc.subcarriers() * desc.layer_modulation(layer) // 8
+            blocks.append(Block(desc.tag, symbol, layer, desc.passes - 1, 1, int(error),
+                                bytes(length)))
+    return blocks
+
+
+def first_pass(desc, settings, weights, slot):
+    """LLR blocks and figures of a single-pass job on one received slot."""
+    c_re, c_im, exp_c, inverses = weights
+    first = 12 * desc.prb_start
+    count = desc.subcarriers()
+    statistics = dfe.job_statistics(desc, inverses, settings.num_layer)
+    blocks = []
+    for symbol in desc.active_symbols():
+        samples = slot.samples[symbol, first:first + count]
+        exponents = slot.exponents[symbol, desc.prb_start:desc.prb_start + desc.prb_count]
+        m_re, m_im, exp_mf = mf.matched_filter(c_re, c_im, exp_c, samples[..., 0],
+                                               samples[..., 1], exponents, desc.granule, first)
+        equalized = dfe.equalize(desc, inverses, statistics, m_re, m_im, exp_mf)
+        for layer in range(desc.num_layers):
+            re, im = equalized["re"][:, layer], equalized["im"][:, layer]
+            if desc.waveform:
+                re, im = dft.dft(re, im, inverse=True)
+            mant, exp = equalized["weight_mant"][:, layer], equalized["weight_exp"][:, layer]
+            codes = demap.llr_codes(re, im, mant, exp, desc.layer_modulation(layer))
+            blocks.append(Block(desc.tag, symbol, layer, 0, 0, 0, llr_bytes(codes)))
+    return blocks, statistics
+
+
+def completion(desc, status, statistics=None, num_layer=16):
+    record = records.Completion(desc.tag, desc.slot_num, status)
+    if desc.desc_type == records.DESC_UL_JOB and status == records.OK:
+        record.passes_done = desc.passes
+        record.singular_count = statistics["singular_count"]
+        record.residual_count = statistics["residual_count"]
+        record.delta = [DELTA_FIRST_PASS] * statistics["layers"] + \
+            [0] * (num_layer - statistics["layers"])
+        record.kappa = statistics["kappa"]
+        record.gamma = statistics["gamma"]
+        record.sinr_log2 = statistics["sinr_log2"]
+    return record
+
+
+# ----------------------------------------------------------------------------
+# Whole uplink
+# ----------------------------------------------------------------------------
+def run(settings, memory, beats):
+    """LLR blocks and completion records of a posted ring and an antenna stream.
+
+    Every descriptor is fetched and validated before the first slot start
+    arrives, and each slot's jobs finish before the next slot start.
+    """
+    blocks = []
+    completions = []
+    queued = []
+    weights = {}
+
+    # descriptor fetch and validation
+    for index in range(settings.ul_desc_count):
+        addr = settings.ul_ring_base + (index % settings.ul_ring_size) * DESC_BYTES
+        desc = read_descriptor(memory, addr)
+        status = records.static_status(desc, settings.num_layer)
+        if status == records.OK:
+            status = records.queue_status(desc, queued, None)
+        if status != records.OK:
+            completions.append(completion(desc, status))
+            continue
+        queued.append(desc)
+
+    # tables of queued jobs
+    for desc in list(queued):
+        if desc.desc_type != records.DESC_UL_JOB:
+            continue
+        if desc.passes != 1:
+            raise NotImplementedError("feedback passes are not modelled")
+        if table_error(memory, desc, settings.num_ant):
+            weights[desc.tag] = None
+        else:
+            weights[desc.tag] = job_weights(memory, desc, settings)
+
+    # slots in stream order
+    result = Result(blocks, completions)
+    newest = None
+    for slot in parse_stream(beats, settings.num_ant):
+        if newest is None or records.older(newest, slot.slot_num):
+            newest = slot.slot_num
+            for desc in [job for job in queued if records.older(job.slot_num, newest)]:
+                queued.remove(desc)
+                if desc.desc_type == records.DESC_UL_JOB:
+                    blocks.extend(erasure_blocks(desc, error=True))
+                completions.append(completion(desc, records.SLOT_MISSING))
+
+        bound = [job for job in queued if job.slot_num == slot.slot_num]
+        if not bound:
+            result.dropped_slots += 1
+            continue
+        if slot.corrupt:
+            result.input_errors += 1
+        for desc in bound:
+            queued.remove(desc)
+            if desc.desc_type != records.DESC_UL_JOB:
+                completions.append(completion(desc, records.OK if not slot.corrupt
+                                              else records.INPUT_ERROR))
+            elif slot.corrupt:
+                blocks.extend(erasure_blocks(desc, error=True))
+                completions.append(completion(desc, records.INPUT_ERROR))
+            elif weights[desc.tag] is None:
+                blocks.extend(erasure_blocks(desc, error=True))
+                completions.append(completion(desc, records.AXI_ERROR))
+            else:
+                job_blocks, statistics = first_pass(desc, settings, weights[desc.tag], slot)
+                blocks.extend(job_blocks)
+                completions.append(completion(desc, records.OK, statistics,
+                                              settings.num_layer))
+    return result
