@@ -60,6 +60,20 @@ def load_case(name):
     return json.loads(path.read_text())
 
 
+def expand(entries):
+    """Descriptor entries with "repeat" unrolled, tags and PRB ranges stepped."""
+    result = []
+    for entry in entries:
+        for step in range(entry.get("repeat", 1)):
+            copy = dict(entry)
+            copy.pop("repeat", None)
+            if step:
+                copy["tag"] = entry["tag"] + step
+                copy["prb_start"] = entry.get("prb_start", 0) + step * entry.get("prb_count", 1)
+            result.append(copy)
+    return result
+
+
 def descriptor(entry, num_layer, index):
     layers = entry.get("num_layers", "all")
     layers = num_layer if layers == "all" else int(layers)
@@ -84,10 +98,9 @@ def descriptor(entry, num_layer, index):
     )
 
 
-def transmitted(desc):
+def transmitted(desc, num_layer):
     return desc.desc_type == records.DESC_UL_JOB and \
-        records.static_status(desc, 16) in (records.OK, records.REJ_LAYERS) and \
-        desc.prb_start + desc.prb_count <= NUM_PRB
+        records.static_status(desc, num_layer) == records.OK
 
 
 # ----------------------------------------------------------------------------
@@ -101,14 +114,6 @@ def to_ufloat(value):
     if mant >= 1 << 16:
         mant, exp = 1 << 15, exp + 1
     return mant, exp
-
-
-def exponent_for(peak):
-    """Smallest block exponent that keeps round(peak / 2^e) within int16."""
-    exponent = 0
-    while exponent < 15 and round(peak / 2.0**exponent) > 32767:
-        exponent += 1
-    return exponent
 
 
 # ----------------------------------------------------------------------------
@@ -129,10 +134,12 @@ class Job:
         self.channel = channel_model.hold_per_granule(response, desc.granule)
 
         self.symbols = np.zeros((NUM_SYMBOL, count, layers), complex)
+        self.bits = {}
         for symbol in desc.active_symbols():
             for layer in range(layers):
                 qm = desc.layer_modulation(layer)
                 bits = rng.integers(0, 2, count * qm, dtype=np.int8)
+                self.bits[symbol, layer] = bits
                 values = constellation.modulate(bits, qm)
                 if desc.waveform:
                     values = np.fft.fft(values, norm="ortho")
@@ -186,7 +193,9 @@ def slot_samples(rng, jobs, num_ant, case, gains, noise_var):
     # block exponents per symbol, PRB and antenna
     peak = np.maximum(np.abs(value.real), np.abs(value.imag))
     peak = peak.reshape(NUM_SYMBOL, NUM_PRB, 12, num_ant).max(axis=2)
-    exponents = np.vectorize(exponent_for)(peak)
+    exponents = np.zeros(peak.shape, dtype=np.int64)
+    for _ in range(15):
+        exponents += np.round(peak / 2.0**exponents) > 32767
     for antenna in case.get("saturated_antennas", []):
         exponents[:, :, antenna % num_ant] = 0
     scale = 2.0 ** np.repeat(exponents, 12, axis=1)
@@ -230,12 +239,12 @@ def build_case(case, build, seed):
     noise_var = 10.0 ** (-case.get("snr_db", 30.0) / 10.0)
 
     descs = [descriptor(entry, num_layer, index)
-             for index, entry in enumerate(case["descriptors"])]
+             for index, entry in enumerate(expand(case["descriptors"]))]
     jobs = {}
     for index, desc in enumerate(descs):
         desc.chan_addr = TABLE_BASE + index * TABLE_ALIGN
         desc.noise_addr = desc.chan_addr + NOISE_OFFSET
-        if transmitted(desc):
+        if transmitted(desc, num_layer):
             jobs[index] = Job(rng, desc, num_ant, case)
 
     # slots on the stream
@@ -295,13 +304,14 @@ def build_case(case, build, seed):
         "watchdog_cycles": 2 * len(beats) + 2_000_000,
     }
     config.update(case.get("config", {}))
-    return config, memory, beats
+    return config, memory, beats, jobs
 
 
 def expected(config, memory, beats):
     settings = top.Settings(config["num_ant"], config["num_layer"], config["ul_ring_base"],
                             config["ul_ring_size"], config["ul_desc_count"],
-                            config["pivot_min"], config["resid_bound"])
+                            config["pivot_min"], config["resid_bound"],
+                            config.get("abort_tag"))
     return top.run(settings, memory, beats)
 
 
@@ -329,7 +339,7 @@ def main():
     args = parser.parse_args()
 
     case = load_case(args.case)
-    config, memory, beats = build_case(case, args.build, args.seed)
+    config, memory, beats, _ = build_case(case, args.build, args.seed)
     result = expected(config, memory, beats)
     config["expect_drop_slots"] = result.dropped_slots
     write_case(args.out, config, memory, beats, result)

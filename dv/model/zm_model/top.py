@@ -43,6 +43,7 @@ class Settings:
     ul_desc_count: int
     pivot_min: int = 0x0010
     resid_bound: int = 0x0100
+    abort_tag: int = None
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -156,31 +157,40 @@ def erasure_blocks(desc, error):
     blocks = []
     for symbol in desc.active_symbols():
         for layer in range(desc.num_layers):
-            length = desc.subcarriers() * desc.layer_modulation(layer) // 8
+            length = desc.subcarriers() * desc.layer_modulation(layer)
             blocks.append(Block(desc.tag, symbol, layer, desc.passes - 1, 1, int(error),
                                 bytes(length)))
     return blocks
 
 
-def first_pass(desc, settings, weights, slot):
-    """LLR blocks and figures of a single-pass job on one received slot."""
+def equalized_symbol(desc, weights, statistics, slot, symbol):
+    """Demapper input of one symbol: samples and weights per layer, after the IDFT."""
     c_re, c_im, exp_c, inverses = weights
     first = 12 * desc.prb_start
     count = desc.subcarriers()
-    statistics = dfe.job_statistics(desc, inverses, settings.num_layer)
+    samples = slot.samples[symbol, first:first + count]
+    exponents = slot.exponents[symbol, desc.prb_start:desc.prb_start + desc.prb_count]
+    m_re, m_im, exp_mf = mf.matched_filter(c_re, c_im, exp_c, samples[..., 0], samples[..., 1],
+                                           exponents, desc.granule, first)
+    equalized = dfe.equalize(desc, inverses, statistics, m_re, m_im, exp_mf)
+    if desc.waveform:
+        for layer in range(statistics["layers"]):
+            equalized["re"][:, layer], equalized["im"][:, layer] = dft.dft(
+                equalized["re"][:, layer], equalized["im"][:, layer], inverse=True)
+    return equalized
+
+
+def first_pass(desc, settings, weights, slot):
+    """LLR blocks and figures of a single-pass job on one received slot."""
+    statistics = dfe.job_statistics(desc, weights[3], settings.num_layer)
     blocks = []
     for symbol in desc.active_symbols():
-        samples = slot.samples[symbol, first:first + count]
-        exponents = slot.exponents[symbol, desc.prb_start:desc.prb_start + desc.prb_count]
-        m_re, m_im, exp_mf = mf.matched_filter(c_re, c_im, exp_c, samples[..., 0],
-                                               samples[..., 1], exponents, desc.granule, first)
-        equalized = dfe.equalize(desc, inverses, statistics, m_re, m_im, exp_mf)
+        equalized = equalized_symbol(desc, weights, statistics, slot, symbol)
         for layer in range(desc.num_layers):
-            re, im = equalized["re"][:, layer], equalized["im"][:, layer]
-            if desc.waveform:
-                re, im = dft.dft(re, im, inverse=True)
-            mant, exp = equalized["weight_mant"][:, layer], equalized["weight_exp"][:, layer]
-            codes = demap.llr_codes(re, im, mant, exp, desc.layer_modulation(layer))
+            codes = demap.llr_codes(equalized["re"][:, layer], equalized["im"][:, layer],
+                                    equalized["weight_mant"][:, layer],
+                                    equalized["weight_exp"][:, layer],
+                                    desc.layer_modulation(layer))
             blocks.append(Block(desc.tag, symbol, layer, 0, 0, 0, llr_bytes(codes)))
     return blocks, statistics
 
@@ -206,7 +216,9 @@ def run(settings, memory, beats):
     """LLR blocks and completion records of a posted ring and an antenna stream.
 
     Every descriptor is fetched and validated before the first slot start
-    arrives, and each slot's jobs finish before the next slot start.
+    arrives, and each slot's jobs finish before the next slot start. A job
+    named by abort_tag keeps its normal blocks here, and the scoreboard
+    accepts any tail of them as erasures.
     """
     blocks = []
     completions = []
@@ -268,6 +280,9 @@ def run(settings, memory, beats):
             else:
                 job_blocks, statistics = first_pass(desc, settings, weights[desc.tag], slot)
                 blocks.extend(job_blocks)
-                completions.append(completion(desc, records.OK, statistics,
-                                              settings.num_layer))
+                if desc.tag == settings.abort_tag:
+                    completions.append(completion(desc, records.ABORTED))
+                else:
+                    completions.append(completion(desc, records.OK, statistics,
+                                                  settings.num_layer))
     return result

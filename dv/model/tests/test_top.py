@@ -1,0 +1,210 @@
+# ============================================================================
+# test_top.py : uplink first-pass model, records and case outcomes
+# ============================================================================
+
+import numpy as np
+import pytest
+import scipy.linalg
+
+import gen_top_case
+import measure_sinr_top
+from zm_model import dft, dfe, inv, records, top
+from zm_model.memory import Memory
+
+
+# ----------------------------------------------------------------------------
+# Descriptors and records
+# ----------------------------------------------------------------------------
+def test_descriptor_round_trip():
+    desc = records.UplinkDescriptor(tag=0xA5, slot_num=0xFE, last_in_slot=1, waveform=1,
+                                    inv_mode=1, prb_start=272, prb_count=511, num_layers=16,
+                                    passes=4, granule=12, neumann_factors=3,
+                                    symbol_mask=0x2AAA, chan_exp=-7,
+                                    modulation=tuple([2, 4, 6, 8] * 4),
+                                    chan_addr=0x1234_5678_9ABC_DEC0, noise_addr=0xFFFF_0040)
+    memory = Memory()
+    memory.write_words(0x400, desc.words())
+    assert top.read_descriptor(memory, 0x400) == desc
+
+
+@pytest.mark.parametrize("change,status", [
+    ({"desc_type": 0x03}, records.REJ_TYPE),
+    ({"prb_start": 272, "prb_count": 2}, records.REJ_PRB),
+    ({"prb_count": 0}, records.REJ_PRB),
+    ({"waveform": 1, "prb_count": 7}, records.REJ_PRB),
+    ({"waveform": 1, "prb_count": 272}, records.REJ_PRB),
+    ({"num_layers": 9}, records.REJ_LAYERS),
+    ({"passes": 0}, records.REJ_PASSES),
+    ({"granule": 8}, records.REJ_GRANULE),
+    ({"modulation": (2, 2, 2, 2, 2, 2, 2, 10)}, records.REJ_MOD),
+    ({"inv_mode": 1, "neumann_factors": 5}, records.REJ_FACTORS),
+    ({"granule": 8, "passes": 7}, records.REJ_PASSES),
+    ({"waveform": 1, "prb_count": 270}, records.OK),
+    ({"desc_type": 0x02, "prb_count": 0}, records.OK),
+])
+def test_static_checks(change, status):
+    fields = {"num_layers": 8, "modulation": (2,) * 8}
+    fields.update(change)
+    assert records.static_status(records.UplinkDescriptor(**fields), 8) == status
+
+
+def test_queue_checks():
+    first = records.UplinkDescriptor(tag=1, slot_num=5, prb_start=10, prb_count=4)
+    assert records.queue_status(records.UplinkDescriptor(tag=1, slot_num=5, prb_start=40),
+                                [first], None) == records.REJ_DUPLICATE
+    assert records.queue_status(records.UplinkDescriptor(tag=2, slot_num=5, prb_start=13),
+                                [first], None) == records.REJ_OVERLAP
+    assert records.queue_status(records.UplinkDescriptor(tag=2, slot_num=6, prb_start=13),
+                                [first], None) == records.OK
+    last = records.UplinkDescriptor(tag=3, slot_num=5, prb_start=20, last_in_slot=1)
+    assert records.queue_status(records.UplinkDescriptor(tag=4, slot_num=5, prb_start=30),
+                                [first, last], None) == records.REJ_LAST
+    full = [records.UplinkDescriptor(tag=t, slot_num=7, prb_start=t) for t in range(32)]
+    assert records.queue_status(records.UplinkDescriptor(tag=40, slot_num=7, prb_start=100),
+                                full, None) == records.REJ_JOB_COUNT
+    assert records.queue_status(records.UplinkDescriptor(tag=9, slot_num=250), [], 3) == \
+        records.REJ_SLOT_DONE
+    assert records.queue_status(records.UplinkDescriptor(tag=9, slot_num=4), [], 3) == \
+        records.OK
+
+
+def test_completion_words():
+    record = records.Completion(tag=7, slot_num=9, status=records.OK, singular_count=2,
+                                residual_count=70000, passes_done=1,
+                                kappa=[0x1001, 0x1002], gamma=[0x4000], sinr_log2=[-5, 300])
+    words = record.words()
+    assert len(words) == 48
+    assert words[0] == 0x00090781
+    assert words[1] == 0xFFFF0002
+    assert words[2] == 1
+    assert words[12] == 0x10021001
+    assert words[20] == 0x4000
+    assert words[28] == 0x012CFFFB
+    assert not any(words[36:])
+
+
+# ----------------------------------------------------------------------------
+# Arithmetic against numpy and scipy
+# ----------------------------------------------------------------------------
+def small_job(seed, granule=4, prb_count=2, waveform=0, snr_db=30.0):
+    """Memory with the tables of one job and its double-precision channel."""
+    rng = np.random.default_rng(seed)
+    num_ant, num_layer = top.BUILDS["small"]
+    desc = records.UplinkDescriptor(tag=1, prb_count=prb_count, num_layers=num_layer,
+                                    granule=granule, waveform=waveform,
+                                    modulation=(2,) * num_layer, chan_addr=0x10000,
+                                    noise_addr=0x80000)
+    job = gen_top_case.Job(rng, desc, num_ant, {})
+    gains = 10.0 ** (rng.uniform(-6, 6, num_ant) / 20.0)
+    memory = Memory()
+    variance = np.full(num_ant, 10.0 ** (-snr_db / 10.0))
+    data, desc.chan_exp = gen_top_case.channel_table(job, gains, np.ones(num_ant), num_ant)
+    memory.write(desc.chan_addr, data)
+    memory.write_words(desc.noise_addr, gen_top_case.noise_table(gains, variance))
+    return memory, desc, top.Settings(num_ant, num_layer, 0, 2, 0)
+
+
+def test_inverse_against_scipy():
+    memory, desc, settings = small_job(11)
+    h_re, h_im = top.read_channel(memory, desc, settings.num_ant)
+    noise = top.read_noise(memory, desc, settings.num_ant)
+    variance = np.array([m * 2.0 ** (e - 15) for m, e in noise])
+    _, _, _, inverses = top.job_weights(memory, desc, settings)
+    layers = settings.num_layer
+    for index, result in enumerate(inverses):
+        h = (h_re[index] + 1j * h_im[index])[:, :layers] * 2.0**desc.chan_exp
+        exact = scipy.linalg.inv(h.conj().T @ (h / variance[:, None]) + np.eye(layers))
+        seen = np.array([[inv.delivered_value(result, p, q) for q in range(layers)]
+                         for p in range(layers)])
+        scale = np.sqrt(np.outer(np.diag(exact).real, np.diag(exact).real))
+        assert np.max(np.abs(seen - exact) / scale) < 2.0**-8
+        assert np.allclose(np.diag(seen).real, np.diag(exact).real, rtol=2.0**-9)
+        assert result["singular_count"] == 0 and result["ill_conditioned"] == 0
+
+
+@pytest.mark.parametrize("size", [12, 1500, 3240])
+def test_idft_against_numpy(size):
+    rng = np.random.default_rng(size)
+    re = np.round(rng.normal(0, 2000, size)).astype(np.int64)
+    im = np.round(rng.normal(0, 2000, size)).astype(np.int64)
+    out_re, out_im = dft.dft(re, im, inverse=True)
+    exact = np.fft.ifft(re + 1j * im, norm="ortho")
+    sigma = np.sqrt(np.mean(np.concatenate([re, im]).astype(float) ** 2))
+    stages = sum(1 for radix in dft.slot_radices(size) if radix > 1)
+    error = np.concatenate([out_re - exact.real, out_im - exact.imag])
+    assert np.max(np.abs(error)) <= 2 + (stages + 2) * sigma / 512
+    assert np.sqrt(np.mean(error**2)) <= 0.5 + (stages + 2) * sigma / 2048
+
+
+@pytest.mark.parametrize("waveform", [0, 1])
+@pytest.mark.parametrize("snr_db", [20.0, 30.0])
+def test_first_pass_sinr_agrees_with_double_precision(waveform, snr_db):
+    results = [measure_sinr_top.draw(seed, "small", snr_db, 2, 4, 4, waveform)
+               for seed in range(3)]
+    table = measure_sinr_top.summarize(results)
+    for kind in ("reported", "measured"):
+        assert abs(table[kind]["mean_difference_db"]) < 0.3
+        assert abs(table[kind]["worst_difference_db"]) < 1.0
+
+
+# ----------------------------------------------------------------------------
+# Case outcomes
+# ----------------------------------------------------------------------------
+def run_case(name):
+    config, memory, beats, jobs = gen_top_case.build_case(gen_top_case.load_case(name),
+                                                          "small", 1)
+    return config, gen_top_case.expected(config, memory, beats), jobs
+
+
+def statuses(result):
+    return {record.tag: record.status for record in result.completions}
+
+
+def check_block_set(result, descs):
+    """One block per active symbol and layer, in order, of the job's full length."""
+    for desc in descs:
+        blocks = [block for block in result.blocks if block.tag == desc.tag]
+        order = [(block.symbol, block.layer) for block in blocks]
+        assert order == [(s, l) for s in desc.active_symbols() for l in range(desc.num_layers)]
+        for block in blocks:
+            assert len(block.data) == desc.subcarriers() * desc.layer_modulation(block.layer)
+
+
+def test_ofdm_decisions_are_error_free():
+    config, result, jobs = run_case("ofdm_16qam")
+    job = next(iter(jobs.values()))
+    check_block_set(result, [job.desc])
+    assert statuses(result) == {17: records.OK}
+    for block in result.blocks:
+        codes = np.frombuffer(block.data, dtype=np.int8)
+        assert np.array_equal((codes < 0).astype(np.int8), job.bits[block.symbol, block.layer])
+    record = result.completions[0]
+    assert all(abs(gamma - 16384) <= 16 for gamma in record.gamma)
+
+
+def test_slot_binding_outcomes():
+    config, result, jobs = run_case("slot_no_job")
+    assert result.dropped_slots == 1 and statuses(result) == {21: records.OK}
+
+    config, result, jobs = run_case("job_no_slot")
+    assert statuses(result) == {100: records.SLOT_MISSING, 101: records.OK}
+    missing = [block for block in result.blocks if block.tag == 100]
+    assert missing and all(block.erasure and block.error and not any(block.data)
+                           for block in missing)
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+    config, result, jobs = run_case("empty_slot")
+    assert result.dropped_slots == 0
+    assert statuses(result) == {210: records.OK, 211: records.OK}
+
+
+def test_failure_outcomes():
+    config, result, jobs = run_case("framing_error")
+    assert statuses(result) == {230: records.INPUT_ERROR, 231: records.OK}
+    assert all(block.erasure and block.error for block in result.blocks if block.tag == 230)
+
+    config, result, jobs = run_case("table_error")
+    assert statuses(result) == {220: records.OK, 221: records.AXI_ERROR}
+    assert all(block.erasure and block.error for block in result.blocks if block.tag == 221)
+    assert not any(block.erasure for block in result.blocks if block.tag == 220)
+    check_block_set(result, [job.desc for job in jobs.values()])
