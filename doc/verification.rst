@@ -188,7 +188,205 @@ requirement or review finding each one covers. All of them exist and pass.
                                                            build, 2-bit ADC, QPSK
    ======================================================  ================================================  ====================
 
-4. Bus-functional models
+4. Bit-true top-level model
+===========================
+
+4.1 Design
+----------
+
+The top-level model (``dv/model/zm_model/top.py``) predicts the LLR blocks and the completion
+records of the uplink first pass at the ports of ``zm_top``. It reads the descriptors and the
+channel and noise tables from a memory image and the antenna samples from the beats of
+``s_axis_ul``, exactly as the engine sees them. It validates every descriptor (Interface
+Specification, sections 9.2 and 9.3), binds slots by number (section 4.2), finds framing errors
+(section 4.4) and then runs the bit-true unit models of zm_gram, zm_inv (exact mode), zm_mf,
+zm_dfe, zm_dft and zm_demap on every job. Erasure blocks and status codes follow sections 5.3 and
+12. The modules it adds to the package are listed below.
+
+.. table:: Top-level model modules
+
+   ==============  ====================================  =====================================
+   Module          Specification                         Content
+   ==============  ====================================  =====================================
+   ``records.py``  Interface, sections 9.2, 9.3, 9.5     Descriptor and completion layouts,
+                                                         validation order, status codes
+   ``memory.py``   Interface, sections 4.1, 4.4, 9.1     Beat memory, antenna stream framing
+   ``mf.py``       zm_mf, section 4                      Matched filter and mf word
+   ``dfe.py``      zm_dfe, sections 3 and 4              Row gains and weights, job figures,
+                                                         equalizer
+   ``top.py``      Interface, sections 4, 5, 9, 12       Job flow, slot binding, LLR blocks,
+                                                         completion records
+   ==============  ====================================  =====================================
+
+The model covers single-pass jobs in exact mode. A job with more than one pass stops the model
+with an error, so no case file is written for it.
+
+4.2 Case files
+--------------
+
+``gen_top_case.py`` writes the files of one named case into one directory.
+
+.. code-block:: sh
+
+   python3 dv/model/gen_top_case.py --case NAME --build {small,large} --seed N --out DIR
+
+The case definitions are in ``dv/tests/cases/top`` (one JSON file per case). The seed draws the
+channels, symbols, noise and antenna gains. The files are listed below. All hexadecimal is lower
+case without a prefix.
+
+.. table:: Case files
+
+   ==================  ====================  ==================================================
+   File                One line per          Content
+   ==================  ====================  ==================================================
+   ``config.txt``      Setting               ``key value`` in decimal, and
+                                             ``error_range LO HI`` in hexadecimal
+   ``memory.txt``      64-byte beat          ``ADDR DATA``, 16 and 128 digits, byte 0 in the
+                                             two rightmost digits. Unlisted beats are zero
+   ``ul_stream.txt``   Antenna beat          ``USER LAST DATA``, 20 digits, 0 or 1, 128 digits
+   ``expect_llr.txt``  LLR block             ``tag symbol layer pass erasure error nbytes HEX``,
+                                             byte 0 leftmost, nbytes = N x Qm
+   ``expect_cpl.txt``  Completion record     48 words of 8 digits, word 0 first
+   ==================  ====================  ==================================================
+
+The keys of ``config.txt`` are given below. The ring sizes are powers of two that hold every
+descriptor and record of the case, so the rings never wrap.
+
+.. table:: Case settings
+
+   ======================  ========================================================================
+   Key                     Meaning
+   ======================  ========================================================================
+   ``num_ant``             Antennas of the build
+   ``num_layer``           Layers of the build
+   ``ul_ring_base``        Uplink ring base (``UL_RING_BASE``), and likewise ``dl_ring_base``,
+                           ``cpl_ring_base`` and ``spill_base``
+   ``ul_ring_size``        ``UL_RING_SIZE``, and likewise ``dl_ring_size`` and ``cpl_ring_size``
+   ``resid_bound``         ``RESID_BOUND`` (the reset value)
+   ``pivot_min``           ``PIVOT_MIN`` (the reset value)
+   ``dl_share``            ``DL_SHARE`` (the reset value)
+   ``ul_desc_count``       Descriptors in the ring, the value written to ``UL_RING_TAIL``
+   ``slots``               Slots in ``ul_stream.txt``
+   ``watchdog_cycles``     Cycle limit of the test, twice the stream beats plus 2,000,000
+   ``expect_drop_slots``   ``CNT_DROP_SLOTS`` at the end of the test
+   ``error_range``         ``LO HI``, byte addresses of the first and last byte that read SLVERR
+   ``abort_after_blocks``  ``CTRL.ABORT_TAG`` is written once this many LLR blocks (of any tag)
+                           have left
+   ``abort_tag``           Tag written with ``ABORT_TAG``
+   ``llr_ready_percent``   Percentage of cycles with ``m_axis_llr_tready`` high
+   ======================  ========================================================================
+
+The descriptors must all be in the engine's queue before the first slot start, because a slot
+start with no queued job is dropped. The testbench therefore writes ``UL_RING_TAIL``, waits until
+``UL_RING_HEAD`` equals ``ul_desc_count`` and only then starts ``s_axis_ul``.
+
+4.3 Cases
+---------
+
+The cases are listed below. Each is written for both builds. Jobs of ``all`` layers use
+``NUM_LAYER``. Unless a case says otherwise, noise is white at the stated SNR, every antenna has a
+random gain within 6 dB, the channel table holds the channel of the first subcarrier of each
+granule, and the block exponent of each antenna, PRB and symbol is the smallest that keeps the
+samples within int16.
+
+.. table:: Top-level cases
+
+   ========================  ==================================================================  ======
+   Case                      Content                                                             SNR
+   ========================  ==================================================================  ======
+   ``ofdm_qpsk``             OFDM, QPSK, 1 PRB, granule 4                                        20 dB
+   ``ofdm_16qam``            OFDM, 16QAM, 2 PRBs, granule 4                                      30 dB
+   ``ofdm_64qam``            OFDM, 64QAM, 3 PRBs, granule 12                                     30 dB
+   ``ofdm_256qam``           OFDM, 256QAM, PRBs 269 to 272, granule 4                            30 dB
+   ``ofdm_mixed``            OFDM, 6 layers of QPSK to 256QAM                                    30 dB
+   ``dfts_12``               DFT-spread, DFT size 12, QPSK                                       20 dB
+   ``dfts_1500``             DFT-spread, 125 PRBs, 16QAM, granule 12, symbols 0, 4, 8 and 12     30 dB
+   ``dfts_3240``             DFT-spread, 270 PRBs, QPSK, granule 12, symbols 0 and 13            20 dB
+   ``multi_job``             Three jobs in one slot, both waveforms, granules 4 and 12           30 dB
+   ``symbol_mask``           Masked symbols in an OFDM and a DFT-spread job                      30 dB
+   ``back_to_back``          Three consecutive slots, one or two jobs each                       20 dB
+   ``antenna_extremes``      Antenna 3 silent (zero samples, channel rows and variance),         30 dB
+                             antenna 17 saturated (every part at full scale, exponent 0)
+   ``identical_users``       Layers 0 and 1 with one channel                                     30 dB
+   ``quantized_qpsk``        Two-bit converters, D and the channel from the Bussgang model,      20 dB
+                             DFT-spread QPSK on 12 PRBs
+   ``slot_no_job``           A slot with no job is dropped, the next slot has a job              30 dB
+   ``job_no_slot``           A job whose slot never arrives completes as ``SLOT_MISSING``        30 dB
+   ``duplicate_slot``        One slot number sent twice, the second copy is dropped              30 dB
+   ``duplicate_descriptor``  ``REJ_DUPLICATE``                                                   30 dB
+   ``overlap``               ``REJ_OVERLAP``                                                     30 dB
+   ``reject_mod``            ``REJ_MOD``, then a job of the same slot                            30 dB
+   ``rejects``               Every other rejection that a posted ring can reach, 32 jobs in one  30 dB
+                             slot and a 33rd (``REJ_JOB_COUNT``)
+   ``empty_slot``            An empty-slot descriptor, no drop                                   30 dB
+   ``table_error``           SLVERR on the second granule of one job's channel table             30 dB
+   ``framing_error``         ``tlast`` on beat 100 of the first group of a slot                  30 dB
+   ``abort``                 Abort of a DFT-spread job after 20 blocks, LLR sink ready 30% of    30 dB
+                             the time, a second slot behind it
+   ========================  ==================================================================  ======
+
+``REJ_SLOT_DONE`` has no case, because it needs a descriptor posted after its slot number has
+passed, and the model takes every descriptor before the first slot.
+
+4.4 Comparison
+--------------
+
+LLR blocks are compared per tag, in the order of ``expect_llr.txt``, and every block must be
+present exactly once. The payload, ``tkeep`` and every ``m_axis_llr_tuser`` field are compared.
+For the tag named by ``abort_tag`` the model lists the blocks of a normal run. The received blocks
+of that tag must be a leading part of this list (possibly empty) followed, for every remaining
+block, by an erasure block of the same symbol, layer and length with ``erasure`` set, ``error``
+clear and all bytes zero.
+
+Completion records are matched by tag and slot number, and their order is free. Word 0 is
+compared in every record. The other words are compared as given below.
+
+.. table:: Completion fields compared
+
+   ===========================  ==========================================================
+   Record                       Fields compared besides word 0
+   ===========================  ==========================================================
+   Job with status ``OK``       Words 1 to 3 and 12 to 47 bit for bit. ``gamma`` of every
+                                active layer must also lie within 16 of 16,384 (2^-10 of
+                                1.0). ``delta`` (words 4 to 11) is not compared
+   Any other record             None
+   ===========================  ==========================================================
+
+4.5 Readings of the specification
+---------------------------------
+
+Where the specifications leave a point open, the model takes the reading below.
+
+.. table:: Readings in the top-level model
+
+   ==============================  ===================================================================
+   Point                           Reading
+   ==============================  ===================================================================
+   ``RESID_BOUND`` format          The register value has 16 fraction bits (as ``PIVOT_MIN`` has), so
+                                   the reset value 0x100 is 2^-8. No case comes near the bound
+   ``delta`` after a single pass   The model writes 0xffff (1.0 clamped to Q0.16). The field is not
+                                   compared, because no Delta record exists for a single pass
+   Fields of failed records        The model writes zero into words 1 to 47 of records other than
+                                   ``OK`` jobs and of empty-slot records
+   Erasure blocks of a failed job  Every block of the job, ``pass`` equal to ``passes`` - 1,
+                                   ``error`` set, for ``SLOT_MISSING``, ``INPUT_ERROR`` and
+                                   ``AXI_ERROR``
+   Table read error                Every block of the job is an erasure, because no inverse of the
+                                   job exists when the error returns. Whether the failed job still
+                                   binds its slot is not specified, so the case puts a second job
+                                   into the same slot
+   Framing error and blocks in     Section 4.4 of the Interface Specification makes every block of
+   flight                          the slot an erasure, section 5.3 lets blocks in flight finish.
+                                   The case puts the error into the first group of symbol 0, where
+                                   both readings agree
+   Slot start inside a slot        Marks the open slot corrupt and starts a new slot. No case uses it
+   Empty-slot descriptor           Only ``desc_type`` is checked statically. It counts as a job of its
+                                   slot for ``REJ_DUPLICATE``, ``REJ_LAST`` and ``REJ_JOB_COUNT`` and
+                                   never overlaps
+   LLR block length                One byte per LLR, so a block has N x Qm bytes
+   ==============================  ===================================================================
+
+5. Bus-functional models
 ========================
 
 The models in ``dv/bfm`` have parameterized widths. Each one contains the assertion checker of
@@ -232,10 +430,10 @@ source order rather than in execution order when they come from a task with timi
 stream source therefore drives its outputs from one clocked process, and the APB manager leaves an
 idle cycle before a transfer that follows another in the same step.
 
-5. Top-level tests
+6. Top-level tests
 ==================
 
-5.1 Testbench
+6.1 Testbench
 -------------
 
 ``tb_zm_top`` has the parameters ``NUM_ANT`` and ``NUM_LAYER`` and passes them to ``zm_top``. The
@@ -253,7 +451,7 @@ beats, at most 16 beats long, with ``AxCACHE`` 4'b0011 and ``AxPROT`` 0. Every A
 complete with zero wait states, or one when its setup phase fell in reset, and ``apb_pslverr``
 must stay low.
 
-5.2 Tests that exist
+6.2 Tests that exist
 --------------------
 
 The tests below are in ``dv/tb/top/tests.list``. Each runs in both builds (the small-build name
@@ -287,7 +485,7 @@ ends in ``_small``).
                            3), an access in the first cycle after each reset, every
                            register back at its reset value, then read-back of every
                            RW register
-   ``top_bfm_selftest``    The models against each other (one build only). 500 pushed  Section 4
+   ``top_bfm_selftest``    The models against each other (one build only). 500 pushed  Section 5
                            beats back to back, 2,000 beats with 30% gaps and 40%
                            backpressure, 300 beats from a vector file into a dump
                            file, strobed writes checked byte by byte, 200 reads on
@@ -296,7 +494,7 @@ ends in ``_small``).
                            strobes and PSLVERR
    ======================  ==========================================================  ======================
 
-5.3 Planned tests
+6.3 Planned tests
 -----------------
 
 The tests below do not exist yet. They need the uplink and downlink paths at the top level and
@@ -336,7 +534,7 @@ bit-true model, and the one-LLR-set-per-RE checker runs in all of them.
                                    flag raised above it
    ==============================  ==============================================================  ==================
 
-6. Measurements
+7. Measurements
 ===============
 
 The targets are measured by runs outside the per-landing CI. None of them has an RTL result
@@ -360,7 +558,7 @@ yet. Their state is listed below.
                                                                                          not built
    ======================  ============================================================  ==========================
 
-7. Cover points
+8. Cover points
 ===============
 
 The cover points below are counted by the testbench and required by the test named. The ones

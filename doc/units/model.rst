@@ -28,9 +28,19 @@ Module           Unit specification               Content
 ``inv.py``       zm_inv                           Forming of M', LDL^H with substitution, row
                                                   scaling, inverse product, output format,
                                                   residual and flags
+``mf.py``        zm_mf                            PRB sums with exponent alignment, mf word
+                                                  normalization and exponent
+``dfe.py``       zm_dfe                           Row gains and weights, job sums and figures,
+                                                  stats fields, equalizer in Q4.12
 ``fixed.py``     Package zm_pkg                   Packing of cplx16_t, ufloat_t and block_tag_t
+``records.py``   Interface specification          Descriptors, validation, completion records
+``memory.py``    Interface specification          Beat memory, antenna stream framing
+``top.py``       Interface specification          Uplink first pass of zm_top
 ``report.py``    (none)                           Mismatch log and exit status of the checkers
 ===============  ===============================  ===============================================
+
+The top-level model and its case files are described in the Zlarin-MIMO
+Verification Plan.
 
 2. Bit-exact checkers
 =====================
@@ -73,7 +83,7 @@ its post command. They run with
 
 The self-tests in ``dv/model/tests`` compare the model with independent double
 precision results and with the accuracy each specification states. They run
-in a few seconds with
+in about a minute with
 
     python3 -m pytest -q dv/model/tests
 
@@ -94,6 +104,17 @@ File                Comparison
                     antennas
 ``test_inv.py``     X against scipy.linalg.inv over a condition-number sweep, residual, flags,
                     two users with identical channels, layer scales, inactive layers, small build
+``test_mf.py``      mf against double precision within the bound of the zm_mf specification,
+                    normalization, both builds, full-scale, silent and all-zero inputs, job
+                    granule mapping
+``test_dfe.py``     fmul, ufl, fix and the SINR table against double precision, row gains and
+                    weights, gamma within 2^-10 of 1, kappa, sinr_log2, equalizer against
+                    double precision, identical users
+``test_top.py``     Descriptor and record layouts, every validation check, X of a generated job
+                    against scipy.linalg.inv, the IDFT of sizes 12, 1,500 and 3,240 against
+                    numpy.fft within the zm_dft bound, first-pass SINR against the
+                    double-precision model, decisions of a 16QAM case, slot binding and
+                    failure outcomes of the cases
 ==================  ============================================================================
 
 Where the specified arithmetic does not meet a bound that its specification
@@ -113,6 +134,9 @@ Self-test                                 Finding
 (condition 10^4)                          three of the four draws, so the flag is not raised
 ``test_residual_against_recomputed``      Once pivots are clamped the residual saturates at
 (condition 10^6)                          2^7 in Q8.24, far below the recomputed value
+``test_log_table_stated_bound``           The SINR table of zm_dfe (section 4.4) is within
+                                          3.37 units of 256 log2(w), above the 3 units that
+                                          the specification states
 ========================================  =====================================================
 
 4. Interpretation
