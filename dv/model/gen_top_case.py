@@ -18,7 +18,8 @@ sys.path.insert(0, str(HERE))
 from zm_ideal import channel as channel_model  # noqa: E402
 from zm_ideal import constellation, quantizer  # noqa: E402
 from zm_model import records, top  # noqa: E402
-from zm_model.memory import NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory, slot_beats  # noqa: E402
+from zm_model.memory import (NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory,  # noqa: E402
+                             slot_beats)
 
 CASE_DIR = HERE.parent / "tests" / "cases" / "top"
 

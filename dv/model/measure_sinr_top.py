@@ -109,17 +109,19 @@ def draw(seed, build, snr_db, prb_count, granule, symbols, waveform):
 
 
 def summarize(results):
-    """Mean over draws per layer, and the mean and worst layer difference in dB."""
+    """Mean over draws per layer, the mean and worst layer difference, and the worst draw."""
     table = {}
     for kind in ("reported", "measured"):
         true = np.mean([r[f"true_{kind}"] for r in results], axis=0)
         ideal = np.mean([r[f"ideal_{kind}"] for r in results], axis=0)
         difference = true - ideal
+        per_draw = np.array([r[f"true_{kind}"] - r[f"ideal_{kind}"] for r in results])
         table[kind] = {
             "bit_true_db": true.tolist(),
             "ideal_db": ideal.tolist(),
             "mean_difference_db": float(np.mean(difference)),
             "worst_difference_db": float(difference[np.argmax(np.abs(difference))]),
+            "worst_draw_difference_db": float(per_draw.flat[np.argmax(np.abs(per_draw))]),
         }
     return table
 
@@ -153,7 +155,8 @@ def main():
             print(f"SNR {snr} dB {kind:8s}: bit-true {np.mean(row['bit_true_db']):7.3f} dB, "
                   f"ideal {np.mean(row['ideal_db']):7.3f} dB, mean difference "
                   f"{row['mean_difference_db']:+.3f} dB, worst layer "
-                  f"{row['worst_difference_db']:+.3f} dB")
+                  f"{row['worst_difference_db']:+.3f} dB, worst single draw "
+                  f"{row['worst_draw_difference_db']:+.3f} dB")
     if args.json:
         pathlib.Path(args.json).write_text(json.dumps(figures, indent=1) + "\n")
     return 0

@@ -8,7 +8,7 @@ import scipy.linalg
 
 import gen_top_case
 import measure_sinr_top
-from zm_model import dft, dfe, inv, records, top
+from zm_model import dft, inv, records, top
 from zm_model.memory import Memory
 
 

@@ -7,7 +7,7 @@ import dataclasses
 import numpy as np
 
 from . import demap, dfe, dft, gram, inv, mf, records
-from .memory import NUM_SUBCARRIER, parse_stream
+from .memory import parse_stream
 from .records import UplinkDescriptor
 
 BUILDS = {"large": (64, 16), "small": (32, 8)}
@@ -244,9 +244,9 @@ def run(settings, memory, beats):
         if desc.passes != 1:
             raise NotImplementedError("feedback passes are not modelled")
         if table_error(memory, desc, settings.num_ant):
-            weights[desc.tag] = None
+            weights[id(desc)] = None
         else:
-            weights[desc.tag] = job_weights(memory, desc, settings)
+            weights[id(desc)] = job_weights(memory, desc, settings)
 
     # slots in stream order
     result = Result(blocks, completions)
@@ -274,11 +274,11 @@ def run(settings, memory, beats):
             elif slot.corrupt:
                 blocks.extend(erasure_blocks(desc, error=True))
                 completions.append(completion(desc, records.INPUT_ERROR))
-            elif weights[desc.tag] is None:
+            elif weights[id(desc)] is None:
                 blocks.extend(erasure_blocks(desc, error=True))
                 completions.append(completion(desc, records.AXI_ERROR))
             else:
-                job_blocks, statistics = first_pass(desc, settings, weights[desc.tag], slot)
+                job_blocks, statistics = first_pass(desc, settings, weights[id(desc)], slot)
                 blocks.extend(job_blocks)
                 if desc.tag == settings.abort_tag:
                     completions.append(completion(desc, records.ABORTED))
