@@ -308,6 +308,8 @@ samples within int16.
    ``antenna_extremes``      Antenna 3 silent (zero samples, channel rows and variance),         30 dB
                              antenna 17 saturated (every part at full scale, exponent 0)
    ``identical_users``       Layers 0 and 1 with one channel                                     30 dB
+   ``ofdm_low_snr``          OFDM, QPSK to 256QAM over the layers, 2 PRBs                        -3 dB
+   ``dfts_low_snr``          DFT-spread, 16QAM, 4 PRBs, granule 12                               -3 dB
    ``quantized_qpsk``        Two-bit converters, D and the channel from the Bussgang model,      20 dB
                              DFT-spread QPSK on 12 PRBs
    ``slot_no_job``           A slot with no job is dropped, the next slot has a job              30 dB
@@ -324,6 +326,10 @@ samples within int16.
    ``abort``                 Abort of a DFT-spread job after 20 blocks, LLR sink ready 30% of    30 dB
                              the time, a second slot behind it
    ========================  ==================================================================  ======
+
+At 20 dB and 30 dB every LLR code of a layer saturates at 127 in magnitude, because the
+post-equalization SINR is 34 dB or more, so those cases check little more than the signs. The two
+cases at -3 dB put 95% of the codes inside the range and check the weights and the demapper.
 
 ``REJ_SLOT_DONE`` has no case, because it needs a descriptor posted after its slot number has
 passed, and the model takes every descriptor before the first slot.
