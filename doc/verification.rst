@@ -327,7 +327,7 @@ samples within int16.
                              the time, a second slot behind it
    ========================  ==================================================================  ======
 
-At 20 dB and 30 dB every LLR code of a layer saturates at 127 in magnitude, because the
+At 20 dB and 30 dB nearly every LLR code saturates at 127 in magnitude, because the
 post-equalization SINR is 34 dB or more, so those cases check little more than the signs. The two
 cases at -3 dB put 95% of the codes inside the range and check the weights and the demapper.
 
@@ -391,6 +391,44 @@ Where the specifications leave a point open, the model takes the reading below.
                                    never overlaps
    LLR block length                One byte per LLR, so a block has N x Qm bytes
    ==============================  ===================================================================
+
+4.6 First-pass SINR of the bit-true model
+-----------------------------------------
+
+``measure_sinr_top.py`` compares the per-layer first-pass SINR of the bit-true model with the
+double-precision model on the same channels, noise and symbols. Every draw takes a 64-path
+Rayleigh channel of the large build (64 antennas, 16 layers), a band of 4 PRBs at a random
+position with granule 4, 14 symbols of QPSK and white noise on every antenna. Two figures are
+compared per layer. The reported SINR is ``sinr_log2`` of the completion against 1 / mean(nu) of
+the exact inverse. The measured SINR is the error power of the equalized symbols (after the IDFT
+for DFT-spread) against the sent symbols, for the bit-true model and for the double-precision
+engine form. The figures below are means over 100 draws (seed 1). A difference is bit-true minus
+double precision, the worst layer is the layer whose mean differs most, and the worst draw is the
+largest difference of any layer in any single draw.
+
+.. code-block:: sh
+
+   python3 dv/model/measure_sinr_top.py --build large --draws 100 --waveform ofdm
+   python3 dv/model/measure_sinr_top.py --build large --draws 100 --waveform dfts
+
+.. table:: Bit-true against double-precision first-pass SINR
+
+   =========  ========  =========  ==========  ==========  ==========  ===========
+   Waveform   SNR       Figure     Bit-true    Mean diff.  Worst       Worst draw
+                                                           layer
+   =========  ========  =========  ==========  ==========  ==========  ===========
+   OFDM       20 dB     Reported   36.836 dB   +0.000 dB   +0.004 dB   +0.038 dB
+   OFDM       20 dB     Measured   36.837 dB   -0.005 dB   -0.006 dB   -0.028 dB
+   OFDM       30 dB     Reported   46.836 dB   +0.000 dB   +0.002 dB   +0.035 dB
+   OFDM       30 dB     Measured   46.786 dB   -0.055 dB   -0.072 dB   -0.152 dB
+   DFT-s      20 dB     Measured   36.833 dB   -0.009 dB   -0.011 dB   -0.049 dB
+   DFT-s      30 dB     Measured   46.727 dB   -0.114 dB   -0.130 dB   -0.280 dB
+   =========  ========  =========  ==========  ==========  ==========  ===========
+
+The reported figures of the DFT-spread run are those of the OFDM run, because both come from the
+same inverses. The bit-true model therefore meets the accuracy target (mean within 0.3 dB, worst
+layer within 1 dB) with a margin, and an RTL that matches it bit for bit has the same figures. The 4-PRB band keeps a run of 100 draws at both SNRs near 8 minutes on two processes,
+and the full 273-PRB band of section 2.4 was not run with the bit-true model.
 
 5. Bus-functional models
 ========================
@@ -554,8 +592,10 @@ yet. Their state is listed below.
    Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Not built (R1, R10, R12,
                            on the large build, cycles per slot and last-LLR latency      R18)
    SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
-                           against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), RTL side
-                           layer within 1 dB                                             not built (R4)
+                           against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), bit-true
+                           layer within 1 dB                                             model measured (section
+                                                                                         4.6), RTL side not built
+                                                                                         (R4)
    Iteration gain          Small build, 2-bit inputs, QPSK, BER per pass against the     Model side built
                            model at BER 1e-2 and 1e-3, within 0.5 dB Eb/N0, pass 2       (section 2.5), RTL side
                            below pass 1                                                  not built
