@@ -113,8 +113,9 @@ File                Comparison
 ``test_top.py``     Descriptor and record layouts, every validation check, X of a generated job
                     against scipy.linalg.inv, the IDFT of sizes 12, 1,500 and 3,240 against
                     numpy.fft within the zm_dft bound, first-pass SINR against the
-                    double-precision model, decisions of a 16QAM case, slot binding and
-                    failure outcomes of the cases
+                    double-precision model, decisions of a 16QAM case, LLR codes of the two
+                    low-SNR cases within one code of a double-precision chain on the same
+                    integer inputs, slot binding and failure outcomes of the cases
 ==================  ============================================================================
 
 Where the specified arithmetic does not meet a bound that its specification

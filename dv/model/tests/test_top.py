@@ -8,8 +8,9 @@ import scipy.linalg
 
 import gen_top_case
 import measure_sinr_top
+from zm_ideal import constellation
 from zm_model import dft, inv, records, top
-from zm_model.memory import Memory
+from zm_model.memory import Memory, parse_stream
 
 
 # ----------------------------------------------------------------------------
@@ -208,3 +209,48 @@ def test_failure_outcomes():
     assert all(block.erasure and block.error for block in result.blocks if block.tag == 221)
     assert not any(block.erasure for block in result.blocks if block.tag == 220)
     check_block_set(result, [job.desc for job in jobs.values()])
+
+
+def ideal_codes(config, memory, beats):
+    """LLR codes of every block from the case's integer inputs, in double precision."""
+    num_ant = config["num_ant"]
+    slot = parse_stream(beats, num_ant)[0]
+    desc = top.read_descriptor(memory, config["ul_ring_base"])
+    h_re, h_im = top.read_channel(memory, desc, num_ant)
+    h = (h_re + 1j * h_im)[:, :, :desc.num_layers] * 2.0**desc.chan_exp
+    variance = np.array([m * 2.0 ** (e - 15) for m, e in top.read_noise(memory, desc, num_ant)])
+    weighted = h / variance[None, :, None]
+    x = np.linalg.inv(np.einsum("gap,gaq->gpq", h.conj(), weighted) + np.eye(desc.num_layers))
+    x_diag = np.real(np.diagonal(x, axis1=1, axis2=2))
+    first, count = 12 * desc.prb_start, desc.subcarriers()
+    granule = np.arange(count) // desc.granule
+
+    codes = {}
+    for symbol in desc.active_symbols():
+        samples = slot.samples[symbol, first:first + count]
+        exponents = slot.exponents[symbol, desc.prb_start:desc.prb_start + desc.prb_count]
+        y = (samples[..., 0] + 1j * samples[..., 1]) * 2.0 ** np.repeat(exponents, 12, axis=0)
+        matched = np.einsum("kap,ka->kp", weighted[granule].conj(), y)
+        z = np.einsum("kpq,kq->kp", x[granule], matched)
+        if desc.waveform:
+            z = np.fft.ifft(z / np.mean(1 - x_diag, axis=0), axis=0, norm="ortho")
+            nu = np.broadcast_to(np.mean(x_diag / (1 - x_diag), axis=0), z.shape)
+        else:
+            z = z / (1 - x_diag[granule])
+            nu = (x_diag / (1 - x_diag))[granule]
+        for layer in range(desc.num_layers):
+            llr = constellation.maxlog_llr(z[:, layer], nu[:, layer],
+                                           desc.layer_modulation(layer)).reshape(-1)
+            codes[symbol, layer] = np.clip(np.round(4 * llr), -127, 127)
+    return codes
+
+
+@pytest.mark.parametrize("name", ["ofdm_low_snr", "dfts_low_snr"])
+def test_llr_codes_against_double_precision(name):
+    config, memory, beats, _ = gen_top_case.build_case(gen_top_case.load_case(name), "small", 1)
+    result = gen_top_case.expected(config, memory, beats)
+    ideal = ideal_codes(config, memory, beats)
+    assert len(result.blocks) == len(ideal)
+    for block in result.blocks:
+        codes = np.frombuffer(block.data, dtype=np.int8).astype(np.int64)
+        assert np.max(np.abs(codes - ideal[block.symbol, block.layer])) <= 1
