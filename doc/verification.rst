@@ -274,11 +274,14 @@ descriptor and record of the case, so the rings never wrap.
                            have left
    ``abort_tag``           Tag written with ``ABORT_TAG``
    ``llr_ready_percent``   Percentage of cycles with ``m_axis_llr_tready`` high
+   ``ul_desc_late``        The last this many descriptors are posted only after the last slot has
+                           been sent and every other completion record has been written
    ======================  ========================================================================
 
 The descriptors must all be in the engine's queue before the first slot start, because a slot
 start with no queued job is dropped. The testbench therefore writes ``UL_RING_TAIL``, waits until
-``UL_RING_HEAD`` equals ``ul_desc_count`` and only then starts ``s_axis_ul``.
+``UL_RING_HEAD`` equals ``ul_desc_count`` (less ``ul_desc_late``) and only then starts
+``s_axis_ul``.
 
 4.3 Cases
 ---------
@@ -320,6 +323,8 @@ samples within int16.
    ``reject_mod``            ``REJ_MOD``, then a job of the same slot                            30 dB
    ``rejects``               Every other rejection that a posted ring can reach, 32 jobs in one  30 dB
                              slot and a 33rd (``REJ_JOB_COUNT``)
+   ``slot_done``             Two descriptors posted after the last slot name older slots         30 dB
+                             (``REJ_SLOT_DONE``)
    ``empty_slot``            An empty-slot descriptor, no drop                                   30 dB
    ``table_error``           SLVERR on the second granule of one job's channel table             30 dB
    ``framing_error``         ``tlast`` on beat 100 of the first group of a slot                  30 dB
@@ -330,9 +335,6 @@ samples within int16.
 At 20 dB and 30 dB nearly every LLR code saturates at 127 in magnitude, because the
 post-equalization SINR is 34 dB or more, so those cases check little more than the signs. The two
 cases at -3 dB put 95% of the codes inside the range and check the weights and the demapper.
-
-``REJ_SLOT_DONE`` has no case, because it needs a descriptor posted after its slot number has
-passed, and the model takes every descriptor before the first slot.
 
 4.4 Comparison
 --------------

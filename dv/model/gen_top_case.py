@@ -304,6 +304,12 @@ def build_case(case, build, seed):
         "slots": len(case["slots"]),
         "watchdog_cycles": 2 * len(beats) + 2_000_000,
     }
+    flags = [bool(entry.get("late")) for entry in expand(case["descriptors"])]
+    late = sum(flags)
+    if flags != sorted(flags):
+        raise SystemExit("late descriptors must come last")
+    if late:
+        config["ul_desc_late"] = late
     config.update(case.get("config", {}))
     return config, memory, beats, jobs
 
@@ -312,7 +318,7 @@ def expected(config, memory, beats):
     settings = top.Settings(config["num_ant"], config["num_layer"], config["ul_ring_base"],
                             config["ul_ring_size"], config["ul_desc_count"],
                             config["pivot_min"], config["resid_bound"],
-                            config.get("abort_tag"))
+                            config.get("abort_tag"), config.get("ul_desc_late", 0))
     return top.run(settings, memory, beats)
 
 

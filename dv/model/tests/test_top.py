@@ -198,6 +198,11 @@ def test_slot_binding_outcomes():
     assert result.dropped_slots == 0
     assert statuses(result) == {210: records.OK, 211: records.OK}
 
+    config, result, jobs = run_case("slot_done")
+    assert config["ul_desc_late"] == 2
+    assert statuses(result) == {251: records.OK, 252: records.REJ_SLOT_DONE,
+                                253: records.REJ_SLOT_DONE}
+
 
 def test_failure_outcomes():
     config, result, jobs = run_case("framing_error")

@@ -44,6 +44,7 @@ class Settings:
     pivot_min: int = 0x0010
     resid_bound: int = 0x0100
     abort_tag: int = None
+    ul_desc_late: int = 0
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -216,9 +217,9 @@ def run(settings, memory, beats):
     """LLR blocks and completion records of a posted ring and an antenna stream.
 
     Every descriptor is fetched and validated before the first slot start
-    arrives, and each slot's jobs finish before the next slot start. A job
-    named by abort_tag keeps its normal blocks here, and the scoreboard
-    accepts any tail of them as erasures.
+    arrives, except the last ul_desc_late, which are fetched after the last
+    slot. A job named by abort_tag keeps its normal blocks here, and the
+    scoreboard accepts any tail of them as erasures.
     """
     blocks = []
     completions = []
@@ -226,16 +227,20 @@ def run(settings, memory, beats):
     weights = {}
 
     # descriptor fetch and validation
-    for index in range(settings.ul_desc_count):
-        addr = settings.ul_ring_base + (index % settings.ul_ring_size) * DESC_BYTES
-        desc = read_descriptor(memory, addr)
-        status = records.static_status(desc, settings.num_layer)
-        if status == records.OK:
-            status = records.queue_status(desc, queued, None)
-        if status != records.OK:
-            completions.append(completion(desc, status))
-            continue
-        queued.append(desc)
+    def fetch(first, last, newest):
+        for index in range(first, last):
+            addr = settings.ul_ring_base + (index % settings.ul_ring_size) * DESC_BYTES
+            desc = read_descriptor(memory, addr)
+            status = records.static_status(desc, settings.num_layer)
+            if status == records.OK:
+                status = records.queue_status(desc, queued, newest)
+            if status != records.OK:
+                completions.append(completion(desc, status))
+                continue
+            queued.append(desc)
+
+    posted = settings.ul_desc_count - settings.ul_desc_late
+    fetch(0, posted, None)
 
     # tables of queued jobs
     for desc in list(queued):
@@ -285,4 +290,10 @@ def run(settings, memory, beats):
                 else:
                     completions.append(completion(desc, records.OK, statistics,
                                                   settings.num_layer))
+
+    # descriptors posted after the last slot
+    waiting = len(queued)
+    fetch(posted, settings.ul_desc_count, newest)
+    if len(queued) > waiting:
+        raise ValueError("a descriptor posted after the last slot must be rejected")
     return result
