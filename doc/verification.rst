@@ -392,6 +392,8 @@ Where the specifications leave a point open, the model takes the reading below.
                                    slot for ``REJ_DUPLICATE``, ``REJ_LAST`` and ``REJ_JOB_COUNT`` and
                                    never overlaps
    LLR block length                One byte per LLR, so a block has N x Qm bytes
+   ``inv_mode`` of a single pass   Has no effect, because the first pass inverts in exact mode
+                                   (zm_dfe specification, section 2.5)
    ==============================  ===================================================================
 
 4.6 First-pass SINR of the bit-true model
