@@ -218,8 +218,8 @@ zm_dfe, zm_dft and zm_demap on every job. Erasure blocks and status codes follow
                                                          completion records
    ==============  ====================================  =====================================
 
-The model covers single-pass jobs in exact mode. A job with more than one pass stops the model
-with an error, so no case file is written for it.
+The model covers single-pass jobs. A job with more than one pass stops the model with an error,
+so no case file is written for it.
 
 4.2 Case files
 --------------
@@ -279,9 +279,9 @@ descriptor and record of the case, so the rings never wrap.
    ======================  ========================================================================
 
 The descriptors must all be in the engine's queue before the first slot start, because a slot
-start with no queued job is dropped. The testbench therefore writes ``UL_RING_TAIL``, waits until
-``UL_RING_HEAD`` equals ``ul_desc_count`` (less ``ul_desc_late``) and only then starts
-``s_axis_ul``.
+start with no queued job is dropped. The testbench therefore writes ``ul_desc_count`` minus
+``ul_desc_late`` to ``UL_RING_TAIL``, waits until ``UL_RING_HEAD`` has reached it and only then
+starts ``s_axis_ul``.
 
 4.3 Cases
 ---------
