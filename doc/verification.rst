@@ -231,8 +231,31 @@ so no case file is written for it.
    python3 dv/model/gen_top_case.py --case NAME --build {small,large} --seed N --out DIR
 
 The case definitions are in ``dv/tests/cases/top`` (one JSON file per case). The seed draws the
-channels, symbols, noise and antenna gains. The files are listed below. All hexadecimal is lower
-case without a prefix.
+channels, symbols, noise and antenna gains. The keys of a definition are given below.
+
+.. table:: Case definition keys
+
+   ======================  ========================================================================
+   Key                     Meaning
+   ======================  ========================================================================
+   ``descriptors``         Descriptor fields by name as in the Interface Specification, section
+                           9.2 (``waveform`` as ``ofdm`` or ``dfts``, ``num_layers`` as a number
+                           or ``all``, ``modulation`` repeated over the layers). ``repeat`` makes
+                           n copies with consecutive tags and PRB ranges, and ``late`` posts the
+                           descriptor after the last slot
+   ``slots``               Slot numbers in stream order, ``framing_error_beat`` inverts ``tlast``
+                           on that beat of the slot
+   ``snr_db``              SNR per layer and antenna, 30 by default
+   ``adc_bits``            Quantize every antenna with a mid-rise converter of this many bits
+   ``gain_spread_db``      Range of the random antenna gains, 6 by default
+   ``silent_antennas``     Antennas with zero samples, channel rows and variance
+   ``saturated_antennas``  Antennas whose samples are all at full scale with exponent 0
+   ``identical_layers``    Pairs of layers that share one channel
+   ``error_table``         Index of the descriptor whose second channel granule reads SLVERR
+   ``config``              Extra settings copied into ``config.txt``
+   ======================  ========================================================================
+
+The files are listed below. All hexadecimal is lower case without a prefix.
 
 .. table:: Case files
 
