@@ -4,4 +4,5 @@
 -f rtl/zm_checkers.f
 -f dv/bfm/bfm.f
 +incdir+dv/tb/top
+dv/tb/top/tb_zm_top_checker.sv
 dv/tb/top/tb_zm_top.sv

@@ -26,11 +26,15 @@ module tb_zm_top
   longint unsigned max_cycles;
   int unsigned     failures;
 
+  longint unsigned progress_cycles;
+
   initial begin
-    cycle      = 0;
-    failures   = 0;
-    max_cycles = 200_000;
+    cycle           = 0;
+    failures        = 0;
+    max_cycles      = 200_000;
+    progress_cycles = 0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("progress=%d", progress_cycles));
   end
 
   always @(posedge clk) begin
@@ -39,12 +43,17 @@ module tb_zm_top
       $display("TEST FAILED: watchdog expired after %0d cycles", cycle);
       $finish;
     end
+    if (progress_cycles != 0 && cycle % progress_cycles == 0) begin
+      $display("progress: cycle %0d, antenna beats %0d, LLR beats %0d", cycle,
+               ul_source.beats_sent, llr_sink.beats_received);
+      $fflush();
+    end
   end
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
     failures++;
-  endtask
+  endfunction
 
   // --------------------------------------------------------------------------
   // Engine
@@ -408,6 +417,7 @@ module tb_zm_top
   // --------------------------------------------------------------------------
   `include "tb_zm_top_registers.svh"
   `include "tb_zm_top_tests.svh"
+  `include "tb_zm_top_case.svh"
 
   initial begin
     string test;
@@ -419,11 +429,13 @@ module tb_zm_top
       "reset":     test_reset();
       "registers": test_registers();
       "apb_reset": test_apb_reset();
+      "reset_stream": test_reset_stream();
+      "case": test_case();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 
     repeat (4) @(posedge clk);
-    failures += apb.errors + memory.protocol_errors;
+    failures += apb.errors + memory.protocol_errors + ul_source.file_errors;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);
     $finish;

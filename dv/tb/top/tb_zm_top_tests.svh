@@ -169,3 +169,85 @@ task automatic test_apb_reset();
   $display("cover: reset in setup phase %0d, in access phase %0d", reset_in_setup, reset_in_access);
   if (reset_in_setup == 0 || reset_in_access == 0) fail("reset phase not covered");
 endtask
+
+// ----------------------------------------------------------------------------
+// reset_stream: reset in the middle of an antenna slot
+// ----------------------------------------------------------------------------
+localparam int unsigned ResetRingSize = 16;
+localparam logic [AxiAddrWidth-1:0] ResetUlRing = 64'h0001_0000;
+localparam logic [AxiAddrWidth-1:0] ResetCplRing = 64'h0003_0000;
+
+task automatic open_empty_rings();
+  apb.write(RegUlRingBaseLo, ResetUlRing[31:0]);
+  apb.write(RegUlRingSize, ResetRingSize);
+  apb.write(RegCplRingBaseLo, ResetCplRing[31:0]);
+  apb.write(RegCplRingSize, ResetRingSize);
+  apb.write(RegIntEnable, SlotDropMask);
+  apb.write(RegCtrl, CtrlEnable);
+endtask
+
+task automatic test_reset_stream();
+  logic ok;
+  longint unsigned cut;
+  longint unsigned slot_beats;
+  logic first_valid;
+  logic first_ready;
+
+  apply_reset(16);
+  @(posedge clk);
+  open_empty_rings();
+  apb.write(RegResidBound, 32'h0000_0abc);
+
+  // A slot with no job, cut by a reset
+  slot_beats = queue_random_slot(8'd7);
+  cut = $urandom_range(20_000, 1_000);
+  while (ul_source.beats_sent < cut) @(posedge clk);
+  apb.read_check(RegCntDropSlots, 32'd1, '1, ok);
+  if (!ok) fail("slot before the reset not counted as dropped");
+  rst_n <= 1'b0;
+  ul_source.idle();
+  $display("reset_stream: reset after %0d of %0d beats", ul_source.beats_sent, slot_beats);
+
+  // The next slot start is offered through the reset and in the first cycle after it
+  ul_source.present_in_reset = 1'b1;
+  slot_beats = queue_random_slot(8'd9);
+  repeat ($urandom_range(8, 3)) @(posedge clk);
+  rst_n <= 1'b1;
+  fork
+    begin
+      apb.read_check(RegId, IdValue, '1, ok);
+      if (!ok) fail("ID read in the first cycle after reset");
+    end
+    begin
+      @(posedge clk);
+      first_valid = s_axis_ul_tvalid;
+      first_ready = s_axis_ul_tready;
+    end
+  join
+  ul_source.present_in_reset = 1'b0;
+  if (!first_valid) fail("no antenna beat offered in the first cycle after reset");
+  if (!first_ready) fail("antenna beat in the first cycle after reset not accepted");
+
+  // Registers are back at their reset values while the new slot streams
+  apb.read_check(RegResidBound, 32'h0000_0100, '1, ok);
+  if (!ok) fail("RESID_BOUND not reset");
+  apb.read_check(RegCtrl, '0, '1, ok);
+  if (!ok) fail("CTRL not reset");
+  apb.read_check(RegIntEnable, '0, '1, ok);
+  if (!ok) fail("INT_ENABLE not reset");
+  apb.read_check(RegUlRingSize, '0, '1, ok);
+  if (!ok) fail("UL_RING_SIZE not reset");
+
+  // The slot after the reset is dropped and counted alone
+  open_empty_rings();
+  ul_source.wait_done();
+  repeat (100) @(posedge clk);
+  apb.read_check(RegCntDropSlots, 32'd1, '1, ok);
+  if (!ok) fail("CNT_DROP_SLOTS after the reset");
+  apb.read_check(RegIntStatus, SlotDropMask, '1, ok);
+  if (!ok) fail("INT_STATUS after the slot that followed the reset");
+  repeat (2) @(posedge clk);
+  if (!irq) fail("irq low with SlotDrop set and enabled");
+  if (m_axis_llr_tvalid || blocks_received != 0) fail("LLR output with no job");
+  if (m_axi_awvalid || memory.write_log.size() != 0) fail("memory written with no job");
+endtask
