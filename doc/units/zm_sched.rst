@@ -191,7 +191,7 @@ yet own a buffer is answered once it does.
 
 The table reader takes the jobs of the owned entries in entry order and job
 order. For each job that has not failed it sends, in this order, the
-``weight_job`` beat (``layer_scale`` all 1.0 as 0x4000, pass 0), the
+``weight_job`` beat (``layer_scale`` all 1.0 as 0x8000, pass 0), the
 ``gram_req`` beat, one noise read and the channel reads. The fields of the
 Gram request are given below.
 
@@ -201,7 +201,7 @@ Gram request are given below.
    Field              Value
    =================  ==================================================================
    ``num_granules``   ``prb_count`` x 3 for granule 4, ``prb_count`` for granule 12
-   ``first_granule``  3 x ``prb_start`` for granule 4, ``prb_start`` for granule 12
+   ``first_granule``  3 x ``prb_start`` for both granule sizes
    ``chan_exp``       Descriptor ``chan_exp``
    ``num_layers``     Descriptor ``num_layers``
    ``buffer``         Buffer of the job's slot entry
