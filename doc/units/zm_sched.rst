@@ -28,6 +28,7 @@ The unit is built from the modules below, listed in compile order in
    zm_sched_seq            Slot binding, first-pass sequencing, region release
    zm_sched_out            LLR stream, block counts, completion records
    zm_sched                Unit top level, job state, abort and flush
+   zm_sched_checker        Bound assertions
    ======================  ==================================================================
 
 The present version runs the first pass only. The feedback context is not
@@ -162,7 +163,8 @@ descriptor order and retired in that order. An entry holds the slot number,
 its jobs in queue order (up to 32 indices), the buffer it owns, the
 ``last_in_slot`` flag and its state. While the queue is full, or a descriptor
 needs a new slot entry while all four are in use, ``ul_desc.ready`` is low and
-the ring is not read further.
+the ring is not read further. The two intake registers then still hold one
+descriptor each, so at most 98 descriptors have left the ring.
 
 .. table:: Slot entry states
 
@@ -191,7 +193,8 @@ yet own a buffer is answered once it does.
 
 The table reader takes the jobs of the owned entries in entry order and job
 order. For each job that has not failed it sends, in this order, the
-``weight_job`` beat (``layer_scale`` all 1.0 as 0x4000, pass 0), the
+``weight_job`` beat (``layer_scale`` all 1.0, 16'h8000 in unsigned Q1.15,
+pass 0), the
 ``gram_req`` beat, one noise read and the channel reads. The fields of the
 Gram request are given below.
 
@@ -201,7 +204,7 @@ Gram request are given below.
    Field              Value
    =================  ==================================================================
    ``num_granules``   ``prb_count`` x 3 for granule 4, ``prb_count`` for granule 12
-   ``first_granule``  3 x ``prb_start`` for granule 4, ``prb_start`` for granule 12
+   ``first_granule``  3 x ``prb_start``, the slot's granule index in 4-subcarrier units
    ``chan_exp``       Descriptor ``chan_exp``
    ``num_layers``     Descriptor ``num_layers``
    ``buffer``         Buffer of the job's slot entry
@@ -360,13 +363,49 @@ checker asserts that a region is never released twice without a
 buffer is never owned by two entries, that each job gets at most one record
 and that the stream sources hold their payload.
 
-The tests are listed in ``dv/tb/sched/tests.list``.
+The tests are listed in ``dv/tb/sched/tests.list`` and are run with
+``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
+``sched_large_basic``. All ten pass with seeds 1, 2, 3 and 5.
 
 .. table:: Tests
 
    ==================  ==========================================================================
    Test                Contents
    ==================  ==========================================================================
-   sched_basic         Two slots of three jobs, one with a cleared symbol, one empty-slot
-                       descriptor, records and block counts checked
+   sched_basic         Three slots, jobs with cleared symbols and with every layer, an
+                       empty-slot descriptor, a slot with no job (dropped), table rows, Gram
+                       request fields, command fields, records and block order checked
+   sched_large_basic   As sched_basic in the large build
+   sched_reject        Field status passed through, overlap, second last-in-slot, a
+                       descriptor of a bound slot, an older slot, a duplicate tag
+   sched_missing       A slot that never arrives before a newer one, a repeated slot number,
+                       a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``)
+   sched_corrupt       A slot marked corrupt after five symbols, then a good slot
+   sched_axi_error     A channel table with a read error (erasures with ``error``,
+                       ``AXI_ERROR``) beside two good jobs
+   sched_abort         Abort of one tag in mid-slot, the same abort again, abort of all
+                       before two slots arrive (their slots are dropped)
+   sched_flush         Flush in mid-slot with queued jobs and an empty-slot descriptor, one
+                       ``flush_done`` after every record, a job after the flush
+   sched_queue_full    128 descriptors of four slots, ring intake stopped at 98, every
+                       job completed once the slots arrive
+   sched_job_count     A 33rd and 34th job of one slot rejected
    ==================  ==========================================================================
+
+Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
+builds, linted through the testbench because the unit is not yet placed in
+``zm_top``.
+
+9. Limits of this version
+=========================
+
+The following is not built or not verified. The feedback passes, the Gram
+spill and the Delta fields are absent, as section 1 states. The unit has not
+been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only with
+the task models of the testbench. A reset in the middle of traffic, tag reuse
+across consecutive slots and descriptors of one slot that arrive after
+descriptors of a later slot are not tested. The unit has not been
+synthesized, so its timing at 491.52 MHz is not known. The wide per-job
+searches (done and free job, weights ready per entry) are single-level
+priority encoders and OR reductions over 96 flops that may need a pipeline
+stage.

@@ -23,8 +23,8 @@ package zm_sched_pkg;
   localparam int unsigned RejectDepth  = 4;
   localparam int unsigned ReadBeats    = 256;
 
-  // Layer scale 1.0 in the weight job, Q2.14
-  localparam logic [15:0] UnitScale = 16'h4000;
+  // Layer scale 1.0 in the weight job, unsigned Q1.15
+  localparam logic [15:0] UnitScale = 16'h8000;
 
   // --------------------------------------------------------------------------
   // Job record, kept in RAM

@@ -146,8 +146,7 @@ module zm_sched_tables
     end
     if (state == ST_READ) begin
       granules      <= read_granules;
-      first_granule <= rec.granule == 4'd4 ? GranuleWidth'(rec.prb_start) * GranuleWidth'(3) :
-                                             GranuleWidth'(rec.prb_start);
+      first_granule <= GranuleWidth'(rec.prb_start) * GranuleWidth'(3);
       chan_beats    <= BeatCntWidth'(read_granules) << AntShift;
     end
     if (state == ST_GRAM) begin

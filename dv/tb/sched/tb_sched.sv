@@ -318,10 +318,24 @@ module tb_sched
     row_count        = 0;
     forever begin
       @(posedge clk);
-      if (weight_job.valid && weight_job.ready) weight_jobs.push_back(weight_job.data);
+      if (weight_job.valid && weight_job.ready) begin
+        if (weight_job.data.layer_scale != {MaxLayer{16'h8000}} || weight_job.data.pass != 0) begin
+          fail($sformatf("tag %0d weight job scale or pass", weight_job.data.tag));
+        end
+        weight_jobs.push_back(weight_job.data);
+      end
       if (gram_req.valid && gram_req.ready) begin
         if (weight_jobs.size() == 0 || weight_jobs[$].tag != gram_req.data.job_tag) begin
           fail($sformatf("gram request of tag %0d without its weight job", gram_req.data.job_tag));
+        end
+        if (gram_req.data.first_granule != 10'(3 * weight_jobs[$].prb_start)) begin
+          fail($sformatf("tag %0d first granule %0d", gram_req.data.job_tag,
+                         gram_req.data.first_granule));
+        end
+        if (gram_req.data.num_granules != 10'(weight_jobs[$].granule == 4 ?
+                                               3 * weight_jobs[$].prb_count :
+                                               weight_jobs[$].prb_count)) begin
+          fail($sformatf("tag %0d granule count", gram_req.data.job_tag));
         end
         gram_jobs.push_back(gram_req.data);
       end
@@ -522,6 +536,14 @@ module tb_sched
       @(posedge clk);
       if (eq_cmd.valid && eq_cmd.ready) begin
         automatic eq_cmd_t command = eq_cmd.data;
+        if (!expected.exists(command.tag)) begin
+          fail($sformatf("command of unknown tag %0d", command.tag));
+        end else if (command.num_layers != 5'(expected[command.tag].layers) ||
+                     command.prb_count != 9'(expected[command.tag].prb_count) ||
+                     command.modulation != expected[command.tag].modulation ||
+                     !command.final_pass || command.pass != 0) begin
+          fail($sformatf("tag %0d command fields", command.tag));
+        end
         if (!command.erasure) begin
           readers[region_index(command.buffer, command.symbol)]++;
         end
