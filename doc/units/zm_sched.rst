@@ -245,6 +245,8 @@ is then chosen as below.
    ================================================  ====================================
    A QUEUED entry has the number and owns buffer b   Accept into b, the entry is BOUND
    A QUEUED entry has the number, no buffer yet      Wait until it owns one
+   A QUEUED entry has the number, no buffer, and     Drop
+   both buffers belong to entries of newer slots
    No QUEUED entry has the number, or a flush is     Drop
    in progress
    ================================================  ====================================
@@ -365,7 +367,7 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All ten pass with seeds 1, 2, 3 and 5.
+``sched_large_basic``. All eleven pass with seeds 1, 2, 3 and 5.
 
 .. table:: Tests
 
@@ -376,8 +378,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                        empty-slot descriptor, a slot with no job (dropped), table rows, Gram
                        request fields, command fields, records and block order checked
    sched_large_basic   As sched_basic in the large build
-   sched_reject        Field status passed through, overlap, second last-in-slot, a
-                       descriptor of a bound slot, an older slot, a duplicate tag
+   sched_reject        Field status passed through, overlap, second last-in-slot (also for a
+                       descriptor that arrives after its slot), an older slot, a duplicate tag
    sched_missing       A slot that never arrives before a newer one, a repeated slot number,
                        a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``)
    sched_corrupt       A slot marked corrupt after five symbols, then a good slot
@@ -390,6 +392,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
    sched_queue_full    128 descriptors of four slots, ring intake stopped at 98, every
                        job completed once the slots arrive
    sched_job_count     A 33rd and 34th job of one slot rejected
+   sched_out_of_order  Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
+                       while both buffers belong to the later slots, then missing
    ==================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
@@ -402,9 +406,8 @@ builds, linted through the testbench because the unit is not yet placed in
 The following is not built or not verified. The feedback passes, the Gram
 spill and the Delta fields are absent, as section 1 states. The unit has not
 been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only with
-the task models of the testbench. A reset in the middle of traffic, tag reuse
-across consecutive slots and descriptors of one slot that arrive after
-descriptors of a later slot are not tested. The unit has not been
+the task models of the testbench. A reset in the middle of traffic and tag reuse
+across consecutive slots are not tested. The unit has not been
 synthesized, so its timing at 491.52 MHz is not known. The wide per-job
 searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline

@@ -336,6 +336,21 @@ module zm_sched
     end
   end
 
+  // A slot whose entry has no buffer while both buffers belong to entries of
+  // newer slots would wait for slots that cannot arrive behind it, so it is
+  // dropped
+  logic [NumEntry-1:0] older_owner;
+  logic                stuck;
+
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      automatic logic [7:0] age = query_slot - entry_slot[e];
+      older_owner[e] = entry_state[e] != ENTRY_FREE && entry_owns[e] && age != 8'd0 && !age[7];
+    end
+  end
+
+  assign stuck = match_found && !entry_owns[match_entry] && (&owned) && !(|older_owner);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       query_state  <= QS_IDLE;
@@ -353,7 +368,9 @@ module zm_sched
           end
         end
         QS_DECIDE: begin
-          if (flush_active || !match_found || entry_owns[match_entry]) query_state <= QS_ANSWER;
+          if (flush_active || !match_found || entry_owns[match_entry] || stuck) begin
+            query_state <= QS_ANSWER;
+          end
         end
         QS_ANSWER: begin
           if (slot_answer.ready) query_state <= QS_IDLE;
@@ -366,7 +383,7 @@ module zm_sched
   always_ff @(posedge clk) begin
     if (query_fire) query_slot <= slot_query.data.slot_num;
     if (query_state == QS_DECIDE) begin
-      answer_accept <= !flush_active && match_found;
+      answer_accept <= !flush_active && match_found && entry_owns[match_entry];
       answer_buffer <= entry_buffer[match_entry];
       answer_entry  <= match_entry;
     end

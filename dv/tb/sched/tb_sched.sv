@@ -883,6 +883,18 @@ module tb_sched
     wait_records(400000);
   endtask
 
+  task automatic scenario_out_of_order();
+    add_job(70, 6, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(71, 7, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(72, 5, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    repeat (3000) @(posedge clk);
+    send_slot(5);
+    send_slot(6);
+    send_slot(7);
+    wait_records();
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
   task automatic scenario_job_count();
     for (int j = 0; j < 32; j++) add_job(100 + j, 90, 2 * j, 2, 1, 14'h0003, 1'b0, ST_OK, ST_OK);
     add_job(140, 90, 100, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_JOB_COUNT);
@@ -931,6 +943,7 @@ module tb_sched
       "flush": scenario_flush();
       "queue_full": scenario_queue_full();
       "job_count": scenario_job_count();
+      "out_of_order": scenario_out_of_order();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
