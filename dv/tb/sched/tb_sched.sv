@@ -821,7 +821,7 @@ module tb_sched
   endtask
 
   task automatic scenario_flush();
-    int unsigned done_pulses = 0;
+    automatic int unsigned done_pulses = 0;
     add_job(60, 70, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
     add_job(61, 70, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
     add_job(62, 71, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
@@ -858,7 +858,7 @@ module tb_sched
   endtask
 
   task automatic scenario_queue_full();
-    int unsigned taken = 0;
+    automatic int unsigned taken = 0;
     for (int slot = 0; slot < 4; slot++) begin
       for (int j = 0; j < 32; j++) begin
         add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK, ST_OK);
@@ -950,7 +950,7 @@ module tb_sched
       fail($sformatf("%0d job done events for %0d records", job_done_events, record_count));
     end
     begin
-      int unsigned block_total = 0;
+      automatic int unsigned block_total = 0;
       foreach (blocks[tag]) block_total += blocks[tag];
       $display("%0d records, %0d blocks, %0d dropped slots, %0d input errors, %0d cycles",
                record_count, block_total, drops, input_errors, cycle);
