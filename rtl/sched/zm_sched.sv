@@ -31,16 +31,16 @@ module zm_sched
     zm_stream_if.sink   weight_stats,
 
     // Slot binding and regions
-    zm_stream_if.sink                    slot_query,
-    zm_stream_if.source                  slot_answer,
-    output logic                         release_valid,
-    output zm_ingest_pkg::region_t       release_region,
-    input  logic                         symbol_done_valid,
-    input  zm_ingest_pkg::region_t       symbol_done,
-    input  logic                         slot_event_valid,
-    input  zm_ingest_pkg::slot_event_t   slot_event,
-    input  logic                         ul_valid,
-    input  logic                         ul_ready,
+           zm_stream_if.sink           slot_query,
+           zm_stream_if.source         slot_answer,
+    output logic                       release_valid,
+    output zm_ingest_pkg::region_t     release_region,
+    input  logic                       symbol_done_valid,
+    input  zm_ingest_pkg::region_t     symbol_done,
+    input  logic                       slot_event_valid,
+    input  zm_ingest_pkg::slot_event_t slot_event,
+    input  logic                       ul_valid,
+    input  logic                       ul_ready,
 
     // First pass
     zm_stream_if.source mf_req,
@@ -54,19 +54,19 @@ module zm_sched
     zm_stream_if.source llr_out,
 
     // Control and events
-    input  logic                      enable,
-    input  logic                      abort_all,
-    input  logic                      abort_tag_valid,
-    input  logic [TagWidth-1:0]       abort_tag,
-    input  logic                      flush_req,
-    output logic                      flush_done,
-    output logic                      sched_idle,
-    output logic                      ev_slot_drop,
-    output logic                      ev_input_err,
-    output logic                      ev_ul_job_done,
-    output logic                      ev_in_stall,
-    output logic                      slot_cycles_valid,
-    output logic [31:0]               slot_cycles
+    input  logic                enable,
+    input  logic                abort_all,
+    input  logic                abort_tag_valid,
+    input  logic [TagWidth-1:0] abort_tag,
+    input  logic                flush_req,
+    output logic                flush_done,
+    output logic                sched_idle,
+    output logic                ev_slot_drop,
+    output logic                ev_input_err,
+    output logic                ev_ul_job_done,
+    output logic                ev_in_stall,
+    output logic                slot_cycles_valid,
+    output logic [        31:0] slot_cycles
 );
 
   import zm_ingest_pkg::SLOT_ACCEPTED;
@@ -80,63 +80,63 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Job state
   // --------------------------------------------------------------------------
-  logic         [NumJob-1:0]                   job_valid;
-  logic         [NumJob-1:0][EntryWidth-1:0]   job_entry;
-  logic         [NumJob-1:0][TagWidth-1:0]     job_tag;
-  logic         [NumJob-1:0][SlotNumWidth-1:0] job_slot;
-  logic         [NumJob-1:0][PrbWidth-1:0]     job_prb_first;
-  logic         [NumJob-1:0][PrbWidth:0]       job_prb_last;
-  logic         [NumJob-1:0]                   job_empty;
-  status_e      [NumJob-1:0]                   job_status;
-  logic         [NumJob-1:0]                   job_passed;
-  logic         [NumJob-1:0]                   job_table_busy;
-  logic         [NumJob-1:0]                   job_has_store;
-  logic         [NumJob-1:0]                   job_has_stats;
-  logic         [NumJob-1:0][7:0]              job_store_exp;
-  logic         [NumJob-1:0][BlockWidth-1:0]   job_expected;
-  logic         [NumJob-1:0][BlockWidth-1:0]   job_sent;
-  logic         [NumJob-1:0]                   job_recorded;
-  logic         [NumJob-1:0]                   job_failed;
-  logic         [NumJob-1:0]                   job_error;
+  logic         [      NumJob-1:0]                                  job_valid;
+  logic         [      NumJob-1:0][   EntryWidth-1:0]               job_entry;
+  logic         [      NumJob-1:0][     TagWidth-1:0]               job_tag;
+  logic         [      NumJob-1:0][ SlotNumWidth-1:0]               job_slot;
+  logic         [      NumJob-1:0][     PrbWidth-1:0]               job_prb_first;
+  logic         [      NumJob-1:0][       PrbWidth:0]               job_prb_last;
+  logic         [      NumJob-1:0]                                  job_empty;
+  status_e      [      NumJob-1:0]                                  job_status;
+  logic         [      NumJob-1:0]                                  job_passed;
+  logic         [      NumJob-1:0]                                  job_table_busy;
+  logic         [      NumJob-1:0]                                  job_has_store;
+  logic         [      NumJob-1:0]                                  job_has_stats;
+  logic         [      NumJob-1:0][              7:0]               job_store_exp;
+  logic         [      NumJob-1:0][   BlockWidth-1:0]               job_expected;
+  logic         [      NumJob-1:0][   BlockWidth-1:0]               job_sent;
+  logic         [      NumJob-1:0]                                  job_recorded;
+  logic         [      NumJob-1:0]                                  job_failed;
+  logic         [      NumJob-1:0]                                  job_error;
 
   // --------------------------------------------------------------------------
   // Slot entries
   // --------------------------------------------------------------------------
-  entry_state_e [NumEntry-1:0]                      entry_state;
-  logic         [NumEntry-1:0][SlotNumWidth-1:0]    entry_slot;
-  logic         [NumEntry-1:0][PosWidth-1:0]        entry_count;
-  logic         [NumEntry-1:0][MaxJobPerSlot-1:0][JobWidth-1:0] entry_list;
-  logic         [NumEntry-1:0]                      entry_last;
-  logic         [NumEntry-1:0]                      entry_owns;
-  logic         [NumEntry-1:0]                      entry_buffer;
-  logic         [NumEntry-1:0]                      entry_started;
-  logic         [NumEntry-1:0]                      entry_sequenced;
-  logic         [NumEntry-1:0]                      entry_corrupt;
-  logic         [NumEntry-1:0]                      entry_read;
-  logic         [EntryWidth-1:0]                    entry_head;
-  logic         [EntryWidth-1:0]                    entry_tail;
-  logic         [EntryWidth:0]                      entry_used;
+  entry_state_e [    NumEntry-1:0]                                  entry_state;
+  logic         [    NumEntry-1:0][ SlotNumWidth-1:0]               entry_slot;
+  logic         [    NumEntry-1:0][     PosWidth-1:0]               entry_count;
+  logic         [    NumEntry-1:0][MaxJobPerSlot-1:0][JobWidth-1:0] entry_list;
+  logic         [    NumEntry-1:0]                                  entry_last;
+  logic         [    NumEntry-1:0]                                  entry_owns;
+  logic         [    NumEntry-1:0]                                  entry_buffer;
+  logic         [    NumEntry-1:0]                                  entry_started;
+  logic         [    NumEntry-1:0]                                  entry_sequenced;
+  logic         [    NumEntry-1:0]                                  entry_corrupt;
+  logic         [    NumEntry-1:0]                                  entry_read;
+  logic         [  EntryWidth-1:0]                                  entry_head;
+  logic         [  EntryWidth-1:0]                                  entry_tail;
+  logic         [    EntryWidth:0]                                  entry_used;
 
-  logic                    newest_valid;
-  logic [SlotNumWidth-1:0] newest_slot;
-  logic                    flush_active;
-  logic                    flush_seen;
-  logic                    flush_rise;
+  logic                                                             newest_valid;
+  logic         [SlotNumWidth-1:0]                                  newest_slot;
+  logic                                                             flush_active;
+  logic                                                             flush_seen;
+  logic                                                             flush_rise;
 
   // --------------------------------------------------------------------------
   // Intake
   // --------------------------------------------------------------------------
-  logic                  accept_valid;
-  intake_t               accept;
-  logic                  accept_new_entry;
-  logic [EntryWidth-1:0] accept_entry;
-  logic [EntryWidth-1:0] insert_entry;
-  logic                  reject_valid;
-  logic                  reject_ready;
-  reject_t               reject;
-  logic                  intake_busy;
-  logic                  free_found;
-  logic [JobWidth-1:0]   free_job;
+  logic                                                             accept_valid;
+  intake_t                                                          accept;
+  logic                                                             accept_new_entry;
+  logic         [  EntryWidth-1:0]                                  accept_entry;
+  logic         [  EntryWidth-1:0]                                  insert_entry;
+  logic                                                             reject_valid;
+  logic                                                             reject_ready;
+  reject_t                                                          reject;
+  logic                                                             intake_busy;
+  logic                                                             free_found;
+  logic         [    JobWidth-1:0]                                  free_job;
 
   always_comb begin
     free_found = 1'b0;
@@ -183,24 +183,24 @@ module zm_sched
   // Tables and weights
   // --------------------------------------------------------------------------
   logic [EntryWidth-1:0] reader_entry;
-  logic [PosWidth-1:0]   reader_position;
+  logic [  PosWidth-1:0] reader_position;
   logic                  reader_valid;
-  logic [JobWidth-1:0]   reader_job;
+  logic [  JobWidth-1:0] reader_job;
   logic                  reader_skip;
   logic                  reader_ready;
   logic                  reader_take;
   logic                  reader_leave;
   logic                  table_error_valid;
-  logic [JobWidth-1:0]   table_error_job;
+  logic [  JobWidth-1:0] table_error_job;
   logic                  tables_busy;
 
-  assign reader_job   = entry_list[reader_entry][reader_position[PosWidth-2:0]];
+  assign reader_job = entry_list[reader_entry][reader_position[PosWidth-2:0]];
   assign reader_valid = entry_state[reader_entry] != ENTRY_FREE &&
                         reader_position != entry_count[reader_entry] &&
                         (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST);
   assign reader_skip  = !entry_owns[reader_entry] || job_status[reader_job] != ST_OK ||
                         job_empty[reader_job];
-  assign reader_take  = reader_valid && reader_ready;
+  assign reader_take = reader_valid && reader_ready;
   assign reader_leave = entry_state[reader_entry] != ENTRY_FREE &&
                         reader_position == entry_count[reader_entry] &&
                         (entry_state[reader_entry] != ENTRY_QUEUED || entry_last[reader_entry]);
@@ -244,10 +244,10 @@ module zm_sched
   );
 
   // Store completions and weight figures name the job by buffer and tag
-  logic [NumSlotBuf-1:0][(1<<TagWidth)-1:0][JobWidth-1:0] owner_job;
-  logic [JobWidth-1:0] store_job;
-  logic [JobWidth-1:0] stats_job;
-  stats_t              stats_data;
+  logic   [NumSlotBuf-1:0][(1<<TagWidth)-1:0][JobWidth-1:0] owner_job;
+  logic   [  JobWidth-1:0]                                  store_job;
+  logic   [  JobWidth-1:0]                                  stats_job;
+  stats_t                                                   stats_data;
 
   always_ff @(posedge clk) begin
     if (reader_take && !reader_skip) begin
@@ -255,12 +255,12 @@ module zm_sched
     end
   end
 
-  assign store_job          = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
-  assign stats_job          = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
-  assign gram_done.ready    = rst_n;
-  assign weight_stats.ready = rst_n;
-  assign gram_spill.ready   = rst_n;
-  assign delta.ready        = rst_n;
+  assign store_job                 = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
+  assign stats_job                 = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
+  assign gram_done.ready           = rst_n;
+  assign weight_stats.ready        = rst_n;
+  assign gram_spill.ready          = rst_n;
+  assign delta.ready               = rst_n;
 
   assign stats_data.singular_count = weight_stats.data.singular_count;
   assign stats_data.residual_count = weight_stats.data.residual_count;
@@ -303,22 +303,22 @@ module zm_sched
     QS_ANSWER
   } query_state_e;
 
-  query_state_e            query_state;
-  logic [SlotNumWidth-1:0] query_slot;
-  logic                    answer_accept;
-  logic                    answer_buffer;
-  logic [EntryWidth-1:0]   answer_entry;
-  logic                    query_fire;
-  logic                    query_newer;
-  logic [7:0]              query_age;
-  logic                    match_found;
-  logic [EntryWidth-1:0]   match_entry;
-  logic                    bind_valid;
-  logic [NumEntry-1:0]     lost_now;
-  logic [NumEntry-1:0]     missing_now;
-  logic [NumEntry-1:0]     corrupt_now;
-  logic [NumEntry-1:0]     all_failed;
-  logic [NumEntry-1:0]     locked;
+  query_state_e                    query_state;
+  logic         [SlotNumWidth-1:0] query_slot;
+  logic                            answer_accept;
+  logic                            answer_buffer;
+  logic         [  EntryWidth-1:0] answer_entry;
+  logic                            query_fire;
+  logic                            query_newer;
+  logic         [             7:0] query_age;
+  logic                            match_found;
+  logic         [  EntryWidth-1:0] match_entry;
+  logic                            bind_valid;
+  logic         [    NumEntry-1:0] lost_now;
+  logic         [    NumEntry-1:0] missing_now;
+  logic         [    NumEntry-1:0] corrupt_now;
+  logic         [    NumEntry-1:0] all_failed;
+  logic         [    NumEntry-1:0] locked;
 
   assign slot_query.ready = rst_n && query_state == QS_IDLE;
   assign query_fire       = slot_query.valid && slot_query.ready;
@@ -409,13 +409,13 @@ module zm_sched
 
   always_comb begin
     for (int e = 0; e < NumEntry; e++) begin
-      entry_age[e]   = slot_query.data.slot_num - entry_slot[e];
+      entry_age[e] = slot_query.data.slot_num - entry_slot[e];
       missing_now[e] = query_fire && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
                        entry_age[e] != 8'd0 && !entry_age[e][7];
       corrupt_now[e] = slot_event_valid && slot_event.kind == SLOT_CORRUPT &&
                        entry_state[e] == ENTRY_BOUND && entry_owns[e] &&
                        entry_buffer[e] == slot_event.buffer;
-      all_failed[e]  = 1'b1;
+      all_failed[e] = 1'b1;
       for (int j = 0; j < NumJob; j++) begin
         if (job_valid[j] && job_entry[j] == EntryWidth'(e) && job_status[j] == ST_OK) begin
           all_failed[e] = 1'b0;
@@ -437,10 +437,10 @@ module zm_sched
   logic [EntryWidth-1:0] seq_current;
   logic                  seq_done;
   logic                  seq_busy;
-  logic [NumEntry-1:0]   weights_ready;
+  logic [  NumEntry-1:0] weights_ready;
   logic                  map_valid;
-  logic [TagWidth-1:0]   map_tag;
-  logic [JobWidth-1:0]   map_job;
+  logic [  TagWidth-1:0] map_tag;
+  logic [  JobWidth-1:0] map_job;
 
   always_comb begin
     seq_found = 1'b0;
@@ -502,14 +502,14 @@ module zm_sched
   // --------------------------------------------------------------------------
   // LLR stream and records
   // --------------------------------------------------------------------------
-  logic                  block_valid;
-  logic [JobWidth-1:0]   block_job;
-  logic                  done_found;
-  logic [JobWidth-1:0]   done_job;
-  logic                  done_ready;
-  logic                  done_take;
-  logic                  record_sent;
-  logic                  out_busy;
+  logic                block_valid;
+  logic [JobWidth-1:0] block_job;
+  logic                done_found;
+  logic [JobWidth-1:0] done_job;
+  logic                done_ready;
+  logic                done_take;
+  logic                record_sent;
+  logic                out_busy;
 
   always_comb begin
     for (int j = 0; j < NumJob; j++) begin
@@ -563,6 +563,32 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Job table update
   // --------------------------------------------------------------------------
+  // A job keeps the first failure it reaches
+  logic    [NumJob-1:0] inserting;
+  status_e [NumJob-1:0] status_next;
+
+  always_comb begin
+    for (int j = 0; j < NumJob; j++) begin
+      logic [EntryWidth-1:0] entry;
+      logic [  TagWidth-1:0] tag;
+      logic                  live;
+      inserting[j]   = accept_valid && free_job == JobWidth'(j);
+      entry          = inserting[j] ? insert_entry : job_entry[j];
+      tag            = inserting[j] ? accept.rec.tag : job_tag[j];
+      live           = (job_valid[j] || inserting[j]) && !job_recorded[j];
+      status_next[j] = inserting[j] ? (flush_active ? ST_ABORTED : ST_OK) : job_status[j];
+      if (live && status_next[j] == ST_OK) begin
+        if (missing_now[entry]) status_next[j] = ST_SLOT_MISSING;
+        else if (corrupt_now[entry]) status_next[j] = ST_INPUT_ERROR;
+        else if (table_error_valid && table_error_job == JobWidth'(j)) begin
+          status_next[j] = ST_AXI_ERROR;
+        end else if (abort_all || flush_rise || (abort_tag_valid && abort_tag == tag)) begin
+          status_next[j] = ST_ABORTED;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_valid      <= '0;
@@ -575,24 +601,9 @@ module zm_sched
       for (int j = 0; j < NumJob; j++) job_status[j] <= ST_OK;
     end else begin
       for (int j = 0; j < NumJob; j++) begin
-        automatic logic       inserting = accept_valid && free_job == JobWidth'(j);
-        automatic logic [EntryWidth-1:0] entry = inserting ? insert_entry : job_entry[j];
-        automatic status_e    status = inserting ? (flush_active ? ST_ABORTED : ST_OK) :
-                                                   job_status[j];
-        automatic logic       live = (job_valid[j] || inserting) && !job_recorded[j];
+        job_status[j] <= status_next[j];
 
-        if (live && status == ST_OK) begin
-          if (missing_now[entry]) status = ST_SLOT_MISSING;
-          else if (corrupt_now[entry]) status = ST_INPUT_ERROR;
-          else if (table_error_valid && table_error_job == JobWidth'(j)) status = ST_AXI_ERROR;
-          else if (abort_all || flush_rise ||
-                   (abort_tag_valid && abort_tag == (inserting ? accept.rec.tag : job_tag[j]))) begin
-            status = ST_ABORTED;
-          end
-        end
-        job_status[j] <= status;
-
-        if (inserting) begin
+        if (inserting[j]) begin
           job_valid[j]      <= 1'b1;
           job_passed[j]     <= 1'b0;
           job_table_busy[j] <= 1'b0;
@@ -647,7 +658,9 @@ module zm_sched
   endfunction
 
   assign retire = entry_state[entry_head] != ENTRY_FREE && entry_sequenced[entry_head] &&
-                  entry_read[entry_head] && !(|entry_jobs(entry_head));
+                  entry_read[entry_head] && !(|entry_jobs(
+      entry_head
+  ));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -736,7 +749,7 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Events and counters
   // --------------------------------------------------------------------------
-  logic [31:0]                 cycle_count;
+  logic [          31:0]       cycle_count;
   logic [NumSlotBuf-1:0][31:0] slot_start;
 
   always_ff @(posedge clk) begin
@@ -753,8 +766,7 @@ module zm_sched
       ev_input_err      <= slot_event_valid && slot_event.kind == SLOT_CORRUPT;
       ev_ul_job_done    <= record_sent;
       ev_in_stall       <= ul_valid && !ul_ready;
-      slot_cycles_valid <= symbol_done_valid &&
-                           symbol_done.symbol == SymbolWidth'(NumSymbol - 1);
+      slot_cycles_valid <= symbol_done_valid && symbol_done.symbol == SymbolWidth'(NumSymbol - 1);
     end
   end
 

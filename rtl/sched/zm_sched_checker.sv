@@ -6,28 +6,28 @@ module zm_sched_checker
   import zm_pkg::*;
   import zm_sched_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input entry_state_e [NumEntry-1:0]           entry_state,
-    input logic         [NumEntry-1:0]           entry_owns,
-    input logic         [NumEntry-1:0]           entry_buffer,
-    input logic         [NumJob-1:0]             job_valid,
-    input logic         [NumJob-1:0]             job_recorded,
-    input logic         [NumJob-1:0][BlockWidth-1:0] job_sent,
-    input logic         [NumJob-1:0][BlockWidth-1:0] job_expected,
-    input logic                                  done_take,
-    input logic         [JobWidth-1:0]           done_job,
-    input logic                                  block_valid,
-    input logic         [JobWidth-1:0]           block_job,
-    input logic                                  release_valid,
-    input logic                                  release_found,
-    input logic         [RegionWidth-1:0]        release_index,
-    input logic         [NumRegion-1:0]          arrived,
-    input logic         [NumRegion-1:0][4:0]     pending,
-    input logic                                  eq_done_valid,
-    input logic                                  track_valid,
-    input logic                                  mf_done_valid,
-    input logic         [$clog2(CmdDepth+1)-1:0] mf_credit
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input entry_state_e [          NumEntry-1:0]                 entry_state,
+    input logic         [          NumEntry-1:0]                 entry_owns,
+    input logic         [          NumEntry-1:0]                 entry_buffer,
+    input logic         [            NumJob-1:0]                 job_valid,
+    input logic         [            NumJob-1:0]                 job_recorded,
+    input logic         [            NumJob-1:0][BlockWidth-1:0] job_sent,
+    input logic         [            NumJob-1:0][BlockWidth-1:0] job_expected,
+    input logic                                                  done_take,
+    input logic         [          JobWidth-1:0]                 done_job,
+    input logic                                                  block_valid,
+    input logic         [          JobWidth-1:0]                 block_job,
+    input logic                                                  release_valid,
+    input logic                                                  release_found,
+    input logic         [       RegionWidth-1:0]                 release_index,
+    input logic         [         NumRegion-1:0]                 arrived,
+    input logic         [         NumRegion-1:0][           4:0] pending,
+    input logic                                                  eq_done_valid,
+    input logic                                                  track_valid,
+    input logic                                                  mf_done_valid,
+    input logic         [$clog2(CmdDepth+1)-1:0]                 mf_credit
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -65,8 +65,9 @@ module zm_sched_checker
   else $error("zm_sched: region %0d released while it has readers", release_index);
 
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_found |=> !arrived[$past(release_index)] && release_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) release_found |=> !arrived[$past(
+      release_index
+  )] && release_valid)
   else $error("zm_sched: region kept after its release");
 
   a_eq_done_expected :
@@ -74,8 +75,7 @@ module zm_sched_checker
   else $error("zm_sched: eq_done with no command outstanding");
 
   a_mf_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mf_done_valid |-> 32'(mf_credit) < CmdDepth)
+  assert property (@(posedge clk) disable iff (!rst_n) mf_done_valid |-> 32'(mf_credit) < CmdDepth)
   else $error("zm_sched: more mf_done beats than requests");
 
 endmodule

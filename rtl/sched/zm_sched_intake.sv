@@ -12,59 +12,59 @@ module zm_sched_intake
     zm_stream_if.sink ul_desc,
 
     // Queue view
-    input logic         [NumJob-1:0]                   job_valid,
-    input logic         [NumJob-1:0]                   job_empty,
-    input logic         [NumJob-1:0][  TagWidth-1:0]   job_tag,
-    input logic         [NumJob-1:0][SlotNumWidth-1:0] job_slot,
-    input logic         [NumJob-1:0][  PrbWidth-1:0]   job_prb_first,
-    input logic         [NumJob-1:0][    PrbWidth:0]   job_prb_last,
-    input entry_state_e [NumEntry-1:0]                 entry_state,
-    input logic         [NumEntry-1:0][SlotNumWidth-1:0] entry_slot,
-    input logic         [NumEntry-1:0][ PosWidth-1:0]  entry_count,
-    input logic         [NumEntry-1:0]                 entry_last,
-    input logic                                        entry_room,
-    input logic                                        job_room,
-    input logic                                        newest_valid,
-    input logic         [SlotNumWidth-1:0]             newest_slot,
+    input logic         [      NumJob-1:0]                   job_valid,
+    input logic         [      NumJob-1:0]                   job_empty,
+    input logic         [      NumJob-1:0][    TagWidth-1:0] job_tag,
+    input logic         [      NumJob-1:0][SlotNumWidth-1:0] job_slot,
+    input logic         [      NumJob-1:0][    PrbWidth-1:0] job_prb_first,
+    input logic         [      NumJob-1:0][      PrbWidth:0] job_prb_last,
+    input entry_state_e [    NumEntry-1:0]                   entry_state,
+    input logic         [    NumEntry-1:0][SlotNumWidth-1:0] entry_slot,
+    input logic         [    NumEntry-1:0][    PosWidth-1:0] entry_count,
+    input logic         [    NumEntry-1:0]                   entry_last,
+    input logic                                              entry_room,
+    input logic                                              job_room,
+    input logic                                              newest_valid,
+    input logic         [SlotNumWidth-1:0]                   newest_slot,
 
     // Decision
-    output logic                    accept_valid,
-    output intake_t                 accept,
-    output logic                    accept_new_entry,
-    output logic [EntryWidth-1:0]   accept_entry,
-    output logic                    reject_valid,
-    input  logic                    reject_ready,
-    output reject_t                 reject,
-    output logic                    busy
+    output logic                     accept_valid,
+    output intake_t                  accept,
+    output logic                     accept_new_entry,
+    output logic    [EntryWidth-1:0] accept_entry,
+    output logic                     reject_valid,
+    input  logic                     reject_ready,
+    output reject_t                  reject,
+    output logic                     busy
 );
 
   // --------------------------------------------------------------------------
   // Stage A: descriptor against every queued job
   // --------------------------------------------------------------------------
-  logic                        a_valid;
-  zm_dma_pkg::desc_item_t      a_item;
-  ul_desc_t                    a_desc;
-  logic                        a_empty;
-  logic [PrbWidth:0]           a_prb_last;
-  logic [NumJob-1:0]           a_duplicate;
-  logic [NumJob-1:0]           a_overlap;
-  logic                        a_advance;
+  logic                                      a_valid;
+  zm_dma_pkg::desc_item_t                    a_item;
+  ul_desc_t                                  a_desc;
+  logic                                      a_empty;
+  logic                   [      PrbWidth:0] a_prb_last;
+  logic                   [      NumJob-1:0] a_duplicate;
+  logic                   [      NumJob-1:0] a_overlap;
+  logic                                      a_advance;
 
-  logic                        b_valid;
-  zm_dma_pkg::desc_item_t      b_item;
-  ul_desc_t                    b_desc;
-  logic                        b_empty;
-  logic [PrbWidth:0]           b_prb_last;
-  logic [NumJob-1:0]           b_duplicate;
-  logic [NumJob-1:0]           b_overlap;
-  logic                        b_done;
+  logic                                      b_valid;
+  zm_dma_pkg::desc_item_t                    b_item;
+  ul_desc_t                                  b_desc;
+  logic                                      b_empty;
+  logic                   [      PrbWidth:0] b_prb_last;
+  logic                   [      NumJob-1:0] b_duplicate;
+  logic                   [      NumJob-1:0] b_overlap;
+  logic                                      b_done;
 
-  logic                        bypass_valid;
-  logic [TagWidth-1:0]         bypass_tag;
-  logic [SlotNumWidth-1:0]     bypass_slot;
-  logic                        bypass_empty;
-  logic [PrbWidth-1:0]         bypass_prb_first;
-  logic [PrbWidth:0]           bypass_prb_last;
+  logic                                      bypass_valid;
+  logic                   [    TagWidth-1:0] bypass_tag;
+  logic                   [SlotNumWidth-1:0] bypass_slot;
+  logic                                      bypass_empty;
+  logic                   [    PrbWidth-1:0] bypass_prb_first;
+  logic                   [      PrbWidth:0] bypass_prb_last;
 
   assign a_desc     = ul_desc_t'(a_item.desc);
   assign a_empty    = a_desc.desc_type == DESC_UL_EMPTY;
@@ -130,17 +130,17 @@ module zm_sched_intake
   // --------------------------------------------------------------------------
   // Stage B: checks against the slot entry and decision
   // --------------------------------------------------------------------------
-  logic                  entry_found;
-  logic [EntryWidth-1:0] entry_index;
-  logic                  same_slot;
-  logic                  duplicate;
-  logic                  overlap;
-  logic                  second_last;
-  logic                  too_many;
-  logic                  slot_done;
-  logic [7:0]            age;
-  status_e               status;
-  logic [3:0]            active_symbols;
+  logic                     entry_found;
+  logic    [EntryWidth-1:0] entry_index;
+  logic                     same_slot;
+  logic                     duplicate;
+  logic                     overlap;
+  logic                     second_last;
+  logic                     too_many;
+  logic                     slot_done;
+  logic    [           7:0] age;
+  status_e                  status;
+  logic    [           3:0] active_symbols;
 
   assign b_desc = ul_desc_t'(b_item.desc);
 
@@ -155,14 +155,14 @@ module zm_sched_intake
     end
   end
 
-  assign same_slot   = bypass_valid && bypass_slot == b_desc.slot_num;
-  assign duplicate   = |(b_duplicate & job_valid) || (same_slot && bypass_tag == b_desc.tag);
+  assign same_slot = bypass_valid && bypass_slot == b_desc.slot_num;
+  assign duplicate = |(b_duplicate & job_valid) || (same_slot && bypass_tag == b_desc.tag);
   assign overlap     = |(b_overlap & job_valid) ||
       (same_slot && !bypass_empty && !b_empty &&
        {1'b0, bypass_prb_first} <= b_prb_last && {1'b0, b_desc.prb_start} <= bypass_prb_last);
   assign second_last = entry_found && entry_last[entry_index];
-  assign too_many    = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
-  assign age         = newest_slot - b_desc.slot_num;
+  assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
+  assign age = newest_slot - b_desc.slot_num;
   assign slot_done   = (newest_valid && age != 8'd0 && !age[7]) ||
       (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
 
@@ -188,34 +188,33 @@ module zm_sched_intake
   assign b_done           = accept_valid || (reject_valid && reject_ready);
   assign busy             = a_valid || b_valid;
 
-  assign reject.tag      = b_desc.tag;
-  assign reject.slot_num = b_desc.slot_num;
-  assign reject.status   = status;
+  assign reject.tag       = b_desc.tag;
+  assign reject.slot_num  = b_desc.slot_num;
+  assign reject.status    = status;
 
   // --------------------------------------------------------------------------
   // Job record
   // --------------------------------------------------------------------------
   always_comb begin
-    accept.rec.empty           = b_empty;
-    accept.rec.tag             = b_desc.tag;
-    accept.rec.slot_num        = b_desc.slot_num;
-    accept.rec.waveform        = b_desc.waveform;
-    accept.rec.inv_mode        = b_desc.inv_mode;
-    accept.rec.prb_start       = b_desc.prb_start;
-    accept.rec.prb_count       = b_desc.prb_count;
-    accept.rec.num_layers      = b_desc.num_layers;
-    accept.rec.passes          = b_desc.passes;
-    accept.rec.granule         = b_desc.granule;
+    accept.rec.empty = b_empty;
+    accept.rec.tag = b_desc.tag;
+    accept.rec.slot_num = b_desc.slot_num;
+    accept.rec.waveform = b_desc.waveform;
+    accept.rec.inv_mode = b_desc.inv_mode;
+    accept.rec.prb_start = b_desc.prb_start;
+    accept.rec.prb_count = b_desc.prb_count;
+    accept.rec.num_layers = b_desc.num_layers;
+    accept.rec.passes = b_desc.passes;
+    accept.rec.granule = b_desc.granule;
     accept.rec.neumann_factors = b_desc.neumann_factors;
-    accept.rec.symbol_mask     = b_empty ? '0 : b_desc.symbol_mask;
-    accept.rec.chan_exp        = b_desc.chan_exp;
-    accept.rec.modulation      = b_desc.modulation;
-    accept.rec.chan_addr       = b_desc.chan_addr;
-    accept.rec.noise_addr      = b_desc.noise_addr;
-    accept.last_in_slot        = b_desc.last_in_slot;
-    accept.prb_last            = b_prb_last;
-    accept.blocks              = b_empty ? '0 :
-        BlockWidth'(b_desc.num_layers) * BlockWidth'(active_symbols);
+    accept.rec.symbol_mask = b_empty ? '0 : b_desc.symbol_mask;
+    accept.rec.chan_exp = b_desc.chan_exp;
+    accept.rec.modulation = b_desc.modulation;
+    accept.rec.chan_addr = b_desc.chan_addr;
+    accept.rec.noise_addr = b_desc.noise_addr;
+    accept.last_in_slot = b_desc.last_in_slot;
+    accept.prb_last = b_prb_last;
+    accept.blocks = b_empty ? '0 : BlockWidth'(b_desc.num_layers) * BlockWidth'(active_symbols);
   end
 
   logic unused_desc;

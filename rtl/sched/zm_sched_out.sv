@@ -13,36 +13,36 @@ module zm_sched_out
     zm_stream_if.source llr_out,
 
     // Tag map and job state
-    input  logic                     map_valid,
-    input  logic [TagWidth-1:0]      map_tag,
-    input  logic [JobWidth-1:0]      map_job,
-    input  logic [NumJob-1:0]        job_error,
-    output logic                     block_valid,
-    output logic [JobWidth-1:0]      block_job,
+    input  logic                map_valid,
+    input  logic [TagWidth-1:0] map_tag,
+    input  logic [JobWidth-1:0] map_job,
+    input  logic [  NumJob-1:0] job_error,
+    output logic                block_valid,
+    output logic [JobWidth-1:0] block_job,
 
     // Rejected descriptors
-    input  logic                     reject_valid,
-    output logic                     reject_ready,
-    input  reject_t                  reject,
+    input  logic    reject_valid,
+    output logic    reject_ready,
+    input  reject_t reject,
 
     // Finished jobs
-    input  logic                     done_valid,
-    input  logic [JobWidth-1:0]      done_job,
-    input  logic [TagWidth-1:0]      done_tag,
-    input  logic [SlotNumWidth-1:0]  done_slot,
-    input  status_e                  done_status,
-    input  logic [PassWidth-1:0]     done_passes,
-    input  logic                     done_has_stats,
-    output logic                     done_ready,
+    input  logic                       done_valid,
+    input  logic    [    JobWidth-1:0] done_job,
+    input  logic    [    TagWidth-1:0] done_tag,
+    input  logic    [SlotNumWidth-1:0] done_slot,
+    input  status_e                    done_status,
+    input  logic    [   PassWidth-1:0] done_passes,
+    input  logic                       done_has_stats,
+    output logic                       done_ready,
 
     // Weight figures
-    input  logic                     stats_write,
-    input  logic [JobWidth-1:0]      stats_job,
-    input  stats_t                   stats_data,
+    input logic                  stats_write,
+    input logic   [JobWidth-1:0] stats_job,
+    input stats_t                stats_data,
 
-    zm_stream_if.source cpl,
-    output logic        record_sent,
-    output logic        busy
+           zm_stream_if.source cpl,
+    output logic               record_sent,
+    output logic               busy
 );
 
   // --------------------------------------------------------------------------
@@ -59,15 +59,15 @@ module zm_sched_out
   // --------------------------------------------------------------------------
   // LLR stream, two registers
   // --------------------------------------------------------------------------
-  logic                s1_valid;
-  llr_beat_t           s1_beat;
-  logic                s1_last;
-  logic [JobWidth-1:0] s1_job;
-  logic                advance;
-  logic                block_start;
-  logic                block_error;
-  logic                s1_error;
-  logic [JobWidth-1:0] out_job;
+  logic                     s1_valid;
+  llr_beat_t                s1_beat;
+  logic                     s1_last;
+  logic      [JobWidth-1:0] s1_job;
+  logic                     advance;
+  logic                     block_start;
+  logic                     block_error;
+  logic                     s1_error;
+  logic      [JobWidth-1:0] out_job;
 
   assign advance      = !llr_out.valid || llr_out.ready;
   assign llr_in.ready = rst_n && (!s1_valid || advance);
@@ -123,8 +123,8 @@ module zm_sched_out
   // --------------------------------------------------------------------------
   // Weight figures
   // --------------------------------------------------------------------------
-  logic [StatsWidth-1:0] stats_bits;
-  stats_t                stats;
+  logic   [StatsWidth-1:0] stats_bits;
+  stats_t                  stats;
 
   zm_ram_1r1w #(
       .DEPTH(NumJob),
@@ -147,10 +147,10 @@ module zm_sched_out
   // --------------------------------------------------------------------------
   localparam int unsigned RejectWidth = $bits(reject_t);
 
-  logic                   pending_valid;
-  logic [RejectWidth-1:0] pending_bits;
-  reject_t                pending;
-  logic                   pending_take;
+  logic                      pending_valid;
+  logic    [RejectWidth-1:0] pending_bits;
+  reject_t                   pending;
+  logic                      pending_take;
 
   zm_fifo #(
       .WIDTH(RejectWidth),
@@ -178,12 +178,12 @@ module zm_sched_out
     ST_SEND
   } state_e;
 
-  state_e               state;
-  logic [TagWidth-1:0]  tag_q;
-  logic [SlotNumWidth-1:0] slot_q;
-  status_e              status_q;
-  logic [PassWidth-1:0] passes_q;
-  logic                 has_stats_q;
+  state_e                     state;
+  logic    [    TagWidth-1:0] tag_q;
+  logic    [SlotNumWidth-1:0] slot_q;
+  status_e                    status_q;
+  logic    [   PassWidth-1:0] passes_q;
+  logic                       has_stats_q;
 
   assign pending_take = state == ST_IDLE && pending_valid;
   assign done_ready   = rst_n && state == ST_IDLE && !pending_valid;

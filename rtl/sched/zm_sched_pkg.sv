@@ -9,19 +9,19 @@ package zm_sched_pkg;
   // --------------------------------------------------------------------------
   // Queue geometry
   // --------------------------------------------------------------------------
-  localparam int unsigned NumJob       = UlQueueDepth;
-  localparam int unsigned JobWidth     = $clog2(NumJob);
-  localparam int unsigned NumEntry     = 4;
-  localparam int unsigned EntryWidth   = $clog2(NumEntry);
-  localparam int unsigned PosWidth     = $clog2(MaxJobPerSlot + 1);
-  localparam int unsigned BlockWidth   = 8;
-  localparam int unsigned NumRegion    = NumSlotBuf * NumSymbol;
-  localparam int unsigned RegionWidth  = $clog2(NumRegion);
+  localparam int unsigned NumJob = UlQueueDepth;
+  localparam int unsigned JobWidth = $clog2(NumJob);
+  localparam int unsigned NumEntry = 4;
+  localparam int unsigned EntryWidth = $clog2(NumEntry);
+  localparam int unsigned PosWidth = $clog2(MaxJobPerSlot + 1);
+  localparam int unsigned BlockWidth = 8;
+  localparam int unsigned NumRegion = NumSlotBuf * NumSymbol;
+  localparam int unsigned RegionWidth = $clog2(NumRegion);
   localparam int unsigned BeatCntWidth = 16;
-  localparam int unsigned CmdDepth     = 8;
-  localparam int unsigned EqDepth      = 16;
-  localparam int unsigned RejectDepth  = 4;
-  localparam int unsigned ReadBeats    = 256;
+  localparam int unsigned CmdDepth = 8;
+  localparam int unsigned EqDepth = 16;
+  localparam int unsigned RejectDepth = 4;
+  localparam int unsigned ReadBeats = 256;
 
   // Layer scale 1.0 in the weight job, unsigned Q1.15
   localparam logic [15:0] UnitScale = 16'h8000;
@@ -70,10 +70,10 @@ package zm_sched_pkg;
   } reject_t;
 
   typedef struct packed {
-    job_rec_t                 rec;
-    logic                     last_in_slot;
-    logic [BlockWidth-1:0]    blocks;
-    logic [PrbWidth:0]        prb_last;
+    job_rec_t              rec;
+    logic                  last_in_slot;
+    logic [BlockWidth-1:0] blocks;
+    logic [PrbWidth:0]     prb_last;
   } intake_t;
 
   // --------------------------------------------------------------------------
@@ -105,7 +105,8 @@ package zm_sched_pkg;
   } eq_track_t;
 
   // Region index of buffer b, symbol s
-  function automatic logic [RegionWidth-1:0] region_of(logic buffer, logic [SymbolWidth-1:0] symbol);
+  function automatic logic [RegionWidth-1:0] region_of(logic buffer,
+                                                       logic [SymbolWidth-1:0] symbol);
     return buffer ? RegionWidth'(NumSymbol) + RegionWidth'(symbol) : RegionWidth'(symbol);
   endfunction
 

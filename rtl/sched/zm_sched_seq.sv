@@ -10,24 +10,24 @@ module zm_sched_seq
     input logic rst_n,
 
     // Next entry to sequence
-    input  logic                                    entry_valid,
-    input  logic [EntryWidth-1:0]                   entry_index,
-    input  logic                                    entry_bound,
-    input  logic                                    entry_buffer,
-    input  logic [PosWidth-1:0]                     entry_count,
-    input  logic [MaxJobPerSlot-1:0][JobWidth-1:0]  entry_list,
-    output logic                                    entry_ready,
-    output logic [EntryWidth-1:0]                   current_entry,
-    input  logic                                    weights_ready,
-    input  logic                                    corrupt,
-    output logic                                    entry_done,
+    input  logic                                   entry_valid,
+    input  logic [   EntryWidth-1:0]               entry_index,
+    input  logic                                   entry_bound,
+    input  logic                                   entry_buffer,
+    input  logic [     PosWidth-1:0]               entry_count,
+    input  logic [MaxJobPerSlot-1:0][JobWidth-1:0] entry_list,
+    output logic                                   entry_ready,
+    output logic [   EntryWidth-1:0]               current_entry,
+    input  logic                                   weights_ready,
+    input  logic                                   corrupt,
+    output logic                                   entry_done,
 
     // Job record copy and job state
-    input logic                                rec_write,
-    input logic [JobWidth-1:0]                 rec_write_job,
-    input job_rec_t                            rec_write_data,
-    input logic [NumJob-1:0]                   job_failed,
-    input logic [NumJob-1:0][7:0]              job_store_exp,
+    input logic                         rec_write,
+    input logic     [JobWidth-1:0]      rec_write_job,
+    input job_rec_t                     rec_write_data,
+    input logic     [  NumJob-1:0]      job_failed,
+    input logic     [  NumJob-1:0][7:0] job_store_exp,
 
     zm_stream_if.source mf_req,
     zm_stream_if.sink   mf_done,
@@ -35,18 +35,18 @@ module zm_sched_seq
     zm_stream_if.sink   eq_done,
 
     // Slot store regions
-    input  logic                             bind_valid,
-    input  logic                             bind_buffer,
-    input  logic                             symbol_done_valid,
-    input  zm_ingest_pkg::region_t           symbol_done,
-    output logic                             release_valid,
-    output zm_ingest_pkg::region_t           release_region,
+    input  logic                   bind_valid,
+    input  logic                   bind_buffer,
+    input  logic                   symbol_done_valid,
+    input  zm_ingest_pkg::region_t symbol_done,
+    output logic                   release_valid,
+    output zm_ingest_pkg::region_t release_region,
 
     // First command of a job, for the tag map
-    output logic                             map_valid,
-    output logic [TagWidth-1:0]              map_tag,
-    output logic [JobWidth-1:0]              map_job,
-    output logic                             busy
+    output logic                map_valid,
+    output logic [TagWidth-1:0] map_tag,
+    output logic [JobWidth-1:0] map_job,
+    output logic                busy
 );
 
   typedef enum logic [2:0] {
@@ -57,46 +57,46 @@ module zm_sched_seq
     ST_DECIDE
   } state_e;
 
-  localparam int unsigned CmdWidth    = $bits(cmd_entry_t);
-  localparam int unsigned TrackWidth  = $bits(eq_track_t);
+  localparam int unsigned CmdWidth = $bits(cmd_entry_t);
+  localparam int unsigned TrackWidth = $bits(eq_track_t);
   localparam int unsigned CreditWidth = $clog2(CmdDepth + 1);
 
-  state_e                                state;
-  logic                                  bound_q;
-  logic                                  buffer_q;
-  logic [PosWidth-1:0]                   count_q;
-  logic [MaxJobPerSlot-1:0][JobWidth-1:0] list_q;
-  logic [PosWidth-1:0]                   position;
-  logic [SymbolWidth-1:0]                symbol;
-  logic [JobWidth-1:0]                   job;
-  logic                                  use_mf;
-  logic [RegionWidth-1:0]                symbol_region;
+  state_e                                       state;
+  logic                                         bound_q;
+  logic                                         buffer_q;
+  logic       [     PosWidth-1:0]               count_q;
+  logic       [MaxJobPerSlot-1:0][JobWidth-1:0] list_q;
+  logic       [     PosWidth-1:0]               position;
+  logic       [  SymbolWidth-1:0]               symbol;
+  logic       [     JobWidth-1:0]               job;
+  logic                                         use_mf;
+  logic       [  RegionWidth-1:0]               symbol_region;
 
-  logic [NumRegion-1:0]                  arrived;
-  logic [NumRegion-1:0]                  sequenced;
-  logic [NumRegion-1:0][4:0]             pending;
+  logic       [    NumRegion-1:0]               arrived;
+  logic       [    NumRegion-1:0]               sequenced;
+  logic       [    NumRegion-1:0][         4:0] pending;
 
-  job_rec_t                              rec;
-  logic [JobRecWidth-1:0]                rec_bits;
-  logic                                  active;
-  logic                                  push;
-  logic                                  push_room;
-  cmd_entry_t                            push_entry;
+  job_rec_t                                     rec;
+  logic       [  JobRecWidth-1:0]               rec_bits;
+  logic                                         active;
+  logic                                         push;
+  logic                                         push_room;
+  cmd_entry_t                                   push_entry;
 
-  logic                                  head_valid;
-  cmd_entry_t                            head;
-  logic [CmdWidth-1:0]                   head_bits;
-  logic                                  head_go;
-  logic [CreditWidth-1:0]                mf_credit;
-  logic                                  track_room;
-  logic                                  track_valid;
-  eq_track_t                             track_head;
-  logic [TrackWidth-1:0]                 track_bits;
-  eq_track_t                             track_push;
-  logic                                  cmd_fire;
-  logic                                  eq_counted;
-  logic                                  mf_done_fire;
-  logic                                  eq_done_fire;
+  logic                                         head_valid;
+  cmd_entry_t                                   head;
+  logic       [     CmdWidth-1:0]               head_bits;
+  logic                                         head_go;
+  logic       [  CreditWidth-1:0]               mf_credit;
+  logic                                         track_room;
+  logic                                         track_valid;
+  eq_track_t                                    track_head;
+  logic       [   TrackWidth-1:0]               track_bits;
+  eq_track_t                                    track_push;
+  logic                                         cmd_fire;
+  logic                                         eq_counted;
+  logic                                         mf_done_fire;
+  logic                                         eq_done_fire;
 
   assign symbol_region = region_of(buffer_q, symbol);
 
@@ -122,9 +122,9 @@ module zm_sched_seq
   // --------------------------------------------------------------------------
   // Symbol by symbol over the entry's jobs
   // --------------------------------------------------------------------------
-  assign entry_ready   = rst_n && state == ST_IDLE;
-  assign active        = rec.symbol_mask[symbol];
-  assign push          = state == ST_DECIDE && active && push_room && (!use_mf || mf_req.ready);
+  assign entry_ready = rst_n && state == ST_IDLE;
+  assign active = rec.symbol_mask[symbol];
+  assign push = state == ST_DECIDE && active && push_room && (!use_mf || mf_req.ready);
   assign entry_done    = state == ST_STEP && position == count_q &&
                          symbol == SymbolWidth'(NumSymbol - 1);
 
@@ -181,20 +181,20 @@ module zm_sched_seq
   // Requests into the command queue
   // --------------------------------------------------------------------------
   always_comb begin
-    push_entry.wait_mf         = use_mf;
-    push_entry.job             = job;
-    push_entry.cmd.tag         = rec.tag;
-    push_entry.cmd.buffer      = buffer_q;
-    push_entry.cmd.symbol      = symbol;
-    push_entry.cmd.pass        = 2'd0;
-    push_entry.cmd.final_pass  = 1'b1;
-    push_entry.cmd.erasure     = !use_mf;
-    push_entry.cmd.waveform    = rec.waveform;
-    push_entry.cmd.num_layers  = rec.num_layers;
-    push_entry.cmd.granule     = rec.granule;
-    push_entry.cmd.prb_start   = rec.prb_start;
-    push_entry.cmd.prb_count   = rec.prb_count;
-    push_entry.cmd.modulation  = rec.modulation;
+    push_entry.wait_mf        = use_mf;
+    push_entry.job            = job;
+    push_entry.cmd.tag        = rec.tag;
+    push_entry.cmd.buffer     = buffer_q;
+    push_entry.cmd.symbol     = symbol;
+    push_entry.cmd.pass       = 2'd0;
+    push_entry.cmd.final_pass = 1'b1;
+    push_entry.cmd.erasure    = !use_mf;
+    push_entry.cmd.waveform   = rec.waveform;
+    push_entry.cmd.num_layers = rec.num_layers;
+    push_entry.cmd.granule    = rec.granule;
+    push_entry.cmd.prb_start  = rec.prb_start;
+    push_entry.cmd.prb_count  = rec.prb_count;
+    push_entry.cmd.modulation = rec.modulation;
   end
 
   assign mf_req.valid               = state == ST_DECIDE && active && use_mf && push_room;
@@ -208,9 +208,9 @@ module zm_sched_seq
   assign mf_req.data.buffer         = buffer_q;
   assign mf_req.data.job_tag        = rec.tag;
 
-  assign map_valid = push;
-  assign map_tag   = rec.tag;
-  assign map_job   = job;
+  assign map_valid                  = push;
+  assign map_tag                    = rec.tag;
+  assign map_job                    = job;
 
   zm_fifo #(
       .WIDTH(CmdWidth),
@@ -256,7 +256,7 @@ module zm_sched_seq
     end
   end
 
-  assign eq_cmd.last = 1'b1;
+  assign eq_cmd.last   = 1'b1;
 
   assign mf_done_fire  = mf_done.valid && mf_done.ready;
   assign mf_done.ready = rst_n;
@@ -265,8 +265,7 @@ module zm_sched_seq
     if (!rst_n) begin
       mf_credit <= '0;
     end else begin
-      mf_credit <= mf_credit + CreditWidth'(mf_done_fire) -
-                   CreditWidth'(head_go && head.wait_mf);
+      mf_credit <= mf_credit + CreditWidth'(mf_done_fire) - CreditWidth'(head_go && head.wait_mf);
     end
   end
 
@@ -303,8 +302,8 @@ module zm_sched_seq
       pending <= '0;
     end else begin
       for (int r = 0; r < NumRegion; r++) begin
-        pending[r] <= pending[r] + 5'(push && use_mf && symbol_region == RegionWidth'(r)) -
-                      5'(eq_done_fire && track_head.counted && track_head.region == RegionWidth'(r));
+        pending[r] <= pending[r] + 5'(push && use_mf && symbol_region == RegionWidth'(r)) - 5'(
+            eq_done_fire && track_head.counted && track_head.region == RegionWidth'(r));
       end
     end
   end
@@ -333,7 +332,8 @@ module zm_sched_seq
       release_valid <= 1'b0;
     end else begin
       if (bind_valid) begin
-        for (int s = 0; s < NumSymbol; s++) sequenced[region_of(bind_buffer, SymbolWidth'(s))] <= 1'b0;
+        for (int s = 0; s < NumSymbol; s++)
+        sequenced[region_of(bind_buffer, SymbolWidth'(s))] <= 1'b0;
       end
       if (state == ST_STEP && position == count_q && bound_q) sequenced[symbol_region] <= 1'b1;
       if (symbol_done_valid) arrived[region_of(symbol_done.buffer, symbol_done.symbol)] <= 1'b1;
@@ -357,6 +357,7 @@ module zm_sched_seq
 
   logic unused_fields;
   assign unused_fields = ^{rec.empty, rec.slot_num, rec.inv_mode, rec.passes, rec.neumann_factors,
-                           rec.chan_exp, rec.chan_addr, rec.noise_addr, mf_done.data, mf_done.last, eq_done.data, eq_done.last};
+                           rec.chan_exp, rec.chan_addr, rec.noise_addr, mf_done.data,
+                           mf_done.last, eq_done.data, eq_done.last};
 
 endmodule

@@ -20,9 +20,9 @@ module zm_sched_tables
     output logic                offer_ready,
 
     // Job record copy
-    input logic                   rec_write,
-    input logic [JobWidth-1:0]    rec_write_job,
-    input job_rec_t               rec_write_data,
+    input logic                    rec_write,
+    input logic     [JobWidth-1:0] rec_write_job,
+    input job_rec_t                rec_write_data,
 
     zm_stream_if.source noise_req,
     zm_stream_if.sink   noise_data,
@@ -39,9 +39,9 @@ module zm_sched_tables
 );
 
   localparam int unsigned NoiseBeats = NUM_ANT / AntPerBeat;
-  localparam int unsigned AntShift   = $clog2(NUM_ANT);
-  localparam int unsigned FwdWidth   = JobWidth + BeatCntWidth;
-  localparam int unsigned FwdDepth   = 4;
+  localparam int unsigned AntShift = $clog2(NUM_ANT);
+  localparam int unsigned FwdWidth = JobWidth + BeatCntWidth;
+  localparam int unsigned FwdDepth = 4;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -51,38 +51,38 @@ module zm_sched_tables
     ST_CHAN
   } state_e;
 
-  state_e                     state;
-  logic [JobWidth-1:0]        job_q;
-  logic                       buffer_q;
-  job_rec_t                   rec;
-  logic [GranuleWidth-1:0]    read_granules;
-  logic [GranuleWidth-1:0]    granules;
-  logic [GranuleWidth-1:0]    first_granule;
-  logic [BeatCntWidth-1:0]    chan_beats;
-  logic [BeatCntWidth-1:0]    remaining;
-  logic [AxiAddrWidth-1:0]    chan_addr;
-  logic                       gram_sent;
-  logic                       noise_sent;
-  logic [8:0]                 request_beats;
+  state_e                      state;
+  logic     [    JobWidth-1:0] job_q;
+  logic                        buffer_q;
+  job_rec_t                    rec;
+  logic     [GranuleWidth-1:0] read_granules;
+  logic     [GranuleWidth-1:0] granules;
+  logic     [GranuleWidth-1:0] first_granule;
+  logic     [BeatCntWidth-1:0] chan_beats;
+  logic     [BeatCntWidth-1:0] remaining;
+  logic     [AxiAddrWidth-1:0] chan_addr;
+  logic                        gram_sent;
+  logic                        noise_sent;
+  logic     [             8:0] request_beats;
 
-  logic                       start_valid;
-  logic                       fwd_push;
-  logic                       fwd_room;
-  logic                       fwd_valid;
-  logic [FwdWidth-1:0]        fwd_data;
-  logic                       fwd_pop;
-  logic [JobWidth-1:0]        fwd_job;
-  logic [BeatCntWidth-1:0]    fwd_beats;
-  logic                       noise_phase;
-  logic [BeatCntWidth-1:0]    beat_count;
-  logic                       error_seen;
-  logic                       row_fire;
-  logic                       row_error;
+  logic                        start_valid;
+  logic                        fwd_push;
+  logic                        fwd_room;
+  logic                        fwd_valid;
+  logic     [    FwdWidth-1:0] fwd_data;
+  logic                        fwd_pop;
+  logic     [    JobWidth-1:0] fwd_job;
+  logic     [BeatCntWidth-1:0] fwd_beats;
+  logic                        noise_phase;
+  logic     [BeatCntWidth-1:0] beat_count;
+  logic                        error_seen;
+  logic                        row_fire;
+  logic                        row_error;
 
   // --------------------------------------------------------------------------
   // Job record copy
   // --------------------------------------------------------------------------
-  logic [JobRecWidth-1:0] rec_bits;
+  logic     [ JobRecWidth-1:0] rec_bits;
 
   zm_ram_1r1w #(
       .DEPTH(NumJob),
@@ -178,8 +178,8 @@ module zm_sched_tables
     weight_job.data.layer_scale = '{default: UnitScale};
   end
 
-  assign weight_job.valid = state == ST_ANNOUNCE && fwd_room;
-  assign weight_job.last  = 1'b1;
+  assign weight_job.valid            = state == ST_ANNOUNCE && fwd_room;
+  assign weight_job.last             = 1'b1;
 
   assign gram_req.valid              = state == ST_GRAM && !gram_sent;
   assign gram_req.last               = 1'b1;
@@ -190,23 +190,23 @@ module zm_sched_tables
   assign gram_req.data.buffer        = buffer_q;
   assign gram_req.data.job_tag       = rec.tag;
 
-  assign noise_req.valid      = state == ST_GRAM && !noise_sent;
-  assign noise_req.last       = 1'b1;
-  assign noise_req.data.addr  = rec.noise_addr;
-  assign noise_req.data.beats = 8'(NoiseBeats);
-  assign noise_req.data.tag   = rec.tag;
+  assign noise_req.valid             = state == ST_GRAM && !noise_sent;
+  assign noise_req.last              = 1'b1;
+  assign noise_req.data.addr         = rec.noise_addr;
+  assign noise_req.data.beats        = 8'(NoiseBeats);
+  assign noise_req.data.tag          = rec.tag;
 
-  assign chan_req.valid      = state == ST_CHAN;
-  assign chan_req.last       = 1'b1;
-  assign chan_req.data.addr  = chan_addr;
-  assign chan_req.data.beats = request_beats[7:0];
-  assign chan_req.data.tag   = rec.tag;
+  assign chan_req.valid              = state == ST_CHAN;
+  assign chan_req.last               = 1'b1;
+  assign chan_req.data.addr          = chan_addr;
+  assign chan_req.data.beats         = request_beats[7:0];
+  assign chan_req.data.tag           = rec.tag;
 
   // --------------------------------------------------------------------------
   // Row stream, one job after the other
   // --------------------------------------------------------------------------
-  assign start_valid = weight_job.valid && weight_job.ready;
-  assign fwd_push    = start_valid;
+  assign start_valid                 = weight_job.valid && weight_job.ready;
+  assign fwd_push                    = start_valid;
 
   zm_fifo #(
       .WIDTH(FwdWidth),
@@ -226,14 +226,14 @@ module zm_sched_tables
   assign {fwd_job, fwd_beats} = fwd_data;
 
   assign gram_rows.valid = fwd_valid && (noise_phase ? noise_data.valid : chan_data.valid);
-  assign gram_rows.data  = noise_phase ? noise_data.data : chan_data.data;
-  assign gram_rows.last  = !noise_phase && beat_count == fwd_beats - 1'b1;
+  assign gram_rows.data = noise_phase ? noise_data.data : chan_data.data;
+  assign gram_rows.last = !noise_phase && beat_count == fwd_beats - 1'b1;
   assign noise_data.ready = rst_n && fwd_valid && noise_phase && gram_rows.ready;
-  assign chan_data.ready  = rst_n && fwd_valid && !noise_phase && gram_rows.ready;
+  assign chan_data.ready = rst_n && fwd_valid && !noise_phase && gram_rows.ready;
 
-  assign row_fire  = gram_rows.valid && gram_rows.ready;
+  assign row_fire = gram_rows.valid && gram_rows.ready;
   assign row_error = gram_rows.data.error;
-  assign fwd_pop   = row_fire && gram_rows.last;
+  assign fwd_pop = row_fire && gram_rows.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
