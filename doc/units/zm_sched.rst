@@ -82,8 +82,9 @@ ports are listed below.
 
 Every other port is a ``zm_stream_if`` modport, listed below. Types without a
 package name are in ``zm_pkg``. ``last`` is ignored on every sink except
-``llr_in``, and every source sets ``last`` on each beat except ``gram_rows`` and
-``llr_out``, which carry it through.
+``llr_in``. Every source sets ``last`` on each beat, except ``gram_rows``, which
+sets it on the last channel row of a job, and ``llr_out``, which carries it
+through.
 
 .. table:: Stream ports
 
@@ -126,8 +127,8 @@ zm_dfe answers every ``eq_cmd``, erasure commands included, with one
 A descriptor is taken from ``ul_desc`` in every cycle in which the intake
 register is free. The checks of the Interface Specification, section 9.3,
 are made in two stages. The first stage compares the descriptor with every
-queued job and slot entry. The second stage compares it with the job that
-entered the queue in the cycle before and decides. One descriptor is decided
+queued job. The second stage compares it with the job that entered the queue
+in the cycle before, looks up its slot entry and decides. One descriptor is decided
 per cycle. The checks and their order are given below.
 
 .. table:: Slot-level checks, made after the field checks of zm_dma_regs
@@ -288,9 +289,10 @@ set. A LOST entry never waits, so its jobs' erasures follow at once.
 ------------------
 
 Region (b, s) is released to zm_ingest once its ``symbol_done`` has arrived,
-the sequencer has finished symbol s of the entry bound to b, and every
-``mf_req`` and non-erasure ``eq_cmd`` of that region has its ``mf_done`` and
-``eq_done``. A region that was never written is not released, because
+the sequencer has finished symbol s of the entry bound to b, and no reader is
+counted on it. A reader is counted from the push of an ``mf_req`` until the
+``eq_done`` of the command that follows it, so the cycles between the
+``mf_done`` and the command never look like a free region. A region that was never written is not released, because
 zm_ingest still holds it as released. A region is therefore released once
 per slot and never while a reader may still use it.
 
@@ -341,15 +343,18 @@ record has been handed on. An aborted job goes on as in section 5.2, so its
 blocks already in flight finish and the rest follow as erasures. A QUEUED
 entry whose jobs have all failed becomes LOST.
 
-On the rising edge of ``flush_req`` every job is aborted and every QUEUED
-entry becomes LOST. Slot starts are dropped while ``flush_req`` is high. When
-every job has its record handed on, ``flush_done`` pulses once. A job's table
+On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
+every QUEUED entry becomes LOST, a job that enters the queue is aborted at
+once, slot starts are dropped and the sequencer no longer waits for
+``symbol_done``. When every job has its record handed on, ``flush_done``
+pulses once. A job's table
 work is not waited for, because zm_dma_regs issues reads that were still in
 its splitters only after the flush.
 
 ``slot_cycles`` is loaded with the cycles from the ``SLOT_ACCEPTED`` event to
 the ``symbol_done`` of symbol 13 of the same buffer. ``sched_idle`` is high
-when no job is queued and no record is waiting.
+when no job is queued, no record is waiting and no table read or command is in
+progress.
 
 8. Verification
 ===============
