@@ -412,8 +412,10 @@ The following is not built or not verified. The feedback passes, the Gram
 spill and the Delta fields are absent, as section 1 states. The unit has not
 been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only with
 the task models of the testbench. A reset in the middle of traffic and tag reuse
-across consecutive slots are not tested. The unit has not been
-synthesized, so its timing at 491.52 MHz is not known. The wide per-job
+across consecutive slots are not tested. Granule-12 jobs need zm_gram and
+zm_mf to use the same 4-subcarrier granule index as the Gram request, while
+their present documents count granule-12 channel store words in units of 12
+subcarriers. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide per-job
 searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline
 stage.
