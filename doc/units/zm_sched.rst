@@ -372,7 +372,7 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All eleven pass with seeds 1, 2, 3 and 5.
+``sched_large_basic``. All twelve pass with seeds 1, 2, 3 and 5.
 
 .. table:: Tests
 
@@ -399,6 +399,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
    sched_job_count     A 33rd and 34th job of one slot rejected
    sched_out_of_order  Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
                        while both buffers belong to the later slots, then missing
+   sched_reset         Reset in mid-slot with commands in flight, every port quiet from the
+                       second reset cycle, then two new slots with a reused tag
    ==================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
@@ -411,8 +413,8 @@ builds, linted through the testbench because the unit is not yet placed in
 The following is not built or not verified. The feedback passes, the Gram
 spill and the Delta fields are absent, as section 1 states. The unit has not
 been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only with
-the task models of the testbench. A reset in the middle of traffic and tag reuse
-across consecutive slots are not tested. Granule-12 jobs need zm_gram and
+the task models of the testbench. Tag reuse across consecutive slots is not
+tested. Granule-12 jobs need zm_gram and
 zm_mf to use the same 4-subcarrier granule index as the Gram request, while
 their present documents count granule-12 channel store words in units of 12
 subcarriers. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide per-job

@@ -236,6 +236,7 @@ module tb_sched
         ul_desc.valid <= 1'b1;
         ul_desc.data  <= desc_queue.pop_front();
       end
+      if (!rst_n) ul_desc.valid <= 1'b0;
     end
   end
 
@@ -291,6 +292,10 @@ module tb_sched
       if ((!chan_data.valid || chan_data.ready) && chan_beats.size() != 0 && chance(80)) begin
         chan_data.valid <= 1'b1;
         chan_data.data  <= chan_beats.pop_front();
+      end
+      if (!rst_n) begin
+        noise_data.valid <= 1'b0;
+        chan_data.valid  <= 1'b0;
       end
     end
   end
@@ -398,6 +403,10 @@ module tb_sched
       if ((!weight_stats.valid || weight_stats.ready) && stats_queue.size() != 0 && chance(20)) begin
         weight_stats.valid <= 1'b1;
         weight_stats.data  <= stats_queue.pop_front();
+      end
+      if (!rst_n) begin
+        gram_done.valid    <= 1'b0;
+        weight_stats.valid <= 1'b0;
       end
     end
   end
@@ -512,6 +521,7 @@ module tb_sched
         end
       end
       mf_req.ready <= rst_n && chance(60);
+      if (!rst_n) mf_done.valid <= 1'b0;
     end
   end
 
@@ -576,6 +586,7 @@ module tb_sched
         eq_done.data.pass   <= command.pass;
       end
       eq_cmd.ready <= rst_n && chance(50);
+      if (!rst_n) eq_done.valid <= 1'b0;
     end
   end
 
@@ -593,6 +604,7 @@ module tb_sched
         llr_in.data  <= llr_queue.pop_front();
         llr_in.last  <= llr_last_queue.pop_front();
       end
+      if (!rst_n) llr_in.valid <= 1'b0;
     end
   end
 
@@ -895,6 +907,73 @@ module tb_sched
     if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
   endtask
 
+  // Reset in the middle of traffic: the models forget everything in flight
+  task automatic reset_engine();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    desc_queue.delete();
+    noise_beats.delete();
+    chan_beats.delete();
+    gram_jobs.delete();
+    weight_jobs.delete();
+    stats_queue.delete();
+    store_queue.delete();
+    mf_queue.delete();
+    eq_done_queue.delete();
+    llr_queue.delete();
+    llr_last_queue.delete();
+    row_count = 0;
+    expected.delete();
+    records.delete();
+    blocks.delete();
+    next_symbol.delete();
+    next_layer.delete();
+    erasing.delete();
+    for (int r = 0; r < NumSlotBuf * NumSymbol; r++) begin
+      released[r] = 1'b1;
+      written[r]  = 1'b0;
+      readers[r]  = 0;
+    end
+    slot_query.valid  <= 1'b0;
+    slot_answer.ready <= 1'b0;
+    symbol_done_valid <= 1'b0;
+    slot_event_valid  <= 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      if (ul_desc.ready || cpl.valid || noise_req.valid || chan_req.valid || gram_req.valid ||
+          gram_rows.valid || weight_job.valid || slot_answer.valid || slot_query.ready ||
+          mf_req.valid || eq_cmd.valid || llr_out.valid || llr_in.ready || release_valid ||
+          flush_done) begin
+        fail("port active in reset");
+      end
+    end
+    record_count    = 0;
+    job_done_events = 0;
+    drops           = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic scenario_reset();
+    add_job(80, 100, 0, 4, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(81, 100, 4, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(82, 101, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    fork
+      send_slot(100);
+      repeat (250) @(posedge clk);
+    join_any
+    disable fork;
+    reset_engine();
+    add_job(80, 110, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(83, 110, 2, 3, 2, 14'h3f0f, 1'b1, ST_OK, ST_OK);
+    add_empty(84, 111, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(110);
+    send_slot(111);
+    wait_records();
+  endtask
+
   task automatic scenario_job_count();
     for (int j = 0; j < 32; j++) add_job(100 + j, 90, 2 * j, 2, 1, 14'h0003, 1'b0, ST_OK, ST_OK);
     add_job(140, 90, 100, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_JOB_COUNT);
@@ -944,6 +1023,7 @@ module tb_sched
       "queue_full": scenario_queue_full();
       "job_count": scenario_job_count();
       "out_of_order": scenario_out_of_order();
+      "reset": scenario_reset();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
