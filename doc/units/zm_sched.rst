@@ -214,7 +214,9 @@ Gram request are given below.
 
 The noise read is ``NUM_ANT``/16 beats at ``noise_addr``. The channel table is
 ``num_granules`` x ``NUM_ANT`` beats from ``chan_addr``, requested in reads of
-256 beats and a final shorter one. zm_dma_regs cuts them into bursts.
+256 beats and a final shorter one, at most one every second cycle because
+the address advances in two steps (low 32 bits, then the carry). zm_dma_regs
+cuts them into bursts.
 Once a Gram request has been sent, all its reads are sent, even for a job that
 is aborted meanwhile, because zm_gram waits for every row of a request.
 
@@ -372,36 +374,37 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All twelve pass with seeds 1, 2, 3 and 5.
+``sched_large_basic``. All thirteen pass with seeds 1, 2, 3 and 5.
 
 .. table:: Tests
 
-   ==================  ==========================================================================
-   Test                Contents
-   ==================  ==========================================================================
-   sched_basic         Three slots, jobs with cleared symbols and with every layer, an
-                       empty-slot descriptor, a slot with no job (dropped), table rows, Gram
-                       request fields, command fields, records and block order checked
-   sched_large_basic   As sched_basic in the large build
-   sched_reject        Field status passed through, overlap, second last-in-slot (also for a
-                       descriptor that arrives after its slot), an older slot, a duplicate tag
-   sched_missing       A slot that never arrives before a newer one, a repeated slot number,
-                       a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``)
-   sched_corrupt       A slot marked corrupt after five symbols, then a good slot
-   sched_axi_error     A channel table with a read error (erasures with ``error``,
-                       ``AXI_ERROR``) beside two good jobs
-   sched_abort         Abort of one tag in mid-slot, the same abort again, abort of all
-                       before two slots arrive (their slots are dropped)
-   sched_flush         Flush in mid-slot with queued jobs and an empty-slot descriptor, one
-                       ``flush_done`` after every record, a job after the flush
-   sched_queue_full    128 descriptors of four slots, ring intake stopped at 98, every
-                       job completed once the slots arrive
-   sched_job_count     A 33rd and 34th job of one slot rejected
-   sched_out_of_order  Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
-                       while both buffers belong to the later slots, then missing
-   sched_reset         Reset in mid-slot with commands in flight, every port quiet from the
-                       second reset cycle, then two new slots with a reused tag
-   ==================  ==========================================================================
+   ===================  ==========================================================================
+   Test                 Contents
+   ===================  ==========================================================================
+   sched_basic          Three slots, jobs with cleared symbols and with every layer, an
+                        empty-slot descriptor, a slot with no job (dropped), table rows, Gram
+                        request fields, command fields, records and block order checked
+   sched_large_basic    As sched_basic in the large build
+   sched_reject         Field status passed through, overlap, second last-in-slot (also for a
+                        descriptor that arrives after its slot), an older slot, a duplicate tag
+   sched_missing        A slot that never arrives before a newer one, a repeated slot number,
+                        a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``)
+   sched_corrupt        A slot marked corrupt after five symbols, then a good slot
+   sched_axi_error      A channel table with a read error (erasures with ``error``,
+                        ``AXI_ERROR``) beside two good jobs
+   sched_abort          Abort of one tag in mid-slot, the same abort again, abort of all
+                        before two slots arrive (their slots are dropped)
+   sched_flush          Flush in mid-slot with queued jobs and an empty-slot descriptor, one
+                        ``flush_done`` after every record, a job after the flush
+   sched_queue_full     128 descriptors of four slots, ring intake stopped at 98, every
+                        job completed once the slots arrive
+   sched_job_count      A 33rd and 34th job of one slot rejected
+   sched_out_of_order   Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
+                        while both buffers belong to the later slots, then missing
+   sched_address_carry  A channel table that crosses a carry out of the low 32 address bits
+   sched_reset          Reset in mid-slot with commands in flight, every port quiet from the
+                        second reset cycle, then two new slots with a reused tag
+   ===================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
 builds, linted through the testbench because the unit is not yet placed in
@@ -412,12 +415,12 @@ builds, linted through the testbench because the unit is not yet placed in
 
 The following is not built or not verified. The feedback passes, the Gram
 spill and the Delta fields are absent, as section 1 states. The unit has not
-been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only with
-the task models of the testbench. Tag reuse across consecutive slots is not
-tested. Granule-12 jobs need zm_gram and
-zm_mf to use the same 4-subcarrier granule index as the Gram request, while
-their present documents count granule-12 channel store words in units of 12
-subcarriers. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide per-job
-searches (done and free job, weights ready per entry) are single-level
+been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only
+with the task models of the testbench. Tag reuse across consecutive slots is
+not tested. Granule-12 jobs need zm_gram and zm_mf to use the same
+4-subcarrier granule index as the Gram request, while their present documents
+count granule-12 channel store words in units of 12 subcarriers. The unit has
+not been synthesized, so its timing at 491.52 MHz is not known. The wide per-
+job searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline
 stage.

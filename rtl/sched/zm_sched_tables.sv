@@ -61,6 +61,8 @@ module zm_sched_tables
   logic     [BeatCntWidth-1:0] chan_beats;
   logic     [BeatCntWidth-1:0] remaining;
   logic     [AxiAddrWidth-1:0] chan_addr;
+  logic                        address_carry;
+  logic                        address_wait;
   logic                        gram_sent;
   logic                        noise_sent;
   logic     [             8:0] request_beats;
@@ -150,11 +152,25 @@ module zm_sched_tables
       chan_beats    <= BeatCntWidth'(read_granules) << AntShift;
     end
     if (state == ST_GRAM) begin
-      remaining <= chan_beats;
-      chan_addr <= rec.chan_addr;
+      remaining     <= chan_beats;
+      chan_addr     <= rec.chan_addr;
+      address_carry <= 1'b0;
     end else if (chan_req.valid && chan_req.ready) begin
-      remaining <= remaining - BeatCntWidth'(request_beats);
-      chan_addr <= chan_addr + (AxiAddrWidth'(request_beats) << 6);
+      remaining                        <= remaining - BeatCntWidth'(request_beats);
+      {address_carry, chan_addr[31:0]} <= {1'b0, chan_addr[31:0]} + (33'(request_beats) << 6);
+    end else if (address_carry) begin
+      chan_addr[63:32] <= chan_addr[63:32] + 1'b1;
+      address_carry    <= 1'b0;
+    end
+  end
+
+  // The address advances in two cycles, low half then carry, so a request
+  // waits one cycle after the one before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address_wait <= 1'b0;
+    end else begin
+      address_wait <= chan_req.valid && chan_req.ready;
     end
   end
 
@@ -196,7 +212,7 @@ module zm_sched_tables
   assign noise_req.data.beats        = 8'(NoiseBeats);
   assign noise_req.data.tag          = rec.tag;
 
-  assign chan_req.valid              = state == ST_CHAN;
+  assign chan_req.valid              = state == ST_CHAN && !address_wait;
   assign chan_req.last               = 1'b1;
   assign chan_req.data.addr          = chan_addr;
   assign chan_req.data.beats         = request_beats[7:0];

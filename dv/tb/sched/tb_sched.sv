@@ -161,6 +161,7 @@ module tb_sched
   // Descriptor source
   // --------------------------------------------------------------------------
   zm_dma_pkg::desc_item_t desc_queue[$];
+  logic [63:0]            chan_base = 64'h1000;
   int unsigned            desc_gap = 30;
 
   function automatic void add_job(input int unsigned tag, input int unsigned slot,
@@ -184,7 +185,7 @@ module tb_sched
     desc.symbol_mask     = mask;
     desc.chan_exp        = 8'(tag);
     for (int l = 0; l < MaxLayer; l++) desc.modulation[4*l+:4] = 4'(2 + 2 * ((tag + l) % 4));
-    desc.chan_addr       = 64'h1000 + 64'(tag) * 64'h10000;
+    desc.chan_addr       = chan_base + 64'(tag) * 64'h10000;
     desc.noise_addr      = 64'h8000_0000 + 64'(tag) * 64'h100;
     item.desc            = desc;
     item.status          = field_status;
@@ -352,7 +353,7 @@ module tb_sched
           automatic int unsigned tag = request.job_tag;
           automatic logic [63:0] addr = row_count < NoiseBeats ?
               64'h8000_0000 + 64'(tag) * 64'h100 + 64'(64 * row_count) :
-              64'h1000 + 64'(tag) * 64'h10000 + 64'(64 * (row_count - NoiseBeats));
+              chan_base + 64'(tag) * 64'h10000 + 64'(64 * (row_count - NoiseBeats));
           if (gram_rows.data.data != {8{addr}}) begin
             fail($sformatf("tag %0d row %0d carries the wrong table data", tag, row_count));
           end
@@ -792,7 +793,7 @@ module tb_sched
   endtask
 
   task automatic scenario_axi_error();
-    error_page = 64'h1000 + 64'(41) * 64'h10000;
+    error_page = chan_base + 64'(41) * 64'h10000;
     add_job(40, 50, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
     add_job(41, 50, 2, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_AXI_ERROR);
     add_job(42, 50, 3, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
@@ -974,6 +975,16 @@ module tb_sched
     wait_records();
   endtask
 
+  // A channel table across a carry out of the low 32 address bits
+  task automatic scenario_address_carry();
+    chan_base = 64'h0000_0001_0000_0000 - 64'h4000 - 64'(91) * 64'h10000;
+    add_job(90, 120, 0, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(91, 120, 1, 12, 2, 14'h0fff, 1'b1, ST_OK, ST_OK);
+    repeat (6000) @(posedge clk);
+    send_slot(120);
+    wait_records();
+  endtask
+
   task automatic scenario_job_count();
     for (int j = 0; j < 32; j++) add_job(100 + j, 90, 2 * j, 2, 1, 14'h0003, 1'b0, ST_OK, ST_OK);
     add_job(140, 90, 100, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_JOB_COUNT);
@@ -1024,6 +1035,7 @@ module tb_sched
       "job_count": scenario_job_count();
       "out_of_order": scenario_out_of_order();
       "reset": scenario_reset();
+      "address_carry": scenario_address_carry();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
