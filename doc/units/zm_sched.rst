@@ -420,7 +420,7 @@ with the task models of the testbench. Tag reuse across consecutive slots is
 not tested. Granule-12 jobs need zm_gram and zm_mf to use the same
 4-subcarrier granule index as the Gram request, while their present documents
 count granule-12 channel store words in units of 12 subcarriers. The unit has
-not been synthesized, so its timing at 491.52 MHz is not known. The wide per-
-job searches (done and free job, weights ready per entry) are single-level
+not been synthesized, so its timing at 491.52 MHz is not known. The wide
+per-job searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline
 stage.
