@@ -28,6 +28,7 @@ The unit is built from the modules below, listed in compile order in
    zm_sched_seq            Slot binding, first-pass sequencing, region release
    zm_sched_out            LLR stream, block counts, completion records
    zm_sched                Unit top level, job state, abort and flush
+   zm_sched_checker        Bound assertions
    ======================  ==================================================================
 
 The present version runs the first pass only. The feedback context is not
@@ -81,8 +82,9 @@ ports are listed below.
 
 Every other port is a ``zm_stream_if`` modport, listed below. Types without a
 package name are in ``zm_pkg``. ``last`` is ignored on every sink except
-``llr_in``, and every source sets ``last`` on each beat except ``gram_rows`` and
-``llr_out``, which carry it through.
+``llr_in``. Every source sets ``last`` on each beat, except ``gram_rows``, which
+sets it on the last channel row of a job, and ``llr_out``, which carries it
+through.
 
 .. table:: Stream ports
 
@@ -125,8 +127,8 @@ zm_dfe answers every ``eq_cmd``, erasure commands included, with one
 A descriptor is taken from ``ul_desc`` in every cycle in which the intake
 register is free. The checks of the Interface Specification, section 9.3,
 are made in two stages. The first stage compares the descriptor with every
-queued job and slot entry. The second stage compares it with the job that
-entered the queue in the cycle before and decides. One descriptor is decided
+queued job. The second stage compares it with the job that entered the queue
+in the cycle before, looks up its slot entry and decides. One descriptor is decided
 per cycle. The checks and their order are given below.
 
 .. table:: Slot-level checks, made after the field checks of zm_dma_regs
@@ -162,7 +164,8 @@ descriptor order and retired in that order. An entry holds the slot number,
 its jobs in queue order (up to 32 indices), the buffer it owns, the
 ``last_in_slot`` flag and its state. While the queue is full, or a descriptor
 needs a new slot entry while all four are in use, ``ul_desc.ready`` is low and
-the ring is not read further.
+the ring is not read further. The two intake registers then still hold one
+descriptor each, so at most 98 descriptors have left the ring.
 
 .. table:: Slot entry states
 
@@ -191,7 +194,8 @@ yet own a buffer is answered once it does.
 
 The table reader takes the jobs of the owned entries in entry order and job
 order. For each job that has not failed it sends, in this order, the
-``weight_job`` beat (``layer_scale`` all 1.0 as 0x8000, pass 0), the
+``weight_job`` beat (``layer_scale`` all 1.0, 16'h8000 in unsigned Q1.15,
+pass 0), the
 ``gram_req`` beat, one noise read and the channel reads. The fields of the
 Gram request are given below.
 
@@ -201,7 +205,7 @@ Gram request are given below.
    Field              Value
    =================  ==================================================================
    ``num_granules``   ``prb_count`` x 3 for granule 4, ``prb_count`` for granule 12
-   ``first_granule``  3 x ``prb_start`` for both granule sizes
+   ``first_granule``  3 x ``prb_start``, the slot's granule index in 4-subcarrier units
    ``chan_exp``       Descriptor ``chan_exp``
    ``num_layers``     Descriptor ``num_layers``
    ``buffer``         Buffer of the job's slot entry
@@ -210,7 +214,9 @@ Gram request are given below.
 
 The noise read is ``NUM_ANT``/16 beats at ``noise_addr``. The channel table is
 ``num_granules`` x ``NUM_ANT`` beats from ``chan_addr``, requested in reads of
-256 beats and a final shorter one. zm_dma_regs cuts them into bursts.
+256 beats and a final shorter one, at most one every second cycle because
+the address advances in two steps (low 32 bits, then the carry). zm_dma_regs
+cuts them into bursts.
 Once a Gram request has been sent, all its reads are sent, even for a job that
 is aborted meanwhile, because zm_gram waits for every row of a request.
 
@@ -242,6 +248,8 @@ is then chosen as below.
    ================================================  ====================================
    A QUEUED entry has the number and owns buffer b   Accept into b, the entry is BOUND
    A QUEUED entry has the number, no buffer yet      Wait until it owns one
+   A QUEUED entry has the number, no buffer, and     Drop
+   both buffers belong to entries of newer slots
    No QUEUED entry has the number, or a flush is     Drop
    in progress
    ================================================  ====================================
@@ -283,9 +291,10 @@ set. A LOST entry never waits, so its jobs' erasures follow at once.
 ------------------
 
 Region (b, s) is released to zm_ingest once its ``symbol_done`` has arrived,
-the sequencer has finished symbol s of the entry bound to b, and every
-``mf_req`` and non-erasure ``eq_cmd`` of that region has its ``mf_done`` and
-``eq_done``. A region that was never written is not released, because
+the sequencer has finished symbol s of the entry bound to b, and no reader is
+counted on it. A reader is counted from the push of an ``mf_req`` until the
+``eq_done`` of the command that follows it, so the cycles between the
+``mf_done`` and the command never look like a free region. A region that was never written is not released, because
 zm_ingest still holds it as released. A region is therefore released once
 per slot and never while a reader may still use it.
 
@@ -336,15 +345,18 @@ record has been handed on. An aborted job goes on as in section 5.2, so its
 blocks already in flight finish and the rest follow as erasures. A QUEUED
 entry whose jobs have all failed becomes LOST.
 
-On the rising edge of ``flush_req`` every job is aborted and every QUEUED
-entry becomes LOST. Slot starts are dropped while ``flush_req`` is high. When
-every job has its record handed on, ``flush_done`` pulses once. A job's table
+On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
+every QUEUED entry becomes LOST, a job that enters the queue is aborted at
+once, slot starts are dropped and the sequencer no longer waits for
+``symbol_done``. When every job has its record handed on, ``flush_done``
+pulses once. A job's table
 work is not waited for, because zm_dma_regs issues reads that were still in
 its splitters only after the flush.
 
 ``slot_cycles`` is loaded with the cycles from the ``SLOT_ACCEPTED`` event to
 the ``symbol_done`` of symbol 13 of the same buffer. ``sched_idle`` is high
-when no job is queued and no record is waiting.
+when no job is queued, no record is waiting and no table read or command is in
+progress.
 
 8. Verification
 ===============
@@ -360,13 +372,55 @@ checker asserts that a region is never released twice without a
 buffer is never owned by two entries, that each job gets at most one record
 and that the stream sources hold their payload.
 
-The tests are listed in ``dv/tb/sched/tests.list``.
+The tests are listed in ``dv/tb/sched/tests.list`` and are run with
+``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
+``sched_large_basic``. All thirteen pass with seeds 1, 2, 3 and 5.
 
 .. table:: Tests
 
-   ==================  ==========================================================================
-   Test                Contents
-   ==================  ==========================================================================
-   sched_basic         Two slots of three jobs, one with a cleared symbol, one empty-slot
-                       descriptor, records and block counts checked
-   ==================  ==========================================================================
+   ===================  ==========================================================================
+   Test                 Contents
+   ===================  ==========================================================================
+   sched_basic          Three slots, jobs with cleared symbols and with every layer, an
+                        empty-slot descriptor, a slot with no job (dropped), table rows, Gram
+                        request fields, command fields, records and block order checked
+   sched_large_basic    As sched_basic in the large build
+   sched_reject         Field status passed through, overlap, second last-in-slot (also for a
+                        descriptor that arrives after its slot), an older slot, a duplicate tag
+   sched_missing        A slot that never arrives before a newer one, a repeated slot number,
+                        a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``)
+   sched_corrupt        A slot marked corrupt after five symbols, then a good slot
+   sched_axi_error      A channel table with a read error (erasures with ``error``,
+                        ``AXI_ERROR``) beside two good jobs
+   sched_abort          Abort of one tag in mid-slot, the same abort again, abort of all
+                        before two slots arrive (their slots are dropped)
+   sched_flush          Flush in mid-slot with queued jobs and an empty-slot descriptor, one
+                        ``flush_done`` after every record, a job after the flush
+   sched_queue_full     128 descriptors of four slots, ring intake stopped at 98, every
+                        job completed once the slots arrive
+   sched_job_count      A 33rd and 34th job of one slot rejected
+   sched_out_of_order   Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
+                        while both buffers belong to the later slots, then missing
+   sched_address_carry  A channel table that crosses a carry out of the low 32 address bits
+   sched_reset          Reset in mid-slot with commands in flight, every port quiet from the
+                        second reset cycle, then two new slots with a reused tag
+   ===================  ==========================================================================
+
+Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
+builds, linted through the testbench because the unit is not yet placed in
+``zm_top``.
+
+9. Limits of this version
+=========================
+
+The following is not built or not verified. The feedback passes, the Gram
+spill and the Delta fields are absent, as section 1 states. The unit has not
+been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only
+with the task models of the testbench. Tag reuse across consecutive slots is
+not tested. Granule-12 jobs need zm_gram and zm_mf to use the same
+4-subcarrier granule index as the Gram request, while their present documents
+count granule-12 channel store words in units of 12 subcarriers. The unit has
+not been synthesized, so its timing at 491.52 MHz is not known. The wide
+per-job searches (done and free job, weights ready per entry) are single-level
+priority encoders and OR reductions over 96 flops that may need a pipeline
+stage.

@@ -161,6 +161,7 @@ module tb_sched
   // Descriptor source
   // --------------------------------------------------------------------------
   zm_dma_pkg::desc_item_t desc_queue[$];
+  logic [63:0]            chan_base = 64'h1000;
   int unsigned            desc_gap = 30;
 
   function automatic void add_job(input int unsigned tag, input int unsigned slot,
@@ -184,7 +185,7 @@ module tb_sched
     desc.symbol_mask     = mask;
     desc.chan_exp        = 8'(tag);
     for (int l = 0; l < MaxLayer; l++) desc.modulation[4*l+:4] = 4'(2 + 2 * ((tag + l) % 4));
-    desc.chan_addr       = 64'h1000 + 64'(tag) * 64'h10000;
+    desc.chan_addr       = chan_base + 64'(tag) * 64'h10000;
     desc.noise_addr      = 64'h8000_0000 + 64'(tag) * 64'h100;
     item.desc            = desc;
     item.status          = field_status;
@@ -236,6 +237,7 @@ module tb_sched
         ul_desc.valid <= 1'b1;
         ul_desc.data  <= desc_queue.pop_front();
       end
+      if (!rst_n) ul_desc.valid <= 1'b0;
     end
   end
 
@@ -292,6 +294,10 @@ module tb_sched
         chan_data.valid <= 1'b1;
         chan_data.data  <= chan_beats.pop_front();
       end
+      if (!rst_n) begin
+        noise_data.valid <= 1'b0;
+        chan_data.valid  <= 1'b0;
+      end
     end
   end
 
@@ -318,10 +324,24 @@ module tb_sched
     row_count        = 0;
     forever begin
       @(posedge clk);
-      if (weight_job.valid && weight_job.ready) weight_jobs.push_back(weight_job.data);
+      if (weight_job.valid && weight_job.ready) begin
+        if (weight_job.data.layer_scale != {MaxLayer{16'h8000}} || weight_job.data.pass != 0) begin
+          fail($sformatf("tag %0d weight job scale or pass", weight_job.data.tag));
+        end
+        weight_jobs.push_back(weight_job.data);
+      end
       if (gram_req.valid && gram_req.ready) begin
         if (weight_jobs.size() == 0 || weight_jobs[$].tag != gram_req.data.job_tag) begin
           fail($sformatf("gram request of tag %0d without its weight job", gram_req.data.job_tag));
+        end
+        if (gram_req.data.first_granule != 10'(3 * weight_jobs[$].prb_start)) begin
+          fail($sformatf("tag %0d first granule %0d", gram_req.data.job_tag,
+                         gram_req.data.first_granule));
+        end
+        if (gram_req.data.num_granules != 10'(weight_jobs[$].granule == 4 ?
+                                               3 * weight_jobs[$].prb_count :
+                                               weight_jobs[$].prb_count)) begin
+          fail($sformatf("tag %0d granule count", gram_req.data.job_tag));
         end
         gram_jobs.push_back(gram_req.data);
       end
@@ -333,7 +353,7 @@ module tb_sched
           automatic int unsigned tag = request.job_tag;
           automatic logic [63:0] addr = row_count < NoiseBeats ?
               64'h8000_0000 + 64'(tag) * 64'h100 + 64'(64 * row_count) :
-              64'h1000 + 64'(tag) * 64'h10000 + 64'(64 * (row_count - NoiseBeats));
+              chan_base + 64'(tag) * 64'h10000 + 64'(64 * (row_count - NoiseBeats));
           if (gram_rows.data.data != {8{addr}}) begin
             fail($sformatf("tag %0d row %0d carries the wrong table data", tag, row_count));
           end
@@ -384,6 +404,10 @@ module tb_sched
       if ((!weight_stats.valid || weight_stats.ready) && stats_queue.size() != 0 && chance(20)) begin
         weight_stats.valid <= 1'b1;
         weight_stats.data  <= stats_queue.pop_front();
+      end
+      if (!rst_n) begin
+        gram_done.valid    <= 1'b0;
+        weight_stats.valid <= 1'b0;
       end
     end
   end
@@ -498,6 +522,7 @@ module tb_sched
         end
       end
       mf_req.ready <= rst_n && chance(60);
+      if (!rst_n) mf_done.valid <= 1'b0;
     end
   end
 
@@ -522,6 +547,14 @@ module tb_sched
       @(posedge clk);
       if (eq_cmd.valid && eq_cmd.ready) begin
         automatic eq_cmd_t command = eq_cmd.data;
+        if (!expected.exists(command.tag)) begin
+          fail($sformatf("command of unknown tag %0d", command.tag));
+        end else if (command.num_layers != 5'(expected[command.tag].layers) ||
+                     command.prb_count != 9'(expected[command.tag].prb_count) ||
+                     command.modulation != expected[command.tag].modulation ||
+                     !command.final_pass || command.pass != 0) begin
+          fail($sformatf("tag %0d command fields", command.tag));
+        end
         if (!command.erasure) begin
           readers[region_index(command.buffer, command.symbol)]++;
         end
@@ -554,6 +587,7 @@ module tb_sched
         eq_done.data.pass   <= command.pass;
       end
       eq_cmd.ready <= rst_n && chance(50);
+      if (!rst_n) eq_done.valid <= 1'b0;
     end
   end
 
@@ -571,6 +605,7 @@ module tb_sched
         llr_in.data  <= llr_queue.pop_front();
         llr_in.last  <= llr_last_queue.pop_front();
       end
+      if (!rst_n) llr_in.valid <= 1'b0;
     end
   end
 
@@ -758,7 +793,7 @@ module tb_sched
   endtask
 
   task automatic scenario_axi_error();
-    error_page = 64'h1000 + 64'(41) * 64'h10000;
+    error_page = chan_base + 64'(41) * 64'h10000;
     add_job(40, 50, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
     add_job(41, 50, 2, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_AXI_ERROR);
     add_job(42, 50, 3, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
@@ -799,7 +834,7 @@ module tb_sched
   endtask
 
   task automatic scenario_flush();
-    int unsigned done_pulses = 0;
+    automatic int unsigned done_pulses = 0;
     add_job(60, 70, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
     add_job(61, 70, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
     add_job(62, 71, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
@@ -836,7 +871,7 @@ module tb_sched
   endtask
 
   task automatic scenario_queue_full();
-    int unsigned taken = 0;
+    automatic int unsigned taken = 0;
     for (int slot = 0; slot < 4; slot++) begin
       for (int j = 0; j < 32; j++) begin
         add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK, ST_OK);
@@ -859,6 +894,95 @@ module tb_sched
     disable fork;
     for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
     wait_records(400000);
+  endtask
+
+  task automatic scenario_out_of_order();
+    add_job(70, 6, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(71, 7, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(72, 5, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    repeat (3000) @(posedge clk);
+    send_slot(5);
+    send_slot(6);
+    send_slot(7);
+    wait_records();
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
+  // Reset in the middle of traffic: the models forget everything in flight
+  task automatic reset_engine();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    desc_queue.delete();
+    noise_beats.delete();
+    chan_beats.delete();
+    gram_jobs.delete();
+    weight_jobs.delete();
+    stats_queue.delete();
+    store_queue.delete();
+    mf_queue.delete();
+    eq_done_queue.delete();
+    llr_queue.delete();
+    llr_last_queue.delete();
+    row_count = 0;
+    expected.delete();
+    records.delete();
+    blocks.delete();
+    next_symbol.delete();
+    next_layer.delete();
+    erasing.delete();
+    for (int r = 0; r < NumSlotBuf * NumSymbol; r++) begin
+      released[r] = 1'b1;
+      written[r]  = 1'b0;
+      readers[r]  = 0;
+    end
+    slot_query.valid  <= 1'b0;
+    slot_answer.ready <= 1'b0;
+    symbol_done_valid <= 1'b0;
+    slot_event_valid  <= 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      if (ul_desc.ready || cpl.valid || noise_req.valid || chan_req.valid || gram_req.valid ||
+          gram_rows.valid || weight_job.valid || slot_answer.valid || slot_query.ready ||
+          mf_req.valid || eq_cmd.valid || llr_out.valid || llr_in.ready || release_valid ||
+          flush_done) begin
+        fail("port active in reset");
+      end
+    end
+    record_count    = 0;
+    job_done_events = 0;
+    drops           = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic scenario_reset();
+    add_job(80, 100, 0, 4, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(81, 100, 4, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(82, 101, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    fork
+      send_slot(100);
+      repeat (250) @(posedge clk);
+    join_any
+    disable fork;
+    reset_engine();
+    add_job(80, 110, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(83, 110, 2, 3, 2, 14'h3f0f, 1'b1, ST_OK, ST_OK);
+    add_empty(84, 111, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(110);
+    send_slot(111);
+    wait_records();
+  endtask
+
+  // A channel table across a carry out of the low 32 address bits
+  task automatic scenario_address_carry();
+    chan_base = 64'h0000_0001_0000_0000 - 64'h4000 - 64'(91) * 64'h10000;
+    add_job(90, 120, 0, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(91, 120, 1, 12, 2, 14'h0fff, 1'b1, ST_OK, ST_OK);
+    repeat (6000) @(posedge clk);
+    send_slot(120);
+    wait_records();
   endtask
 
   task automatic scenario_job_count();
@@ -909,13 +1033,16 @@ module tb_sched
       "flush": scenario_flush();
       "queue_full": scenario_queue_full();
       "job_count": scenario_job_count();
+      "out_of_order": scenario_out_of_order();
+      "reset": scenario_reset();
+      "address_carry": scenario_address_carry();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
       fail($sformatf("%0d job done events for %0d records", job_done_events, record_count));
     end
     begin
-      int unsigned block_total = 0;
+      automatic int unsigned block_total = 0;
       foreach (blocks[tag]) block_total += blocks[tag];
       $display("%0d records, %0d blocks, %0d dropped slots, %0d input errors, %0d cycles",
                record_count, block_total, drops, input_errors, cycle);
