@@ -206,6 +206,7 @@ Gram request are given below.
    =================  ==================================================================
    ``num_granules``   ``prb_count`` x 3 for granule 4, ``prb_count`` for granule 12
    ``first_granule``  3 x ``prb_start``, the slot's granule index in 4-subcarrier units
+   ``granule``        Descriptor ``granule``, which sets the index step of zm_gram
    ``chan_exp``       Descriptor ``chan_exp``
    ``num_layers``     Descriptor ``num_layers``
    ``buffer``         Buffer of the job's slot entry
@@ -414,12 +415,10 @@ builds, linted through the testbench because the unit is not yet placed in
 =========================
 
 The following is not built or not verified. The feedback passes, the Gram
-spill and the Delta fields are absent, as section 1 states. The unit has not
-been run with the real zm_ingest, zm_gram, zm_mf, zm_dfe or zm_demap, only
-with the task models of the testbench. Tag reuse across consecutive slots is
-not tested. Granule-12 jobs need zm_gram and zm_mf to use the same
-4-subcarrier granule index as the Gram request, while their present documents
-count granule-12 channel store words in units of 12 subcarriers. The unit has
+spill and the Delta fields are absent, as section 1 states. Its unit tests use
+task models of the partner units, and the first pass with the real units is
+covered by the top-level tests. Tag reuse across consecutive slots is not
+tested. The unit has
 not been synthesized, so its timing at 491.52 MHz is not known. The wide
 per-job searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline

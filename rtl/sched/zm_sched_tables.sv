@@ -201,6 +201,7 @@ module zm_sched_tables
   assign gram_req.last               = 1'b1;
   assign gram_req.data.num_granules  = granules;
   assign gram_req.data.first_granule = first_granule;
+  assign gram_req.data.granule       = rec.granule;
   assign gram_req.data.chan_exp      = rec.chan_exp;
   assign gram_req.data.num_layers    = rec.num_layers;
   assign gram_req.data.buffer        = buffer_q;
