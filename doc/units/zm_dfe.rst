@@ -133,8 +133,8 @@ and every store address below is formed from u.
 2.3 Gram beats and inverter requests
 ------------------------------------
 
-Gram beats follow the zm_gram specification, section 3.3. NG = L (L + 1) / 16
-beats (17 in the large build, 9 in the small one) of E = L / 2 entries form one
+Gram beats follow the zm_gram specification, section 3.3. NG = L + 1 beats
+(17 in the large build, 9 in the small one) of E = L / 2 entries form one
 granule's matrix, entry n = E b + i of the row-major upper triangle in
 ``entry[i]`` of beat b. Beats whose ``tag.client`` is not CLIENT_FIRSTPASS are
 taken and dropped. The granules of a job arrive in the order of its
@@ -326,8 +326,8 @@ When the last result of a job is in, each layer p below the layer count gets
 
 For a DFT-spread job, kj and wj of every layer are written into the scalar
 word of granule unit 3 prb_start of the job's buffer, and the equalizer uses
-them for every RE of the job. For an OFDM job the job figures are only
-reported.
+them for every RE of the job. Layers at or above the layer count are computed
+as well but never sent. For an OFDM job the job figures are only reported.
 
 4.4 Stats fields
 ----------------
@@ -352,7 +352,8 @@ summary only, because the demapper weights of such a job are set per RE.
 
 For one RE of a command, with mf_q = (m_q, exp_mf) from the slot store and the
 granule's X (x_pq, e_p), the unit first takes the largest exponent of the
-active layers, emax = max over q < num_layers of e_q. For every layer p (both
+active layers, emax = max over q < num_layers of e_q, with num_layers read as
+in section 2.2. The mf lanes at or above num_layers are taken as zero. For every layer p (both
 p and q run over 0 to L - 1) the operand of entry (p, q) is x_pq for q >= p and
 conj(x_qp) for q < p, and
 
@@ -475,12 +476,13 @@ fixed pipeline and never stalls once an RE has started.
 ----------
 
 The block reader starts a command once its half has been written, or at once
-for an erasure command. It reads one beat per cycle while the output queue has
-room. A block starts only when the route queue (16 blocks) and, for a
-DFT-spread block, the weight queue (8 blocks) have room. The route queue keeps
-the order of all blocks, so ``demap_out`` takes the next block from
-``dft_out`` or from the direct path exactly in command order. A half is
-released after its last layer has been read.
+for an erasure command. It reads one beat per cycle while the output queue
+(four beats) has room. The first beat of a DFT-spread block enters
+``dft_in`` only while the weight queue (8 blocks) has room, and its weight
+waits there for the transformed block. While any DFT-spread block is between
+``dft_in`` and ``demap_out``, the direct path waits, so ``demap_out`` carries
+the blocks exactly in command order. A half is released after its last layer
+has been read.
 
 The command throughput is therefore set by the block output, L N / 4 cycles
 for a command of L layers, while the equalizer takes N cycles. Backpressure on
@@ -494,7 +496,10 @@ Reset returns every control register to idle, empties all queues, drops the
 Gram bank, the pending rows and the job sums, and releases both turn buffer
 halves. The contents of the X, scalar and turn stores are kept but must be
 written again before use. No port accepts or offers a transfer while
-``rst_n`` is low, and every sink accepts in the first cycle after reset.
+``rst_n`` is low. ``weight_job`` and ``eq_cmd`` accept in the first cycle after
+reset. ``gram_in`` and ``inv_resp`` take a beat of another client at once and
+a first-pass beat as soon as its job record is present, and ``dft_out`` only
+takes blocks that the unit has sent since the reset.
 
 7. Special cases
 ================

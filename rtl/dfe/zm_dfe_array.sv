@@ -31,7 +31,7 @@ module zm_dfe_array
 );
 
   localparam int unsigned Levels  = $clog2(NUM_LAYER);
-  localparam int unsigned Latency = Levels + 7;
+  localparam int unsigned Latency = Levels + 8;
   localparam int unsigned SumStage = Levels + 4;
 
   // Word and lane of x_pq (p <= q) in the pair words
@@ -83,7 +83,6 @@ module zm_dfe_array
   always_ff @(posedge clk) begin
     if (issue) begin
       sel0_q            <= issue_entry;
-      mf0_q             <= issue_mf.layer[NUM_LAYER-1:0];
       side_q[0].half    <= issue_half;
       side_q[0].last    <= issue_last;
       side_q[0].mf_exp  <= issue_mf.exp;
@@ -92,6 +91,7 @@ module zm_dfe_array
       for (int p = 0; p < NUM_LAYER; p++) begin
         side_q[0].exps[p] <= entry_words[issue_entry][word_of(p)][exp_bit(p)+:8];
         active0_q[p]      <= (32'(p) < 32'(layers));
+        mf0_q[p]          <= (32'(p) < 32'(layers)) ? issue_mf.layer[p] : '0;
       end
     end
   end
@@ -186,8 +186,11 @@ module zm_dfe_array
   // --------------------------------------------------------------------------
   // Stage 3: rounding shift of every term
   // --------------------------------------------------------------------------
-  function automatic logic signed [40:0] round_term(logic signed [32:0] value, logic [5:0] shift);
-    round_term = (41'(value) + (41'sd1 <<< (shift - 6'd1))) >>> shift;
+  // Shift to one bit below the result, then round, so the add stays 33 bits
+  function automatic logic signed [32:0] round_term(logic signed [32:0] value, logic [5:0] shift);
+    logic signed [32:0] part;
+    part       = value >>> (shift - 6'd1);
+    round_term = (part + 33'sd1) >>> 1;
   endfunction
 
   logic signed [31:0] tree_re_q [Levels+1][NUM_LAYER][NUM_LAYER];
@@ -243,35 +246,56 @@ module zm_dfe_array
   endfunction
 
   function automatic logic signed [15:0] round_sat16(logic signed [31:0] value, logic [4:0] shift);
-    logic signed [47:0] wide;
+    logic signed [32:0] part;
+    logic signed [32:0] rounded;
     if (shift == '0) begin
-      wide = 48'(value);
+      round_sat16 = sat16(80'(value));
     end else begin
-      wide = (48'(value) + (48'sd1 <<< (shift - 5'd1))) >>> shift;
+      part        = 33'(value >>> (shift - 5'd1));
+      rounded     = (part + 33'sd1) >>> 1;
+      round_sat16 = sat16(80'(rounded));
     end
-    round_sat16 = sat16(80'(wide));
   endfunction
+
+  logic [4:0] norm_shift [NUM_LAYER];
+
+  always_comb begin
+    for (int p = 0; p < NUM_LAYER; p++) begin
+      logic [5:0] width_re;
+      logic [5:0] width_im;
+      logic [5:0] width;
+      width_re      = signed_bits32(tree_re_q[Levels][p][0]);
+      width_im      = signed_bits32(tree_im_q[Levels][p][0]);
+      width         = (width_re > width_im) ? width_re : width_im;
+      norm_shift[p] = (width > 6'd16) ? 5'(width - 6'd16) : 5'd0;
+    end
+  end
+
+  logic signed [31:0] sum_re_q   [NUM_LAYER];
+  logic signed [31:0] sum_im_q   [NUM_LAYER];
+  logic [4:0]         sum_shift_q [NUM_LAYER];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[SumStage-1]) begin
+      sum_shift_q <= norm_shift;
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        sum_re_q[p] <= tree_re_q[Levels][p][0];
+        sum_im_q[p] <= tree_im_q[Levels][p][0];
+      end
+    end
+  end
 
   cplx16_t [NUM_LAYER-1:0] norm_q;
   exp_t                    out_shift_q [NUM_LAYER];
 
   always_ff @(posedge clk) begin
-    if (valid_q[SumStage-1]) begin
+    if (valid_q[SumStage]) begin
       for (int p = 0; p < NUM_LAYER; p++) begin
-        logic [5:0] width_re;
-        logic [5:0] width_im;
-        logic [5:0] width;
-        logic [4:0] z;
-        width_re = signed_bits32(tree_re_q[Levels][p][0]);
-        width_im = signed_bits32(tree_im_q[Levels][p][0]);
-        width    = (width_re > width_im) ? width_re : width_im;
-        z        = (width > 6'd16) ? 5'(width - 6'd16) : 5'd0;
-        norm_q[p].re <= round_sat16(tree_re_q[Levels][p][0], z);
-        norm_q[p].im <= round_sat16(tree_im_q[Levels][p][0], z);
-        out_shift_q[p] <= exp_t'(z) + side_q[SumStage-1].emax +
-            exp_t'($signed(side_q[SumStage-1].exps[p])) +
-            exp_t'(side_q[SumStage-1].mf_exp) +
-            exp_t'(side_q[SumStage-1].scalars[p].gain.exp) - exp_t'(28);
+        norm_q[p].re   <= round_sat16(sum_re_q[p], sum_shift_q[p]);
+        norm_q[p].im   <= round_sat16(sum_im_q[p], sum_shift_q[p]);
+        out_shift_q[p] <= exp_t'(sum_shift_q[p]) + side_q[SumStage].emax +
+            exp_t'($signed(side_q[SumStage].exps[p])) + exp_t'(side_q[SumStage].mf_exp) +
+            exp_t'(side_q[SumStage].scalars[p].gain.exp) - exp_t'(28);
       end
     end
   end
@@ -281,11 +305,13 @@ module zm_dfe_array
   exp_t               gain_shift_q [NUM_LAYER];
 
   always_ff @(posedge clk) begin
-    if (valid_q[SumStage]) begin
+    if (valid_q[SumStage+1]) begin
       gain_shift_q <= out_shift_q;
       for (int p = 0; p < NUM_LAYER; p++) begin
-        gain_re_q[p] <= 33'(norm_q[p].re) * $signed({1'b0, side_q[SumStage].scalars[p].gain.mant});
-        gain_im_q[p] <= 33'(norm_q[p].im) * $signed({1'b0, side_q[SumStage].scalars[p].gain.mant});
+        gain_re_q[p] <= 33'(norm_q[p].re) *
+            $signed({1'b0, side_q[SumStage+1].scalars[p].gain.mant});
+        gain_im_q[p] <= 33'(norm_q[p].im) *
+            $signed({1'b0, side_q[SumStage+1].scalars[p].gain.mant});
       end
     end
   end
@@ -302,20 +328,20 @@ module zm_dfe_array
     end else if (shift < -exp_t'(40)) begin
       place = 16'sd0;
     end else begin
-      wide  = (80'(value) + (80'sd1 <<< (-shift - exp_t'(1)))) >>> (-shift);
-      place = sat16(wide);
+      wide  = 80'(value) >>> (-shift - exp_t'(1));
+      place = sat16((wide + 80'sd1) >>> 1);
     end
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_q[SumStage+1]) begin
+    if (valid_q[SumStage+2]) begin
       for (int p = 0; p < NUM_LAYER; p++) begin
         out_sample[p].re <= place(gain_re_q[p], gain_shift_q[p]);
         out_sample[p].im <= place(gain_im_q[p], gain_shift_q[p]);
-        out_weight[p]    <= side_q[SumStage+1].scalars[p].weight;
+        out_weight[p]    <= side_q[SumStage+2].scalars[p].weight;
       end
-      out_half <= side_q[SumStage+1].half;
-      out_last <= side_q[SumStage+1].last;
+      out_half <= side_q[SumStage+2].half;
+      out_last <= side_q[SumStage+2].last;
     end
   end
 

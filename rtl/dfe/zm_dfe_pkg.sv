@@ -49,8 +49,9 @@ package zm_dfe_pkg;
     to_ufloat = '0;
     if (value != '0) begin
       top = msb64(value);
+      // Shift to one bit below the mantissa, then round, so the add is 18 bits
       if (top > 7'd15) begin
-        mant = 17'(({1'b0, value} + (65'd1 << (top - 7'd16))) >> (top - 7'd15));
+        mant = 17'((18'(value >> (top - 7'd16)) + 18'd1) >> 1);
       end else begin
         mant = 17'({1'b0, value} << (7'd15 - top));
       end
@@ -65,17 +66,20 @@ package zm_dfe_pkg;
     end
   endfunction
 
-  // Second step of a ufloat_t product: round the 32-bit mantissa product
-  function automatic ufloat_t product_round(logic [31:0] product, exp_t exponent, logic zero);
+  // Second step of a ufloat_t product: round bits 31 to 14 of the mantissa
+  // product, the only bits that reach the result
+  function automatic ufloat_t product_round(logic [17:0] product, exp_t exponent, logic zero);
+    logic [17:0] rounded;
     logic [16:0] mant;
     exp_t        exp_sum;
-    if (product[31]) begin
-      mant    = 17'((33'(product) + 33'd32768) >> 16);
+    if (product[17]) begin
+      rounded = {1'b0, product[17:1]} + 18'd1;
       exp_sum = exponent + exp_t'(1);
     end else begin
-      mant    = 17'((33'(product) + 33'd16384) >> 15);
+      rounded = {1'b0, product[16:0]} + 18'd1;
       exp_sum = exponent;
     end
+    mant = 17'(rounded >> 1);
     if (mant[16]) begin
       mant    = 17'h08000;
       exp_sum = exp_sum + exp_t'(1);
@@ -93,6 +97,7 @@ package zm_dfe_pkg;
   function automatic logic [15:0] to_fixed(ufloat_t value, logic [6:0] frac);
     exp_t        shift;
     logic [47:0] wide;
+    logic [17:0] part;
     shift = exp_t'(value.exp) - exp_t'(15) + exp_t'(frac);
     if (shift >= 0) begin
       wide = (shift > exp_t'(16)) ? ((value.mant != '0) ? 48'h7fff : 48'h0) :
@@ -100,7 +105,8 @@ package zm_dfe_pkg;
     end else if (shift < -exp_t'(17)) begin
       wide = '0;
     end else begin
-      wide = (48'(value.mant) + (48'd1 << (-shift - exp_t'(1)))) >> (-shift);
+      part = ({2'b0, value.mant} >> (-shift - exp_t'(1))) + 18'd1;
+      wide = 48'(part >> 1);
     end
     to_fixed = (wide > 48'h7fff) ? 16'h7fff : wide[15:0];
   endfunction

@@ -345,7 +345,7 @@ module zm_dfe_weights
   row_side_t   side5_q, side6_q, side7_q;
   logic [31:0] gap5_q, gap6_q, gap7_q;
   ufloat_t     gain5_q, gain6_q;
-  logic [31:0] nu_product5_q, weight_product5_q;
+  logic [17:0] nu_product5_q, weight_product5_q;
   exp_t        nu_exp5_q, weight_exp5_q;
   logic        nu_zero5_q, weight_zero5_q;
   ufloat_t     nu6_q, weight6_q;
@@ -368,10 +368,10 @@ module zm_dfe_weights
       side5_q           <= recip_tag_out.side;
       gap5_q            <= recip_tag_out.gap;
       gain5_q           <= gain_raw;
-      nu_product5_q     <= recip_tag_out.diag.mant * gain_raw.mant;
+      nu_product5_q     <= 18'((32'(recip_tag_out.diag.mant) * 32'(gain_raw.mant)) >> 14);
       nu_exp5_q         <= exp_t'(recip_tag_out.diag.exp) + exp_t'(gain_raw.exp);
       nu_zero5_q        <= (recip_tag_out.diag.mant == '0) || (gain_raw.mant == '0);
-      weight_product5_q <= recip_tag_out.gap_float.mant * inv_diag.mant;
+      weight_product5_q <= 18'((32'(recip_tag_out.gap_float.mant) * 32'(inv_diag.mant)) >> 14);
       weight_exp5_q     <= exp_t'(recip_tag_out.gap_float.exp) + exp_t'(inv_diag.exp);
       weight_zero5_q    <= (recip_tag_out.gap_float.mant == '0) || (inv_diag.mant == '0);
     end
@@ -588,7 +588,7 @@ module zm_dfe_weights
   logic        job2_q, job3_q;
   logic [RowWidth-1:0] job2_row_q;
   logic        job2_active_q;
-  logic [31:0] gap_product2_q, nu_product2_q;
+  logic [17:0] gap_product2_q, nu_product2_q;
   exp_t        gap_exp2_q, nu_exp2_q;
   logic        gap_zero2_q, nu_zero2_q;
   gain_side_t  job3_side_q;
@@ -608,10 +608,10 @@ module zm_dfe_weights
     if (count_valid) begin
       job2_row_q         <= count_tag_out.row;
       job2_active_q      <= count_tag_out.active;
-      gap_product2_q     <= count_tag_out.gap_sum.mant * count_inverse.mant;
+      gap_product2_q     <= 18'((32'(count_tag_out.gap_sum.mant) * 32'(count_inverse.mant)) >> 14);
       gap_exp2_q         <= exp_t'(count_tag_out.gap_sum.exp) + exp_t'(count_inverse.exp);
       gap_zero2_q        <= (count_tag_out.gap_sum.mant == '0);
-      nu_product2_q      <= count_tag_out.nu_sum.mant * count_inverse.mant;
+      nu_product2_q      <= 18'((32'(count_tag_out.nu_sum.mant) * 32'(count_inverse.mant)) >> 14);
       nu_exp2_q          <= exp_t'(count_tag_out.nu_sum.exp) + exp_t'(count_inverse.exp);
       nu_zero2_q         <= (count_tag_out.nu_sum.mant == '0);
     end
@@ -670,7 +670,7 @@ module zm_dfe_weights
   logic                active4_q, active5_q, active6_q;
   ufloat_t             kappa4_q, kappa5_q, kappa6_q;
   ufloat_t             job_weight4_q, job_weight5_q, job_weight6_q;
-  logic [31:0]         gamma_product4_q;
+  logic [17:0]         gamma_product4_q;
   exp_t                gamma_exp4_q;
   logic                gamma_zero4_q;
   logic [15:0]         kappa_field4_q, kappa_field5_q, kappa_field6_q;
@@ -702,7 +702,7 @@ module zm_dfe_weights
       active4_q        <= kappa_tag_out.active;
       kappa4_q         <= kappa_raw;
       job_weight4_q        <= weight_raw;
-      gamma_product4_q <= kappa_raw.mant * kappa_tag_out.gain.mant;
+      gamma_product4_q <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.gain.mant)) >> 14);
       gamma_exp4_q     <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.gain.exp);
       gamma_zero4_q    <= (kappa_raw.mant == '0) || (kappa_tag_out.gain.mant == '0);
       kappa_field4_q   <= to_fixed(kappa_raw, 7'd12);

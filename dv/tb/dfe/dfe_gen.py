@@ -187,7 +187,9 @@ def main():
                             values.append((int(np.clip(np.round(value.real), -32768, 32767)),
                                            int(np.clip(np.round(value.imag), -32768, 32767))))
                         else:
-                            values.append((0, 0))
+                            # Lanes above the layer count must be ignored
+                            values.append((int(rng.integers(-32768, 32768)),
+                                           int(rng.integers(-32768, 32768))))
                     mf_mem[(job["buffer"], int(symbol), k)] = (mf_exp, values)
                     address = (job["buffer"] << 16) | (int(symbol) << 12) | k
                     mf_words[address] = dfe.pack_mf_word(
