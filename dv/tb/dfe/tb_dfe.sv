@@ -25,6 +25,8 @@ module tb_dfe
   int unsigned mf_latency;
   int unsigned max_cycles;
   int unsigned reset_at;
+  int unsigned job_count, gram_count, resp_count, cmd_count;
+  int unsigned req_expect, stats_expect, done_expect, dft_expect, demap_expect;
 
   logic [$bits(weight_job_t)-1:0]              job_mem   [MaxWords];
   logic [$bits(zm_gram_pkg::gram_beat_t)-1:0]  gram_mem  [MaxWords];
@@ -56,6 +58,15 @@ module tb_dfe
     mf_latency = get("mf_latency", 2);
     max_cycles = get("max_cycles", 100000);
     reset_at   = get("reset_at", 0);
+    job_count    = get("jobs", 0);
+    gram_count   = get("grams", 0);
+    resp_count   = get("results", 0);
+    cmd_count    = get("cmds", 0);
+    req_expect   = get("reqs", 0);
+    stats_expect = get("stats", 0);
+    done_expect  = get("dones", 0);
+    dft_expect   = get("dfts", 0);
+    demap_expect = get("demaps", 0);
     $readmemh("jobs.hex", job_mem);
     $readmemh("grams.hex", gram_mem);
     $readmemh("results.hex", resp_mem);
@@ -123,20 +134,41 @@ module tb_dfe
   int unsigned cycle;
   logic        job_gap, gram_gap, resp_gap, cmd_gap;
 
-  assign weight_job.valid = rst_n && !job_gap && (job_index < get("jobs", 0));
-  assign weight_job.data  = job_mem[job_index];
+  // The payloads are registered copies of the next words, because an
+  // assertion that samples a payload read straight from an image makes the
+  // simulator copy the whole image every cycle
+  weight_job_t               job_data_q;
+  zm_gram_pkg::gram_beat_t   gram_data_q;
+  zm_inv_pkg::inv_resp_t     resp_data_q;
+  eq_cmd_t                   cmd_data_q;
+  int unsigned               job_next, gram_next, resp_next, cmd_next;
+
+  assign weight_job.valid = rst_n && !job_gap && (job_index < job_count);
+  assign weight_job.data  = job_data_q;
   assign weight_job.last  = 1'b1;
-  assign gram_in.valid    = rst_n && !gram_gap && (gram_index < get("grams", 0));
-  assign gram_in.data     = gram_mem[gram_index];
+  assign gram_in.valid    = rst_n && !gram_gap && (gram_index < gram_count);
+  assign gram_in.data     = gram_data_q;
   assign gram_in.last     = 1'b0;
-  assign inv_resp.valid   = rst_n && !resp_gap && (resp_index < get("results", 0));
-  assign inv_resp.data    = resp_mem[resp_index];
+  assign inv_resp.valid   = rst_n && !resp_gap && (resp_index < resp_count);
+  assign inv_resp.data    = resp_data_q;
   assign inv_resp.last    = (inv_resp.data.row == '0);
   // Commands follow every stats record, as zm_sched orders them
-  assign eq_cmd.valid     = rst_n && !cmd_gap && (cmd_index < get("cmds", 0)) &&
-      (stats_seen == get("stats", 0));
-  assign eq_cmd.data      = cmd_mem[cmd_index];
+  assign eq_cmd.valid     = rst_n && !cmd_gap && (cmd_index < cmd_count) &&
+      (stats_seen == stats_expect);
+  assign eq_cmd.data      = cmd_data_q;
   assign eq_cmd.last      = 1'b1;
+
+  assign job_next  = !rst_n ? 0 : job_index + int'(weight_job.valid && weight_job.ready);
+  assign gram_next = !rst_n ? 0 : gram_index + int'(gram_in.valid && gram_in.ready);
+  assign resp_next = !rst_n ? 0 : resp_index + int'(inv_resp.valid && inv_resp.ready);
+  assign cmd_next  = !rst_n ? 0 : cmd_index + int'(eq_cmd.valid && eq_cmd.ready);
+
+  always_ff @(posedge clk) begin
+    job_data_q  <= job_mem[job_next];
+    gram_data_q <= gram_mem[gram_next];
+    resp_data_q <= resp_mem[resp_next];
+    cmd_data_q  <= cmd_mem[cmd_next];
+  end
 
   // A gap is drawn only between transfers, so valid holds until ready
   always_ff @(posedge clk) begin
@@ -320,9 +352,9 @@ module tb_dfe
         rst_n <= 1'b1;
         continue;
       end
-      if (req_seen == get("reqs", 0) && stats_seen == get("stats", 0) &&
-          done_seen == get("dones", 0) && dft_seen == get("dfts", 0) &&
-          demap_seen == get("demaps", 0) && cmd_index == get("cmds", 0)) begin
+      if (req_seen == req_expect && stats_seen == stats_expect &&
+          done_seen == done_expect && dft_seen == dft_expect &&
+          demap_seen == demap_expect && cmd_index == cmd_count) begin
         break;
       end
     end
