@@ -542,7 +542,7 @@ port checkers and ``zm_dfe_checker``. A reset in mid-traffic restarts every
 input, and only the outputs after it are compared.
 
 The tests are listed in ``dv/tb/dfe/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k dfe_``. All ten passed.
+``python3 dv/scripts/run_tests.py -k dfe_``. All fourteen passed.
 
 =======================  =====  ==============================================================
 Test                     Build  Contents
@@ -560,7 +560,15 @@ dfe_reset_large          64/16  Reset in mid-traffic, then the whole sequence ag
 dfe_reset_small          32/8   As above
 dfe_rate_large           64/16  One OFDM job of 50 PRBs with granule 4, no stalls
 dfe_rate_small           32/8   As above
+dfe_full_ofdm_large      64/16  One OFDM job of 273 PRBs with granule 4 (3,276 REs)
+dfe_full_ofdm_small      32/8   As above
+dfe_full_dfts_large      64/16  One DFT-spread job of 270 PRBs with granule 12 (3,240
+                                samples), two symbols
+dfe_full_dfts_small      32/8   As above
 =======================  =====  ==============================================================
+
+Every generated mf word carries random values in the lanes at or above the
+job's layer count, which the unit must ignore.
 
 8.2 Measured figures
 --------------------
@@ -582,8 +590,8 @@ Equalizer REs per cycle     32/8   1       1.000, 600 REs in 600 cycles
 
 The unit tests use the echo in place of zm_dft and inverter results formed
 in double precision, so the joint behaviour with zm_dft and zm_inv is left to
-the top-level tests. The tests keep prb_count small (up to 20 PRBs, 50 in
-the rate tests), so the largest blocks of 3,240 samples and the last rows
-of each turn-buffer half are not reached. Layer scales other than 1.0 and
-jobs of more than one pass are not exercised, because the feedback context
-is not part of this version.
+the top-level tests. Layer scales other than 1.0 and jobs of more than one
+pass are not exercised, because the feedback context is not part of this
+version. The expected values come from the bit-true model of this
+specification, so a misreading shared by the model and the RTL would not be
+found by these tests.

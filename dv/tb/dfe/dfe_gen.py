@@ -49,6 +49,13 @@ def quantize_x(x_matrix, active, layers):
     return rows
 
 
+def smooth(count):
+    for factor in (2, 3, 5):
+        while count % factor == 0:
+            count //= factor
+    return count == 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--layers", type=int, default=16)
@@ -84,12 +91,17 @@ def main():
     # Jobs, Grams and inverses
     for index in range(args.jobs):
         buffer = int(rng.integers(0, 2))
-        prb_count = int(rng.integers(args.min_prb, args.max_prb + 1))
+        waveform = int(rng.integers(0, 2)) if args.waveform < 0 else args.waveform
+        counts = list(range(args.min_prb, args.max_prb + 1))
+        if waveform == dfe.WAVE_DFTS:
+            # DFT-spread blocks need one of zm_dft's sizes
+            counts = [c for c in counts if smooth(c)] or [args.min_prb]
+        prb_count = int(rng.choice(counts))
         job = {
             "tag": int(rng.integers(0, 256)),
             "buffer": buffer,
             "pass": 0,
-            "waveform": int(rng.integers(0, 2)) if args.waveform < 0 else args.waveform,
+            "waveform": waveform,
             "num_layers": int(rng.choice([1, max(1, layers // 2), layers, layers - 1])),
             "granule": int(rng.choice([4, 12])) if args.granule == 0 else args.granule,
             "prb_start": next_prb[buffer],
