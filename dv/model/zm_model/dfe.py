@@ -361,7 +361,8 @@ class DfeModel:
     def command(self, cmd, mf_mem):
         """Returns (done word, blocks). A block is a dict with its route ('dft' or
         'direct'), the dft_beat_t words sent to zm_dft and the sym_beat_t words of the
-        demapper, the latter for a transform that returns its input unchanged."""
+        demapper, the latter for a transform that returns its input unchanged. A
+        block that is not an erasure also carries its tag, weight and samples."""
         layers = self.layers
         active = clamp_layers(cmd["num_layers"], layers)
         rows = 12 * cmd["prb_count"]
@@ -400,5 +401,7 @@ class DfeModel:
                     dft_beats.append(pack_dft_beat(group, block))
                 demap_beats.append(pack_sym_beat(group, weight, block))
             blocks.append({"route": "dft" if dfts else "direct", "dft": dft_beats,
-                           "demap": demap_beats})
+                           "demap": demap_beats, "block": block,
+                           "weight": weights[0][p],
+                           "samples": [samples[n][p] for n in range(rows)]})
         return pack_done(cmd), blocks

@@ -19,6 +19,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
 from zm_model import dfe  # noqa: E402
+from zm_model import dft as dft_model  # noqa: E402
 
 DL_CLIENT = 2
 
@@ -73,6 +74,8 @@ def main():
     parser.add_argument("--symbols", type=int, default=2, help="commands per job")
     parser.add_argument("--granule", type=int, default=0, help="4 or 12, 0 for random")
     parser.add_argument("--waveform", type=int, default=-1, help="0 OFDM, 1 DFT-spread")
+    parser.add_argument("--dft", action="store_true",
+                        help="expect zm_dft's IDFT instead of an echo between dft_in and dft_out")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -211,6 +214,13 @@ def main():
             exp_done.append(done)
             for block in blocks:
                 exp_dft += [(beat, i == len(block["dft"]) - 1) for i, beat in enumerate(block["dft"])]
+                if args.dft and block["route"] == "dft":
+                    re, im = dft_model.dft([v[0] for v in block["samples"]],
+                                           [v[1] for v in block["samples"]], inverse=True)
+                    block["demap"] = [dfe.pack_sym_beat(list(zip(re[4 * t:4 * t + 4],
+                                                                 im[4 * t:4 * t + 4])),
+                                                        block["weight"], block["block"])
+                                      for t in range(len(re) // 4)]
                 exp_demap += [(beat, i == len(block["demap"]) - 1)
                               for i, beat in enumerate(block["demap"])]
 

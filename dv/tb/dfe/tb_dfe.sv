@@ -6,7 +6,8 @@ module tb_dfe
   import zm_pkg::*;
 #(
     parameter int unsigned NUM_ANT   = 64,
-    parameter int unsigned NUM_LAYER = 16
+    parameter int unsigned NUM_LAYER = 16,
+    parameter bit          USE_DFT   = 1'b0
 );
 
   localparam int unsigned MaxWords = 65536;
@@ -223,31 +224,40 @@ module tb_dfe
   end
 
   // --------------------------------------------------------------------------
-  // Transform stand-in: returns every block unchanged
+  // Transform: zm_dft, or a stand-in that returns every block unchanged
   // --------------------------------------------------------------------------
-  dft_beat_t echo_queue[$];
-  logic      echo_last [$];
-  logic      dft_in_stall, dft_out_stall;
+  if (USE_DFT) begin : g_dft
+    zm_dft u_dft (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_stream (dft_in),
+        .out_stream(dft_out)
+    );
+  end else begin : g_echo
+    dft_beat_t echo_queue[$];
+    logic      echo_last [$];
+    logic      dft_in_stall, dft_out_stall;
 
-  assign dft_in.ready  = rst_n && !dft_in_stall;
-  assign dft_out.valid = rst_n && !dft_out_stall && (echo_queue.size() != 0);
-  assign dft_out.data  = (echo_queue.size() != 0) ? echo_queue[0] : '0;
-  assign dft_out.last  = (echo_last.size() != 0) ? echo_last[0] : 1'b0;
+    assign dft_in.ready  = rst_n && !dft_in_stall;
+    assign dft_out.valid = rst_n && !dft_out_stall && (echo_queue.size() != 0);
+    assign dft_out.data  = (echo_queue.size() != 0) ? echo_queue[0] : '0;
+    assign dft_out.last  = (echo_last.size() != 0) ? echo_last[0] : 1'b0;
 
-  always_ff @(posedge clk) begin
-    dft_in_stall  <= ($urandom_range(99) < stall);
-    if (!dft_out.valid || dft_out.ready) dft_out_stall <= ($urandom_range(99) < stall);
-    if (!rst_n) begin
-      echo_queue.delete();
-      echo_last.delete();
-    end else begin
-      if (dft_out.valid && dft_out.ready) begin
-        void'(echo_queue.pop_front());
-        void'(echo_last.pop_front());
-      end
-      if (dft_in.valid && dft_in.ready) begin
-        echo_queue.push_back(dft_in.data);
-        echo_last.push_back(dft_in.last);
+    always_ff @(posedge clk) begin
+      dft_in_stall <= ($urandom_range(99) < stall);
+      if (!dft_out.valid || dft_out.ready) dft_out_stall <= ($urandom_range(99) < stall);
+      if (!rst_n) begin
+        echo_queue.delete();
+        echo_last.delete();
+      end else begin
+        if (dft_out.valid && dft_out.ready) begin
+          void'(echo_queue.pop_front());
+          void'(echo_last.pop_front());
+        end
+        if (dft_in.valid && dft_in.ready) begin
+          echo_queue.push_back(dft_in.data);
+          echo_last.push_back(dft_in.last);
+        end
       end
     end
   end
