@@ -542,7 +542,7 @@ port checkers and ``zm_dfe_checker``. A reset in mid-traffic restarts every
 input, and only the outputs after it are compared.
 
 The tests are listed in ``dv/tb/dfe/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k dfe_``. All fourteen passed.
+``python3 dv/scripts/run_tests.py -k dfe_``. All fifteen passed.
 
 =======================  =====  ==============================================================
 Test                     Build  Contents
@@ -565,10 +565,20 @@ dfe_full_ofdm_small      32/8   As above
 dfe_full_dfts_large      64/16  One DFT-spread job of 270 PRBs with granule 12 (3,240
                                 samples), two symbols
 dfe_full_dfts_small      32/8   As above
+dfe_with_dft_small       32/8   Six jobs of up to 12 PRBs with zm_dft in place of the echo,
+                                the demapper blocks of DFT-spread jobs checked against the
+                                bit-true model of zm_dft
 =======================  =====  ==============================================================
 
 Every generated mf word carries random values in the lanes at or above the
 job's layer count, which the unit must ignore.
+
+The model itself is checked against double precision by
+``dv/model/tests/test_dfe.py`` (part of ``make test-model``): fmul and ufl
+within their rounding, the per-RE gain and weight of section 4.1 within 2^-13
+for X_pp from 2^-24 to 0.97, gamma within 2^-10 of 1 and the SINR field within
+4 units for random jobs, and the equalizer on a diagonal X with different
+per-layer exponents.
 
 8.2 Measured figures
 --------------------
@@ -588,9 +598,9 @@ Equalizer REs per cycle     32/8   1       1.000, 600 REs in 600 cycles
 8.3 Coverage limits
 -------------------
 
-The unit tests use the echo in place of zm_dft and inverter results formed
-in double precision, so the joint behaviour with zm_dft and zm_inv is left to
-the top-level tests. Layer scales other than 1.0 and jobs of more than one
+Apart from dfe_with_dft_small, the unit tests use the echo in place of
+zm_dft, and all of them use inverter results formed in double precision, so
+the joint behaviour with zm_inv is left to the top-level tests. Layer scales other than 1.0 and jobs of more than one
 pass are not exercised, because the feedback context is not part of this
 version. The expected values come from the bit-true model of this
 specification, so a misreading shared by the model and the RTL would not be
