@@ -158,8 +158,9 @@ Field            Value
                  part of g_pp is sent as zero
 ===============  ==============================================================
 
-``tag.granule`` of the Gram beats must be the granule unit u of section 2.2,
-because the results are stored at the granule index that they carry.
+``tag.granule`` is copied and not interpreted. The results are stored at the
+granule unit u of section 2.2, counted from the job record, so either way of
+counting the index in the tag works.
 
 2.4 Inverter results
 --------------------

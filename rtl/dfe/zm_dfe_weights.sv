@@ -190,8 +190,14 @@ module zm_dfe_weights
 
   assign row       = RowWidth'(resp.row);
   assign partner   = (RowWidth - 1)'(RowWidth'(NUM_LAYER - 1) - row);
-  assign unit_addr = (resp.tag.slot_buf ? ScalarAddrWidth'(UnitCount) : '0) +
-      ScalarAddrWidth'(resp.tag.granule);
+  // The store address follows from the job and the result count, so it does
+  // not depend on how the granule index in the tag was counted
+  logic [UnitWidth-1:0] unit;
+
+  assign unit      = (job.granule == 4'd12) ?
+      UnitWidth'(3 * (32'(job.prb_start) + 32'(granule_q))) :
+      UnitWidth'(3 * 32'(job.prb_start) + 32'(granule_q));
+  assign unit_addr = (job.buffer ? ScalarAddrWidth'(UnitCount) : '0) + ScalarAddrWidth'(unit);
 
   always_ff @(posedge clk) begin
     if (take && row >= RowWidth'(Half)) begin

@@ -115,7 +115,11 @@ def main():
         jobs.append(job)
         active = dfe.clamp_layers(job["num_layers"], layers)
         result_rows = []
-        for unit in dfe.granule_units(job):
+        # Granule-12 jobs sometimes count the tag index in granules, as zm_mf's
+        # channel store does, which the unit must not depend on
+        granule_tags = job["granule"] == 12 and rng.random() < 0.5
+        for position, unit in enumerate(dfe.granule_units(job)):
+            tag_granule = job["prb_start"] + position if granule_tags else unit
             snr = 10 ** (args.snr_db / 10)
             h = (rng.standard_normal((antennas, active)) +
                  1j * rng.standard_normal((antennas, active))) * np.sqrt(snr / 2)
@@ -125,7 +129,7 @@ def main():
             gram = h.conj().T @ h
             scale_exp = int(np.ceil(np.log2(np.max(np.abs(gram)) + 1))) + 1
             entries = {}
-            tag = {"num_layers": job["num_layers"], "buffer": buffer, "granule": unit,
+            tag = {"num_layers": job["num_layers"], "buffer": buffer, "granule": tag_granule,
                    "job_tag": job["tag"], "client": dfe.CLIENT_FIRSTPASS}
             for p, q in dfe.upper_positions(layers):
                 if p < active and q < active:
@@ -155,7 +159,7 @@ def main():
             singular = int(rng.integers(0, 3)) if rng.random() < 0.2 else 0
             ill = int(rng.random() < 0.2)
             residual = (0x8000 + int(rng.integers(0, 0x7FFF)), -3)
-            inv_tag = dfe.pack_inv_tag(dfe.CLIENT_FIRSTPASS, job["tag"], unit, buffer)
+            inv_tag = dfe.pack_inv_tag(dfe.CLIENT_FIRSTPASS, job["tag"], tag_granule, buffer)
             if rng.random() < 0.15:
                 for p in reversed(range(layers)):
                     resp_words.append(dfe.pack_inv_resp(
