@@ -20,6 +20,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import dfe_ref as dfe  # noqa: E402
+from zm_model import dft as dft_model  # noqa: E402
 
 DL_CLIENT = 2
 
@@ -50,6 +51,13 @@ def quantize_x(x_matrix, active, layers):
     return rows
 
 
+def smooth(count):
+    for factor in (2, 3, 5):
+        while count % factor == 0:
+            count //= factor
+    return count == 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--layers", type=int, default=16)
@@ -67,6 +75,8 @@ def main():
     parser.add_argument("--symbols", type=int, default=2, help="commands per job")
     parser.add_argument("--granule", type=int, default=0, help="4 or 12, 0 for random")
     parser.add_argument("--waveform", type=int, default=-1, help="0 OFDM, 1 DFT-spread")
+    parser.add_argument("--dft", action="store_true",
+                        help="expect zm_dft's IDFT instead of an echo between dft_in and dft_out")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -85,12 +95,17 @@ def main():
     # Jobs, Grams and inverses
     for index in range(args.jobs):
         buffer = int(rng.integers(0, 2))
-        prb_count = int(rng.integers(args.min_prb, args.max_prb + 1))
+        waveform = int(rng.integers(0, 2)) if args.waveform < 0 else args.waveform
+        counts = list(range(args.min_prb, args.max_prb + 1))
+        if waveform == dfe.WAVE_DFTS:
+            # DFT-spread blocks need one of zm_dft's sizes
+            counts = [c for c in counts if smooth(c)] or [args.min_prb]
+        prb_count = int(rng.choice(counts))
         job = {
             "tag": int(rng.integers(0, 256)),
             "buffer": buffer,
             "pass": 0,
-            "waveform": int(rng.integers(0, 2)) if args.waveform < 0 else args.waveform,
+            "waveform": waveform,
             "num_layers": int(rng.choice([1, max(1, layers // 2), layers, layers - 1])),
             "granule": int(rng.choice([4, 12])) if args.granule == 0 else args.granule,
             "prb_start": next_prb[buffer],
@@ -101,7 +116,11 @@ def main():
         jobs.append(job)
         active = dfe.clamp_layers(job["num_layers"], layers)
         result_rows = []
-        for unit in dfe.granule_units(job):
+        # Granule-12 jobs sometimes count the tag index in granules, as zm_mf's
+        # channel store does, which the unit must not depend on
+        granule_tags = job["granule"] == 12 and rng.random() < 0.5
+        for position, unit in enumerate(dfe.granule_units(job)):
+            tag_granule = job["prb_start"] + position if granule_tags else unit
             snr = 10 ** (args.snr_db / 10)
             h = (rng.standard_normal((antennas, active)) +
                  1j * rng.standard_normal((antennas, active))) * np.sqrt(snr / 2)
@@ -111,7 +130,7 @@ def main():
             gram = h.conj().T @ h
             scale_exp = int(np.ceil(np.log2(np.max(np.abs(gram)) + 1))) + 1
             entries = {}
-            tag = {"num_layers": job["num_layers"], "buffer": buffer, "granule": unit,
+            tag = {"num_layers": job["num_layers"], "buffer": buffer, "granule": tag_granule,
                    "job_tag": job["tag"], "client": dfe.CLIENT_FIRSTPASS}
             for p, q in dfe.upper_positions(layers):
                 if p < active and q < active:
@@ -141,7 +160,7 @@ def main():
             singular = int(rng.integers(0, 3)) if rng.random() < 0.2 else 0
             ill = int(rng.random() < 0.2)
             residual = (0x8000 + int(rng.integers(0, 0x7FFF)), -3)
-            inv_tag = dfe.pack_inv_tag(dfe.CLIENT_FIRSTPASS, job["tag"], unit, buffer)
+            inv_tag = dfe.pack_inv_tag(dfe.CLIENT_FIRSTPASS, job["tag"], tag_granule, buffer)
             if rng.random() < 0.15:
                 for p in reversed(range(layers)):
                     resp_words.append(dfe.pack_inv_resp(
@@ -188,7 +207,9 @@ def main():
                             values.append((int(np.clip(np.round(value.real), -32768, 32767)),
                                            int(np.clip(np.round(value.imag), -32768, 32767))))
                         else:
-                            values.append((0, 0))
+                            # Lanes above the layer count must be ignored
+                            values.append((int(rng.integers(-32768, 32768)),
+                                           int(rng.integers(-32768, 32768))))
                     mf_mem[(job["buffer"], int(symbol), k)] = (mf_exp, values)
                     address = (job["buffer"] << 16) | (int(symbol) << 12) | k
                     mf_words[address] = dfe.pack_mf_word(
@@ -198,6 +219,13 @@ def main():
             exp_done.append(done)
             for block in blocks:
                 exp_dft += [(beat, i == len(block["dft"]) - 1) for i, beat in enumerate(block["dft"])]
+                if args.dft and block["route"] == "dft":
+                    re, im = dft_model.dft([v[0] for v in block["samples"]],
+                                           [v[1] for v in block["samples"]], inverse=True)
+                    block["demap"] = [dfe.pack_sym_beat(list(zip(re[4 * t:4 * t + 4],
+                                                                 im[4 * t:4 * t + 4])),
+                                                        block["weight"], block["block"])
+                                      for t in range(len(re) // 4)]
                 exp_demap += [(beat, i == len(block["demap"]) - 1)
                               for i, beat in enumerate(block["demap"])]
 
