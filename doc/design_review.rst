@@ -32,35 +32,43 @@ The findings are listed below. Cycle figures are for the large build at full loa
    R2     Slot n's feedback re-inversion, slot n+1's      High      Three X banks in zm_dfe (two first-pass banks   Top-level test of back-to-back two-pass slots
           first pass and slot n+2's inverses keep three             alternating by slot buffer, one feedback bank)  with a different channel per slot, LLRs bit
           sets of X live, but two were stored                       plus the feedback G                             exact. Not built yet
-   R3     Tables posted at slot start: 819 Grams and      High      Slot n+1's C, Grams, first-pass inverses and    Throughput run as in R1, and a top-level test
-          their inversions finish 55,000 to 93,000                  downlink weights are computed during slot n.    with tables posted late that checks correct
-          cycles after the last input, and the downlink             For the target, tables are in memory one slot   LLRs. Not built yet
-          weights stall ``s_axis_dl``                               ahead. Later tables are processed correctly,
-                                                                    only later
+   R3     Tables posted at slot start: 819 Grams and      High      Slot n+1's C, Grams, first-pass inverses and    Throughput run as in R1.
+          their inversions finish 55,000 to 93,000                  downlink weights are computed during slot n.    ``top_tables_late_small`` (descriptor posted
+          cycles after the last input, and the downlink             For the target, tables are in memory one slot   after the slot's first beats) is listed and
+          weights stall ``s_axis_dl``                               ahead. Later tables are processed correctly,    fails until zm_ingest, the scheduler and the
+                                                                    only later                                      equalizer are placed and the model writes the
+                                                                                                                    case
    R4     SINR from (X S G)_pp at 30 dB: X_pp is about    High      kappa from g_p = mean(1 - X_pp) using (S X S    ``inv_snr30`` (X_pp precision of zm_inv at 30
           2e-5 and the rounding error of the 16-term                G)_pp = 1 - X_pp. SINR from X_pp with its own   dB). The SINR accuracy run is not built yet
           product is as large, so SINR is off by several            exponent. No X S G product
           dB and 1 - beta can be negative
    R5     A slot with no descriptor is never released     High      Jobs bind to slots by number. An unbound or     Descriptor field checks in ``dma_desc_check``,
           and the input stalls for good. A descriptor               repeated slot start is dropped and flagged.     slot start handling of zm_ingest in
-          whose slot never arrives blocks the queue. A              Older unbound jobs complete as slot missing.    ``ingest_drop``. Top-level tests of a slot
-          repeated number corrupts later slots                      Overlap, a second last-in-slot, over 32 jobs    with no job, a job with no slot, a duplicate
-                                                                    and duplicates are rejected                     slot number or descriptor and overlapping PRBs
-                                                                                                                    are not built yet
-   R6     Abort of a two-pass job in pass 1 at symbol 6   High      Per-job output-block pointer. In-flight final-  Abort mid-slot while LLR backpressure crosses
-          leaves symbols 0 to 6 without LLRs. Abort-all             pass blocks finish, non-final work is dropped,  a slot boundary, with the one-LLR-set-per-RE
-          under LLR backpressure frees a buffer that                every unsent block becomes an erasure in        checker, and abort in pass 1 of a two-pass
-          blocks still read                                         order. Rows released after the last reader      job. Not built yet
-                                                                    drains
+          whose slot never arrives blocks the queue. A              Older unbound jobs complete as slot missing.    ``ingest_drop``. ``top_slot_drop`` (two slots
+          repeated number corrupts later slots                      Overlap, a second last-in-slot, over 32 jobs    with no job dropped and counted) and the cases
+                                                                    and duplicates are rejected                     ``slot_no_job``, ``job_no_slot``,
+                                                                                                                    ``duplicate_slot``, ``duplicate_descriptor``
+                                                                                                                    and ``overlap`` are listed and fail until
+                                                                                                                    zm_ingest, the scheduler and the equalizer are
+                                                                                                                    placed
+   R6     Abort of a two-pass job in pass 1 at symbol 6   High      Per-job output-block pointer. In-flight final-  ``top_abort_small`` and ``top_abort_large``
+          leaves symbols 0 to 6 without LLRs. Abort-all             pass blocks finish, non-final work is dropped,  (abort after 20 blocks with the LLR sink ready
+          under LLR backpressure frees a buffer that                every unsent block becomes an erasure in        30% of the time, erasure order checked per
+          blocks still read                                         order. Rows released after the last reader      tag) are listed and fail until zm_ingest, the
+                                                                    drains                                          scheduler and the equalizer are placed. Abort
+                                                                                                                    in pass 1 of a two-pass job not built yet
    R7     Reset or flush at downlink symbol 6 shifts      High      Slot start and number on ``s_axis_dl``, TLAST   zm_prec alone in ``prec_frame_large``,
           every later downlink slot by 7 symbols                    checked against the allocation, discard to the  ``prec_startin_small`` and
                                                                     next slot start with zeros and error status     ``prec_reset_large``. Top-level tests of
                                                                                                                     downlink reset, flush and framing error not
                                                                                                                     built yet
    R8     Flush after 4 of 16 W beats never ends.         High      Flush stops new AR and AW only, completes       ``dma_flush_mid_burst`` and
-          Aborted jobs' completions cannot be written. A            accepted bursts, drains R and B, then writes    ``dma_axi_errors``. Spill and completion write
-          spill write error goes unnoticed                          completions. A spill write error fails the      errors at the top not built yet
-                                                                    job. A completion write error halts the ring
+          Aborted jobs' completions cannot be written. A            accepted bursts, drains R and B, then writes    ``dma_axi_errors``.
+          spill write error goes unnoticed                          completions. A spill write error fails the      ``top_completion_error_small`` and
+                                                                    job. A completion write error halts the ring    ``top_flush_small`` are listed and fail until
+                                                                                                                    zm_ingest, the scheduler and the equalizer are
+                                                                                                                    placed and the model writes the cases. Spill
+                                                                                                                    write errors at the top not built yet
    R9     Downlink slots posted three ahead with both     Medium    A downlink job requests zm_gram and zm_inv      Top-level test with the downlink three slots
           weight buffers full stall the shared pipeline             only with a free weight buffer. Separate rings  ahead while the uplink runs. Not built yet
           and the uplink                                            and queues per direction
@@ -80,9 +88,9 @@ The findings are listed below. Cycle figures are for the large build at full loa
           before its feedback pass reloads them, with no            spill write waits until the previous owner of
           error flagged                                             the set has no feedback pass left
    R15    Two users with identical channels: a shared     High      Per-layer exponents e_p on X, with x_pp in      ``inv_twins`` (zm_inv with two identical users
-          exponent on X leaves the other 14 layers with             [0.25, 1). Every entry fits because ``|X_pq|^2  at 20 dB)
-          a few LSBs and about 10 dB instead of 37 dB,              <= X_pp X_qq``
-          while their reported SINR stays high
+          exponent on X leaves the other 14 layers with             [0.25, 1). Every entry fits because ``|X_pq|^2  at 20 dB). ``top_identical_users_small`` is
+          a few LSBs and about 10 dB instead of 37 dB,              <= X_pp X_qq``                                  listed and fails until zm_ingest, the
+          while their reported SINR stays high                                                                      scheduler and the equalizer are placed
    R16    A gap in the antenna stream fills the queue     High      Every well-framed slot start, accepted or       Top-level test with a gap of two slots at 32
           with stale jobs. No newer slot can be opened,             dropped, advances the newest slot number that   jobs per slot. Not built yet
           so every later slot is dropped                            retires older jobs without a buffer

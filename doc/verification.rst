@@ -240,8 +240,10 @@ idle cycle before a transfer that follows another in the same step.
 
 ``tb_zm_top`` has the parameters ``NUM_ANT`` and ``NUM_LAYER`` and passes them to ``zm_top``. The
 large build is the default, and the small build is made with
-``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. The test is selected by ``+test=<name>``, and the watchdog
-limit by ``+max_cycles=<n>`` (200,000 by default). The clock period is 2,034 ps.
+``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. Both builds are compiled with ``-CFLAGS -O1``, which runs
+the engine about ten times faster than ``-O0`` for a small increase in compile time. The test is
+selected by ``+test=<name>``, the watchdog limit by ``+max_cycles=<n>`` (200,000 by default) and a
+progress line every n cycles by ``+progress=<n>``. The clock period is 2,034 ps.
 
 Because the reset is synchronous, the ports are checked from the second rising edge of a reset
 on. While ``rst_n`` is low, ``s_axis_ul_tready``, ``s_axis_dl_tready``, ``apb_pready``,
@@ -253,86 +255,224 @@ beats, at most 16 beats long, with ``AxCACHE`` 4'b0011 and ``AxPROT`` 0. Every A
 complete with zero wait states, or one when its setup phase fell in reset, and ``apb_pslverr``
 must stay low.
 
-5.2 Tests that exist
---------------------
+5.2 Case test
+-------------
 
-The tests below are in ``dv/tb/top/tests.list``. Each runs in both builds (the small-build name
-ends in ``_small``).
+``+test=case`` runs one case folder (``+case=<folder>``, ``case`` in the run folder by default)
+from start to end. The folder holds the files written by the case generator of the bit-true model.
+The test runs the steps below in order.
 
-.. table:: Existing top-level tests
+#. Read ``config.txt``, ``memory.txt``, ``expect_llr.txt`` and ``expect_cpl.txt``. A missing file,
+   a line that cannot be parsed, a missing required key, an unknown key or a build that differs
+   from the case fails the test.
+#. Load the memory image into the AXI memory model and set its latency, stall and error range.
+   Set the gap of the antenna source and the ready ratio of the LLR sink.
+#. Reset the engine, then write the ring bases and sizes, ``SPILL_BASE``, ``RESID_BOUND``,
+   ``PIVOT_MIN``, ``DL_SHARE``, ``INT_ENABLE`` and ``CTRL.ENABLE``.
+#. Write ``UL_RING_TAIL`` and wait until ``UL_RING_HEAD`` reaches it (at most 96, the queue
+   depth), because a slot start with no queued job is dropped. The test fails if this takes more
+   than 20,000 cycles. Descriptors that the case posts late are left out of this write.
+#. Send ``ul_stream.txt`` on ``s_axis_ul``. Meanwhile the LLR scoreboard takes every block, and
+   the completion collector reads ``CPL_RING_HEAD`` every 200 cycles, checks and clears
+   ``INT_STATUS.Completion``, compares every new record and advances ``CPL_RING_TAIL``. An abort
+   or a flush is written once the configured number of LLR blocks has left.
+#. Wait until every expected block and record has arrived, then 4,000 cycles more for any extra
+   output. The test fails when no LLR beat and no record has arrived for 200,000 cycles.
+#. Check that no block or record is missing, that ``UL_RING_HEAD`` equals the descriptor count,
+   that ``CPL_RING_HEAD`` equals the records read, ``CNT_DROP_SLOTS`` and ``INT_STATUS`` where
+   the case gives them, and that ``irq`` equals the OR of the enabled status bits.
 
-   ======================  ==========================================================  ======================
-   Test                    Check                                                       Covers
-   ======================  ==========================================================  ======================
-   ``top_reset``           Both input streams and an APB access held valid through a   Reset requirement,
-                           power-on reset and through a second reset dropped into      Interface section 2
-                           offered traffic. No port accepts a transfer, no output
-                           stream is valid after reset with no job, and ``irq`` stays
-                           low
-   ``top_registers``       ID read in the first cycle after reset. Reset value of      Interface section 10,
-                           every register of the map. ID, VERSION (0x10400001 large,   reset requirement
-                           0x08200001 small) and the ignored address bits 1:0.
-                           Read-back of four patterns in every RW field, every byte
-                           strobe alone, read-only bits and registers unchanged by
-                           writes. Unmapped offsets read zero, ignore writes and
-                           never set PSLVERR. Enabled job rings of size zero halt at
-                           once with ``UlRingErr`` and ``DlRingErr``, halt again
-                           while the cause stays, and resume after the bits are
-                           cleared, with no AXI read. A flush of the idle engine
-                           completes, keeps register values and sets ``FlushDone``.
-                           W1C clearing honours the strobe and clears only the
-                           written bit, and ``irq`` follows the enabled status
-   ``top_apb_reset``       Random register traffic with a reset dropped into a setup   Reset requirement
-                           phase (rounds 0 and 2) and an access phase (rounds 1 and
-                           3), an access in the first cycle after each reset, every
-                           register back at its reset value, then read-back of every
-                           RW register
-   ``top_bfm_selftest``    The models against each other (one build only). 500 pushed  Section 4
-                           beats back to back, 2,000 beats with 30% gaps and 40%
-                           backpressure, 300 beats from a vector file into a dump
-                           file, strobed writes checked byte by byte, 200 reads on
-                           four IDs with latency 1 to 40 and reordering required,
-                           read and write error ranges, hex loading, APB wait states,
-                           strobes and PSLVERR
-   ======================  ==========================================================  ======================
+A hand-made case can give ``ul_slots.txt`` (one decimal slot number a line) instead of
+``ul_stream.txt``. The testbench then sends one well-framed slot of random samples and exponents
+for each number. This keeps control cases such as a dropped slot small enough to commit.
 
-5.3 Planned tests
------------------
+The settings that the testbench reads are listed below. ``num_ant``, ``num_layer``, the ring
+bases and sizes, ``spill_base``, ``resid_bound``, ``pivot_min``, ``dl_share``, ``ul_desc_count``,
+``slots`` and ``watchdog_cycles`` are required. The others are optional and have the default
+given.
 
-The tests below do not exist yet. They need the uplink and downlink paths at the top level and
-vector files from both models. The LLRs and completion records are compared bit-exactly with the
-bit-true model, and the one-LLR-set-per-RE checker runs in all of them.
+.. table:: Optional case settings of the testbench
 
-.. table:: Planned top-level tests
+   ======================  ===========  ============================================================
+   Key                     Default      Use
+   ======================  ===========  ============================================================
+   ``dl_desc_count``       0            Value written to ``DL_RING_TAIL``
+   ``int_enable``          255          Value written to ``INT_ENABLE``
+   ``llr_ready_percent``   100          Cycles with ``m_axis_llr_tready`` high, in percent
+   ``ul_gap_percent``      0            Idle cycles inserted before an antenna beat, in percent
+   ``axi_latency_min``     1            Least read and write response latency, cycles
+   ``axi_latency_max``     16           Largest read and write response latency, cycles
+   ``axi_stall_percent``   0            Cycles with AXI ready signals low, in percent
+   ``error_range``         none         ``LO HI`` in hexadecimal, byte range whose reads give SLVERR
+   ``write_error_low``     none         First byte whose writes give SLVERR (with
+                                        ``write_error_high``)
+   ``desc_after_beats``    none         ``UL_RING_TAIL`` is written after this many antenna beats,
+                                        without waiting for the descriptors
+   ``ul_desc_late``        0            The last this many descriptors are posted after the stream
+                                        has been sent and every other record has arrived
+   ``abort_after_blocks``  none         Abort written once this many LLR blocks have left
+   ``abort_tag``           256          Tag of ``CTRL.ABORT_TAG``, or 256 for ``CTRL.ABORT_ALL``
+   ``flush_after_blocks``  none         ``CTRL.FLUSH`` written once this many LLR blocks have left
+   ``settle_cycles``       4,000        Cycles of extra output checked after the last expected one
+   ``stall_cycles``        200,000      Cycles without output after which the test fails
+   ``expect_drop_slots``   none         Expected ``CNT_DROP_SLOTS`` at the end
+   ``expect_int_status``   none         Expected ``INT_STATUS`` at the end, decimal
+   ======================  ===========  ============================================================
+
+5.3 Checkers
+------------
+
+The checks of the case test are listed below. The port assertions are in ``tb_zm_top_checker``,
+which is bound to ``zm_top`` and so runs in every top-level test.
+
+.. table:: Top-level checkers
+
+   ===========================  ===================================================================
+   Checker                      Rule
+   ===========================  ===================================================================
+   No transfer in reset         From the second edge of a reset, no input ready and no output
+                                valid, ``irq`` low (concurrent assertions)
+   LLR block framing            ``tkeep`` all ones on every beat without ``tlast``, a run of ones
+                                from byte 0 on a ``tlast`` beat, ``tuser`` constant within a
+                                block, symbol below 14, layer below ``NUM_LAYER``, reserved bits
+                                zero, all bytes zero in an erasure block and no byte of -128
+                                (concurrent assertions)
+   LLR scoreboard               Blocks in the order of ``expect_llr.txt`` per tag, every field of
+                                ``tuser`` and every byte equal. A count per tag, symbol and layer
+                                must end equal to the expected count, so every RE of a job has
+                                exactly one LLR set
+   Aborted tag                  After the abort, the blocks of ``abort_tag`` that were not yet
+                                sent must be erasures of the expected symbol, layer and length
+                                with ``error`` clear, in the expected order
+   Completion records           Matched by type, tag and slot number in any order. Word 0 is
+                                compared in every record. For a job that ends ``OK``, words 1 to 3
+                                and 12 to 47 are compared bit for bit and ``delta`` (words 4 to
+                                11) is not compared, because the model does not predict it
+   gamma                        For every job that ends ``OK``, the ``gamma`` of each of its
+                                layers lies within 16 of 16,384 (2^-10 of 1.0 in Q2.14)
+   Watchdog                     ``watchdog_cycles`` of the case, or ``+max_cycles``
+   ===========================  ===================================================================
+
+5.4 Tests
+---------
+
+The tests below are in ``dv/tb/top/tests.list`` and run with seed 1 from random initial state.
+A test name that ends in ``_small`` uses the small build, and any other name the large build.
+The small build took 14 minutes to compile on a machine loaded by other jobs and simulates about
+2,600 cycles per CPU second, against about 270 with ``-O0``. ``top_registers_small`` then runs in
+2.3 s, and one slot of the small build takes about 35 CPU seconds.
+
+.. table:: Control tests
+
+   ========================  ==========================================================  =====================
+   Test                      Check                                                       Covers
+   ========================  ==========================================================  =====================
+   ``top_reset``             Both input streams and an APB access held valid through a   Reset requirement,
+                             power-on reset and through a second reset dropped into      Interface section 2
+                             offered traffic. No port accepts a transfer, no output
+                             stream is valid after reset with no job, and ``irq`` stays
+                             low
+   ``top_registers``         ID read in the first cycle after reset. Reset value of      Interface section 10,
+                             every register of the map. ID, VERSION (0x10400001 large,   reset requirement
+                             0x08200001 small) and the ignored address bits 1:0.
+                             Read-back of four patterns in every RW field, every byte
+                             strobe alone, read-only bits and registers unchanged by
+                             writes. Unmapped offsets read zero, ignore writes and
+                             never set PSLVERR. Enabled job rings of size zero halt at
+                             once with ``UlRingErr`` and ``DlRingErr``, halt again
+                             while the cause stays, and resume after the bits are
+                             cleared, with no AXI read. A flush of the idle engine
+                             completes, keeps register values and sets ``FlushDone``.
+                             W1C clearing honours the strobe and clears only the
+                             written bit, and ``irq`` follows the enabled status
+   ``top_apb_reset``         Random register traffic with a reset dropped into a setup   Reset requirement
+                             phase (rounds 0 and 2) and an access phase (rounds 1 and
+                             3), an access in the first cycle after each reset, every
+                             register back at its reset value, then read-back of every
+                             RW register
+   ``top_reset_stream``      Reset at a random beat of a slot with no job, with the      Reset requirement,
+                             next slot start offered through the reset. The beat and an  Interface sections 2
+                             APB read of ``ID`` in the first cycle after reset are both  and 4.2
+                             taken, registers are back at their reset values, and the
+                             slot after the reset is dropped and counted alone with
+                             ``SlotDrop`` and ``irq`` set
+   ``top_slot_drop``         Case test of the hand-made case ``slot_drop`` (two slots    R5, Interface section
+                             numbered 7 with no descriptor, 5% input gaps). Both are     4.2
+                             dropped, ``CNT_DROP_SLOTS`` is 2, ``INT_STATUS`` is
+                             ``SlotDrop`` alone, no LLR block and no record
+   ``top_bfm_selftest``      The models against each other (one build only). 500 pushed  Section 4
+                             beats back to back, 2,000 beats with 30% gaps and 40%
+                             backpressure, 300 beats from a vector file into a dump
+                             file, strobed writes checked byte by byte, 200 reads on
+                             four IDs with latency 1 to 40 and reordering required,
+                             read and write error ranges, hex loading, APB wait states,
+                             strobes and PSLVERR
+   ========================  ==========================================================  =====================
+
+``top_reset_stream`` and ``top_slot_drop`` fail in both builds and are listed as known failures.
+zm_ingest is not yet placed at the top level, so ``s_axis_ul_tready`` stays low and no antenna
+beat is taken.
+
+The case tests run the case generator of the bit-true model in ``pre`` and then the case test.
+They are listed below with the case that each one runs. Every one of them needs the scheduler,
+the equalizer and zm_ingest at the top level and is listed as a known failure until they are
+placed. With the engine as it is, a case stops after 20,000 cycles because ``UL_RING_HEAD`` stays
+at zero.
+
+.. table:: Case tests
+
+   ==============================================  ==========  ====================================
+   Cases                                           Builds      Covers
+   ==============================================  ==========  ====================================
+   ``ofdm_qpsk``, ``ofdm_16qam``, ``ofdm_64qam``,  Small       Every modulation, OFDM
+   ``ofdm_mixed``, ``ofdm_low_snr``
+   ``ofdm_256qam``                                 Both        Every modulation
+   ``dfts_12``, ``dfts_1500``, ``dfts_low_snr``    Small       DFT sizes 12 and 1,500
+   ``dfts_3240``                                   Both        DFT size 3,240
+   ``multi_job``                                   Both        Several jobs per slot, granules 4
+                                                               and 12
+   ``symbol_mask``, ``back_to_back``               Small       Symbol masks, consecutive slots
+   ``antenna_extremes``                            Small       Silent and saturated antenna
+   ``identical_users``                             Small       R15
+   ``quantized_qpsk``                              Small       Two-bit inputs
+   ``slot_no_job``, ``job_no_slot``,               Small       R5
+   ``duplicate_slot``, ``duplicate_descriptor``,
+   ``overlap``
+   ``reject_mod``, ``rejects``, ``empty_slot``,    Small       Descriptor validation
+   ``slot_done``
+   ``table_error``                                 Small       AXI read error on a table
+   ``framing_error``                               Small       Antenna framing error
+   ``abort``                                       Both        R6, abort under LLR backpressure
+   ``tables_late``, ``completion_error``,          Small       R3, R8, flush in traffic
+   ``flush``
+   ==============================================  ==========  ====================================
+
+The last three cases use the settings ``desc_after_beats``, ``write_error_low`` and
+``flush_after_blocks``, which the testbench supports, but the case generator does not write them
+yet.
+
+5.5 Tests not yet built
+-----------------------
+
+The tests below need features that neither the case test nor the bit-true model has yet.
+
+.. table:: Top-level tests not yet built
 
    ==============================  ==============================================================  ==================
    Test                            Stimulus and check                                              Covers
    ==============================  ==============================================================  ==================
-   ``top_ul_single_pass``          One DFT-spread and one OFDM job, one pass, every unit on the    Build order
-                                   path including the DFT
-   ``top_ul_two_pass``             Back-to-back two-pass slots, a different channel per slot       R2, R14
-   ``top_ul_tables_late``          Tables posted after the slot's data                             R3
-   ``top_ul_slot_binding``         Slot with no job, job with no slot, duplicate slot number,      R5, R16
-                                   duplicate descriptor, overlapping PRBs, a gap of two slots at
-                                   32 jobs per slot
-   ``top_ul_abort``                Abort mid-slot while LLR backpressure crosses a slot            R6, corner case
-                                   boundary, abort in pass 1 of a two-pass job
-   ``top_ul_reset_mid_slot``       Reset in the middle of a slot, a beat in the first cycle        Reset requirement
-                                   after it
-   ``top_dl_reset_flush``          Downlink reset, flush and framing error at symbol 6, a          R7, R17
+   Two-pass slots                  Back-to-back two-pass slots, a different channel per slot       R2, R14
+   Reset in uplink traffic         Reset in the middle of a slot with jobs, a beat in the first    Reset requirement
+                                   cycle after it, rings set up again
+   Downlink reset and flush        Downlink reset, flush and framing error at symbol 6, a          R7, R17
                                    missing downlink slot
-   ``top_flush_spill``             Flush in the middle of a spill write, write errors on a spill   R8
-                                   and on a completion
-   ``top_dl_ahead``                Downlink posted three slots ahead while the uplink runs         R9
-   ``top_spill_order``             Short two-pass job whose descriptor follows its data, memory    R11
+   Spill flush and errors          Flush in the middle of a spill write, write error on a spill    R8
+   Downlink ahead                  Downlink posted three slots ahead while the uplink runs         R9
+   Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
                                    with long write latency
-   ``top_ofdm_256qam``             OFDM 256QAM layer whose X_pp varies across the allocation       R19
-   ``top_dft_sizes``               DFT sizes 12, 1,500 and 3,240                                   Corner case
-   ``top_rho_near_one``            A layer with rho near 1 in pass 2                               Corner case
-   ``top_identical_users``         Two layers with identical channels                              R15, corner case
-   ``top_antenna_extremes``        A silent antenna and a saturated antenna                        Corner case
-   ``top_gamma``                   gamma of every layer within 2^-10 of 1 in the completion        Invariant
-   ``top_residual_flag``           Residual below its bound up to the stated condition number,     Invariant
+   Slot gap at full queue          A gap of two slots at 32 jobs per slot                          R16
+   rho near one                    A layer with rho near 1 in pass 2                               Corner case
+   Residual flag                   Residual below its bound up to the stated condition number,     Invariant
                                    flag raised above it
    ==============================  ==============================================================  ==================
 
@@ -363,8 +503,8 @@ yet. Their state is listed below.
 7. Cover points
 ===============
 
-The cover points below are counted by the testbench and required by the test named. The ones
-marked planned do not exist yet.
+The cover points below are counted by the testbench and required by the test or case named. The
+ones marked planned are not counted yet.
 
 .. table:: Cover points
 
@@ -379,7 +519,7 @@ marked planned do not exist yet.
    Job ring halted and resumed             ``top_registers``             Exists
    Stall on every stream port              Uplink and downlink tests     Planned
    Every status code in a completion       Uplink and downlink tests     Planned
-   Erasure block with and without error    ``top_ul_abort``              Planned
-   Every DFT size class and modulation     ``top_ul_single_pass``        Planned
-   Neumann fallback to exact               ``top_ul_two_pass``           Planned
+   Erasure block with and without error    ``abort``, ``job_no_slot``    Planned
+   Every DFT size class and modulation     ``ofdm_*`` and ``dfts_*``     Planned
+   Neumann fallback to exact               Two-pass slots                Planned
    ======================================  ============================  ==========

@@ -40,6 +40,7 @@ initial begin
   settings["write_error_low"]    = -1;
   settings["write_error_high"]   = -1;
   settings["desc_after_beats"]   = -1;
+  settings["ul_desc_late"]       = 0;
   settings["abort_after_blocks"] = -1;
   settings["abort_tag"]          = AbortAllTag;
   settings["flush_after_blocks"] = -1;
@@ -675,14 +676,32 @@ task automatic flush_at_block();
   $display("case: flush done at cycle %0d", cycle);
 endtask
 
+// The last ul_desc_late descriptors are held back until the end of the stream
 task automatic post_descriptors();
   longint after = setting("desc_after_beats");
   if (after >= 0) begin
     while (ul_source.beats_sent < after) @(posedge clk);
     $display("case: descriptors posted after %0d antenna beats", ul_source.beats_sent);
   end
-  reg_write(RegUlRingTail, 32'(setting("ul_desc_count")));
+  reg_write(RegUlRingTail, 32'(setting("ul_desc_count") - setting("ul_desc_late")));
   if (setting("dl_desc_count") > 0) reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
+endtask
+
+task automatic post_late_descriptors();
+  longint late = setting("ul_desc_late");
+  longint unsigned last_change = cycle;
+  int unsigned last_records = records_received;
+  if (late <= 0) return;
+  while (records_received + late < expected_records.size()
+         && cycle - last_change < longint'(setting("stall_cycles"))) begin
+    @(posedge clk);
+    if (records_received != last_records) begin
+      last_change  = cycle;
+      last_records = records_received;
+    end
+  end
+  reg_write(RegUlRingTail, 32'(setting("ul_desc_count")));
+  $display("case: %0d late descriptors posted at cycle %0d", late, cycle);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -719,7 +738,7 @@ endfunction
 // Descriptors must be queued before their slot starts, or the slot is dropped
 task automatic wait_descriptors_taken(output logic ok);
   logic [ApbDataWidth-1:0] head;
-  longint target = setting("ul_desc_count");
+  longint target = setting("ul_desc_count") - setting("ul_desc_late");
   longint unsigned start = cycle;
   if (target > QueueDepth) target = QueueDepth;
   do begin
@@ -841,6 +860,7 @@ task automatic test_case();
       end
       if (ok) send_antenna_stream(folder, ok);
       if (ok) begin
+        post_late_descriptors();
         wait_outputs();
         settle = longint'(setting("settle_cycles"));
         repeat (settle) @(posedge clk);
