@@ -240,10 +240,10 @@ idle cycle before a transfer that follows another in the same step.
 
 ``tb_zm_top`` has the parameters ``NUM_ANT`` and ``NUM_LAYER`` and passes them to ``zm_top``. The
 large build is the default, and the small build is made with
-``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. Both builds are compiled with ``-CFLAGS -O1``, which runs
-the engine about ten times faster than ``-O0`` for a small increase in compile time. The test is
-selected by ``+test=<name>``, the watchdog limit by ``+max_cycles=<n>`` (200,000 by default) and a
-progress line every n cycles by ``+progress=<n>``. The clock period is 2,034 ps.
+``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. Both builds are compiled with ``-CFLAGS -O1``, which
+simulates the engine about ten times faster than ``-O0``. The test is selected by
+``+test=<name>``, the watchdog limit by ``+max_cycles=<n>`` (200,000 by default) and a progress
+line every n cycles by ``+progress=<n>``. The clock period is 2,034 ps.
 
 Because the reset is synchronous, the ports are checked from the second rising edge of a reset
 on. While ``rst_n`` is low, ``s_axis_ul_tready``, ``s_axis_dl_tready``, ``apb_pready``,
@@ -358,9 +358,10 @@ which is bound to ``zm_top`` and so runs in every top-level test.
 
 The tests below are in ``dv/tb/top/tests.list`` and run with seed 1 from random initial state.
 A test name that ends in ``_small`` uses the small build, and any other name the large build.
-The small build took 14 minutes to compile on a machine loaded by other jobs and simulates about
-2,600 cycles per CPU second, against about 270 with ``-O0``. ``top_registers_small`` then runs in
-2.3 s, and one slot of the small build takes about 35 CPU seconds.
+On a machine loaded by other jobs, the small build took 14 minutes to compile with two processes
+and the large build 29 minutes with one. The small build simulates about 2,600 cycles per CPU
+second, against about 270 with ``-O0``, so one slot of the small build takes about 35 CPU
+seconds. ``top_registers_small`` runs in 2.3 s and ``top_registers`` in 3.2 s.
 
 .. table:: Control tests
 
