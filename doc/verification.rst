@@ -360,8 +360,9 @@ The tests below are in ``dv/tb/top/tests.list`` and run with seed 1 from random 
 A test name that ends in ``_small`` uses the small build, and any other name the large build.
 On a machine loaded by other jobs, the small build took 14 minutes to compile with two processes
 and the large build 29 minutes with one. The small build simulates about 2,600 cycles per CPU
-second, against about 270 with ``-O0``, so one slot of the small build takes about 35 CPU
-seconds. ``top_registers_small`` runs in 2.3 s and ``top_registers`` in 3.2 s.
+second, against about 270 with ``-O0``, and the large build about 840. One slot therefore takes
+about 35 CPU seconds in the small build and 220 in the large build. ``top_registers_small`` runs
+in 2.3 s and ``top_registers`` in 3.2 s.
 
 .. table:: Control tests
 
@@ -410,6 +411,7 @@ seconds. ``top_registers_small`` runs in 2.3 s and ``top_registers`` in 3.2 s.
                              strobes and PSLVERR
    ========================  ==========================================================  =====================
 
+``top_slot_drop_large`` sends two slots of the large build and runs with ``make test-long``.
 ``top_reset_stream`` and ``top_slot_drop`` fail in both builds and are listed as known failures.
 zm_ingest is not yet placed at the top level, so ``s_axis_ul_tready`` stays low and no antenna
 beat is taken.
