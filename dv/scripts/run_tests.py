@@ -16,9 +16,14 @@ A list line is ``name key=value ...`` with the keys
   known   reason, when the test is a listed known issue
   group   "long" for a measurement run only with --long (make test-long)
 
+Tests with the same top, f and args share one Verilator model, built once.
+Tests that also share pre, plus and timeout share one simulation, since the
+seed is common, and each then runs its own post command on its output.
+
 A test passes when its simulation exits 0, prints TEST PASSED and prints
-no TEST FAILED and no Verilator error, and its post command exits 0. A known-issue test is run and
-reported on its own line and does not count towards the failures.
+no TEST FAILED and no Verilator error, and its post command exits 0. A
+known-issue test is run and reported on its own line and does not count
+towards the failures.
 """
 
 import argparse
@@ -89,7 +94,7 @@ def build_key(test):
 def build(key, test, jobs):
     folder = BUILD / "obj" / key
     folder.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, f"-j", str(jobs),
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
                "-f", str(ROOT / test["f"]), "--top-module", test["top"],
                *shlex.split(test.get("args", "")),
                "-Mdir", str(folder), "-o", "sim"]
@@ -102,43 +107,54 @@ def build(key, test, jobs):
     return result.returncode == 0, log
 
 
-def run(test, key, seed):
-    folder = BUILD / "run" / test["name"]
+def simulate(group, key, seed):
+    """Run one simulation and then the post check of every test in the group."""
+    folder = BUILD / "run" / group[0]["name"]
     folder.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, ZM_ROOT=str(ROOT), ZM_RUN=str(folder))
-    timeout = int(test.get("timeout", "900"))
+    timeout = int(group[0].get("timeout", "900"))
     log = folder / "sim.log"
     started = time.time()
     with open(log, "w") as handle:
         try:
-            if "pre" in test:
-                pre = subprocess.run(test["pre"], shell=True, cwd=folder, env=env,
+            if "pre" in group[0]:
+                pre = subprocess.run(group[0]["pre"], shell=True, cwd=folder, env=env,
                                      stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
                 if pre.returncode != 0:
-                    return False, "pre-command failed", log, time.time() - started
+                    return {t["name"]: (False, "pre-command failed", log, time.time() - started) for t in group}
             command = [str(BUILD / "obj" / key / "sim"), "+verilator+rand+reset+2",
-                       f"+verilator+seed+{seed}", *shlex.split(test.get("plus", ""))]
+                       f"+verilator+seed+{seed}", *shlex.split(group[0].get("plus", ""))]
             result = subprocess.run(command, cwd=folder, env=env, stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=timeout)
+            text = log.read_text(errors="replace")
+            if result.returncode != 0:
+                reason = f"exit code {result.returncode}"
+            elif "TEST FAILED" in text or "%Error" in text:
+                reason = "failure reported"
+            elif "TEST PASSED" not in text:
+                reason = "no TEST PASSED line"
+            else:
+                reason = ""
         except subprocess.TimeoutExpired:
-            return False, f"wall-clock limit of {timeout} s", log, time.time() - started
-    text = log.read_text(errors="replace")
-    if result.returncode != 0:
-        return False, f"exit code {result.returncode}", log, time.time() - started
-    if "TEST FAILED" in text or "%Error" in text:
-        return False, "failure reported", log, time.time() - started
-    if "TEST PASSED" not in text:
-        return False, "no TEST PASSED line", log, time.time() - started
-    if "post" in test:
-        with open(log, "a") as handle:
+            reason = f"wall-clock limit of {timeout} s"
+    if reason:
+        return {t["name"]: (False, reason, log, time.time() - started) for t in group}
+
+    results = {}
+    for test in group:
+        if "post" not in test:
+            results[test["name"]] = (True, "", log, time.time() - started)
+            continue
+        post_log = folder / f"{test['name']}.post.log"
+        with open(post_log, "w") as handle:
             try:
                 post = subprocess.run(test["post"], shell=True, cwd=folder, env=env,
                                       stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+                ok, reason = post.returncode == 0, "" if post.returncode == 0 else "post check failed"
             except subprocess.TimeoutExpired:
-                return False, f"post check over {timeout} s", log, time.time() - started
-        if post.returncode != 0:
-            return False, "post check failed", log, time.time() - started
-    return True, "", log, time.time() - started
+                ok, reason = False, f"post check over {timeout} s"
+        results[test["name"]] = (ok, reason, post_log, time.time() - started)
+    return results
 
 
 def main():
@@ -159,42 +175,49 @@ def main():
         print("test: no test matched")
         return 1
 
-    keys = {}
+    # One model per build key, one simulation per identical stimulus
+    groups = {}
     for test in tests:
-        keys.setdefault(build_key(test), test)
-    build_ok = {}
-    per_build = max(1, options.jobs // max(1, min(len(keys), options.jobs)))
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = {pool.submit(build, key, test, per_build): key for key, test in keys.items()}
-        for future in concurrent.futures.as_completed(futures):
-            ok, log = future.result()
-            build_ok[futures[future]] = ok
-            if not ok:
-                print(f"BUILD FAILED {futures[future]}: see {log.relative_to(ROOT)}", flush=True)
+        key = build_key(test)
+        stimulus = (test.get("pre", ""), test.get("plus", ""), test.get("timeout", "900"))
+        groups.setdefault(key, {}).setdefault(stimulus, []).append(test)
+    order = sorted(groups, key=lambda k: -len(groups[k]))
+    per_build = max(1, options.jobs // len(groups))
 
+    by_name = {test["name"]: test for test in tests}
     results = {}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = {}
-        for test in tests:
-            key = build_key(test)
-            if build_ok[key]:
-                futures[pool.submit(run, test, key, options.seed)] = test
-            else:
-                results[test["name"]] = (False, "build failed", None, 0.0)
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            results[test["name"]] = future.result()
-            ok, reason, log, seconds = results[test["name"]]
-            state = "PASS" if ok else ("KNOWN" if "known" in test else "FAIL")
-            where = f" ({reason}: {log.relative_to(ROOT)})" if not ok and log else ""
-            print(f"{state:5} {test['name']} {seconds:.1f} s{where}", flush=True)
+        pending = {pool.submit(build, key, next(iter(groups[key].values()))[0], per_build): key
+                   for key in order}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                key = pending.pop(future)
+                outcome = future.result()
+                if isinstance(outcome, dict):
+                    results.update(outcome)
+                    for name, (ok, reason, log, seconds) in outcome.items():
+                        test = by_name[name]
+                        state = "PASS" if ok else ("KNOWN" if "known" in test else "FAIL")
+                        where = f" ({reason}: {log.relative_to(ROOT)})" if not ok else ""
+                        print(f"{state:5} {name} {seconds:.1f} s{where}", flush=True)
+                    continue
+                ok, log = outcome
+                if not ok:
+                    print(f"BUILD FAILED {key}: see {log.relative_to(ROOT)}", flush=True)
+                    for group in groups[key].values():
+                        for test in group:
+                            results[test["name"]] = (False, "build failed", log, 0.0)
+                    continue
+                for group in groups[key].values():
+                    pending[pool.submit(simulate, group, key, options.seed)] = key
 
     passed = sum(1 for t in tests if "known" not in t and results[t["name"]][0])
     failed = sum(1 for t in tests if "known" not in t and not results[t["name"]][0])
-    known = [t for t in tests if "known" in t]
-    for test in known:
-        ok = results[test["name"]][0]
-        print(f"known issue {test['name']}: {'now passes' if ok else 'fails'} ({test['known']})")
+    for test in tests:
+        if "known" in test:
+            ok = results[test["name"]][0]
+            print(f"known issue {test['name']}: {'now passes' if ok else 'fails'} ({test['known']})")
     for test in tests:
         if "known" not in test and not results[test["name"]][0]:
             print(f"failed: {test['name']} ({results[test['name']][1]})")
