@@ -184,12 +184,22 @@ def main():
     order = sorted(groups, key=lambda k: -len(groups[k]))
     per_build = max(1, options.jobs // len(groups))
 
+    # A free worker takes a ready simulation before it starts another build
     by_name = {test["name"]: test for test in tests}
     results = {}
+    builds = list(order)
+    simulations = []
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        pending = {pool.submit(build, key, next(iter(groups[key].values()))[0], per_build): key
-                   for key in order}
-        while pending:
+        pending = {}
+        while builds or simulations or pending:
+            while len(pending) < options.jobs and (simulations or builds):
+                if simulations:
+                    key, group = simulations.pop(0)
+                    pending[pool.submit(simulate, group, key, options.seed)] = key
+                else:
+                    key = builds.pop(0)
+                    first = next(iter(groups[key].values()))[0]
+                    pending[pool.submit(build, key, first, per_build)] = key
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 key = pending.pop(future)
@@ -209,8 +219,7 @@ def main():
                         for test in group:
                             results[test["name"]] = (False, "build failed", log, 0.0)
                     continue
-                for group in groups[key].values():
-                    pending[pool.submit(simulate, group, key, options.seed)] = key
+                simulations.extend((key, group) for group in groups[key].values())
 
     passed = sum(1 for t in tests if "known" not in t and results[t["name"]][0])
     failed = sum(1 for t in tests if "known" not in t and not results[t["name"]][0])
