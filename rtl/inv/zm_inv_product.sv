@@ -43,40 +43,51 @@ module zm_inv_product
   // --------------------------------------------------------------------------
   // Operand arrays
   // --------------------------------------------------------------------------
-  cplx16_t operand_a_q[NUM_LAYER][NUM_LAYER];
-  cplx16_t operand_b_q[NUM_LAYER][NUM_LAYER];
+  cplx16_t                 operand_a_q[NUM_LAYER][NUM_LAYER];
+  cplx16_t                 operand_b_q[NUM_LAYER][NUM_LAYER];
+  logic    [NUM_LAYER-1:0] a_hit;
+  logic    [NUM_LAYER-1:0] b_hit;
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_LAYER; i++) begin
-      for (int j = 0; j < NUM_LAYER; j++) begin
-        if (a_write) begin
-          if ((A_MODE == ModeRow) && (LayerWidth'(i) == a_row)) begin
-            operand_a_q[i][j] <= a_data[j];
-          end else if ((A_MODE == ModeConjCol) && (LayerWidth'(j) == a_row)) begin
-            operand_a_q[i][j] <= conj(a_data[i]);
-          end else if (A_MODE == ModeHermitian) begin
-            if ((LayerWidth'(i) == a_row) && (j >= i)) begin
-              operand_a_q[i][j] <= a_data[j];
-            end else if ((LayerWidth'(j) == a_row) && (i > j)) begin
-              operand_a_q[i][j] <= a_lower[i];
-            end
-          end
-        end
-        if (b_write) begin
-          if ((B_MODE == ModeRow) && (LayerWidth'(i) == b_row)) begin
-            operand_b_q[i][j] <= b_data[j];
-          end else if ((B_MODE == ModeConjCol) && (LayerWidth'(j) == b_row)) begin
-            operand_b_q[i][j] <= conj(b_data[i]);
-          end else if (B_MODE == ModeHermitian) begin
-            if ((LayerWidth'(i) == b_row) && (j >= i)) begin
-              operand_b_q[i][j] <= b_data[j];
-            end else if ((LayerWidth'(j) == b_row) && (i > j)) begin
-              operand_b_q[i][j] <= conj(b_data[i]);
-            end
-          end
-        end
+  for (genvar i = 0; i < NUM_LAYER; i++) begin : g_select
+    assign a_hit[i] = a_write && (LayerWidth'(i) == a_row);
+    assign b_hit[i] = b_write && (LayerWidth'(i) == b_row);
+  end
+
+  // The lower triangle takes no entry of row 0
+  logic unused_lower;
+
+  if (A_MODE == ModeHermitian) begin : g_lower_unused
+    assign unused_lower = ^a_lower[0];
+  end else begin : g_lower_unused
+    assign unused_lower = ^a_lower;
+  end
+
+  // The next values come from continuous assignments and a single process
+  // copies whole arrays, which keeps elaboration linear in the array size
+  cplx16_t operand_a_d[NUM_LAYER][NUM_LAYER];
+  cplx16_t operand_b_d[NUM_LAYER][NUM_LAYER];
+
+  for (genvar i = 0; i < NUM_LAYER; i++) begin : g_operand_row
+    for (genvar j = 0; j < NUM_LAYER; j++) begin : g_operand_col
+      if (A_MODE == ModeRow || (A_MODE == ModeHermitian && j >= i)) begin : g_a_row
+        assign operand_a_d[i][j] = a_hit[i] ? a_data[j] : operand_a_q[i][j];
+      end else if (A_MODE == ModeConjCol) begin : g_a_col
+        assign operand_a_d[i][j] = a_hit[j] ? conj(a_data[i]) : operand_a_q[i][j];
+      end else begin : g_a_lower
+        assign operand_a_d[i][j] = a_hit[j] ? a_lower[i] : operand_a_q[i][j];
+      end
+
+      if (B_MODE == ModeRow || (B_MODE == ModeHermitian && j >= i)) begin : g_b_row
+        assign operand_b_d[i][j] = b_hit[i] ? b_data[j] : operand_b_q[i][j];
+      end else begin : g_b_col
+        assign operand_b_d[i][j] = b_hit[j] ? conj(b_data[i]) : operand_b_q[i][j];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    operand_a_q <= operand_a_d;
+    operand_b_q <= operand_b_d;
   end
 
   // --------------------------------------------------------------------------
@@ -171,42 +182,32 @@ module zm_inv_product
   logic signed [WideWidth:0] half4_q   [NUM_LAYER][NUM_LAYER][2];
   logic signed [       31:0] term      [NUM_LAYER][NUM_LAYER][2];
 
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_LAYER; k++) begin
-      for (int q = 0; q < NUM_LAYER; q++) begin
-        product2_q[k][q][0] <= row_a1_q[k].re * operand_b_q[k][q].re;
-        product2_q[k][q][1] <= row_a1_q[k].im * operand_b_q[k][q].im;
-        product2_q[k][q][2] <= row_a1_q[k].re * operand_b_q[k][q].im;
-        product2_q[k][q][3] <= row_a1_q[k].im * operand_b_q[k][q].re;
-      end
+  logic signed [       31:0] product2_d[NUM_LAYER][NUM_LAYER][4];
+  wide_t                     sum3_d    [NUM_LAYER][NUM_LAYER][2];
+  logic signed [WideWidth:0] half4_d   [NUM_LAYER][NUM_LAYER][2];
+
+  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_term_row
+    for (genvar q = 0; q < NUM_LAYER; q++) begin : g_term_col
+      assign product2_d[k][q][0] = row_a1_q[k].re * operand_b_q[k][q].re;
+      assign product2_d[k][q][1] = row_a1_q[k].im * operand_b_q[k][q].im;
+      assign product2_d[k][q][2] = row_a1_q[k].re * operand_b_q[k][q].im;
+      assign product2_d[k][q][3] = row_a1_q[k].im * operand_b_q[k][q].re;
+
+      assign sum3_d[k][q][0] = wide_t'(product2_q[k][q][0]) - wide_t'(product2_q[k][q][1]);
+      assign sum3_d[k][q][1] = wide_t'(product2_q[k][q][2]) + wide_t'(product2_q[k][q][3]);
+
+      assign half4_d[k][q][0] = scale_step(sum3_q[k][q][0], -shift_t'(shift_q[k]));
+      assign half4_d[k][q][1] = scale_step(sum3_q[k][q][1], -shift_t'(shift_q[k]));
+
+      assign term[k][q][0] = round_sat32(half4_q[k][q][0]);
+      assign term[k][q][1] = round_sat32(half4_q[k][q][1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_LAYER; k++) begin
-      for (int q = 0; q < NUM_LAYER; q++) begin
-        sum3_q[k][q][0] <= wide_t'(product2_q[k][q][0]) - wide_t'(product2_q[k][q][1]);
-        sum3_q[k][q][1] <= wide_t'(product2_q[k][q][2]) + wide_t'(product2_q[k][q][3]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_LAYER; k++) begin
-      for (int q = 0; q < NUM_LAYER; q++) begin
-        half4_q[k][q][0] <= scale_step(sum3_q[k][q][0], -shift_t'(shift_q[k]));
-        half4_q[k][q][1] <= scale_step(sum3_q[k][q][1], -shift_t'(shift_q[k]));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NUM_LAYER; k++) begin
-      for (int q = 0; q < NUM_LAYER; q++) begin
-        term[k][q][0] = round_sat32(half4_q[k][q][0]);
-        term[k][q][1] = round_sat32(half4_q[k][q][1]);
-      end
-    end
+    product2_q <= product2_d;
+    sum3_q     <= sum3_d;
+    half4_q    <= half4_d;
   end
 
   // --------------------------------------------------------------------------
@@ -231,20 +232,34 @@ module zm_inv_product
 
   always_ff @(posedge clk) begin
     tree_row_q[0] <= row_q[Lead];
-    tree_q[0]     <= term;
     for (int l = 1; l <= Levels; l++) begin
       tree_row_q[l] <= tree_row_q[l-1];
-      for (int k = 0; k < (NUM_LAYER >> l); k++) begin
-        for (int q = 0; q < NUM_LAYER; q++) begin
-          tree_q[l][k][q][0] <= sat32(
+    end
+  end
+
+  logic signed [31:0] tree_d[Levels+1][NUM_LAYER][NUM_LAYER][2];
+
+  assign tree_d[0] = term;
+
+  for (genvar l = 1; l <= Levels; l++) begin : g_tree_level
+    for (genvar k = 0; k < NUM_LAYER; k++) begin : g_tree_node
+      for (genvar q = 0; q < NUM_LAYER; q++) begin : g_tree_col
+        if (k < (NUM_LAYER >> l)) begin : g_sum
+          assign tree_d[l][k][q][0] = sat32(
               wide_t'(tree_q[l-1][2*k][q][0]) + wide_t'(tree_q[l-1][2*k+1][q][0])
           );
-          tree_q[l][k][q][1] <= sat32(
+          assign tree_d[l][k][q][1] = sat32(
               wide_t'(tree_q[l-1][2*k][q][1]) + wide_t'(tree_q[l-1][2*k+1][q][1])
           );
+        end else begin : g_unused
+          assign tree_d[l][k][q] = '{default: '0};
         end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    tree_q <= tree_d;
   end
 
   assign out_valid = tree_valid_q[Levels];
