@@ -104,30 +104,33 @@ module zm_prec_array
   logic signed [SumWidth-1:0] tree_re[Levels][AntPerBeat][NUM_LAYER];
   logic signed [SumWidth-1:0] tree_im[Levels][AntPerBeat][NUM_LAYER];
 
-  always_ff @(posedge clk) begin
-    for (int level = 1; level <= Levels; level++) begin
-      for (int a = 0; a < AntPerBeat; a++) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          if (level == 1) begin
-            if (2 * l + 1 < NUM_LAYER) begin
-              tree_re[0][a][l] <= SumWidth'(product_re[a][2*l] >>> DropBits)
-                                + SumWidth'(product_re[a][2*l+1] >>> DropBits);
-              tree_im[0][a][l] <= SumWidth'(product_im[a][2*l] >>> DropBits)
-                                + SumWidth'(product_im[a][2*l+1] >>> DropBits);
-            end else begin
-              tree_re[0][a][l] <= '0;
-              tree_im[0][a][l] <= '0;
-            end
-          end else if (l < (NUM_LAYER >> level)) begin
-            tree_re[level-1][a][l] <= tree_re[level-2][a][2*l] + tree_re[level-2][a][2*l+1];
-            tree_im[level-1][a][l] <= tree_im[level-2][a][2*l] + tree_im[level-2][a][2*l+1];
-          end else begin
-            tree_re[level-1][a][l] <= '0;
-            tree_im[level-1][a][l] <= '0;
-          end
+  logic signed [SumWidth-1:0] tree_re_d[Levels][AntPerBeat][NUM_LAYER];
+  logic signed [SumWidth-1:0] tree_im_d[Levels][AntPerBeat][NUM_LAYER];
+
+  // Next values by continuous assignment and one process for the whole tree,
+  // which keeps elaboration linear in the tree size
+  for (genvar level = 1; level <= Levels; level++) begin : g_level
+    for (genvar a = 0; a < AntPerBeat; a++) begin : g_antenna
+      for (genvar l = 0; l < NUM_LAYER; l++) begin : g_node
+        if (level == 1 && 2 * l + 1 < NUM_LAYER) begin : g_leaf
+          assign tree_re_d[0][a][l] = SumWidth'(product_re[a][2*l] >>> DropBits)
+                                    + SumWidth'(product_re[a][2*l+1] >>> DropBits);
+          assign tree_im_d[0][a][l] = SumWidth'(product_im[a][2*l] >>> DropBits)
+                                    + SumWidth'(product_im[a][2*l+1] >>> DropBits);
+        end else if (level > 1 && l < (NUM_LAYER >> level)) begin : g_sum
+          assign tree_re_d[level-1][a][l] = tree_re[level-2][a][2*l] + tree_re[level-2][a][2*l+1];
+          assign tree_im_d[level-1][a][l] = tree_im[level-2][a][2*l] + tree_im[level-2][a][2*l+1];
+        end else begin : g_zero
+          assign tree_re_d[level-1][a][l] = '0;
+          assign tree_im_d[level-1][a][l] = '0;
         end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    tree_re <= tree_re_d;
+    tree_im <= tree_im_d;
   end
 
   // --------------------------------------------------------------------------
