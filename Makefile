@@ -17,10 +17,10 @@ MAKEFLAGS += --no-print-directory
 
 all: ci
 
+# Elaboration is one Yosys process per build, so it runs beside the tests
 ci:
 	$(MAKE) lint
-	$(MAKE) -j2 elab
-	$(MAKE) test
+	$(MAKE) -j3 elab-large elab-small test
 	$(MAKE) mutants
 
 # ----------------------------------------------------------------------------

@@ -11,7 +11,7 @@ foreach model [glob rtl/common/macros/*.sv] {
   yosys read_liberty -lib $macro_dir/$name.lib
 }
 
-# Hierarchy kept, because the flattened large build does not fit in memory
+# Every instance becomes a module of its own
 set filelist $::env(ZM_FILELIST)
 yosys read_slang --keep-hierarchy --top zm_top -f $filelist
 yosys hierarchy -check -top zm_top
@@ -20,11 +20,14 @@ yosys proc
 # No latch anywhere
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
-# No combinational loop, undriven or multiply driven net within a module.
-# The check runs on the small build only, because on the large build it does
-# not finish in the time of a landing run. DFT instances #1 and #2 are the
-# same module as #0, so only #0 is checked. The product engine of zm_inv is
-# left out because the driver analysis of its operand arrays is as slow.
+# No combinational loop, undriven or multiply driven net. The small build is
+# flattened, so that loops through module ports are found as well. The large
+# build does not fit in memory when flattened, so each of its modules is
+# checked on its own. DFT instances #1 and #2 are copies of #0 with the same
+# parameters and are left to the check of #0.
 if {$::env(ZM_BUILD) eq "small"} {
-  yosys check -assert -noinit =* =*g_dft?1?.* %d =*g_dft?2?.* %d =zm_inv_product* %d
+  yosys flatten
+  yosys check -assert -noinit
+} else {
+  yosys check -assert -noinit =* =*g_dft?1?.* %d =*g_dft?2?.* %d
 }

@@ -61,12 +61,26 @@ specification.
 ## Build and test
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and slang on both builds,
-waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab` (Yosys elaboration of both
-builds with a latch check on both and loop and driver checks on the small build), `make test` (the model self-tests with pytest, then
-every testbench in `dv/tb/*/tests.list` with Verilator, random initial state and assertions on)
-and `make mutants` (the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a
-copy and run against its test). `.ci/run` installs the Python packages and runs it.
-`make test-long` runs the full-size zm_ingest tests, which are too slow for every landing.
+waivers with their reasons in `rtl/lint/waivers.vlt`), then `make elab` beside `make test`, then
+`make mutants`. `make elab` elaborates both builds with Yosys and checks them as set out below.
+`make test` runs the model self-tests with pytest, then every testbench in `dv/tb/*/tests.list`
+with Verilator, random initial state and assertions on. Each testbench is built once for each set
+of Verilator arguments, and tests with the same stimulus share one simulation and run their own
+checks on it. `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a
+copy and runs its test there. `.ci/run` installs the Debian and Python packages these use and runs
+`make ci`. `make test-long` runs the full-size zm_ingest tests, which are too slow for every
+landing.
+
+Both builds are checked for latches. Combinational loops, undriven nets and nets with more than
+one driver are checked with Yosys `check` as follows.
+
+| Build | Loop, driver and undriven check |
+|---|---|
+| small | Whole design, flattened, so that loops through module ports are found as well |
+| large | Each module on its own with its large-build parameters, hierarchy kept. DFT instances #1 and #2 are copies of #0 and are checked as #0 |
+
+The flattened large build does not fit in memory, so a combinational loop that passes through
+module ports is found only where it also exists in the small build.
 
 ## Measured results
 
@@ -94,7 +108,6 @@ accuracy, iteration gain, precoder sum rate) has been measured, and nothing has 
 | Neumann inversion mode not built | zm_inv runs the exact mode only |
 | No synthesis or layout | `make synth` and `make pnr` do not exist yet; no timing figure is claimed |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
-| `make elab` is partial | The flattened large build does not fit in memory, so the design is elaborated with its hierarchy and combinational loops across module boundaries are not checked. Both builds are elaborated and checked for latches. The driver and loop check (Yosys `check`) runs on the small build only, because on the large build it does not finish within a landing run, and it leaves out the zm_inv product engine for the same reason and DFT instances #1 and #2, which are the same module as #0 |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Two model self-tests are expected failures | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py` |
