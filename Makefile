@@ -17,10 +17,10 @@ MAKEFLAGS += --no-print-directory
 
 all: ci
 
-# Elaboration is one Yosys process per build, so it runs beside the tests
+# Elaboration is one Yosys process at a time, so it runs beside the tests
 ci:
 	$(MAKE) lint
-	$(MAKE) -j3 elab-large elab-small test
+	$(MAKE) -j2 elab test
 	$(MAKE) mutants
 
 # ----------------------------------------------------------------------------
@@ -36,7 +36,10 @@ lint-%:
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+# One build after the other, to keep the peak memory of one Yosys process
+elab:
+	$(MAKE) elab-small
+	$(MAKE) elab-large
 
 elab-%:
 	mkdir -p $(BUILD_DIR)/elab
