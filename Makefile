@@ -17,10 +17,10 @@ MAKEFLAGS += --no-print-directory
 
 all: ci
 
+# Elaboration is one Yosys process at a time, so it runs beside the tests
 ci:
 	$(MAKE) lint
-	$(MAKE) -j2 elab
-	$(MAKE) test
+	$(MAKE) -j2 elab test
 	$(MAKE) mutants
 
 # ----------------------------------------------------------------------------
@@ -47,7 +47,10 @@ lint-%:
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+# One build after the other, to keep the peak memory of one Yosys process
+elab:
+	$(MAKE) elab-small
+	$(MAKE) elab-large
 
 elab-%:
 	mkdir -p $(BUILD_DIR)/elab
