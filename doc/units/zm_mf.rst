@@ -247,6 +247,8 @@ mf_special_large           64/16    Silent and saturated antennas, exponents 0 a
 mf_special_small           32/8     As above
 mf_backpressure            64/16    Random jobs with 60% grant and done stalls
 mf_grant_stall             64/16    Random jobs with 75% grant stalls on every port
+mf_write_hold              64/16    Random jobs with the write grant held low for 200 cycles
+                                    in every 400, so that the output queue fills
 mf_reset_large             64/16    Reset during a job, then a request in the first cycle after
 mf_reset_small             32/8     As above
 mf_perf_large              64/16    One job of 40 PRBs, no stalls

@@ -26,6 +26,7 @@ module tb_mf
   int unsigned                       expect_done;
   int unsigned                       req_gap;
   int unsigned                       gnt_stall;
+  int unsigned                       write_hold;
   int unsigned                       done_stall;
   int unsigned                       max_cycles;
   int unsigned                       reset_at;
@@ -75,6 +76,7 @@ module tb_mf
     expect_done   = get("done", 0);
     req_gap       = get("req_gap", 0);
     gnt_stall     = get("gnt_stall", 0);
+    write_hold    = get("write_hold", 0);
     done_stall    = get("done_stall", 0);
     max_cycles    = get("max_cycles", 100000);
     reset_at      = get("reset_at", 0);
@@ -202,16 +204,21 @@ module tb_mf
   logic        [     Latency-1:0] slot_pipe;
   logic        [     Latency-1:0] exp_pipe;
   logic        [     Latency-1:0] chan_pipe;
-  logic        [AxiDataWidth-1:0] slot_data [Latency];
-  logic        [ExpDataWidth-1:0] exp_data  [Latency];
-  logic        [  StoreWidth-1:0] chan_data [Latency];
+  logic        [AxiDataWidth-1:0] slot_data  [Latency];
+  logic        [ExpDataWidth-1:0] exp_data   [Latency];
+  logic        [  StoreWidth-1:0] chan_data  [Latency];
   int unsigned                    missing;
+
+  // Write grant held low for write_hold cycles in every 2 * write_hold
+  logic                           write_held;
+
+  assign write_held = write_hold != 0 && cycle % (2 * write_hold) < write_hold;
 
   always_ff @(posedge clk) begin
     slot_rd.gnt <= $urandom_range(99) >= gnt_stall;
     exp_rd.gnt  <= $urandom_range(99) >= gnt_stall;
     chan_rd.gnt <= $urandom_range(99) >= gnt_stall;
-    mf_wr.gnt   <= $urandom_range(99) >= gnt_stall;
+    mf_wr.gnt   <= !write_held && $urandom_range(99) >= gnt_stall;
     done.ready  <= $urandom_range(99) >= done_stall;
   end
 

@@ -98,6 +98,6 @@ accuracy, iteration gain, precoder sum rate) has been measured, and nothing has 
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Two model self-tests are expected failures | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py` |
 | Mutant table has 24 of 30 rows | The remaining rows are drawn when zm_sched, zm_dfe and zm_dlw pass their own tests |
-| Mutants M16 and M22 survive | No test yet holds the zm_mf write port long enough to fill its output FIFO (M16), and no descriptor test sets an invalid modulation above the layer count (M22). Both need new tests. M14 is waived as equivalent (reason in the table) |
+| Mutant M22 survives | No descriptor test sets an invalid modulation above the layer count. It needs a new test. M14 is waived as equivalent (reason in the table) |
 | zm_demap keeps its Delta table in flops | 4,096 entries per lane, which belongs behind a RAM wrapper |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
