@@ -65,3 +65,14 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ----------------------------------------------------------------------------
+# Synthesis, one unit per run (make synth UNIT=zm_inv BUILD=large)
+# ----------------------------------------------------------------------------
+UNIT  ?= zm_inv
+BUILD ?= large
+
+.PHONY: synth
+
+synth:
+	syn/synth.sh $(UNIT) $(BUILD)

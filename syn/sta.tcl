@@ -1,0 +1,29 @@
+# ============================================================================
+# sta.tcl : slow-corner setup timing of a synthesized netlist
+# ============================================================================
+
+foreach lib $::env(ZM_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(ZM_NETLIST)
+link_design $::env(ZM_TOP)
+read_sdc $::env(ZM_SDC)
+
+# Paths from rst_n are left out before placement. Synthesis leaves the reset
+# net unbuffered across every register, and placement buffers it.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+set report $::env(ZM_REPORT)
+
+# Summary
+report_worst_slack -max -digits 1 > $report
+report_tns -max -digits 1 >> $report
+
+# Worst paths
+report_checks -path_delay max -group_path_count 1 -format full \
+  -fields {fanout cap slew} -digits 1 >> $report
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format end -digits 1 >> $report

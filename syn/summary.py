@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+# ============================================================================
+# summary.py : synthesis figures of one unit from the flow reports
+# ============================================================================
+"""Collect cells, area, memory, run time and worst setup path of one run."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def find(pattern, text, name):
+    match = re.search(pattern, text, re.MULTILINE)
+    if match is None:
+        raise ReportError(f"no {name} in the report")
+    return match
+
+
+def read_stat(path):
+    text = Path(path).read_text()
+    area = float(find(r"Chip area for (?:top )?module '\\?[\w$]+':\s*([\d.]+)", text, "chip area").group(1))
+    cells = find(r"^\s*(?:Number of cells:\s*(\d+)|(\d+)\s+[\d.E+-]*\s*cells)\s*$", text, "cell count")
+    return int(cells.group(1) or cells.group(2)), area
+
+
+def read_time(path):
+    text = Path(path).read_text()
+    peak_kb = int(find(r"Maximum resident set size \(kbytes\):\s*(\d+)", text, "peak memory").group(1))
+    status = int(find(r"Exit status:\s*(\d+)", text, "exit status").group(1))
+    if status != 0:
+        raise ReportError(f"the flow exited with status {status}")
+    return peak_kb
+
+
+def read_timing(path):
+    text = Path(path).read_text()
+    slack = float(find(r"^worst slack max\s+(-?[\d.]+)", text, "worst slack").group(1))
+    tns = float(find(r"^tns max\s+(-?[\d.]+)", text, "total negative slack").group(1))
+    start = find(r"^Startpoint:\s*(\S+)", text, "startpoint").group(1)
+    end = find(r"^Endpoint:\s*(\S+)", text, "endpoint").group(1)
+    arrival = float(find(r"^\s*(-?[\d.]+)\s+data arrival time", text, "arrival").group(1))
+    return slack, tns, start, end, arrival
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--time", required=True)
+    parser.add_argument("--timing", required=True)
+    parser.add_argument("--seconds", type=int, required=True)
+    parser.add_argument("--sampled-peak-kb", type=int, required=True)
+    args = parser.parse_args()
+
+    try:
+        cells, area = read_stat(args.stat)
+        peak_kb = read_time(args.time)
+        slack, tns, start, end, arrival = read_timing(args.timing)
+    except (OSError, ReportError) as error:
+        print(f"summary: {args.unit}-{args.build}: {error}", file=sys.stderr)
+        return 1
+
+    rows = [
+        ("unit", args.unit),
+        ("build", args.build),
+        ("cells", f"{cells}"),
+        ("area_um2", f"{area:.1f}"),
+        ("peak_memory_mb", f"{peak_kb / 1024:.0f}"),
+        ("group_memory_mb", f"{args.sampled_peak_kb / 1024:.0f}"),
+        ("run_time_s", f"{args.seconds}"),
+        ("worst_setup_slack_ps", f"{slack:.1f}"),
+        ("total_negative_slack_ps", f"{tns:.1f}"),
+        ("worst_path_arrival_ps", f"{arrival:.1f}"),
+        ("worst_path_start", start),
+        ("worst_path_end", end),
+    ]
+    for name, value in rows:
+        print(f"{name:<24} {value}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
