@@ -2,7 +2,9 @@
 // zm_ram_1r1w.sv : one-read one-write RAM wrapper
 // ============================================================================
 
-module zm_ram_1r1w #(
+module zm_ram_1r1w
+  import zm_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32
 ) (
@@ -19,70 +21,13 @@ module zm_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Macro choice
   // --------------------------------------------------------------------------
-  localparam int unsigned FlopLimit = 4096;
   localparam int unsigned AddrWidth = $clog2(DEPTH);
-
-  typedef enum int unsigned {
-    RF_FLOP   = 0,
-    RF_128X64 = 1,
-    RF_64X64  = 2,
-    RF_32X46  = 3
-  } kind_e;
-
-  // Footprint with the 2 um placement halo, in um^2
-  function automatic int unsigned tile_cost(kind_e kind);
-    case (kind)
-      RF_128X64: return 465;
-      RF_64X64:  return 396;
-      default:   return 210;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_depth(kind_e kind);
-    case (kind)
-      RF_128X64: return 128;
-      RF_64X64:  return 64;
-      RF_32X46:  return 32;
-      default:   return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(kind_e kind);
-    case (kind)
-      RF_128X64: return 64;
-      RF_64X64:  return 64;
-      RF_32X46:  return 46;
-      default:   return WIDTH;
-    endcase
-  endfunction
-
-  function automatic kind_e pick_kind();
-    kind_e       best;
-    int unsigned best_cost;
-    int unsigned cost;
-    int unsigned rows;
-    int unsigned cols;
-    best      = RF_FLOP;
-    best_cost = 0;
-    if (DEPTH * WIDTH <= FlopLimit) return RF_FLOP;
-    for (int kind = RF_128X64; kind <= RF_32X46; kind++) begin
-      rows = (DEPTH + macro_depth(kind_e'(kind)) - 1) / macro_depth(kind_e'(kind));
-      cols = (WIDTH + macro_width(kind_e'(kind)) - 1) / macro_width(kind_e'(kind));
-      cost = tile_cost(kind_e'(kind)) * rows * cols;
-      if (best == RF_FLOP || cost < best_cost) begin
-        best      = kind_e'(kind);
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam kind_e Kind = pick_kind();
-  localparam int unsigned MacroDepth = macro_depth(Kind);
-  localparam int unsigned MacroWidth = macro_width(Kind);
+  localparam macro_e Kind = pick_macro(RegisterFileFirst, RegisterFileLast, DEPTH, WIDTH);
+  localparam int unsigned MacroDepth = macro_depth(Kind, DEPTH);
+  localparam int unsigned MacroWidth = macro_width(Kind, WIDTH);
   localparam int unsigned MacroAddr = $clog2(MacroDepth);
-  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned Rows = tile_rows(Kind, DEPTH);
+  localparam int unsigned Cols = tile_cols(Kind, WIDTH);
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PaddedWidth = Cols * MacroWidth;
 
@@ -90,7 +35,7 @@ module zm_ram_1r1w #(
     $error("zm_ram_1r1w: DEPTH must be at least 2");
   end
 
-  if (Kind == RF_FLOP) begin : g_flop
+  if (Kind == MACRO_FLOP) begin : g_flop
 
     // ------------------------------------------------------------------------
     // Flop array
@@ -177,7 +122,7 @@ module zm_ram_1r1w #(
         assign wd = padded_wdata[c*MacroWidth+:MacroWidth];
         assign tile_rdata[r][c*MacroWidth+:MacroWidth] = rd;
 
-        if (Kind == RF_128X64) begin : g_128x64
+        if (Kind == MACRO_FILE_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
@@ -189,7 +134,7 @@ module zm_ram_1r1w #(
               .wdata_in (wd),
               .wmask_in ({MacroWidth{1'b1}})
           );
-        end else if (Kind == RF_64X64) begin : g_64x64
+        end else if (Kind == MACRO_FILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),

@@ -2,7 +2,9 @@
 // zm_ram_sp.sv : single-port RAM wrapper, flops or fakeram tiles
 // ============================================================================
 
-module zm_ram_sp #(
+module zm_ram_sp
+  import zm_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32
 ) (
@@ -18,78 +20,13 @@ module zm_ram_sp #(
   // --------------------------------------------------------------------------
   // Macro choice
   // --------------------------------------------------------------------------
-  localparam int unsigned FlopLimit = 4096;
   localparam int unsigned AddrWidth = $clog2(DEPTH);
-
-  typedef enum int unsigned {
-    RAM_FLOP    = 0,
-    RAM_256X256 = 1,
-    RAM_64X256  = 2,
-    RAM_2048X39 = 3,
-    RAM_128X64  = 4,
-    RAM_256X32  = 5
-  } kind_e;
-
-  // Footprint with the 2 um placement halo, in um^2
-  function automatic int unsigned tile_cost(kind_e kind);
-    case (kind)
-      RAM_256X256: return 3278;
-      RAM_64X256:  return 1892;
-      RAM_2048X39: return 4151;
-      RAM_128X64:  return 530;
-      default:     return 569;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_depth(kind_e kind);
-    case (kind)
-      RAM_256X256: return 256;
-      RAM_64X256:  return 64;
-      RAM_2048X39: return 2048;
-      RAM_128X64:  return 128;
-      RAM_256X32:  return 256;
-      default:     return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(kind_e kind);
-    case (kind)
-      RAM_256X256: return 256;
-      RAM_64X256:  return 256;
-      RAM_2048X39: return 39;
-      RAM_128X64:  return 64;
-      RAM_256X32:  return 32;
-      default:     return WIDTH;
-    endcase
-  endfunction
-
-  function automatic kind_e pick_kind();
-    kind_e       best;
-    int unsigned best_cost;
-    int unsigned cost;
-    int unsigned rows;
-    int unsigned cols;
-    best      = RAM_FLOP;
-    best_cost = 0;
-    if (DEPTH * WIDTH <= FlopLimit) return RAM_FLOP;
-    for (int kind = RAM_256X256; kind <= RAM_256X32; kind++) begin
-      rows = (DEPTH + macro_depth(kind_e'(kind)) - 1) / macro_depth(kind_e'(kind));
-      cols = (WIDTH + macro_width(kind_e'(kind)) - 1) / macro_width(kind_e'(kind));
-      cost = tile_cost(kind_e'(kind)) * rows * cols;
-      if (best == RAM_FLOP || cost < best_cost) begin
-        best      = kind_e'(kind);
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam kind_e Kind = pick_kind();
-  localparam int unsigned MacroDepth = macro_depth(Kind);
-  localparam int unsigned MacroWidth = macro_width(Kind);
+  localparam macro_e Kind = pick_macro(SinglePortFirst, SinglePortLast, DEPTH, WIDTH);
+  localparam int unsigned MacroDepth = macro_depth(Kind, DEPTH);
+  localparam int unsigned MacroWidth = macro_width(Kind, WIDTH);
   localparam int unsigned MacroAddr = $clog2(MacroDepth);
-  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned Rows = tile_rows(Kind, DEPTH);
+  localparam int unsigned Cols = tile_cols(Kind, WIDTH);
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PaddedWidth = Cols * MacroWidth;
 
@@ -97,7 +34,7 @@ module zm_ram_sp #(
     $error("zm_ram_sp: DEPTH must be at least 2");
   end
 
-  if (Kind == RAM_FLOP) begin : g_flop
+  if (Kind == MACRO_FLOP) begin : g_flop
 
     // ------------------------------------------------------------------------
     // Flop array
@@ -155,7 +92,7 @@ module zm_ram_sp #(
         assign wd = padded_wdata[c*MacroWidth+:MacroWidth];
         assign tile_rdata[r][c*MacroWidth+:MacroWidth] = rd;
 
-        if (Kind == RAM_256X256) begin : g_256x256
+        if (Kind == MACRO_RAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
@@ -164,7 +101,7 @@ module zm_ram_sp #(
               .wd_in  (wd),
               .rd_out (rd)
           );
-        end else if (Kind == RAM_64X256) begin : g_64x256
+        end else if (Kind == MACRO_RAM_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
@@ -173,7 +110,7 @@ module zm_ram_sp #(
               .wd_in  (wd),
               .rd_out (rd)
           );
-        end else if (Kind == RAM_2048X39) begin : g_2048x39
+        end else if (Kind == MACRO_RAM_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
@@ -182,7 +119,7 @@ module zm_ram_sp #(
               .wd_in  (wd),
               .rd_out (rd)
           );
-        end else if (Kind == RAM_128X64) begin : g_128x64
+        end else if (Kind == MACRO_RAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),

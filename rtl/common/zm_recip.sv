@@ -23,77 +23,32 @@ module zm_recip
 
   typedef logic signed [ExpWidth-1:0] wide_exp_t;
 
-  function automatic logic [3:0] leading_zeros(logic [15:0] value);
-    leading_zeros = 4'd0;
-    for (int i = 0; i < 16; i++) begin
-      if (value[i]) begin
-        leading_zeros = 4'(15 - i);
-      end
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
-  // Valid and tag pipeline
+  // 1 and 2: stage control and normalization
   // --------------------------------------------------------------------------
-  logic [    LATENCY:1] valid_q;
-  logic [TAG_WIDTH-1:0] tag_q   [1:LATENCY];
+  logic      [LATENCY:1] valid_q;
+  logic      [     15:0] mant2_q;
+  wide_exp_t             exp2_q;
+  logic                  zero2_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LATENCY-1:1], in_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      tag_q[1] <= in_tag;
-    end
-  end
-
-  for (genvar s = 2; s <= LATENCY; s++) begin : g_tag
-    always_ff @(posedge clk) begin
-      if (valid_q[s-1]) begin
-        tag_q[s] <= tag_q[s-1];
-      end
-    end
-  end
+  zm_ufloat_front #(
+      .TAG_WIDTH(TAG_WIDTH),
+      .LATENCY  (LATENCY),
+      .EXP_WIDTH(ExpWidth)
+  ) u_front (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_tag     (in_tag),
+      .in_value   (in_value),
+      .stage_valid(valid_q),
+      .out_tag    (out_tag),
+      .norm_mant  (mant2_q),
+      .norm_exp   (exp2_q),
+      .norm_zero  (zero2_q)
+  );
 
   assign out_valid = valid_q[LATENCY];
-  assign out_tag   = tag_q[LATENCY];
-
-  // --------------------------------------------------------------------------
-  // 1: leading zeros
-  // --------------------------------------------------------------------------
-  logic        [15:0] mant1_q;
-  logic signed [ 7:0] exp1_q;
-  logic        [ 3:0] shift1_q;
-  logic               zero1_q;
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      mant1_q  <= in_value.mant;
-      exp1_q   <= in_value.exp;
-      shift1_q <= leading_zeros(in_value.mant);
-      zero1_q  <= (in_value.mant == '0);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // 2: normalize
-  // --------------------------------------------------------------------------
-  logic      [15:0] mant2_q;
-  wide_exp_t        exp2_q;
-  logic             zero2_q;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      mant2_q <= mant1_q << shift1_q;
-      exp2_q  <= wide_exp_t'(exp1_q) - wide_exp_t'(shift1_q);
-      zero2_q <= zero1_q;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // 3: seed and result exponents
