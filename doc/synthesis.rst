@@ -106,12 +106,12 @@ Every run below was started with ``make synth UNIT=<unit> BUILD=<build>``, once
 each. The large build of ``zm_inv`` and ``zm_mf`` produced no netlist, so no cell
 count, area or setup slack is given for it. The table lists the limit on plain
 arrays that the run used, the peak resident memory of the largest flow process and
-the wall-clock time up to the end of the run.
+the wall-clock time of the Yosys steps up to the end of the run.
 
 =======  =====  ===========  ===========  ========  ================================
 Unit     Build  Array limit  Peak memory  Run time  Outcome
 =======  =====  ===========  ===========  ========  ================================
-zm_inv   large  4,096 bits   5.2 GB       50 min    Stopped in the check pass
+zm_inv   large  4,096 bits   5.2 GB       49 min    Stopped in the check pass
 zm_mf    large  4,096 bits   1.0 GB       6 min     Refused, arrays over the limit
 zm_mf    large  8,192 bits   9.0 GB       17 min    Killed, build machine out of
                                                     memory
@@ -119,11 +119,12 @@ zm_mf    small  4,096 bits   0.4 GB       1 min     Refused, arrays over the lim
 =======  =====  ===========  ===========  ========  ================================
 
 In ``zm_inv`` the read step took 14.5 minutes. Synthesis then spent 35 minutes in
-Yosys's check pass without finishing, and the run was stopped. Yosys infers
-memories from the unpacked pipeline arrays of the two product engines
-(``zm_inv_product``), each with 3,059 write ports and 4,093 read ports, and the
-check pass walks every port. The largest of these memories (``tree_q``, 81,920
-bits) is also above the flow's limit of 4,096 bits for a plain array.
+Yosys's check pass, which was still collecting the signal edges of cells when the
+run was stopped. The two product engines (``zm_inv_product``) hold the largest
+cells of the unit. Yosys infers memories from their unpacked pipeline arrays, with
+3,059 write ports and 4,093 read ports in each engine. The largest of these
+memories (``tree_q``, 81,920 bits) is also above the flow's limit of 4,096 bits for
+a plain array.
 
 In ``zm_mf`` the flow stops at its limit of 4,096 bits for a plain array. The
 operand, truncation and term arrays of ``zm_mf_array`` and the result banks of
