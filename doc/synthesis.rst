@@ -103,8 +103,7 @@ output, and is reported.
 ==========
 
 Every run below was started with ``make synth UNIT=<unit> BUILD=<build>``, once
-each. The large build of ``zm_inv`` and ``zm_mf`` produced no netlist, so no cell
-count, area or setup slack is given for it. The table lists the limit on plain
+each. No run produced a netlist, so no cell count, area or setup slack is given. The table lists the limit on plain
 arrays that the run used, the peak resident memory of the largest flow process and
 the wall-clock time of the Yosys steps up to the end of the run.
 
@@ -116,6 +115,7 @@ zm_mf    large  4,096 bits   1.0 GB       6 min     Refused, arrays over the lim
 zm_mf    large  8,192 bits   9.0 GB       17 min    Killed, build machine out of
                                                     memory
 zm_mf    small  4,096 bits   0.4 GB       1 min     Refused, arrays over the limit
+zm_mf    small  8,192 bits   4.3 GB       40 min    Stopped in cell mapping
 =======  =====  ===========  ===========  ========  ================================
 
 In ``zm_inv`` the read step took 14.5 minutes. Synthesis then spent 35 minutes in
@@ -133,7 +133,9 @@ memories. With the limit raised to 8,192 bits through the environment
 (``SYNTH_MEMORY_MAX_BITS=8192``), which is not part of the committed settings, the
 large build reached 9.0 GB during the fine optimization and was killed when the
 build machine ran out of memory. The small build fails on the result banks alone
-(three banks of 2,048 bits).
+(three banks of 2,048 bits). With the raised limit, the small build passed the
+coarse and fine steps and was stopped after 24 minutes in ABC's cell mapping,
+before any netlist was written.
 
 No other unit was synthesized, and the fast corner, hold timing and a gate-level
 simulation of a netlist were not run.
