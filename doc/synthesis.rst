@@ -103,9 +103,10 @@ output, and is reported.
 ==========
 
 Every run below was started with ``make synth UNIT=<unit> BUILD=<build>``, once
-each. No run produced a netlist, so no cell count, area or setup slack is given. The table lists the limit on plain
-arrays that the run used, the peak resident memory of the largest flow process and
-the wall-clock time of the Yosys steps up to the end of the run.
+each. No run produced a netlist, so no cell count, area or setup slack is given.
+The table lists the limit on plain arrays that the run used, the peak resident
+memory of the largest flow process and the wall-clock time of the Yosys steps up
+to the end of the run.
 
 =======  =====  ===========  ===========  ========  ================================
 Unit     Build  Array limit  Peak memory  Run time  Outcome
