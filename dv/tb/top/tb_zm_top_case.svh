@@ -623,12 +623,18 @@ task automatic collect_records();
 
   while (collecting) begin
     repeat (200) @(posedge clk);
-    reg_read(RegCplRingHead, head);
-    if (head[15:0] == cpl_tail) continue;
 
+    // Clear the status before HEAD is read, so that a record written between
+    // the two reads sets the bit again and is not lost to the W1C write
     reg_read(RegIntStatus, status);
-    if ((status & CompletionMask) == '0) fail("CPL_RING_HEAD advanced without Completion status");
+    if ((status & CompletionMask) == '0) begin
+      reg_read(RegCplRingHead, head);
+      if (head[15:0] == cpl_tail) continue;
+      reg_read(RegIntStatus, status);
+      if ((status & CompletionMask) == '0) fail("CPL_RING_HEAD advanced without Completion status");
+    end
     reg_write(RegIntStatus, CompletionMask);
+    reg_read(RegCplRingHead, head);
     while (cpl_tail != head[15:0]) begin
       record_t record;
       logic [AxiAddrWidth-1:0] addr = base + (size != 0 ? cpl_tail % size : 0) * CplBytes;

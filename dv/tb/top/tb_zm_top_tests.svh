@@ -176,10 +176,14 @@ endtask
 localparam int unsigned ResetRingSize = 16;
 localparam logic [AxiAddrWidth-1:0] ResetUlRing = 64'h0001_0000;
 localparam logic [AxiAddrWidth-1:0] ResetCplRing = 64'h0003_0000;
+localparam logic [AxiAddrWidth-1:0] ResetDlRing = 64'h0002_0000;
 
+// Every ring gets a valid size, because an enabled ring of size zero halts
 task automatic open_empty_rings();
   apb.write(RegUlRingBaseLo, ResetUlRing[31:0]);
   apb.write(RegUlRingSize, ResetRingSize);
+  apb.write(RegDlRingBaseLo, ResetDlRing[31:0]);
+  apb.write(RegDlRingSize, ResetRingSize);
   apb.write(RegCplRingBaseLo, ResetCplRing[31:0]);
   apb.write(RegCplRingSize, ResetRingSize);
   apb.write(RegIntEnable, SlotDropMask);
