@@ -76,3 +76,18 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ----------------------------------------------------------------------------
+# Target measurements (large build, outside the per-landing run)
+# ----------------------------------------------------------------------------
+.PHONY: measure-throughput measure-sinr
+
+MEASURE_RUN := $(BUILD_DIR)/test/run/top_full_load_large
+
+measure-throughput:
+	$(PYTHON) dv/scripts/run_tests.py --long -j 2 -k '^top_full_load_large$$'; \
+	status=$$?; grep -h '^measure:' $(MEASURE_RUN)/sim.log; exit $$status
+
+measure-sinr:
+	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform ofdm
+	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform dfts

@@ -150,6 +150,9 @@ def main():
 
     print(f"build {args.build}, {args.draws} draws, {args.waveform}, {args.prb_count} PRBs per "
           f"draw, granule {args.granule}, first pass")
+    print("model measured: the bit-true model against the double-precision model. The RTL is "
+          "not simulated here. Its figures equal these where it is bit-exact to the bit-true "
+          "model, which the top-level case tests check")
     for snr, table in figures.items():
         for kind, row in table.items():
             print(f"SNR {snr} dB {kind:8s}: bit-true {np.mean(row['bit_true_db']):7.3f} dB, "

@@ -418,6 +418,7 @@ module tb_zm_top
   `include "tb_zm_top_registers.svh"
   `include "tb_zm_top_tests.svh"
   `include "tb_zm_top_case.svh"
+  `include "tb_zm_top_measure.svh"
 
   initial begin
     string test;
@@ -431,6 +432,7 @@ module tb_zm_top
       "apb_reset": test_apb_reset();
       "reset_stream": test_reset_stream();
       "case": test_case();
+      "measure": test_measure();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 
