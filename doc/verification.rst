@@ -608,21 +608,24 @@ bit-true model, and the one-LLR-set-per-RE checker runs in all of them.
 7. Measurements
 ===============
 
-The targets are measured by runs outside the per-landing CI. None of them has an RTL result
-yet. Their state is listed below.
+The targets are measured by runs outside the per-landing CI. Their state is listed below, and
+sections 7.1 and 7.2 give the figures of the runs that exist.
 
 .. table:: Target measurements
 
    ======================  ============================================================  ==========================
    Target                  Method                                                        State
    ======================  ============================================================  ==========================
-   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Not built (R1, R10, R12,
-                           on the large build, cycles per slot and last-LLR latency      R18)
+   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Single-pass slots without
+                           on the large build, cycles per slot and last-LLR latency      downlink run (section
+                                                                                         7.1), two passes and the
+                                                                                         downlink not built (R1,
+                                                                                         R10, R12, R18)
    SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
                            against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), bit-true
-                           layer within 1 dB                                             model measured (section
-                                                                                         4.6), RTL side not built
-                                                                                         (R4)
+                           layer within 1 dB                                             model measured (sections
+                                                                                         4.6 and 7.2), RTL side
+                                                                                         not built (R4)
    Iteration gain          Small build, 2-bit inputs, QPSK, BER per pass against the     Model side built
                            model at BER 1e-2 and 1e-3, within 0.5 dB Eb/N0, pass 2       (section 2.5), RTL side
                            below pass 1                                                  not built
@@ -630,6 +633,100 @@ yet. Their state is listed below.
                            antennas per layer                                            (``precoder``), RTL side
                                                                                          not built
    ======================  ============================================================  ==========================
+
+7.1 Throughput and latency
+--------------------------
+
+``make measure-throughput`` runs the long test ``top_full_load_large`` on the large build and
+prints its figures. The case comes from ``gen_full_load.py`` and the definition
+``dv/tests/cases/top/full_load.json``, whose ``slot_jobs`` are repeated in every slot with the slot
+number set to the slot index and the tags stepped by the number of jobs. A slot holds two
+DFT-spread jobs of 270 and 3 PRBs, so all 3,276 subcarriers, with 16 layers of 256QAM, granule 4,
+exact inversion and one pass. The two channel tables and noise tables are in memory from the start
+and are shared by every slot, and every descriptor is in the queue before the first beat, so the
+tables and descriptors of each slot are ready more than one slot period ahead. The testbench draws
+the antenna samples and exponents at random (``ul_slots.txt``), sends the slots back to back
+without gaps and holds ``m_axis_llr_tready`` high.
+
+The test (``+test=measure``) checks the framing of every LLR block against ``expect_frame.txt``,
+which has one line per block with slot, tag, symbol, layer, pass, erasure, error and length. Every
+block must arrive exactly once, in the order of section 5.2 of the Interface Specification, N x Qm
+bytes long, with ``tkeep`` all ones before ``tlast``. Every job must complete with status ``OK``,
+``CNT_UL_JOBS`` must count them, no slot may be dropped, and ``CNT_IN_STALL`` must equal the stall
+cycles seen at the port. The LLR values are not compared, because the bit-true model of full slots
+is too slow for this run. The figures are defined below.
+
+.. table:: Throughput figures
+
+   ================  ========================================================================
+   Figure            Definition
+   ================  ========================================================================
+   Input period      Cycles from one accepted slot start on ``s_axis_ul`` to the next
+   Input stall       Cycles with ``s_axis_ul_tvalid`` high and ``tready`` low, counted against
+                     the slot of the beat on offer
+   Output period     Cycles between the last LLR beats of two consecutive slots
+   Last-LLR latency  Cycles from the slot's last accepted input beat to the ``tlast`` beat of
+                     its last LLR block
+   ================  ========================================================================
+
+The test fails when an input or output period is above 245,760 cycles or a last-LLR latency is
+above 491,520 cycles (``check_throughput.py`` reads the periods and latencies from the log). The
+output period is checked because the two slot buffers absorb a processing rate below the input
+rate for about two slots, so a short run shows it there first and as input stall only later.
+
+The run of the large build used 3 back-to-back slots (seed 140) and took 34 minutes of wall time,
+so the 8 slots of the target were not run. The target's second pass and its concurrent downlink
+slot are not built, so these are single-pass figures of the uplink alone. They are given
+below.
+
+.. table:: Full-load figures, large build, 3 slots
+
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
+                    period   stall   period
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   0     169        183,460  4       \-       183,628    426,605    242,977   448 of 448
+   1     183,629    183,460  4       294,182  367,088    720,787    353,699   448 of 448
+   2     367,089    \-       59,523  294,182  610,067    1,014,969  404,902   448 of 448
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+
+The input took slots 0 and 1 at one beat per cycle, with 4 stall cycles each. The LLRs of slot 1,
+however, left 294,182 cycles after those of slot 0, above the 245,760-cycle target, although a
+first-pass unit at four samples per cycle needs 183,456 cycles for a slot. Slot 2 was held at the
+input while its symbol regions were still taken by slot 0. Over more slots this input stall would grow
+until the input period equals the output period, so the single pass alone misses the throughput
+target. ``CNT_SLOT_CYCLES`` read 183,456 at each slot start, the beat count of one slot.
+The last-LLR latency grew from 242,977 to 404,902 cycles over the three slots and stayed below
+the 491,520-cycle limit. Every LLR block and completion record arrived, and ``CNT_IN_STALL``
+read 59,531, equal to the port count. The test itself passed in this run, which did not yet
+include the output-period check. That check, run on its log, fails on the output periods of
+294,182 cycles, so the test is listed as a known issue.
+
+The same test on the small build (``top_full_load_small``, 2 slots, seed 141, not part of
+``make measure-throughput``) gave the figures below.
+
+.. table:: Full-load figures, small build, 2 slots
+
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
+                    period   stall   period
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   0     169        91,732   4       \-       91,900     225,947    134,047   224 of 224
+   1     91,901     \-       4       183,484  183,632    409,431    225,799   224 of 224
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+
+``CNT_IN_STALL`` read 8, equal to the port count. The small build also emits a slot's LLRs at
+half its input rate.
+
+7.2 SINR accuracy
+-----------------
+
+``make measure-sinr`` runs the two commands of section 4.6 (OFDM and DFT-spread, 100 draws on the
+large build at 20 dB and 30 dB, seed 1) and prints the per-layer first-pass SINR of the bit-true
+model against the double-precision model. The run reproduced every figure of the table in section
+4.6, so the bit-true model meets the accuracy target. The RTL was not simulated in this
+measurement, and no top-level test runs these channels, so the SINR of the RTL itself is not
+measured.
 
 8. Cover points
 ===============
