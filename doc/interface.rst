@@ -315,12 +315,17 @@ gives the completion status. A rejected job produces no LLRs and one completion 
    ``REJ_GRANULE``       ``granule`` is 4 or 12
    ``REJ_MOD``           every active layer's modulation is 2, 4, 6 or 8
    ``REJ_FACTORS``       ``neumann_factors`` is 1 to 4 in Neumann mode
-   ``REJ_DUPLICATE``     no queued job of the same slot has the same tag
+   ``REJ_DUPLICATE``     no queued or running uplink job, of any slot, has the same tag
    ``REJ_OVERLAP``       the PRB range overlaps no queued job of the same slot
    ``REJ_LAST``          the slot has no earlier job with ``last_in_slot``
    ``REJ_JOB_COUNT``     the slot has fewer than 32 jobs
    ``REJ_SLOT_DONE``     the slot number is not older than the newest slot (section 4.2)
    ====================  ===================================================================
+
+A tag names one job in the LLR sideband, the completion record and ``CTRL.ABORT_TAG``, so it is
+held by its job from acceptance until the job's completion record has been written, and only then
+can a new descriptor use it again. The queue holds fewer jobs than there are tags, so a host that
+hands out tags in turn never meets a duplicate.
 
 The uplink queue holds 96 descriptors, three slots of 32 jobs, because at full load one slot is in
 its feedback pass, the next in its first pass and the one after has its Grams and first-pass

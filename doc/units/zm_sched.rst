@@ -136,7 +136,7 @@ per cycle. The checks and their order are given below.
    =====================  ===============================================================
    Status                 Fails when
    =====================  ===============================================================
-   ``REJ_DUPLICATE``      A queued job of the same slot has the same tag
+   ``REJ_DUPLICATE``      A queued or running job of any slot has the same tag
    ``REJ_OVERLAP``        A queued job of the same slot has a PRB range that meets it
    ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
    ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
@@ -144,8 +144,11 @@ per cycle. The checks and their order are given below.
                           slot entry of that number is already bound or lost
    =====================  ===============================================================
 
-An empty-slot descriptor takes part in the duplicate, last, count and slot
-checks and never overlaps. A descriptor that fails any check, in zm_dma_regs
+A job holds its tag from the cycle it enters the queue until its completion
+record has been handed to the completion path. The duplicate check compares the
+tag alone because the LLR sideband carries no slot number. An empty-slot
+descriptor takes part in the duplicate, last, count and slot checks and never
+overlaps. A descriptor that fails any check, in zm_dma_regs
 or here, is passed at once to the completion path with its tag, slot number
 and status, and produces no LLR.
 
@@ -160,11 +163,15 @@ that the checks compare (tag, slot number, PRB range, valid) and the job state
 are kept in flops.
 
 Jobs are grouped into slot entries. There are four slot entries, allocated in
-descriptor order and retired in that order. An entry holds the slot number,
-its jobs in queue order (up to 32 indices), the buffer it owns, the
-``last_in_slot`` flag and its state. While the queue is full, or a descriptor
-needs a new slot entry while all four are in use, ``ul_desc.ready`` is low and
-the ring is not read further. The two intake registers then still hold one
+ring order as descriptors of new slots arrive. An entry retires as soon as its
+own jobs are recorded and their table work has ended, whether or not older
+entries have retired. The head pointer then steps over the free entry, so the
+entries between head and tail stay in descriptor order for the table reader,
+the sequencer and buffer ownership. An entry holds the slot number, its jobs in
+queue order (up to 32 indices), the buffer it owns, the ``last_in_slot`` flag
+and its state. While the queue is full, or a descriptor needs a new slot entry
+while the entry at the tail pointer is still in use, ``ul_desc.ready`` is low
+and the ring is not read further. The two intake registers then still hold one
 descriptor each, so at most 98 descriptors have left the ring.
 
 .. table:: Slot entry states
@@ -402,6 +409,12 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
    sched_job_count      A 33rd and 34th job of one slot rejected
    sched_out_of_order   Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
                         while both buffers belong to the later slots, then missing
+   sched_ooo_hang       Descriptors of slots 7, 5 and 6, slots sent as 5, 6 and 7. Slot 5
+                        retires ahead of slot 7 and hands its buffer to slot 6, and all three
+                        slots complete ``OK`` with no drop
+   sched_tag_reuse      Tag 7 in slots 10 and 11. The second use is rejected as
+                        ``REJ_DUPLICATE`` while the first job is queued and again while its
+                        blocks leave, and is accepted and completes once the first record is out
    sched_address_carry  A channel table that crosses a carry out of the low 32 address bits
    sched_reset          Reset in mid-slot with commands in flight, every port quiet from the
                         second reset cycle, then two new slots with a reused tag
@@ -417,9 +430,7 @@ builds, linted through the testbench because the unit is not yet placed in
 The following is not built or not verified. The feedback passes, the Gram
 spill and the Delta fields are absent, as section 1 states. Its unit tests use
 task models of the partner units, and the first pass with the real units is
-covered by the top-level tests. Tag reuse across consecutive slots is not
-tested. The unit has
-not been synthesized, so its timing at 491.52 MHz is not known. The wide
+covered by the top-level tests. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide
 per-job searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline
 stage.

@@ -154,6 +154,7 @@ module zm_sched
       .rst_n           (rst_n),
       .ul_desc         (ul_desc),
       .job_valid       (job_valid),
+      .job_live        (job_valid & ~job_recorded),
       .job_empty       (job_empty),
       .job_tag         (job_tag),
       .job_slot        (job_slot),
@@ -163,7 +164,7 @@ module zm_sched
       .entry_slot      (entry_slot),
       .entry_count     (entry_count),
       .entry_last      (entry_last),
-      .entry_room      (entry_used != (EntryWidth + 1)'(NumEntry)),
+      .entry_room      (entry_state[entry_tail] == ENTRY_FREE),
       .job_room        (free_found),
       .newest_valid    (newest_valid),
       .newest_slot     (newest_slot),
@@ -651,16 +652,26 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Entry table update
   // --------------------------------------------------------------------------
-  logic retire;
+  // An entry retires as soon as its own work is done, so a slot that ends
+  // early frees its buffer for an older slot still waiting behind a newer one
+  logic [  NumEntry-1:0] retire;
+  logic [EntryWidth:0] retire_count;
+  logic                head_skip;
 
   function automatic logic [NumJob-1:0] entry_jobs(logic [EntryWidth-1:0] entry);
     for (int j = 0; j < NumJob; j++) entry_jobs[j] = job_valid[j] && job_entry[j] == entry;
   endfunction
 
-  assign retire = entry_state[entry_head] != ENTRY_FREE && entry_sequenced[entry_head] &&
-                  entry_read[entry_head] && !(|entry_jobs(
-      entry_head
-  ));
+  always_comb begin
+    retire_count = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      retire[e] = entry_state[e] != ENTRY_FREE && entry_sequenced[e] && entry_read[e] &&
+                  !(|entry_jobs(EntryWidth'(e)));
+      retire_count += (EntryWidth + 1)'(retire[e]);
+    end
+  end
+
+  assign head_skip = entry_state[entry_head] == ENTRY_FREE && entry_used != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -705,12 +716,12 @@ module zm_sched
       if (seq_done) entry_sequenced[seq_current] <= 1'b1;
       if (reader_leave && !reader_take) entry_read[reader_entry] <= 1'b1;
 
-      if (retire) begin
-        entry_state[entry_head] <= ENTRY_FREE;
-        entry_head              <= entry_head + 1'b1;
+      for (int e = 0; e < NumEntry; e++) begin
+        if (retire[e]) entry_state[e] <= ENTRY_FREE;
       end
+      if (head_skip) entry_head <= entry_head + 1'b1;
       entry_used <= entry_used + (EntryWidth + 1)'(accept_valid && accept_new_entry) -
-                    (EntryWidth + 1)'(retire);
+                    retire_count;
     end
   end
 

@@ -13,6 +13,7 @@ module zm_sched_intake
 
     // Queue view
     input logic         [      NumJob-1:0]                   job_valid,
+    input logic         [      NumJob-1:0]                   job_live,
     input logic         [      NumJob-1:0]                   job_empty,
     input logic         [      NumJob-1:0][    TagWidth-1:0] job_tag,
     input logic         [      NumJob-1:0][SlotNumWidth-1:0] job_slot,
@@ -72,7 +73,7 @@ module zm_sched_intake
 
   always_comb begin
     for (int j = 0; j < NumJob; j++) begin
-      a_duplicate[j] = job_valid[j] && job_slot[j] == a_desc.slot_num && job_tag[j] == a_desc.tag;
+      a_duplicate[j] = job_live[j] && job_tag[j] == a_desc.tag;
       a_overlap[j] = job_valid[j] && !job_empty[j] && !a_empty &&
           job_slot[j] == a_desc.slot_num &&
           {1'b0, job_prb_first[j]} <= a_prb_last &&
@@ -156,7 +157,7 @@ module zm_sched_intake
   end
 
   assign same_slot = bypass_valid && bypass_slot == b_desc.slot_num;
-  assign duplicate = |(b_duplicate & job_valid) || (same_slot && bypass_tag == b_desc.tag);
+  assign duplicate = |(b_duplicate & job_live) || (bypass_valid && bypass_tag == b_desc.tag);
   assign overlap     = |(b_overlap & job_valid) ||
       (same_slot && !bypass_empty && !b_empty &&
        {1'b0, bypass_prb_first} <= b_prb_last && {1'b0, b_desc.prb_start} <= bypass_prb_last);

@@ -125,9 +125,9 @@ def older(number, newest):
 
 
 def queue_status(desc, queued, newest):
-    """Checks against the queued jobs of the same slot, in specification order."""
+    """Checks against the queued jobs, in specification order."""
     same = [job for job in queued if job.slot_num == desc.slot_num]
-    if any(job.tag == desc.tag for job in same):
+    if any(job.tag == desc.tag for job in queued):
         return REJ_DUPLICATE
     if desc.desc_type == DESC_UL_JOB:
         for job in same:

@@ -908,6 +908,57 @@ module tb_sched
     if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
   endtask
 
+  // One tag in consecutive slots: refused while the first job is queued or
+  // running, taken again once its record is out
+  task automatic forget_tag(input int unsigned tag);
+    records.delete(tag);
+    blocks.delete(tag);
+    next_symbol.delete(tag);
+    next_layer.delete(tag);
+    erasing.delete(tag);
+  endtask
+
+  task automatic scenario_tag_reuse();
+    add_job(7, 10, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(7, 11, 4, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_DUPLICATE, 1'b0);
+    extra_rejects[7] = ST_REJ_DUPLICATE;
+    add_job(8, 11, 8, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    if (extra_rejects.size() != 0) fail("no duplicate record while the first job is queued");
+    fork
+      send_slot(10);
+      begin
+        while (blocks.exists(7) ? blocks[7] == 0 : 1'b1) @(posedge clk);
+        add_job(7, 11, 12, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_DUPLICATE, 1'b0);
+        extra_rejects[7] = ST_REJ_DUPLICATE;
+        while (extra_rejects.size() != 0) @(posedge clk);
+        if (records.exists(7)) fail("tag 7 completed before its duplicate was checked");
+      end
+    join
+    while (!records.exists(7)) @(posedge clk);
+    forget_tag(7);
+    add_job(7, 11, 16, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(11);
+    wait_records();
+    if (extra_rejects.size() != 0) fail("no record for a duplicate tag");
+  endtask
+
+  // Descriptors of slots 7, 5 and 6 give slot 7 the first buffer and slot 5
+  // the second. Slot 5 ends first and hands its buffer to slot 6, and every
+  // slot is taken and completes.
+  task automatic scenario_out_of_order_hang();
+    add_job(74, 7, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(75, 5, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(76, 6, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    send_slot(5);
+    send_slot(6);
+    send_slot(7);
+    wait_records();
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
   // Reset in the middle of traffic: the models forget everything in flight
   task automatic reset_engine();
     rst_n <= 1'b0;
@@ -1036,6 +1087,8 @@ module tb_sched
       "out_of_order": scenario_out_of_order();
       "reset": scenario_reset();
       "address_carry": scenario_address_carry();
+      "tag_reuse": scenario_tag_reuse();
+      "ooo_hang": scenario_out_of_order_hang();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
