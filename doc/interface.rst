@@ -329,7 +329,9 @@ hands out tags in turn never meets a duplicate.
 
 The uplink queue holds 96 descriptors, three slots of 32 jobs, because at full load one slot is in
 its feedback pass, the next in its first pass and the one after has its Grams and first-pass
-inverses computed. When the queue is full the ring is not read further.
+inverses computed. When the queue is full the ring is not read further. At most 98 descriptors are
+then taken from the ring, 96 in the queue and two in validation, and all of them count as taken
+jobs for ``CTRL.ABORT_TAG`` and ``CTRL.ABORT_ALL`` (section 13.1).
 
 9.4 Downlink job descriptor
 ---------------------------
@@ -362,7 +364,11 @@ A downlink job is one PRB range of one downlink slot with its layers. Its fields
 ---------------------
 
 One record is written for every descriptor taken from the uplink or the downlink ring, in the
-order in which the jobs end. Its fields are listed below.
+order in which the jobs end. A job ends when its last LLR block has been sent, or, for a job
+without blocks, once its slot has been processed, and a rejected descriptor ends when it is
+validated. Records that wait for the completion path at the same time are not ordered among
+themselves. A rejection record is then written ahead of the waiting job records, and waiting job
+records are written in an order of the engine's choosing. Its fields are listed below.
 
 .. table:: Completion record
 
@@ -503,7 +509,10 @@ record and exactly one LLR set per RE.
 ----------
 
 ``CTRL.ABORT_TAG`` aborts the queued or running job with the given tag, and ``CTRL.ABORT_ALL``
-aborts every job. Blocks of a final pass that are already in flight finish, all work of non-final
+aborts every job. A job taken from the ring counts as queued from the moment it is taken, so the
+descriptors still in validation are aborted as well unless validation rejects them. A job whose
+blocks have all been sent has ended, and an abort leaves its status unchanged even while its
+record waits for the completion ring. Blocks of a final pass that are already in flight finish, all work of non-final
 passes is dropped, every block not yet sent is sent as an erasure behind the job's last in-flight
 block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
 reader has drained. An abort of a tag that matches no job has no effect.
@@ -540,7 +549,9 @@ Where requests meet on one resource, the outcome is given below.
    and the downlink                                  guaranteed share
    LLR blocks of the two demapper lanes              Whole blocks alternate, and the order within a
                                                      job is kept (section 5.2)
-   Completion records of uplink and downlink jobs    Written in the order in which the jobs end
+   Completion records of uplink and downlink jobs    Written in the order in which the jobs end,
+                                                     except among records that wait together
+                                                     (section 9.5)
    APB write to ``CTRL`` during a flush              ``ABORT_*`` writes are ignored until the flush
                                                      is complete
    APB write of a ring ``TAIL`` while the ring is    The new value is used for the next fetch

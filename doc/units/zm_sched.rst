@@ -342,16 +342,25 @@ once its table work has also ended. The fields of the record are given below.
 
 A rejected descriptor gives a record with its status and zero in every other
 field but ``desc_type``, ``tag`` and ``slot_num``. Rejection records take
-precedence over job records.
+precedence over job records, and among waiting jobs the lowest job index goes
+first.
 
 7. Abort, flush and counters
 ============================
 
 ``abort_tag_valid`` fails every queued job with that tag, and ``abort_all``
-every queued job, with ``ABORTED``, unless the job has already failed or its
-record has been handed on. An aborted job goes on as in section 5.2, so its
+every queued job, with ``ABORTED``, unless the job has already failed or has
+ended. A job has ended when all its blocks have left, or, with no blocks, when
+its entry is sequenced. An aborted job goes on as in section 5.2, so its
 blocks already in flight finish and the rest follow as erasures. A QUEUED
 entry whose jobs have all failed becomes LOST.
+
+The two intake stages take part in the abort. A descriptor that an abort
+names while it is in either stage carries a flag, and when it passes the
+checks it enters the queue as ABORTED. If its slot entry has become LOST
+meanwhile, it waits until that entry retires and then enters a new one, so
+that it still sends its erasures. A descriptor that fails a check is rejected
+as usual.
 
 On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
 every QUEUED entry becomes LOST, a job that enters the queue is aborted at
@@ -402,6 +411,10 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                         ``AXI_ERROR``) beside two good jobs
    sched_abort          Abort of one tag in mid-slot, the same abort again, abort of all
                         before two slots arrive (their slots are dropped)
+   sched_abort_intake   96 queued jobs and two descriptors in the intake stages, abort of all,
+                        all 98 complete ``ABORTED`` with their erasures
+   sched_abort_done     Abort of a job whose blocks have all left while the completion ring is
+                        stopped (the job keeps ``OK``) and of a queued job of the next slot
    sched_flush          Flush in mid-slot with queued jobs and an empty-slot descriptor, one
                         ``flush_done`` after every record, a job after the flush
    sched_queue_full     128 descriptors of four slots, ring intake stopped at 98, every

@@ -128,6 +128,7 @@ module zm_sched
   // --------------------------------------------------------------------------
   logic                                                             accept_valid;
   intake_t                                                          accept;
+  logic                                                             accept_aborted;
   logic                                                             accept_new_entry;
   logic         [  EntryWidth-1:0]                                  accept_entry;
   logic         [  EntryWidth-1:0]                                  insert_entry;
@@ -168,8 +169,12 @@ module zm_sched
       .job_room        (free_found),
       .newest_valid    (newest_valid),
       .newest_slot     (newest_slot),
+      .abort_all       (abort_all),
+      .abort_tag_valid (abort_tag_valid),
+      .abort_tag       (abort_tag),
       .accept_valid    (accept_valid),
       .accept          (accept),
+      .accept_aborted  (accept_aborted),
       .accept_new_entry(accept_new_entry),
       .accept_entry    (accept_entry),
       .reject_valid    (reject_valid),
@@ -564,7 +569,9 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Job table update
   // --------------------------------------------------------------------------
-  // A job keeps the first failure it reaches
+  // A job keeps the first failure it reaches. A job whose blocks have all
+  // left has reached its status and only waits for the record writer, so an
+  // abort passes it by.
   logic    [NumJob-1:0] inserting;
   status_e [NumJob-1:0] status_next;
 
@@ -573,17 +580,22 @@ module zm_sched
       logic [EntryWidth-1:0] entry;
       logic [  TagWidth-1:0] tag;
       logic                  live;
+      logic                  finished;
       inserting[j]   = accept_valid && free_job == JobWidth'(j);
       entry          = inserting[j] ? insert_entry : job_entry[j];
       tag            = inserting[j] ? accept.rec.tag : job_tag[j];
       live           = (job_valid[j] || inserting[j]) && !job_recorded[j];
-      status_next[j] = inserting[j] ? (flush_active ? ST_ABORTED : ST_OK) : job_status[j];
+      finished       = !inserting[j] && job_sent[j] == job_expected[j] &&
+                       (job_expected[j] != '0 || entry_sequenced[entry]);
+      status_next[j] = !inserting[j] ? job_status[j] :
+                       flush_active || accept_aborted ? ST_ABORTED : ST_OK;
       if (live && status_next[j] == ST_OK) begin
         if (missing_now[entry]) status_next[j] = ST_SLOT_MISSING;
         else if (corrupt_now[entry]) status_next[j] = ST_INPUT_ERROR;
         else if (table_error_valid && table_error_job == JobWidth'(j)) begin
           status_next[j] = ST_AXI_ERROR;
-        end else if (abort_all || flush_rise || (abort_tag_valid && abort_tag == tag)) begin
+        end else if ((abort_all || flush_rise || (abort_tag_valid && abort_tag == tag)) &&
+                     !finished) begin
           status_next[j] = ST_ABORTED;
         end
       end

@@ -27,10 +27,14 @@ module zm_sched_intake
     input logic                                              job_room,
     input logic                                              newest_valid,
     input logic         [SlotNumWidth-1:0]                   newest_slot,
+    input logic                                              abort_all,
+    input logic                                              abort_tag_valid,
+    input logic         [    TagWidth-1:0]                   abort_tag,
 
     // Decision
     output logic                     accept_valid,
     output intake_t                  accept,
+    output logic                     accept_aborted,
     output logic                     accept_new_entry,
     output logic    [EntryWidth-1:0] accept_entry,
     output logic                     reject_valid,
@@ -98,6 +102,32 @@ module zm_sched_intake
     if (ul_desc.valid && ul_desc.ready) a_item <= ul_desc.data;
   end
 
+  // A descriptor held in either intake stage is a job already taken from the
+  // ring, so an abort marks it here and it enters the queue as ABORTED
+  ul_desc_t load_desc;
+  logic     load_hit;
+  logic     a_hit;
+  logic     b_hit;
+  logic     a_aborted;
+  logic     b_aborted;
+
+  assign load_desc = ul_desc_t'(ul_desc.data.desc);
+  assign load_hit  = abort_all || (abort_tag_valid && abort_tag == load_desc.tag);
+  assign a_hit     = abort_all || (abort_tag_valid && abort_tag == a_desc.tag);
+  assign b_hit     = abort_all || (abort_tag_valid && abort_tag == b_desc.tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_aborted <= 1'b0;
+      b_aborted <= 1'b0;
+    end else begin
+      if (ul_desc.valid && ul_desc.ready) a_aborted <= load_hit;
+      else if (a_valid) a_aborted <= a_aborted || a_hit;
+      if (a_advance) b_aborted <= a_valid && (a_aborted || a_hit);
+      else if (b_valid) b_aborted <= b_aborted || b_hit;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stage B registers
   // --------------------------------------------------------------------------
@@ -139,6 +169,8 @@ module zm_sched_intake
   logic                     second_last;
   logic                     too_many;
   logic                     slot_done;
+  logic                     age_done;
+  logic                     entry_wait;
   logic    [           7:0] age;
   status_e                  status;
   logic    [           3:0] active_symbols;
@@ -164,8 +196,14 @@ module zm_sched_intake
   assign second_last = entry_found && entry_last[entry_index];
   assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
   assign age = newest_slot - b_desc.slot_num;
-  assign slot_done   = (newest_valid && age != 8'd0 && !age[7]) ||
-      (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+  assign age_done    = newest_valid && age != 8'd0 && !age[7];
+  assign slot_done   = age_done || (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+
+  // An aborted descriptor whose slot entry was lost meanwhile waits for that
+  // entry to retire and then enters a new one, so that it still completes as
+  // ABORTED with its erasures
+  assign entry_wait  = b_aborted && status == ST_REJ_SLOT_DONE && !age_done &&
+                       entry_state[entry_index] == ENTRY_LOST;
 
   always_comb begin
     if (b_item.status != ST_OK) status = b_item.status;
@@ -183,9 +221,10 @@ module zm_sched_intake
   end
 
   assign accept_valid     = b_valid && status == ST_OK && job_room && (entry_found || entry_room);
+  assign accept_aborted   = b_aborted;
   assign accept_new_entry = !entry_found;
   assign accept_entry     = entry_index;
-  assign reject_valid     = b_valid && status != ST_OK;
+  assign reject_valid     = b_valid && status != ST_OK && !entry_wait;
   assign b_done           = accept_valid || (reject_valid && reject_ready);
   assign busy             = a_valid || b_valid;
 

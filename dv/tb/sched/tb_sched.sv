@@ -613,6 +613,7 @@ module tb_sched
   // LLR output and completion checks
   // --------------------------------------------------------------------------
   bit in_block;
+  bit cpl_hold = 1'b0;
 
   initial begin
     llr_out.ready = 1'b0;
@@ -701,7 +702,7 @@ module tb_sched
         end
       end
       llr_out.ready <= rst_n && chance(70);
-      cpl.ready     <= rst_n && chance(60);
+      cpl.ready     <= rst_n && !cpl_hold && chance(60);
     end
   end
 
@@ -959,6 +960,65 @@ module tb_sched
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
   endtask
 
+  // Abort of all with the queue full: the two descriptors in the intake
+  // stages are aborted with the queued jobs
+  task automatic scenario_abort_intake();
+    automatic int unsigned taken = 0;
+    for (int slot = 0; slot < 3; slot++) begin
+      for (int j = 0; j < 32; j++) begin
+        add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK,
+                ST_ABORTED);
+      end
+    end
+    add_job(96, 83, 0, 1, 1, 14'h0003, 1'b0, ST_OK, ST_ABORTED);
+    add_job(97, 83, 1, 1, 1, 14'h000c, 1'b1, ST_OK, ST_ABORTED);
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          if (ul_desc.valid && ul_desc.ready) taken++;
+        end
+      end
+      begin
+        repeat (20000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    if (taken != 98) fail($sformatf("%0d descriptors taken with the queue full, expected 98", taken));
+    abort_all <= 1'b1;
+    @(posedge clk);
+    abort_all <= 1'b0;
+    repeat (500) @(posedge clk);
+    for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
+    wait_records(400000);
+  endtask
+
+  // Abort of a job whose blocks have all left while its record waits for
+  // the completion ring, which keeps OK, and of a queued job of the next slot
+  task automatic scenario_abort_done();
+    add_job(56, 64, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(57, 65, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    cpl_hold = 1'b1;
+    fork
+      send_slot(64, -1, 120);
+      begin
+        while (blocks.exists(56) ? blocks[56] != expected[56].blocks : 1'b1) @(posedge clk);
+        repeat (20) @(posedge clk);
+        if (records.exists(56)) fail("tag 56 recorded with the completion ring stopped");
+        abort_tag       <= 8'd56;
+        abort_tag_valid <= 1'b1;
+        @(posedge clk);
+        abort_tag       <= 8'd57;
+        @(posedge clk);
+        abort_tag_valid <= 1'b0;
+        repeat (20) @(posedge clk);
+        cpl_hold = 1'b0;
+      end
+    join
+    wait_records();
+  endtask
+
   // Reset in the middle of traffic: the models forget everything in flight
   task automatic reset_engine();
     rst_n <= 1'b0;
@@ -1089,6 +1149,8 @@ module tb_sched
       "address_carry": scenario_address_carry();
       "tag_reuse": scenario_tag_reuse();
       "ooo_hang": scenario_out_of_order_hang();
+      "abort_intake": scenario_abort_intake();
+      "abort_done": scenario_abort_done();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
