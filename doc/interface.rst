@@ -366,9 +366,10 @@ A downlink job is one PRB range of one downlink slot with its layers. Its fields
 One record is written for every descriptor taken from the uplink or the downlink ring, in the
 order in which the jobs end. A job ends when its last LLR block has been sent, or, for a job
 without blocks, once its slot has been processed, and a rejected descriptor ends when it is
-validated. Records that wait for the completion path at the same time are not ordered among
-themselves. A rejection record is then written ahead of the waiting job records, and waiting job
-records are written in an order of the engine's choosing. Its fields are listed below.
+validated. A record is pending from the end of its job until it is written, and records that are
+pending at the same time are not ordered among themselves. A pending uplink rejection record is
+written ahead of pending uplink job records, and other pending records are written in an order of
+the engine's choosing. Its fields are listed below.
 
 .. table:: Completion record
 
@@ -550,8 +551,8 @@ Where requests meet on one resource, the outcome is given below.
    LLR blocks of the two demapper lanes              Whole blocks alternate, and the order within a
                                                      job is kept (section 5.2)
    Completion records of uplink and downlink jobs    Written in the order in which the jobs end,
-                                                     except among records that wait together
-                                                     (section 9.5)
+                                                     except among records that are pending
+                                                     together (section 9.5)
    APB write to ``CTRL`` during a flush              ``ABORT_*`` writes are ignored until the flush
                                                      is complete
    APB write of a ring ``TAIL`` while the ring is    The new value is used for the next fetch

@@ -391,7 +391,8 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All thirteen pass with seeds 1, 2, 3 and 5.
+``sched_large_basic``. All seventeen pass with the default seed. Other seeds
+have not been run on this version.
 
 .. table:: Tests
 
@@ -413,8 +414,9 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                         before two slots arrive (their slots are dropped)
    sched_abort_intake   96 queued jobs and two descriptors in the intake stages, abort of all,
                         all 98 complete ``ABORTED`` with their erasures
-   sched_abort_done     Abort of a job whose blocks have all left while the completion ring is
-                        stopped (the job keeps ``OK``) and of a queued job of the next slot
+   sched_abort_done     Abort of two jobs whose blocks have all left while the completion ring
+                        is stopped, one record in the writer and one waiting (both keep
+                        ``OK``), and of a queued job of the next slot
    sched_flush          Flush in mid-slot with queued jobs and an empty-slot descriptor, one
                         ``flush_done`` after every record, a job after the flush
    sched_queue_full     128 descriptors of four slots, ring intake stopped at 98, every
@@ -433,9 +435,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                         second reset cycle, then two new slots with a reused tag
    ===================  ==========================================================================
 
-Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
-builds, linted through the testbench because the unit is not yet placed in
-``zm_top``.
+Verilator ``-Wall`` and slang report no warning for the whole design in both
+builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 
 9. Limits of this version
 =========================

@@ -581,10 +581,10 @@ module zm_sched
       logic [  TagWidth-1:0] tag;
       logic                  live;
       logic                  finished;
-      inserting[j]   = accept_valid && free_job == JobWidth'(j);
-      entry          = inserting[j] ? insert_entry : job_entry[j];
-      tag            = inserting[j] ? accept.rec.tag : job_tag[j];
-      live           = (job_valid[j] || inserting[j]) && !job_recorded[j];
+      inserting[j] = accept_valid && free_job == JobWidth'(j);
+      entry = inserting[j] ? insert_entry : job_entry[j];
+      tag = inserting[j] ? accept.rec.tag : job_tag[j];
+      live = (job_valid[j] || inserting[j]) && !job_recorded[j];
       finished       = !inserting[j] && job_sent[j] == job_expected[j] &&
                        (job_expected[j] != '0 || entry_sequenced[entry]);
       status_next[j] = !inserting[j] ? job_status[j] :
@@ -666,7 +666,7 @@ module zm_sched
   // --------------------------------------------------------------------------
   // An entry retires as soon as its own work is done, so a slot that ends
   // early frees its buffer for an older slot still waiting behind a newer one
-  logic [  NumEntry-1:0] retire;
+  logic [NumEntry-1:0] retire;
   logic [EntryWidth:0] retire_count;
   logic                head_skip;
 
@@ -732,8 +732,7 @@ module zm_sched
         if (retire[e]) entry_state[e] <= ENTRY_FREE;
       end
       if (head_skip) entry_head <= entry_head + 1'b1;
-      entry_used <= entry_used + (EntryWidth + 1)'(accept_valid && accept_new_entry) -
-                    retire_count;
+      entry_used <= entry_used + (EntryWidth + 1)'(accept_valid && accept_new_entry) - retire_count;
     end
   end
 

@@ -196,8 +196,8 @@ module zm_sched_intake
   assign second_last = entry_found && entry_last[entry_index];
   assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
   assign age = newest_slot - b_desc.slot_num;
-  assign age_done    = newest_valid && age != 8'd0 && !age[7];
-  assign slot_done   = age_done || (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+  assign age_done = newest_valid && age != 8'd0 && !age[7];
+  assign slot_done = age_done || (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
 
   // An aborted descriptor whose slot entry was lost meanwhile waits for that
   // entry to retire and then enters a new one, so that it still completes as
@@ -261,6 +261,6 @@ module zm_sched_intake
   assign unused_desc = ^{b_desc.reserved, b_desc.reserved0a, b_desc.reserved0b, b_desc.reserved1,
                          b_desc.reserved1a, b_desc.reserved1b, b_desc.reserved1c, b_desc.reserved2,
                          b_desc.reserved3, b_desc.flags_reserved, b_desc.desc_type, a_desc,
-                         ul_desc.last};
+                         load_desc, ul_desc.last};
 
 endmodule

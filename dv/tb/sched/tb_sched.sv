@@ -993,21 +993,30 @@ module tb_sched
     wait_records(400000);
   endtask
 
-  // Abort of a job whose blocks have all left while its record waits for
-  // the completion ring, which keeps OK, and of a queued job of the next slot
+  // Abort of two jobs whose blocks have all left while their records wait
+  // for the completion ring, which keep OK, and of a queued job of the next
+  // slot
   task automatic scenario_abort_done();
-    add_job(56, 64, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(56, 64, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(58, 64, 4, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
     add_job(57, 65, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
     repeat (2000) @(posedge clk);
     cpl_hold = 1'b1;
     fork
       send_slot(64, -1, 120);
       begin
-        while (blocks.exists(56) ? blocks[56] != expected[56].blocks : 1'b1) @(posedge clk);
+        while ((blocks.exists(56) ? blocks[56] != expected[56].blocks : 1'b1) ||
+               (blocks.exists(58) ? blocks[58] != expected[58].blocks : 1'b1)) begin
+          @(posedge clk);
+        end
         repeat (20) @(posedge clk);
-        if (records.exists(56)) fail("tag 56 recorded with the completion ring stopped");
+        if (records.exists(56) || records.exists(58)) begin
+          fail("record written with the completion ring stopped");
+        end
         abort_tag       <= 8'd56;
         abort_tag_valid <= 1'b1;
+        @(posedge clk);
+        abort_tag       <= 8'd58;
         @(posedge clk);
         abort_tag       <= 8'd57;
         @(posedge clk);
