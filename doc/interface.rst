@@ -315,16 +315,17 @@ gives the completion status. A rejected job produces no LLRs and one completion 
    ``REJ_GRANULE``       ``granule`` is 4 or 12
    ``REJ_MOD``           every active layer's modulation is 2, 4, 6 or 8
    ``REJ_FACTORS``       ``neumann_factors`` is 1 to 4 in Neumann mode
-   ``REJ_DUPLICATE``     no queued or running uplink job, of any slot, has the same tag
+   ``REJ_DUPLICATE``     no uplink job of any slot holds the same tag (see below)
    ``REJ_OVERLAP``       the PRB range overlaps no queued job of the same slot
    ``REJ_LAST``          the slot has no earlier job with ``last_in_slot``
    ``REJ_JOB_COUNT``     the slot has fewer than 32 jobs
    ``REJ_SLOT_DONE``     the slot number is not older than the newest slot (section 4.2)
    ====================  ===================================================================
 
-A tag names one job in the LLR sideband, the completion record and ``CTRL.ABORT_TAG``, so it is
-held by its job from acceptance until the job's completion record has been written, and only then
-can a new descriptor use it again. The queue holds fewer jobs than there are tags, so a host that
+A tag names one job in the LLR sideband, the completion record and ``CTRL.ABORT_TAG``. A job
+therefore holds its tag while it is queued or running and until its completion record is sent to
+the completion ring, and a descriptor with that tag is rejected in that time. Once the record has
+been written the tag is free again. The queue holds fewer jobs than there are tags, so a host that
 hands out tags in turn never meets a duplicate.
 
 The uplink queue holds 96 descriptors, three slots of 32 jobs, because at full load one slot is in
@@ -511,9 +512,9 @@ record and exactly one LLR set per RE.
 
 ``CTRL.ABORT_TAG`` aborts the queued or running job with the given tag, and ``CTRL.ABORT_ALL``
 aborts every job. A job taken from the ring counts as queued from the moment it is taken, so the
-descriptors still in validation are aborted as well unless validation rejects them. A job whose
-blocks have all been sent has ended, and an abort leaves its status unchanged even while its
-record waits for the completion ring. Blocks of a final pass that are already in flight finish, all work of non-final
+descriptors still in validation are aborted as well unless validation rejects them. A job that
+has ended (section 9.5) keeps its status, even while its record waits for the completion ring.
+For an aborted job, blocks of a final pass that are already in flight finish, all work of non-final
 passes is dropped, every block not yet sent is sent as an erasure behind the job's last in-flight
 block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
 reader has drained. An abort of a tag that matches no job has no effect.
