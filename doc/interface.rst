@@ -315,16 +315,24 @@ gives the completion status. A rejected job produces no LLRs and one completion 
    ``REJ_GRANULE``       ``granule`` is 4 or 12
    ``REJ_MOD``           every active layer's modulation is 2, 4, 6 or 8
    ``REJ_FACTORS``       ``neumann_factors`` is 1 to 4 in Neumann mode
-   ``REJ_DUPLICATE``     no queued job of the same slot has the same tag
+   ``REJ_DUPLICATE``     no uplink job of any slot holds the same tag (see below)
    ``REJ_OVERLAP``       the PRB range overlaps no queued job of the same slot
    ``REJ_LAST``          the slot has no earlier job with ``last_in_slot``
    ``REJ_JOB_COUNT``     the slot has fewer than 32 jobs
    ``REJ_SLOT_DONE``     the slot number is not older than the newest slot (section 4.2)
    ====================  ===================================================================
 
+A tag names one job in the LLR sideband, the completion record and ``CTRL.ABORT_TAG``. A job
+therefore holds its tag while it is queued or running and until its completion record is sent to
+the completion ring, and a descriptor with that tag is rejected in that time. Once the record has
+been written the tag is free again. The queue holds fewer jobs than there are tags, so a host that
+hands out tags in turn never meets a duplicate.
+
 The uplink queue holds 96 descriptors, three slots of 32 jobs, because at full load one slot is in
 its feedback pass, the next in its first pass and the one after has its Grams and first-pass
-inverses computed. When the queue is full the ring is not read further.
+inverses computed. When the queue is full the ring is not read further. At most 98 descriptors are
+then taken from the ring, 96 in the queue and two in validation, and all of them count as taken
+jobs for ``CTRL.ABORT_TAG`` and ``CTRL.ABORT_ALL`` (section 13.1).
 
 9.4 Downlink job descriptor
 ---------------------------
@@ -357,7 +365,12 @@ A downlink job is one PRB range of one downlink slot with its layers. Its fields
 ---------------------
 
 One record is written for every descriptor taken from the uplink or the downlink ring, in the
-order in which the jobs end. Its fields are listed below.
+order in which the jobs end. A job ends when its last LLR block has been sent, or, for a job
+without blocks, once its slot has been processed, and a rejected descriptor ends when it is
+validated. A record is pending from the end of its job until it is written, and records that are
+pending at the same time are not ordered among themselves. A pending uplink rejection record is
+written ahead of pending uplink job records, and other pending records are written in an order of
+the engine's choosing. Its fields are listed below.
 
 .. table:: Completion record
 
@@ -498,7 +511,10 @@ record and exactly one LLR set per RE.
 ----------
 
 ``CTRL.ABORT_TAG`` aborts the queued or running job with the given tag, and ``CTRL.ABORT_ALL``
-aborts every job. Blocks of a final pass that are already in flight finish, all work of non-final
+aborts every job. A job taken from the ring counts as queued from the moment it is taken, so the
+descriptors still in validation are aborted as well unless validation rejects them. A job that
+has ended (section 9.5) keeps its status, even while its record waits for the completion ring.
+For an aborted job, blocks of a final pass that are already in flight finish, all work of non-final
 passes is dropped, every block not yet sent is sent as an erasure behind the job's last in-flight
 block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
 reader has drained. An abort of a tag that matches no job has no effect.
@@ -535,7 +551,9 @@ Where requests meet on one resource, the outcome is given below.
    and the downlink                                  guaranteed share
    LLR blocks of the two demapper lanes              Whole blocks alternate, and the order within a
                                                      job is kept (section 5.2)
-   Completion records of uplink and downlink jobs    Written in the order in which the jobs end
+   Completion records of uplink and downlink jobs    Written in the order in which the jobs end,
+                                                     except among records that are pending
+                                                     together (section 9.5)
    APB write to ``CTRL`` during a flush              ``ABORT_*`` writes are ignored until the flush
                                                      is complete
    APB write of a ring ``TAIL`` while the ring is    The new value is used for the next fetch

@@ -136,7 +136,7 @@ per cycle. The checks and their order are given below.
    =====================  ===============================================================
    Status                 Fails when
    =====================  ===============================================================
-   ``REJ_DUPLICATE``      A queued job of the same slot has the same tag
+   ``REJ_DUPLICATE``      A queued or running job of any slot has the same tag
    ``REJ_OVERLAP``        A queued job of the same slot has a PRB range that meets it
    ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
    ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
@@ -144,8 +144,11 @@ per cycle. The checks and their order are given below.
                           slot entry of that number is already bound or lost
    =====================  ===============================================================
 
-An empty-slot descriptor takes part in the duplicate, last, count and slot
-checks and never overlaps. A descriptor that fails any check, in zm_dma_regs
+A job holds its tag from the cycle it enters the queue until its completion
+record has been handed to the completion path. The duplicate check compares the
+tag alone because the LLR sideband carries no slot number. An empty-slot
+descriptor takes part in the duplicate, last, count and slot checks and never
+overlaps. A descriptor that fails any check, in zm_dma_regs
 or here, is passed at once to the completion path with its tag, slot number
 and status, and produces no LLR.
 
@@ -160,11 +163,15 @@ that the checks compare (tag, slot number, PRB range, valid) and the job state
 are kept in flops.
 
 Jobs are grouped into slot entries. There are four slot entries, allocated in
-descriptor order and retired in that order. An entry holds the slot number,
-its jobs in queue order (up to 32 indices), the buffer it owns, the
-``last_in_slot`` flag and its state. While the queue is full, or a descriptor
-needs a new slot entry while all four are in use, ``ul_desc.ready`` is low and
-the ring is not read further. The two intake registers then still hold one
+ring order as descriptors of new slots arrive. An entry retires as soon as its
+own jobs are recorded and their table work has ended, whether or not older
+entries have retired. The head pointer then steps over the free entry, so the
+entries between head and tail stay in descriptor order for the table reader,
+the sequencer and buffer ownership. An entry holds the slot number, its jobs in
+queue order (up to 32 indices), the buffer it owns, the ``last_in_slot`` flag
+and its state. While the queue is full, or a descriptor needs a new slot entry
+while the entry at the tail pointer is still in use, ``ul_desc.ready`` is low
+and the ring is not read further. The two intake registers then still hold one
 descriptor each, so at most 98 descriptors have left the ring.
 
 .. table:: Slot entry states
@@ -335,16 +342,25 @@ once its table work has also ended. The fields of the record are given below.
 
 A rejected descriptor gives a record with its status and zero in every other
 field but ``desc_type``, ``tag`` and ``slot_num``. Rejection records take
-precedence over job records.
+precedence over job records, and among waiting jobs the lowest job index goes
+first.
 
 7. Abort, flush and counters
 ============================
 
 ``abort_tag_valid`` fails every queued job with that tag, and ``abort_all``
-every queued job, with ``ABORTED``, unless the job has already failed or its
-record has been handed on. An aborted job goes on as in section 5.2, so its
+every queued job, with ``ABORTED``, unless the job has already failed or has
+ended. A job has ended when all its blocks have left, or, with no blocks, when
+its entry is sequenced. An aborted job goes on as in section 5.2, so its
 blocks already in flight finish and the rest follow as erasures. A QUEUED
 entry whose jobs have all failed becomes LOST.
+
+The two intake stages take part in the abort. A descriptor that an abort
+names while it is in either stage carries a flag, and when it passes the
+checks it enters the queue as ABORTED. If its slot entry has become LOST
+meanwhile, it waits until that entry retires and then enters a new one, so
+that it still sends its erasures. A descriptor that fails a check is rejected
+as usual.
 
 On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
 every QUEUED entry becomes LOST, a job that enters the queue is aborted at
@@ -375,7 +391,8 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All thirteen pass with seeds 1, 2, 3 and 5.
+``sched_large_basic``. All seventeen pass with the default seed. Other seeds
+have not been run on this version.
 
 .. table:: Tests
 
@@ -395,6 +412,11 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                         ``AXI_ERROR``) beside two good jobs
    sched_abort          Abort of one tag in mid-slot, the same abort again, abort of all
                         before two slots arrive (their slots are dropped)
+   sched_abort_intake   96 queued jobs and two descriptors in the intake stages, abort of all,
+                        all 98 complete ``ABORTED`` with their erasures
+   sched_abort_done     Abort of two jobs whose blocks have all left while the completion ring
+                        is stopped, one record in the writer and one waiting (both keep
+                        ``OK``), and of a queued job of the next slot
    sched_flush          Flush in mid-slot with queued jobs and an empty-slot descriptor, one
                         ``flush_done`` after every record, a job after the flush
    sched_queue_full     128 descriptors of four slots, ring intake stopped at 98, every
@@ -402,14 +424,19 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
    sched_job_count      A 33rd and 34th job of one slot rejected
    sched_out_of_order   Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
                         while both buffers belong to the later slots, then missing
+   sched_ooo_hang       Descriptors of slots 7, 5 and 6, slots sent as 5, 6 and 7. Slot 5
+                        retires ahead of slot 7 and hands its buffer to slot 6, and all three
+                        slots complete ``OK`` with no drop
+   sched_tag_reuse      Tag 7 in slots 10 and 11. The second use is rejected as
+                        ``REJ_DUPLICATE`` while the first job is queued and again while its
+                        blocks leave, and is accepted and completes once the first record is out
    sched_address_carry  A channel table that crosses a carry out of the low 32 address bits
    sched_reset          Reset in mid-slot with commands in flight, every port quiet from the
                         second reset cycle, then two new slots with a reused tag
    ===================  ==========================================================================
 
-Verilator ``-Wall`` and slang report no warning for ``rtl/sched`` in both
-builds, linted through the testbench because the unit is not yet placed in
-``zm_top``.
+Verilator ``-Wall`` and slang report no warning for the whole design in both
+builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 
 9. Limits of this version
 =========================
@@ -417,9 +444,7 @@ builds, linted through the testbench because the unit is not yet placed in
 The following is not built or not verified. The feedback passes, the Gram
 spill and the Delta fields are absent, as section 1 states. Its unit tests use
 task models of the partner units, and the first pass with the real units is
-covered by the top-level tests. Tag reuse across consecutive slots is not
-tested. The unit has
-not been synthesized, so its timing at 491.52 MHz is not known. The wide
+covered by the top-level tests. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide
 per-job searches (done and free job, weights ready per entry) are single-level
 priority encoders and OR reductions over 96 flops that may need a pipeline
 stage.

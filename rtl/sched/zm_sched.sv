@@ -128,6 +128,7 @@ module zm_sched
   // --------------------------------------------------------------------------
   logic                                                             accept_valid;
   intake_t                                                          accept;
+  logic                                                             accept_aborted;
   logic                                                             accept_new_entry;
   logic         [  EntryWidth-1:0]                                  accept_entry;
   logic         [  EntryWidth-1:0]                                  insert_entry;
@@ -154,6 +155,7 @@ module zm_sched
       .rst_n           (rst_n),
       .ul_desc         (ul_desc),
       .job_valid       (job_valid),
+      .job_live        (job_valid & ~job_recorded),
       .job_empty       (job_empty),
       .job_tag         (job_tag),
       .job_slot        (job_slot),
@@ -163,12 +165,16 @@ module zm_sched
       .entry_slot      (entry_slot),
       .entry_count     (entry_count),
       .entry_last      (entry_last),
-      .entry_room      (entry_used != (EntryWidth + 1)'(NumEntry)),
+      .entry_room      (entry_state[entry_tail] == ENTRY_FREE),
       .job_room        (free_found),
       .newest_valid    (newest_valid),
       .newest_slot     (newest_slot),
+      .abort_all       (abort_all),
+      .abort_tag_valid (abort_tag_valid),
+      .abort_tag       (abort_tag),
       .accept_valid    (accept_valid),
       .accept          (accept),
+      .accept_aborted  (accept_aborted),
       .accept_new_entry(accept_new_entry),
       .accept_entry    (accept_entry),
       .reject_valid    (reject_valid),
@@ -563,7 +569,9 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Job table update
   // --------------------------------------------------------------------------
-  // A job keeps the first failure it reaches
+  // A job keeps the first failure it reaches. A job whose blocks have all
+  // left has reached its status and only waits for the record writer, so an
+  // abort passes it by.
   logic    [NumJob-1:0] inserting;
   status_e [NumJob-1:0] status_next;
 
@@ -572,17 +580,22 @@ module zm_sched
       logic [EntryWidth-1:0] entry;
       logic [  TagWidth-1:0] tag;
       logic                  live;
-      inserting[j]   = accept_valid && free_job == JobWidth'(j);
-      entry          = inserting[j] ? insert_entry : job_entry[j];
-      tag            = inserting[j] ? accept.rec.tag : job_tag[j];
-      live           = (job_valid[j] || inserting[j]) && !job_recorded[j];
-      status_next[j] = inserting[j] ? (flush_active ? ST_ABORTED : ST_OK) : job_status[j];
+      logic                  finished;
+      inserting[j] = accept_valid && free_job == JobWidth'(j);
+      entry = inserting[j] ? insert_entry : job_entry[j];
+      tag = inserting[j] ? accept.rec.tag : job_tag[j];
+      live = (job_valid[j] || inserting[j]) && !job_recorded[j];
+      finished       = !inserting[j] && job_sent[j] == job_expected[j] &&
+                       (job_expected[j] != '0 || entry_sequenced[entry]);
+      status_next[j] = !inserting[j] ? job_status[j] :
+                       flush_active || accept_aborted ? ST_ABORTED : ST_OK;
       if (live && status_next[j] == ST_OK) begin
         if (missing_now[entry]) status_next[j] = ST_SLOT_MISSING;
         else if (corrupt_now[entry]) status_next[j] = ST_INPUT_ERROR;
         else if (table_error_valid && table_error_job == JobWidth'(j)) begin
           status_next[j] = ST_AXI_ERROR;
-        end else if (abort_all || flush_rise || (abort_tag_valid && abort_tag == tag)) begin
+        end else if ((abort_all || flush_rise || (abort_tag_valid && abort_tag == tag)) &&
+                     !finished) begin
           status_next[j] = ST_ABORTED;
         end
       end
@@ -651,16 +664,26 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Entry table update
   // --------------------------------------------------------------------------
-  logic retire;
+  // An entry retires as soon as its own work is done, so a slot that ends
+  // early frees its buffer for an older slot still waiting behind a newer one
+  logic [NumEntry-1:0] retire;
+  logic [EntryWidth:0] retire_count;
+  logic                head_skip;
 
   function automatic logic [NumJob-1:0] entry_jobs(logic [EntryWidth-1:0] entry);
     for (int j = 0; j < NumJob; j++) entry_jobs[j] = job_valid[j] && job_entry[j] == entry;
   endfunction
 
-  assign retire = entry_state[entry_head] != ENTRY_FREE && entry_sequenced[entry_head] &&
-                  entry_read[entry_head] && !(|entry_jobs(
-      entry_head
-  ));
+  always_comb begin
+    retire_count = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      retire[e] = entry_state[e] != ENTRY_FREE && entry_sequenced[e] && entry_read[e] &&
+                  !(|entry_jobs(EntryWidth'(e)));
+      retire_count += (EntryWidth + 1)'(retire[e]);
+    end
+  end
+
+  assign head_skip = entry_state[entry_head] == ENTRY_FREE && entry_used != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -705,12 +728,11 @@ module zm_sched
       if (seq_done) entry_sequenced[seq_current] <= 1'b1;
       if (reader_leave && !reader_take) entry_read[reader_entry] <= 1'b1;
 
-      if (retire) begin
-        entry_state[entry_head] <= ENTRY_FREE;
-        entry_head              <= entry_head + 1'b1;
+      for (int e = 0; e < NumEntry; e++) begin
+        if (retire[e]) entry_state[e] <= ENTRY_FREE;
       end
-      entry_used <= entry_used + (EntryWidth + 1)'(accept_valid && accept_new_entry) -
-                    (EntryWidth + 1)'(retire);
+      if (head_skip) entry_head <= entry_head + 1'b1;
+      entry_used <= entry_used + (EntryWidth + 1)'(accept_valid && accept_new_entry) - retire_count;
     end
   end
 

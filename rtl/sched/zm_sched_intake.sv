@@ -13,6 +13,7 @@ module zm_sched_intake
 
     // Queue view
     input logic         [      NumJob-1:0]                   job_valid,
+    input logic         [      NumJob-1:0]                   job_live,
     input logic         [      NumJob-1:0]                   job_empty,
     input logic         [      NumJob-1:0][    TagWidth-1:0] job_tag,
     input logic         [      NumJob-1:0][SlotNumWidth-1:0] job_slot,
@@ -26,10 +27,14 @@ module zm_sched_intake
     input logic                                              job_room,
     input logic                                              newest_valid,
     input logic         [SlotNumWidth-1:0]                   newest_slot,
+    input logic                                              abort_all,
+    input logic                                              abort_tag_valid,
+    input logic         [    TagWidth-1:0]                   abort_tag,
 
     // Decision
     output logic                     accept_valid,
     output intake_t                  accept,
+    output logic                     accept_aborted,
     output logic                     accept_new_entry,
     output logic    [EntryWidth-1:0] accept_entry,
     output logic                     reject_valid,
@@ -72,7 +77,7 @@ module zm_sched_intake
 
   always_comb begin
     for (int j = 0; j < NumJob; j++) begin
-      a_duplicate[j] = job_valid[j] && job_slot[j] == a_desc.slot_num && job_tag[j] == a_desc.tag;
+      a_duplicate[j] = job_live[j] && job_tag[j] == a_desc.tag;
       a_overlap[j] = job_valid[j] && !job_empty[j] && !a_empty &&
           job_slot[j] == a_desc.slot_num &&
           {1'b0, job_prb_first[j]} <= a_prb_last &&
@@ -95,6 +100,32 @@ module zm_sched_intake
 
   always_ff @(posedge clk) begin
     if (ul_desc.valid && ul_desc.ready) a_item <= ul_desc.data;
+  end
+
+  // A descriptor held in either intake stage is a job already taken from the
+  // ring, so an abort marks it here and it enters the queue as ABORTED
+  ul_desc_t load_desc;
+  logic     load_hit;
+  logic     a_hit;
+  logic     b_hit;
+  logic     a_aborted;
+  logic     b_aborted;
+
+  assign load_desc = ul_desc_t'(ul_desc.data.desc);
+  assign load_hit  = abort_all || (abort_tag_valid && abort_tag == load_desc.tag);
+  assign a_hit     = abort_all || (abort_tag_valid && abort_tag == a_desc.tag);
+  assign b_hit     = abort_all || (abort_tag_valid && abort_tag == b_desc.tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_aborted <= 1'b0;
+      b_aborted <= 1'b0;
+    end else begin
+      if (ul_desc.valid && ul_desc.ready) a_aborted <= load_hit;
+      else if (a_valid) a_aborted <= a_aborted || a_hit;
+      if (a_advance) b_aborted <= a_valid && (a_aborted || a_hit);
+      else if (b_valid) b_aborted <= b_aborted || b_hit;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -138,6 +169,8 @@ module zm_sched_intake
   logic                     second_last;
   logic                     too_many;
   logic                     slot_done;
+  logic                     age_done;
+  logic                     entry_wait;
   logic    [           7:0] age;
   status_e                  status;
   logic    [           3:0] active_symbols;
@@ -156,15 +189,21 @@ module zm_sched_intake
   end
 
   assign same_slot = bypass_valid && bypass_slot == b_desc.slot_num;
-  assign duplicate = |(b_duplicate & job_valid) || (same_slot && bypass_tag == b_desc.tag);
+  assign duplicate = |(b_duplicate & job_live) || (bypass_valid && bypass_tag == b_desc.tag);
   assign overlap     = |(b_overlap & job_valid) ||
       (same_slot && !bypass_empty && !b_empty &&
        {1'b0, bypass_prb_first} <= b_prb_last && {1'b0, b_desc.prb_start} <= bypass_prb_last);
   assign second_last = entry_found && entry_last[entry_index];
   assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
   assign age = newest_slot - b_desc.slot_num;
-  assign slot_done   = (newest_valid && age != 8'd0 && !age[7]) ||
-      (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+  assign age_done = newest_valid && age != 8'd0 && !age[7];
+  assign slot_done = age_done || (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+
+  // An aborted descriptor whose slot entry was lost meanwhile waits for that
+  // entry to retire and then enters a new one, so that it still completes as
+  // ABORTED with its erasures
+  assign entry_wait  = b_aborted && status == ST_REJ_SLOT_DONE && !age_done &&
+                       entry_state[entry_index] == ENTRY_LOST;
 
   always_comb begin
     if (b_item.status != ST_OK) status = b_item.status;
@@ -182,9 +221,10 @@ module zm_sched_intake
   end
 
   assign accept_valid     = b_valid && status == ST_OK && job_room && (entry_found || entry_room);
+  assign accept_aborted   = b_aborted;
   assign accept_new_entry = !entry_found;
   assign accept_entry     = entry_index;
-  assign reject_valid     = b_valid && status != ST_OK;
+  assign reject_valid     = b_valid && status != ST_OK && !entry_wait;
   assign b_done           = accept_valid || (reject_valid && reject_ready);
   assign busy             = a_valid || b_valid;
 
@@ -221,6 +261,6 @@ module zm_sched_intake
   assign unused_desc = ^{b_desc.reserved, b_desc.reserved0a, b_desc.reserved0b, b_desc.reserved1,
                          b_desc.reserved1a, b_desc.reserved1b, b_desc.reserved1c, b_desc.reserved2,
                          b_desc.reserved3, b_desc.flags_reserved, b_desc.desc_type, a_desc,
-                         ul_desc.last};
+                         load_desc, ul_desc.last};
 
 endmodule

@@ -613,6 +613,7 @@ module tb_sched
   // LLR output and completion checks
   // --------------------------------------------------------------------------
   bit in_block;
+  bit cpl_hold = 1'b0;
 
   initial begin
     llr_out.ready = 1'b0;
@@ -701,7 +702,7 @@ module tb_sched
         end
       end
       llr_out.ready <= rst_n && chance(70);
-      cpl.ready     <= rst_n && chance(60);
+      cpl.ready     <= rst_n && !cpl_hold && chance(60);
     end
   end
 
@@ -908,6 +909,125 @@ module tb_sched
     if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
   endtask
 
+  // One tag in consecutive slots: refused while the first job is queued or
+  // running, taken again once its record is out
+  task automatic forget_tag(input int unsigned tag);
+    records.delete(tag);
+    blocks.delete(tag);
+    next_symbol.delete(tag);
+    next_layer.delete(tag);
+    erasing.delete(tag);
+  endtask
+
+  task automatic scenario_tag_reuse();
+    add_job(7, 10, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(7, 11, 4, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_DUPLICATE, 1'b0);
+    extra_rejects[7] = ST_REJ_DUPLICATE;
+    add_job(8, 11, 8, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    if (extra_rejects.size() != 0) fail("no duplicate record while the first job is queued");
+    fork
+      send_slot(10);
+      begin
+        while (blocks.exists(7) ? blocks[7] == 0 : 1'b1) @(posedge clk);
+        add_job(7, 11, 12, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_DUPLICATE, 1'b0);
+        extra_rejects[7] = ST_REJ_DUPLICATE;
+        while (extra_rejects.size() != 0) @(posedge clk);
+        if (records.exists(7)) fail("tag 7 completed before its duplicate was checked");
+      end
+    join
+    while (!records.exists(7)) @(posedge clk);
+    forget_tag(7);
+    add_job(7, 11, 16, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(11);
+    wait_records();
+    if (extra_rejects.size() != 0) fail("no record for a duplicate tag");
+  endtask
+
+  // Descriptors of slots 7, 5 and 6 give slot 7 the first buffer and slot 5
+  // the second. Slot 5 ends first and hands its buffer to slot 6, and every
+  // slot is taken and completes.
+  task automatic scenario_out_of_order_hang();
+    add_job(74, 7, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(75, 5, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(76, 6, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    send_slot(5);
+    send_slot(6);
+    send_slot(7);
+    wait_records();
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // Abort of all with the queue full: the two descriptors in the intake
+  // stages are aborted with the queued jobs
+  task automatic scenario_abort_intake();
+    automatic int unsigned taken = 0;
+    for (int slot = 0; slot < 3; slot++) begin
+      for (int j = 0; j < 32; j++) begin
+        add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK,
+                ST_ABORTED);
+      end
+    end
+    add_job(96, 83, 0, 1, 1, 14'h0003, 1'b0, ST_OK, ST_ABORTED);
+    add_job(97, 83, 1, 1, 1, 14'h000c, 1'b1, ST_OK, ST_ABORTED);
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          if (ul_desc.valid && ul_desc.ready) taken++;
+        end
+      end
+      begin
+        repeat (20000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    if (taken != 98) fail($sformatf("%0d descriptors taken with the queue full, expected 98", taken));
+    abort_all <= 1'b1;
+    @(posedge clk);
+    abort_all <= 1'b0;
+    repeat (500) @(posedge clk);
+    for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
+    wait_records(400000);
+  endtask
+
+  // Abort of two jobs whose blocks have all left while their records wait
+  // for the completion ring, which keep OK, and of a queued job of the next
+  // slot
+  task automatic scenario_abort_done();
+    add_job(56, 64, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(58, 64, 4, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(57, 65, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    cpl_hold = 1'b1;
+    fork
+      send_slot(64, -1, 120);
+      begin
+        while ((blocks.exists(56) ? blocks[56] != expected[56].blocks : 1'b1) ||
+               (blocks.exists(58) ? blocks[58] != expected[58].blocks : 1'b1)) begin
+          @(posedge clk);
+        end
+        repeat (20) @(posedge clk);
+        if (records.exists(56) || records.exists(58)) begin
+          fail("record written with the completion ring stopped");
+        end
+        abort_tag       <= 8'd56;
+        abort_tag_valid <= 1'b1;
+        @(posedge clk);
+        abort_tag       <= 8'd58;
+        @(posedge clk);
+        abort_tag       <= 8'd57;
+        @(posedge clk);
+        abort_tag_valid <= 1'b0;
+        repeat (20) @(posedge clk);
+        cpl_hold = 1'b0;
+      end
+    join
+    wait_records();
+  endtask
+
   // Reset in the middle of traffic: the models forget everything in flight
   task automatic reset_engine();
     rst_n <= 1'b0;
@@ -1036,6 +1156,10 @@ module tb_sched
       "out_of_order": scenario_out_of_order();
       "reset": scenario_reset();
       "address_carry": scenario_address_carry();
+      "tag_reuse": scenario_tag_reuse();
+      "ooo_hang": scenario_out_of_order_hang();
+      "abort_intake": scenario_abort_intake();
+      "abort_done": scenario_abort_done();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
