@@ -106,3 +106,63 @@ The findings are listed below. Cycle figures are for the large build at full loa
           a gain error per RE. At 256QAM outer levels               1 - X_pp of the RE's granule. DFT-spread        X_pp varies across the allocation. Not built
           are decided wrong with confident LLRs                     layers keep the job mean                        yet
    =====  ==============================================  ========  ==============================================  ==============================================
+
+3. Review of the scheduler and the granule index
+================================================
+
+The scheduler's document and the slot granule index shared by zm_gram, zm_mf and zm_dfe were
+reviewed in the same way before the first pass ran at the top level. The findings are listed below.
+Rows marked open are not fixed in this version and stand in the known issues of the README.
+
+.. table:: Scheduler and granule index findings
+
+   =====  ==============================================  ========  ==============================================  ==============================================
+   ID     Failing case                                    Severity  Fix                                             Covering test or run
+   =====  ==============================================  ========  ==============================================  ==============================================
+   R20    Two jobs of one slot with granules 4 and 12:    High      One granule index per slot in units of four     ``gram_slot_large``, ``gram_slot_small``,
+          job A on PRBs 0 to 9 stores channel granules 0            subcarriers. Granule g of a job sits at 3       ``mf_from_gram_slot_large``,
+          to 29, job B on PRBs 10 to 19 stores 10 to 19,            prb_start + g (granule 4) or 3 (prb_start + g)  ``mf_from_gram_slot_small``,
+          and B overwrites A's C and X                              (granule 12) in zm_gram, zm_mf and zm_dfe, and  ``top_multi_job_small``
+                                                                    the Gram request carries the granule size
+   R21    Descriptors for slots 7, 5, 6 in that order,    High      Each slot entry retires and frees its buffer    ``sched_ooo_hang``
+          stream 5, 6, 7: the entry of slot 5 cannot                as soon as its own records and table work are
+          retire before the entry of slot 7, slot 6                 done
+          finds no buffer and the input hangs
+   R22    Tag 7 in slot 10 and again in slot 11: slot     High      A tag is held from acceptance until the job's   ``sched_tag_reuse``
+          10's last blocks are counted to slot 11's job,            completion record is handed on, and
+          slot 10's job never completes and its buffer              ``REJ_DUPLICATE`` covers every held tag
+          is held for good
+   R23    Two passes at target load: a slot entry owns    High      Open. The channel-store and first-pass X-bank   Throughput run over two-pass slots. Not built
+          its buffer until its final pass ends, so slot             buffer must pass to the next entry after the    yet
+          n+2's Grams and first-pass inverses start                 last equalizer read of the first pass, with
+          after slot n's feedback pass, about 34,000                slot-store reuse guarded by the region credits
+          cycles late                                               alone. Needed before feedback passes are built
+   R24    Descriptors for slots 6 and 7, then 5, stream   Medium    Open. Either free buffers in slot-number order  ``sched_out_of_order`` checks the present
+          5, 6, 7: both buffers belong to the entries of            or state the drop in the Interface              behaviour
+          6 and 7, so slot 5 is dropped although it has             Specification, section 4.2
+          a queued job
+   R25    Slot 20 binds after two of its four             Medium    Open. Keep a bound slot open to new jobs until  Not built yet
+          descriptors: the other two are rejected with              its last-in-slot job, or state the rule in
+          ``REJ_SLOT_DONE``, while section 9.3 accepts              section 9.3
+          them
+   R26    Queue full, two descriptors in the intake       Medium    Both intake stages take the abort. At most 98   ``sched_abort_intake``
+          registers, then ``ABORT_ALL``: the two enter              descriptors are taken, and they count as jobs
+          later and run                                             for aborts (section 9.3)
+   R27    A job whose last block has left and whose       Medium    An abort or flush skips a job whose blocks      ``sched_abort_done``
+          record waits for a full completion ring is                have all left
+          aborted and reported ``ABORTED``
+   R28    A descriptor with two passes completes ``OK``   Medium    Open until the feedback context is built,       Not built yet
+          with pass-0 LLRs and ``passes_done`` = 1                  listed as a known issue
+   R29    A bit error turns a slot number into one 64     Medium    Open. Limit how far a dropped slot start may    Not built yet
+          ahead: the queued slots become                            advance the newest number
+          ``SLOT_MISSING`` and the next 63 slots are
+          dropped
+   R30    A rejection record overtakes the record of a    Low       Section 9.5 and section 14 now state the order  No test checks the order yet
+          job that ended one cycle earlier                          of records pending at the same time
+   R31    ``ABORT_ALL`` in the cycle that binds a slot,   Low       Open. State the outcome in sections 4.2 and 14  Not built yet
+          and a slot whose jobs all failed before it
+          arrived
+   R32    Framing error at symbol 5: section 4.4 makes    Low       Open. Section 4.4 must follow section 5.3       ``top_framing_error_small`` places the error
+          every block an erasure, while section 5.3 lets                                                            where both readings agree
+          blocks in flight finish
+   =====  ==============================================  ========  ==============================================  ==============================================
