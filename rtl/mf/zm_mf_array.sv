@@ -55,6 +55,12 @@ module zm_mf_array #(
     logic [3:0]                  exp_max;
   } token_t;
 
+  typedef logic signed [TruncWidth-1:0] trunc_t;
+  typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic signed [TermWidth:0] pair_t;
+  typedef logic signed [TermWidth+1:0] sum_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
+
   // Lane index of antenna i of element r for layer p
   function automatic int unsigned lane(input int unsigned r, input int unsigned i,
                                        input int unsigned p);
@@ -136,9 +142,9 @@ module zm_mf_array #(
   // --------------------------------------------------------------------------
   // Operands
   // --------------------------------------------------------------------------
-  cplx16_t                    operand_a   [Lanes];
-  cplx16_t                    operand_b   [Lanes];
-  token_t                     token       [Depth];
+  cplx16_t [  Lanes-1:0]      operand_a;
+  cplx16_t [  Lanes-1:0]      operand_b;
+  token_t  [  Depth-1:0]      token;
   logic    [  Depth-1:0]      token_valid;
   logic    [NUM_ANT-1:0][3:0] shift_table;
 
@@ -208,10 +214,10 @@ module zm_mf_array #(
   // --------------------------------------------------------------------------
   // Exponent alignment and rounding, in two stages
   // --------------------------------------------------------------------------
-  logic signed [TruncWidth-1:0] trunc_re[Lanes];
-  logic signed [TruncWidth-1:0] trunc_im[Lanes];
-  logic signed [ TermWidth-1:0] term_re [Lanes];
-  logic signed [ TermWidth-1:0] term_im [Lanes];
+  trunc_t [Lanes-1:0] trunc_re;
+  trunc_t [Lanes-1:0] trunc_im;
+  term_t  [Lanes-1:0] term_re;
+  term_t  [Lanes-1:0] term_im;
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < RePerGroup; r++) begin
@@ -242,10 +248,10 @@ module zm_mf_array #(
   // --------------------------------------------------------------------------
   // Four-antenna adder tree
   // --------------------------------------------------------------------------
-  logic signed [TermWidth:0] pair_re[RePerGroup][2][NUM_LAYER];
-  logic signed [TermWidth:0] pair_im[RePerGroup][2][NUM_LAYER];
-  logic signed [TermWidth+1:0] sum_re[RePerGroup][NUM_LAYER];
-  logic signed [TermWidth+1:0] sum_im[RePerGroup][NUM_LAYER];
+  pair_t [RePerGroup-1:0][1:0][NUM_LAYER-1:0] pair_re;
+  pair_t [RePerGroup-1:0][1:0][NUM_LAYER-1:0] pair_im;
+  sum_t [RePerGroup-1:0][NUM_LAYER-1:0] sum_re;
+  sum_t [RePerGroup-1:0][NUM_LAYER-1:0] sum_im;
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < RePerGroup; r++) begin
@@ -278,8 +284,8 @@ module zm_mf_array #(
   // --------------------------------------------------------------------------
   // Accumulate over the words of a group
   // --------------------------------------------------------------------------
-  logic signed [AccWidth-1:0] acc_re[RePerGroup][NUM_LAYER];
-  logic signed [AccWidth-1:0] acc_im[RePerGroup][NUM_LAYER];
+  acc_t [RePerGroup-1:0][NUM_LAYER-1:0] acc_re;
+  acc_t [RePerGroup-1:0][NUM_LAYER-1:0] acc_im;
 
   always_ff @(posedge clk) begin
     if (token_valid[6]) begin

@@ -40,18 +40,21 @@ module zm_mf_out #(
     mf_word_t       data;
   } write_t;
 
+  typedef logic signed [31:0] value_t;
+  typedef logic signed [16:0] window_t;
+
   // --------------------------------------------------------------------------
   // Result banks
   // --------------------------------------------------------------------------
-  logic signed [           31:0] bank_value [NUM_BANK] [4][Parts];
-  mf_group_t                     bank_group [NUM_BANK];
-  logic        [            3:0] bank_max   [NUM_BANK];
-  logic        [   NUM_BANK-1:0] bank_full;
-  logic        [  BankWidth-1:0] write_bank;
-  logic        [  BankWidth-1:0] read_bank;
-  logic        [            1:0] element;
-  logic                          drain;
-  logic        [CreditWidth-1:0] credit;
+  value_t    [   NUM_BANK-1:0][3:0][Parts-1:0] bank_value;
+  mf_group_t [   NUM_BANK-1:0]                 bank_group;
+  logic      [   NUM_BANK-1:0][3:0]            bank_max;
+  logic      [   NUM_BANK-1:0]                 bank_full;
+  logic      [  BankWidth-1:0]                 write_bank;
+  logic      [  BankWidth-1:0]                 read_bank;
+  logic      [            1:0]                 element;
+  logic                                        drain;
+  logic      [CreditWidth-1:0]                 credit;
 
   function automatic logic [BankWidth-1:0] next_bank(input logic [BankWidth-1:0] bank);
     return (bank == BankWidth'(NUM_BANK - 1)) ? '0 : bank + 1'b1;
@@ -126,12 +129,12 @@ module zm_mf_out #(
   assign exp_wide = 11'(signed'({1'b0, bit_length})) - 11'sd15 + 11'sd7
                   + 11'(group.chan_store_exp) + 11'(signed'({1'b0, bank_max[read_bank]}));
 
-  logic                  stage1_valid;
-  logic signed    [31:0] stage1_value [Parts];
-  logic signed    [ 5:0] stage1_shift;
-  logic signed    [ 7:0] stage1_exp;
-  slot_row_addr_t        stage1_addr;
-  logic                  stage1_last;
+  logic                       stage1_valid;
+  value_t         [Parts-1:0] stage1_value;
+  logic signed    [      5:0] stage1_shift;
+  logic signed    [      7:0] stage1_exp;
+  slot_row_addr_t             stage1_addr;
+  logic                       stage1_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -179,11 +182,11 @@ module zm_mf_out #(
     return 17'(wide);
   endfunction
 
-  logic                  stage2_valid;
-  logic signed    [16:0] stage2_window[Parts];
-  logic signed    [ 7:0] stage2_exp;
-  slot_row_addr_t        stage2_addr;
-  logic                  stage2_last;
+  logic                       stage2_valid;
+  window_t        [Parts-1:0] stage2_window;
+  logic signed    [      7:0] stage2_exp;
+  slot_row_addr_t             stage2_addr;
+  logic                       stage2_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
