@@ -159,8 +159,8 @@ module zm_inv_product
   // --------------------------------------------------------------------------
   localparam int unsigned Lead = 4;
 
-  logic [        Lead:2] valid_q;
-  logic [LayerWidth-1:0] row_q   [2:Lead];
+  logic [Lead:2]                 valid_q;
+  logic [Lead:2][LayerWidth-1:0] row_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,14 +177,17 @@ module zm_inv_product
     end
   end
 
-  logic signed [       31:0] product2_q[NUM_LAYER][NUM_LAYER][4];
-  wide_t                     sum3_q    [NUM_LAYER][NUM_LAYER][2];
-  logic signed [WideWidth:0] half4_q   [NUM_LAYER][NUM_LAYER][2];
-  logic signed [       31:0] term      [NUM_LAYER][NUM_LAYER][2];
+  typedef logic signed [31:0] term_t;
+  typedef logic signed [WideWidth:0] half_t;
 
-  logic signed [       31:0] product2_d[NUM_LAYER][NUM_LAYER][4];
-  wide_t                     sum3_d    [NUM_LAYER][NUM_LAYER][2];
-  logic signed [WideWidth:0] half4_d   [NUM_LAYER][NUM_LAYER][2];
+  term_t [NUM_LAYER-1:0][NUM_LAYER-1:0][3:0] product2_q;
+  wide_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] sum3_q;
+  half_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] half4_q;
+  term_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] term;
+
+  term_t [NUM_LAYER-1:0][NUM_LAYER-1:0][3:0] product2_d;
+  wide_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] sum3_d;
+  half_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] half4_d;
 
   for (genvar k = 0; k < NUM_LAYER; k++) begin : g_term_row
     for (genvar q = 0; q < NUM_LAYER; q++) begin : g_term_col
@@ -213,9 +216,9 @@ module zm_inv_product
   // --------------------------------------------------------------------------
   // Adder tree over k, one level per stage
   // --------------------------------------------------------------------------
-  logic                         tree_valid_q[Levels+1];
-  logic        [LayerWidth-1:0] tree_row_q  [Levels+1];
-  logic signed [          31:0] tree_q      [Levels+1] [NUM_LAYER][NUM_LAYER][2];
+  logic [Levels:0] tree_valid_q;
+  logic [Levels:0][LayerWidth-1:0] tree_row_q;
+  term_t [Levels:0][NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] tree_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,7 +240,7 @@ module zm_inv_product
     end
   end
 
-  logic signed [31:0] tree_d[Levels+1][NUM_LAYER][NUM_LAYER][2];
+  term_t [Levels:0][NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] tree_d;
 
   assign tree_d[0] = term;
 
@@ -252,7 +255,7 @@ module zm_inv_product
               wide_t'(tree_q[l-1][2*k][q][1]) + wide_t'(tree_q[l-1][2*k+1][q][1])
           );
         end else begin : g_unused
-          assign tree_d[l][k][q] = '{default: '0};
+          assign tree_d[l][k][q] = '0;
         end
       end
     end
