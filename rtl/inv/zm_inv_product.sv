@@ -177,6 +177,8 @@ module zm_inv_product
     end
   end
 
+  // Pipeline arrays are packed so that synthesis keeps them as flops. Unpacked
+  // arrays of this size are inferred as memories and refused.
   typedef logic signed [31:0] term_t;
   typedef logic signed [WideWidth:0] half_t;
 

@@ -55,6 +55,8 @@ module zm_mf_array #(
     logic [3:0]                  exp_max;
   } token_t;
 
+  // Pipeline arrays are packed so that synthesis keeps them as flops. Unpacked
+  // arrays of this size are inferred as memories and refused.
   typedef logic signed [TruncWidth-1:0] trunc_t;
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [TermWidth:0] pair_t;

@@ -40,6 +40,8 @@ module zm_mf_out #(
     mf_word_t       data;
   } write_t;
 
+  // Pipeline arrays are packed so that synthesis keeps them as flops. Unpacked
+  // arrays of this size are inferred as memories and refused.
   typedef logic signed [31:0] value_t;
   typedef logic signed [16:0] window_t;
 
