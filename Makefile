@@ -26,18 +26,7 @@ ci:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-dfe-,$(BUILDS))
-
-# zm_dfe on its own, through a wrapper with flat ports
-DFE_LINT_FILES := -f rtl/zm_base.f -f rtl/common/common.f -f rtl/inv/inv.f -f rtl/gram/gram.f \
-                  -f rtl/dfe/dfe.f dv/tb/dfe/zm_dfe_wrap.sv
-DFE_LINT_large := -GNUM_ANT=64 -GNUM_LAYER=16
-DFE_LINT_small := -GNUM_ANT=32 -GNUM_LAYER=8
-
-lint-dfe-%:
-	verilator --lint-only -Wall --top-module zm_dfe_wrap $(DFE_LINT_$*) rtl/lint/waivers.vlt \
-	  dv/tb/dfe/lint.vlt -f rtl/common/macros.f $(DFE_LINT_FILES)
-	slang --quiet --top zm_dfe_wrap $(DFE_LINT_$*) -f rtl/common/macros.f $(DFE_LINT_FILES)
+lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt \

@@ -23,7 +23,7 @@ module zm_mf_flat
     output logic                     slot_read_req,
     input  logic                     slot_read_gnt,
     output logic                     slot_read_write,
-    output logic [BeatAddrWidth-1:0] slot_read_addr,
+    output logic [SlotBeatAddrWidth-1:0] slot_read_addr,
     output logic [ AxiDataWidth-1:0] slot_read_wdata,
     input  logic                     slot_read_rvalid,
     input  logic [ AxiDataWidth-1:0] slot_read_rdata,
@@ -32,7 +32,7 @@ module zm_mf_flat
     output logic                    exponent_read_req,
     input  logic                    exponent_read_gnt,
     output logic                    exponent_read_write,
-    output logic [ExpAddrWidth-1:0] exponent_read_addr,
+    output logic [SlotExpAddrWidth-1:0] exponent_read_addr,
     output logic [ExpDataWidth-1:0] exponent_read_wdata,
     input  logic                    exponent_read_rvalid,
     input  logic [ExpDataWidth-1:0] exponent_read_rdata,
@@ -50,10 +50,10 @@ module zm_mf_flat
     output logic                    mf_write_req,
     input  logic                    mf_write_gnt,
     output logic                    mf_write_write,
-    output logic [RowAddrWidth-1:0] mf_write_addr,
-    output logic [ MfDataWidth-1:0] mf_write_wdata,
+    output logic [SlotRowAddrWidth-1:0] mf_write_addr,
+    output logic [ MfWordWidth-1:0] mf_write_wdata,
     input  logic                    mf_write_rvalid,
-    input  logic [ MfDataWidth-1:0] mf_write_rdata,
+    input  logic [ MfWordWidth-1:0] mf_write_rdata,
 
     // Completions
     output logic     done_valid,
@@ -77,7 +77,7 @@ module zm_mf_flat
   );
 
   zm_mem_if #(
-      .ADDR_WIDTH(BeatAddrWidth),
+      .ADDR_WIDTH(SlotBeatAddrWidth),
       .DATA_WIDTH(AxiDataWidth)
   ) slot_rd (
       .clk  (clk),
@@ -85,7 +85,7 @@ module zm_mf_flat
   );
 
   zm_mem_if #(
-      .ADDR_WIDTH(ExpAddrWidth),
+      .ADDR_WIDTH(SlotExpAddrWidth),
       .DATA_WIDTH(ExpDataWidth)
   ) exp_rd (
       .clk  (clk),
@@ -101,8 +101,8 @@ module zm_mf_flat
   );
 
   zm_mem_if #(
-      .ADDR_WIDTH(RowAddrWidth),
-      .DATA_WIDTH(MfDataWidth)
+      .ADDR_WIDTH(SlotRowAddrWidth),
+      .DATA_WIDTH(MfWordWidth)
   ) mf_wr (
       .clk  (clk),
       .rst_n(rst_n)

@@ -6,9 +6,6 @@
 // Package constants serve every unit, and a build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/zm_pkg.sv"
 
-// The equalizer package is read only by zm_dfe, which the top level may leave out
-lint_off -rule UNUSEDPARAM -file "*rtl/dfe/zm_dfe_pkg.sv"
-
 // Interfaces carry clock and reset for their bound checkers and modports
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_stream_if.sv" -match "*'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/zm_stream_if.sv" -match "*'rst_n'*"

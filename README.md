@@ -7,9 +7,11 @@ samples to per-layer LLRs in one to four passes. The downlink is a regularized z
 precoder. The large build has 64 antennas and 16 layers, the small build 32 antennas and 8 layers,
 with the same ports.
 
-The engine is not yet complete. The units below are built and tested on their own, and most of
-them are placed at the top level, but the scheduler, the equalizer and the downlink weight unit
-do not exist yet, so no uplink or downlink data passes end to end (see Known issues).
+The uplink first pass runs end to end at the top level: descriptors from the ring, channel and
+noise tables over AXI, antenna samples on `s_axis_ul`, LLR blocks on `m_axis_llr` and completion
+records in the completion ring, bit exact against the reference model in both builds. Feedback
+passes, the Neumann inversion mode and the downlink weights are not built yet, so the engine is not
+complete (see Known issues).
 
 ## Block diagram
 
@@ -29,23 +31,25 @@ do not exist yet, so no uplink or downlink data passes end to end (see Known iss
 
 ## Features
 
-The state of each unit is given below. "Unit tests" are the unit's own testbench; "bit exact"
-means its outputs are compared word by word with the bit-true model written from the unit's
-specification.
+The state of each unit is given below. "Unit tests" are the unit's own testbench, "bit exact"
+means its outputs are compared word by word with a bit-true model written from its specification,
+and "top" means it carries data in the top-level tests of `dv/tb/top`.
 
 | Unit | State |
 |---|---|
 | Package, unit interfaces, stream and RAM-port checkers | Built, `base_layouts` |
 | Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, reciprocal, inverse square root) | Built, unit tests, recip and rsqrt bit exact |
-| zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, placed at the top with idle inputs |
-| zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, placed at the top with idle requests |
-| zm_inv (exact LDL^H inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact, placed at the top with idle requests. Neumann mode not built |
-| zm_mf and the channel store | Built, unit tests, placed at the top; its slot-store ports are connected to zm_ingest |
-| zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact; its LLR output drives `m_axis_llr` |
-| zm_prec (downlink precoding apply, slot handling) | Built, unit tests; drives `s_axis_dl` and `m_axis_dliq` |
-| zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests; drives `apb`, `m_axi` and `irq` |
-| zm_ingest (antenna stream, slot store, exponent store, framing) | Built, unit tests, placed at the top; drives `s_axis_ul`, and every slot is dropped until zm_sched answers its slot starts |
-| zm_sched, zm_dfe, zm_dlw | Not built |
+| zm_ingest (antenna stream, slot store, exponent store, framing) | Built, unit tests, top |
+| zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
+| zm_inv (exact LDL^H inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact, top. Neumann mode not built |
+| zm_mf and the channel store | Built, unit tests, top |
+| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn) | Built, unit tests, bit exact, top. Feedback context not built |
+| zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (#0). #1 and #2 wait for the feedback context |
+| zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (lane 0) |
+| zm_sched (queue, validation, slot binding, first-pass sequencing, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Feedback passes and Gram spill not built |
+| zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
+| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, placed at the top, no weights yet |
+| zm_dlw | Not built |
 
 ## Documents
 
@@ -102,15 +106,21 @@ accuracy, iteration gain, precoder sum rate) has been measured, and nothing has 
 
 | Item | Reason |
 |---|---|
-| No end-to-end path | zm_sched, zm_dfe and zm_dlw are not built. Every uplink slot start is answered with a drop, so uplink slots are consumed at line rate and counted as dropped. Descriptors are fetched and validated but not consumed, so no job runs and no completion record is written. Every downlink slot start finds no queued job and is discarded as a downlink error |
-| Requirement targets not measured | Throughput, SINR accuracy, iteration gain and precoder sum rate need the end-to-end path |
-| Neumann inversion mode not built | zm_inv runs the exact mode only |
-| No synthesis or layout | `make synth` and `make pnr` do not exist yet; no timing figure is claimed |
+| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff. zm_dfe has no feedback context, and DFT instances #1 and #2 are idle. The Gram spill is not written |
+| Neumann inversion mode not built | zm_inv runs the exact mode only, and `fallback_count` is always zero |
+| Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
+| Throughput target missed (single pass) | `make measure-throughput` on the large build: the LLRs of back-to-back loaded single-pass slots leave every 294,182 cycles against the 245,760-cycle target, and the input is stalled from the third slot on (`top_full_load_large`, known). The small build leaves one slot every 183,484 cycles for an input period of 91,732 (`top_full_load_small`, known). The stage that runs below the first-pass rate is not yet found. The two-pass target configuration and the concurrent downlink slot cannot run yet |
+| SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
+| Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
+| `top_dfts_3240_small` fails (known) | Some LLR signs of symbols 0 and 13 of a 270-PRB DFT-spread job differ from the reference model. The cause is not yet found |
+| Top-level cases not written by the model | `top_tables_late_small`, `top_completion_error_small` and `top_flush_small` fail (known) because the case generator does not write these cases yet |
+| Scheduler review findings open | R23 (buffer hand-over for two passes), R24 (an older slot is dropped when both buffers belong to newer slots), R25 (late descriptors of a bound slot are rejected), R28 (two-pass descriptors complete as one pass), R29 (a corrupted slot number drops many slots), R31 and R32 of `doc/design_review.rst` |
+| Completion records are not written in end order | Records pending at the same time leave rejections first and then by job index, as the Interface Specification section 9.5 now states |
+| No synthesis figures | `make synth` exists but has produced no netlist: the zm_inv run stopped in the Yosys check pass after 49 minutes and zm_mf was refused for plain arrays over 4,096 bits. The arrays of zm_mf_array, zm_mf_out and the zm_inv product engine are now written as registers, but synthesis has not been run again. No timing figure is claimed, and `make pnr` does not exist |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
-| Two model self-tests are expected failures | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py` |
-| Mutant table has 24 of 30 rows | The remaining rows are drawn when zm_sched, zm_dfe and zm_dlw pass their own tests |
+| Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutant M22 survives | No descriptor test sets an invalid modulation above the layer count. It needs a new test. M14 is waived as equivalent (reason in the table) |
-| zm_demap keeps its Delta table in flops | 4,096 entries per lane, which belongs behind a RAM wrapper |
+| Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
