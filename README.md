@@ -76,31 +76,34 @@ copy and runs its test there. `.ci/run` installs the Debian and Python packages 
 landing.
 
 Both builds are checked for latches. Combinational loops, undriven nets and nets with more than
-one driver are checked with Yosys `check` as follows.
+one driver are checked with Yosys `check` on the small build, flattened, so that loops through
+module ports are found as well. On the large build the check pass ran for over 35 minutes without
+finishing (see Known issues), so the large build gets the latch check alone.
 
-| Build | Loop, driver and undriven check |
-|---|---|
-| small | Whole design, flattened, so that loops through module ports are found as well |
-| large | Each module on its own with its large-build parameters, hierarchy kept. DFT instances #1 and #2 are copies of #0 and are checked as #0 |
-
-The flattened large build does not fit in memory, so a combinational loop that passes through
-module ports is found only where it also exists in the small build.
+`make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
+(`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
+(`doc/verification.rst`, section 7), and `make test-long` runs the full-size zm_ingest tests and
+the long top-level runs. None of these is part of `make ci`.
 
 ## Measured results
 
-These figures were measured in simulation by the named tests, which `make test-rtl` runs (the
-zm_ingest line rate by `make test-long`). No requirement target (throughput per slot, SINR
-accuracy, iteration gain, precoder sum rate) has been measured, and nothing has been synthesized.
+The unit figures below were measured in simulation by the named tests, which `make test-rtl` runs
+(the zm_ingest line rate by `make test-long`). The target figures were measured by the make
+targets named in the table, outside the per-landing run. Nothing has been synthesized.
 
-| Figure | Build | Measured | Test |
+| Figure | Build | Measured | Test or target |
 |---|---|---|---|
 | zm_dft samples per cycle in and out, 192 mixed blocks | both | 4.000 / 4.000 | `dft_rate` |
 | zm_gram cycles per granule | large / small | 136.00 / 36.00 | `gram_perf_large`, `gram_perf_small` |
 | zm_inv initiation interval, 220 inversions | large | 32.00 cycles | `inv_rate` |
 | zm_mf cycles per RE | large / small | 3.98 / 1.99 | `mf_perf_large`, `mf_perf_small` |
+| zm_dfe equalized REs per cycle, 600 REs | large / small | 1.000 / 1.000 | `dfe_rate_large`, `dfe_rate_small` |
 | zm_prec REs per cycle | large / small | 0.2500 / 0.5000 | `prec_rate_large`, `prec_slot14_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
+| Loaded single-pass slot, LLR output period (target 245,760 cycles, two passes) | large | 294,182 cycles, miss | `make measure-throughput` (3 slots) |
+| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 242,977 to 404,902 cycles over 3 slots, rising | `make measure-throughput` |
+| First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB | `make measure-sinr` |
 
 ## Known issues
 
@@ -121,6 +124,7 @@ accuracy, iteration gain, precoder sum rate) has been measured, and nothing has 
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
+| `make elab` checks drivers and loops on the small build only | On the large build, with its hierarchy kept and every instance a module of its own, the Yosys check pass ran for over 35 minutes without finishing, so it is left out of the landing run. The small build is checked flattened, and the large build is checked for latches |
 | Mutant M22 survives | No descriptor test sets an invalid modulation above the layer count. It needs a new test. M14 is waived as equivalent (reason in the table) |
 | Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
