@@ -543,7 +543,7 @@ port checkers and ``zm_dfe_checker``. A reset in mid-traffic restarts every
 input, and only the outputs after it are compared.
 
 The tests are listed in ``dv/tb/dfe/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k dfe_``. All fifteen passed.
+``python3 dv/scripts/run_tests.py -k dfe_``. All sixteen passed.
 
 =======================  =====  ==============================================================
 Test                     Build  Contents
@@ -566,6 +566,8 @@ dfe_full_ofdm_small      32/8   As above
 dfe_full_dfts_large      64/16  One DFT-spread job of 270 PRBs with granule 12 (3,240
                                 samples), two symbols
 dfe_full_dfts_small      32/8   As above
+dfe_dfts_offset_small    32/8   As above on PRBs 2 to 271, with the tag index counted in
+                                granules of 12 subcarriers
 dfe_with_dft_small       32/8   Six jobs of up to 12 PRBs with zm_dft in place of the echo,
                                 the demapper blocks of DFT-spread jobs checked against the
                                 bit-true model of zm_dft

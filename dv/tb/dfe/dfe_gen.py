@@ -75,6 +75,9 @@ def main():
     parser.add_argument("--symbols", type=int, default=2, help="commands per job")
     parser.add_argument("--granule", type=int, default=0, help="4 or 12, 0 for random")
     parser.add_argument("--waveform", type=int, default=-1, help="0 OFDM, 1 DFT-spread")
+    parser.add_argument("--prb-start", type=int, default=0, help="first PRB of each buffer")
+    parser.add_argument("--prb-tags", action="store_true",
+                        help="count the tag index of granule-12 jobs in granules")
     parser.add_argument("--dft", action="store_true",
                         help="expect zm_dft's IDFT instead of an echo between dft_in and dft_out")
     args = parser.parse_args()
@@ -90,7 +93,7 @@ def main():
     mf_mem = {}
     mf_words = {}
     channels = {}
-    next_prb = {0: 0, 1: 0}
+    next_prb = {0: args.prb_start, 1: args.prb_start}
 
     # Jobs, Grams and inverses
     for index in range(args.jobs):
@@ -118,7 +121,7 @@ def main():
         result_rows = []
         # Granule-12 jobs sometimes count the tag index in granules, as zm_mf's
         # channel store does, which the unit must not depend on
-        granule_tags = job["granule"] == 12 and rng.random() < 0.5
+        granule_tags = job["granule"] == 12 and (args.prb_tags or rng.random() < 0.5)
         for position, unit in enumerate(dfe.granule_units(job)):
             tag_granule = job["prb_start"] + position if granule_tags else unit
             snr = 10 ** (args.snr_db / 10)
