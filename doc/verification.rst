@@ -682,15 +682,10 @@ in 2.3 s and ``top_registers`` in 3.2 s.
    ========================  ==========================================================  =====================
 
 ``top_slot_drop_large`` sends two slots of the large build and runs with ``make test-long``.
-``top_reset_stream`` and ``top_slot_drop`` fail in both builds and are listed as known failures.
-zm_ingest is not yet placed at the top level, so ``s_axis_ul_tready`` stays low and no antenna
-beat is taken.
 
 The case tests run the case generator of the bit-true model in ``pre`` and then the case test.
-They are listed below with the case that each one runs. Every one of them needs the scheduler,
-the equalizer and zm_ingest at the top level and is listed as a known failure until they are
-placed. With the engine as it is, a case stops after 20,000 cycles because ``UL_RING_HEAD`` stays
-at zero.
+They are listed below with the case that each one runs. The tests that fail are marked as known
+in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
 
 .. table:: Case tests
 
