@@ -140,3 +140,10 @@ before any netlist was written.
 
 No other unit was synthesized, and the fast corner, hold timing and a gate-level
 simulation of a netlist were not run.
+
+After these runs, the pipeline arrays of ``zm_mf_array``, ``zm_mf_out`` and
+``zm_inv_product`` were rewritten as packed arrays, so that Yosys keeps them as
+registers. Read alone with ``proc`` and ``memory_collect``, ``zm_inv_product`` then
+shows no memory and ``zm_mf`` keeps only the RAM macro models and its small FIFOs.
+The shell of ``zm_mf`` was also corrected to the package's slot-store widths.
+Synthesis has not been run again since these changes.

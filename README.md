@@ -60,6 +60,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | `doc/design_review.rst` | Review findings, their fixes and the tests that cover them |
 | `doc/verification.rst` | Test plan, the double-precision model and the top-level testbench |
 | `doc/units/*.rst` | Bit-exact specification and measured figures of each unit |
+| `doc/synthesis.rst` | Synthesis flow, constraints and the runs made so far |
 | `sw/zm_regs.h` | Register header |
 
 ## Build and test
