@@ -81,6 +81,12 @@ one driver are checked with Yosys `check` on the small build, flattened, so that
 module ports are found as well. On the large build the check pass ran for over 35 minutes without
 finishing (see Known issues), so the large build gets the latch check alone.
 
+In a clean-clone `.ci/run` of this version on the 8-core, 24 GB build machine, `make lint` took
+2.5 minutes and `make elab-small` 15 minutes at a peak of 9.0 GB while `make test` ran beside it.
+The run was not timed to its end. The longest step of `make test` is the build of the large
+top-level testbench, which took 43 minutes on a loaded machine, and the large-build top-level
+tests take 6 to 15 minutes each, so the whole run is expected well above the ten-minute aim.
+
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
 (`doc/verification.rst`, section 7), and `make test-long` runs the full-size zm_ingest tests and
