@@ -137,14 +137,18 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           n+2's Grams and first-pass inverses start                 last equalizer read of the first pass, with
           after slot n's feedback pass, about 34,000                slot-store reuse guarded by the region credits
           cycles late                                               alone. Needed before feedback passes are built
-   R24    Descriptors for slots 6 and 7, then 5, stream   Medium    Open. Either free buffers in slot-number order  ``sched_out_of_order`` checks the present
-          5, 6, 7: both buffers belong to the entries of            or state the drop in the Interface              behaviour
-          6 and 7, so slot 5 is dropped although it has             Specification, section 4.2
-          a queued job
-   R25    Slot 20 binds after two of its four             Medium    Open. Keep a bound slot open to new jobs until  Not built yet
-          descriptors: the other two are rejected with              its last-in-slot job, or state the rule in
-          ``REJ_SLOT_DONE``, while section 9.3 accepts              section 9.3
-          them
+   R24    Descriptors for slots 6 and 7, then 5, stream   Medium    A slot start whose entry has no buffer while    ``sched_out_of_order`` (the record of slot 5's
+          5, 6, 7: both buffers belong to the entries of            both buffers belong to entries of newer slots   job is written before slot 6 starts)
+          6 and 7, so slot 5 is dropped although it has             is dropped, and its jobs complete at once as
+          a queued job                                              ``SLOT_MISSING`` with erasures. Section 4.2
+                                                                    states the drop and asks the host to post
+                                                                    descriptors in slot-number order
+   R25    Slot 20 binds after two of its four             Medium    A job is taken only for a slot that has not     ``sched_late_descriptor``,
+          descriptors: the other two are rejected with              started. A descriptor of the newest accepted    ``sched_late_while_binding``
+          ``REJ_SLOT_DONE``, while section 9.3 accepts              slot or an older one is rejected with
+          them                                                      ``REJ_SLOT_DONE`` (section 9.3), and one that
+                                                                    arrives while a start of its slot is decided
+                                                                    waits for the decision
    R26    Queue full, two descriptors in the intake       Medium    Both intake stages take the abort. At most 98   ``sched_abort_intake``
           registers, then ``ABORT_ALL``: the two enter              descriptors are taken, and they count as jobs
           later and run                                             for aborts (section 9.3)
@@ -153,16 +157,23 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           aborted and reported ``ABORTED``
    R28    A descriptor with two passes completes ``OK``   Medium    Open until the feedback context is built,       Not built yet
           with pass-0 LLRs and ``passes_done`` = 1                  listed as a known issue
-   R29    A bit error turns a slot number into one 64     Medium    Open. Limit how far a dropped slot start may    Not built yet
-          ahead: the queued slots become                            advance the newest number
-          ``SLOT_MISSING`` and the next 63 slots are
-          dropped
+   R29    A bit error turns a slot number into one 64     Medium    Only an accepted slot start sets the newest     ``sched_corrupt_number``, ``sched_missing``
+          ahead: the queued slots become                            slot number and fails the older queued slots
+          ``SLOT_MISSING`` and the next 63 slots are                as ``SLOT_MISSING``. A dropped start changes
+          dropped                                                   nothing else (section 4.2)
    R30    A rejection record overtakes the record of a    Low       Section 9.5 and section 14 now state the order  No test checks the order yet
           job that ended one cycle earlier                          of records pending at the same time
-   R31    ``ABORT_ALL`` in the cycle that binds a slot,   Low       Open. State the outcome in sections 4.2 and 14  Not built yet
-          and a slot whose jobs all failed before it
-          arrived
-   R32    Framing error at symbol 5: section 4.4 makes    Low       Open. Section 4.4 must follow section 5.3       ``top_framing_error_small`` places the error
-          every block an erasure, while section 5.3 lets                                                            where both readings agree
-          blocks in flight finish
+   R31    ``ABORT_ALL`` in the cycle that binds a slot,   Low       The entry of a slot start cannot become lost    ``sched_abort_binding``, ``sched_abort``
+          and a slot whose jobs all failed before it                from the decision until the answer is taken,
+          arrived                                                   so an abort in those cycles leaves the slot
+                                                                    accepted and its jobs ``ABORTED`` with
+                                                                    erasures. A slot whose jobs have all ended
+                                                                    before its start is dropped, and the jobs
+                                                                    complete without it. Sections 4.2 and 14 state
+                                                                    both
+   R32    Framing error at symbol 5: section 4.4 makes    Low       Section 4.4 now follows section 5.3. Blocks in  ``sched_corrupt`` checks that no data block
+          every block an erasure, while section 5.3 lets            flight finish and every later block is an       follows an erasure and that every erasure of
+          blocks in flight finish                                   erasure with ``error`` set, which is what the   the job carries ``error``.
+                                                                    scheduler already did                           ``top_framing_error_small`` places the error
+                                                                                                                    where both readings agree
    =====  ==============================================  ========  ==============================================  ==============================================

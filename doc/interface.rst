@@ -108,17 +108,32 @@ exponents of the other 11 beats of the PRB are ignored.
 
 A slot start binds the slot to the queued uplink jobs with the same slot number. Slot numbers are
 8-bit and compared modulo 256. A number s is older than the newest number n when (n - s) mod 256
-lies in 1 to 127. The engine keeps the newest slot number that any well-framed slot start has
-carried, whether that slot was accepted or dropped.
+lies in 1 to 127. The newest number is the number of the last slot start that was accepted, and
+only an accepted slot start changes it.
 
 * A slot start whose number has at least one queued job (or an empty-slot descriptor, section
-  9.2) and is not already held by a slot buffer is accepted into the free buffer.
-* A slot start whose number has no queued job, or repeats the number of a slot that a buffer
-  already holds, is consumed at line rate and dropped. The dropped-slot counter is incremented and
-  the ``SlotDrop`` interrupt status bit is set.
-* When a slot start advances the newest number, every queued job whose slot number is older and
-  that holds no buffer completes with status ``SLOT_MISSING``. Its LLR blocks are sent as
-  erasures (section 5.3). This keeps the queue from filling with jobs whose slots were lost.
+  9.2) is accepted into a slot buffer. The slot becomes the newest slot, and from then on no job
+  is accepted for it (section 9.3). Its stream waits until the buffer is free.
+* When a slot is accepted, every queued job of an older slot completes at once with status
+  ``SLOT_MISSING``, and its LLR blocks are sent as erasures (section 5.3). This keeps the queue
+  from filling with jobs whose slots were lost.
+* A slot start is dropped when its number has no queued job, when it repeats the number of a slot
+  that was accepted, or when both slot buffers are held by queued or running jobs of newer slots.
+  The slot is consumed at line rate, the dropped-slot counter is incremented and the ``SlotDrop``
+  interrupt status bit is set. In the last case the jobs of the dropped slot complete at once as
+  ``SLOT_MISSING`` with every block an erasure.
+* Beyond that, a dropped slot start changes nothing. In particular it leaves the newest number as
+  it was, so a bit error in one slot number loses that one slot only, and the queued slots behind
+  it run when they arrive.
+
+The two buffers are handed to queued slots in descriptor order. The host should therefore post
+the descriptors of its slots in slot-number order, since a slot whose descriptors follow those of
+two newer slots finds both buffers taken and is dropped.
+
+A queued job that is aborted or fails before its slot arrives no longer counts as queued. When
+every job of a slot has ended in that way, the jobs complete without waiting for the slot, and the
+slot start that follows finds no queued job and is dropped. A descriptor for that slot that
+arrives before its slot start is accepted as usual.
 
 4.3 Backpressure
 ----------------
@@ -131,9 +146,10 @@ stream is accepted at one beat per cycle.
 ------------------
 
 A ``tlast`` on any beat other than subcarrier 3,275, a missing ``tlast`` on subcarrier 3,275, or a
-slot start in the middle of a slot is a framing error. The slot is marked corrupt, its jobs
-complete with status ``INPUT_ERROR`` and all their blocks are sent as erasures, and the
-``InputErr`` interrupt status bit is set. Beats are then consumed and dropped up to the next slot
+slot start in the middle of a slot is a framing error. The slot is marked corrupt and its jobs
+complete with status ``INPUT_ERROR``. Blocks of symbols before the error that are already in
+flight are completed normally, and every block not yet sent is sent as an erasure with ``error``
+set (section 5.3). The ``InputErr`` interrupt status bit is set. Beats are then consumed and dropped up to the next slot
 start, which begins a new slot normally. Beats that arrive before any slot start are dropped in
 the same way.
 
@@ -319,8 +335,15 @@ gives the completion status. A rejected job produces no LLRs and one completion 
    ``REJ_OVERLAP``       the PRB range overlaps no queued job of the same slot
    ``REJ_LAST``          the slot has no earlier job with ``last_in_slot``
    ``REJ_JOB_COUNT``     the slot has fewer than 32 jobs
-   ``REJ_SLOT_DONE``     the slot number is not older than the newest slot (section 4.2)
+   ``REJ_SLOT_DONE``     the slot has not yet started, that is, its number is newer than the
+                         newest slot number (section 4.2)
    ====================  ===================================================================
+
+A job is taken only for a slot that is still to come. A descriptor whose slot number equals the
+newest slot number, or is older than it, is rejected with ``REJ_SLOT_DONE``. A slot that starts
+with two of its four jobs queued therefore runs those two, and the two descriptors that arrive
+later are rejected. A descriptor that arrives while the engine decides on a slot start of the same
+number waits for that decision.
 
 A tag names one job in the LLR sideband, the completion record and ``CTRL.ABORT_TAG``. A job
 therefore holds its tag while it is queued or running and until its completion record is sent to
@@ -487,9 +510,11 @@ record and exactly one LLR set per RE.
    ==========================================  ====================================================
    Descriptor fails validation                 Completion with a ``REJ_*`` status, no LLRs, the
                                                ring goes on
-   Slot start with no queued job, or repeated  Slot consumed at line rate and dropped, counted,
-   number                                      ``SlotDrop`` set
-   Job older than the newest slot, no buffer   Completes as ``SLOT_MISSING``, all blocks erasures
+   Slot start with no queued job, repeated     Slot consumed at line rate and dropped, counted,
+   number, or both buffers held by newer       ``SlotDrop`` set, nothing else changes (section
+   slots                                       4.2)
+   Job of a slot older than an accepted slot,  Completes as ``SLOT_MISSING``, all blocks erasures
+   or of a slot dropped for want of a buffer
    AXI error on a descriptor read              That ring halts, ``UlRingErr`` or ``DlRingErr`` set,
                                                ``ERR_DETAIL`` latched
    AXI error on a completion write             Completion ring halts, ``CplRingErr`` set
@@ -563,4 +588,11 @@ Where requests meet on one resource, the outcome is given below.
    Two aborts naming the same job                    The second has no effect
    Abort and the job's normal completion in one      The job completes with the status it reached
    cycle                                             first, and exactly one record is written
+   ``ABORT_ALL`` or ``ABORT_TAG`` in the cycles      The slot is accepted and consumed, and its
+   between a slot start and its binding              aborted jobs complete as ``ABORTED`` with every
+                                                     block an erasure
+   Every job of a slot aborted or failed before      The jobs complete without waiting for the slot,
+   its slot start                                    and the slot start is dropped (section 4.2)
+   Framing error while blocks of the slot are in     Blocks in flight finish, the rest are erasures
+   flight                                            with ``error`` set (sections 4.4 and 5.3)
    ================================================  ================================================

@@ -140,9 +140,17 @@ per cycle. The checks and their order are given below.
    ``REJ_OVERLAP``        A queued job of the same slot has a PRB range that meets it
    ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
    ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
-   ``REJ_SLOT_DONE``      The slot number is older than the newest slot number, or the
-                          slot entry of that number is already bound or lost
+   ``REJ_SLOT_DONE``      The slot number equals the newest slot number or is older, or
+                          the slot entry of that number is already bound or lost
    =====================  ===============================================================
+
+Two cases hold a descriptor in the second stage instead of deciding it. While
+a slot start of the same number is being decided (section 5.1), the
+descriptor waits for the decision, since an accepted start turns it into a
+late descriptor. When its slot entry is LOST but its number is newer than
+the newest slot number, it waits until that entry retires and then enters a
+new entry, so that whether it is taken does not depend on how long the lost
+entry takes to drain.
 
 A job holds its tag from the cycle it enters the queue until its completion
 record has been handed to the completion path. The duplicate check compares the
@@ -181,7 +189,8 @@ descriptor each, so at most 98 descriptors have left the ring.
    ==========  =====================================================================
    QUEUED      Jobs are queued and the slot has not arrived
    BOUND       The slot start was accepted into the entry's buffer
-   LOST        The slot is missing, or every job of an unbound entry has failed
+   LOST        The slot is missing or was dropped for want of a buffer, or every job
+               of an unbound entry has failed
    ==========  =====================================================================
 
 3.3 Buffer ownership
@@ -243,26 +252,31 @@ the job by buffer and tag. The weight figures are written into a
 5.1 Binding
 -----------
 
-A ``slot_query`` beat is taken when the sequencer is not answering another.
-If its number is newer than the newest number, or no slot has arrived since
-reset, it becomes the newest number, and every QUEUED entry whose number is
-now older becomes LOST with its jobs failing as ``SLOT_MISSING``. The answer
-is then chosen as below.
+A ``slot_query`` beat is taken when the sequencer is not answering another,
+and the answer is decided in the following cycles as below.
 
 .. table:: Slot answers
 
-   ================================================  ====================================
+   ================================================  ==========================================
    Case                                              Answer
-   ================================================  ====================================
+   ================================================  ==========================================
    A QUEUED entry has the number and owns buffer b   Accept into b, the entry is BOUND
    A QUEUED entry has the number, no buffer yet      Wait until it owns one
-   A QUEUED entry has the number, no buffer, and     Drop
-   both buffers belong to entries of newer slots
+   A QUEUED entry has the number, no buffer, and     Drop, the entry is LOST and its jobs fail
+   both buffers belong to entries of newer slots     as ``SLOT_MISSING``
    No QUEUED entry has the number, or a flush is     Drop
    in progress
-   ================================================  ====================================
+   ================================================  ==========================================
 
-A slot with a repeated number finds no QUEUED entry and is dropped. A
+An accepted slot becomes the newest slot number, and every other QUEUED entry
+whose number is then older becomes LOST with its jobs failing as
+``SLOT_MISSING``. A dropped slot start leaves the newest number unchanged. A
+slot with a repeated number finds no QUEUED entry and is dropped.
+
+From the decision until the answer is taken, the entry of the slot start is
+locked against becoming LOST. An abort in those cycles fails its jobs, but
+the entry is still bound, because zm_ingest binds the buffer with the answer,
+and its jobs send their erasures through the sequencer as a bound slot. A
 ``SLOT_DROPPED`` event pulses ``ev_slot_drop``. A ``SLOT_CORRUPT`` event
 fails every job of the BOUND entry of its buffer that has not failed with
 ``INPUT_ERROR`` and pulses ``ev_input_err``. Stray beats raise no event here.
@@ -353,14 +367,14 @@ every queued job, with ``ABORTED``, unless the job has already failed or has
 ended. A job has ended when all its blocks have left, or, with no blocks, when
 its entry is sequenced. An aborted job goes on as in section 5.2, so its
 blocks already in flight finish and the rest follow as erasures. A QUEUED
-entry whose jobs have all failed becomes LOST.
+entry whose jobs have all failed becomes LOST, unless a slot start of its
+number is being decided or answered, so a later slot start of that number
+finds no QUEUED entry and is dropped.
 
 The two intake stages take part in the abort. A descriptor that an abort
 names while it is in either stage carries a flag, and when it passes the
-checks it enters the queue as ABORTED. If its slot entry has become LOST
-meanwhile, it waits until that entry retires and then enters a new one, so
-that it still sends its erasures. A descriptor that fails a check is rejected
-as usual.
+checks it enters the queue as ABORTED and sends its erasures. A descriptor
+that fails a check is rejected as usual.
 
 On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
 every QUEUED entry becomes LOST, a job that enters the queue is aborted at
@@ -391,49 +405,64 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All seventeen pass with the default seed. Other seeds
+``sched_large_basic``. All twenty-two pass with the default seed. Other seeds
 have not been run on this version.
 
 .. table:: Tests
 
-   ===================  ==========================================================================
-   Test                 Contents
-   ===================  ==========================================================================
-   sched_basic          Three slots, jobs with cleared symbols and with every layer, an
-                        empty-slot descriptor, a slot with no job (dropped), table rows, Gram
-                        request fields, command fields, records and block order checked
-   sched_large_basic    As sched_basic in the large build
-   sched_reject         Field status passed through, overlap, second last-in-slot (also for a
-                        descriptor that arrives after its slot), an older slot, a duplicate tag
-   sched_missing        A slot that never arrives before a newer one, a repeated slot number,
-                        a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``)
-   sched_corrupt        A slot marked corrupt after five symbols, then a good slot
-   sched_axi_error      A channel table with a read error (erasures with ``error``,
-                        ``AXI_ERROR``) beside two good jobs
-   sched_abort          Abort of one tag in mid-slot, the same abort again, abort of all
-                        before two slots arrive (their slots are dropped)
-   sched_abort_intake   96 queued jobs and two descriptors in the intake stages, abort of all,
-                        all 98 complete ``ABORTED`` with their erasures
-   sched_abort_done     Abort of two jobs whose blocks have all left while the completion ring
-                        is stopped, one record in the writer and one waiting (both keep
-                        ``OK``), and of a queued job of the next slot
-   sched_flush          Flush in mid-slot with queued jobs and an empty-slot descriptor, one
-                        ``flush_done`` after every record, a job after the flush
-   sched_queue_full     128 descriptors of four slots, ring intake stopped at 98, every
-                        job completed once the slots arrive
-   sched_job_count      A 33rd and 34th job of one slot rejected
-   sched_out_of_order   Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
-                        while both buffers belong to the later slots, then missing
-   sched_ooo_hang       Descriptors of slots 7, 5 and 6, slots sent as 5, 6 and 7. Slot 5
-                        retires ahead of slot 7 and hands its buffer to slot 6, and all three
-                        slots complete ``OK`` with no drop
-   sched_tag_reuse      Tag 7 in slots 10 and 11. The second use is rejected as
-                        ``REJ_DUPLICATE`` while the first job is queued and again while its
-                        blocks leave, and is accepted and completes once the first record is out
-   sched_address_carry  A channel table that crosses a carry out of the low 32 address bits
-   sched_reset          Reset in mid-slot with commands in flight, every port quiet from the
-                        second reset cycle, then two new slots with a reused tag
-   ===================  ==========================================================================
+   ========================  ==========================================================================
+   Test                      Contents
+   ========================  ==========================================================================
+   sched_basic               Three slots, jobs with cleared symbols and with every layer, an
+                             empty-slot descriptor, a slot with no job (dropped), table rows, Gram
+                             request fields, command fields, records and block order checked
+   sched_large_basic         As sched_basic in the large build
+   sched_reject              Field status passed through, overlap, second last-in-slot (also for a
+                             descriptor that arrives after its slot), an older slot, a duplicate tag
+   sched_missing             A slot that never arrives before a newer one, a repeated slot number,
+                             a job whose slot is skipped (erasures with ``error``, ``SLOT_MISSING``),
+                             which stays queued through a dropped newer slot start and completes
+                             when a newer slot is accepted
+   sched_corrupt             A slot marked corrupt after five symbols, then a good slot
+   sched_axi_error           A channel table with a read error (erasures with ``error``,
+                             ``AXI_ERROR``) beside two good jobs
+   sched_abort               Abort of one tag in mid-slot, the same abort again, abort of all
+                             before two slots arrive (their slots are dropped)
+   sched_abort_intake        96 queued jobs and two descriptors in the intake stages, abort of all,
+                             all 98 complete ``ABORTED`` with their erasures
+   sched_abort_done          Abort of two jobs whose blocks have all left while the completion ring
+                             is stopped, one record in the writer and one waiting (both keep
+                             ``OK``), and of a queued job of the next slot
+   sched_flush               Flush in mid-slot with queued jobs and an empty-slot descriptor, one
+                             ``flush_done`` after every record, a job after the flush
+   sched_queue_full          128 descriptors of four slots, ring intake stopped at 98, every
+                             job completed once the slots arrive
+   sched_job_count           A 33rd and 34th job of one slot rejected
+   sched_out_of_order        Descriptors of slot 5 after those of slots 6 and 7, slot 5 dropped
+                             while both buffers belong to the later slots, and its job recorded as
+                             ``SLOT_MISSING`` before slot 6 starts
+   sched_ooo_hang            Descriptors of slots 7, 5 and 6, slots sent as 5, 6 and 7. Slot 5
+                             retires ahead of slot 7 and hands its buffer to slot 6, and all three
+                             slots complete ``OK`` with no drop
+   sched_tag_reuse           Tag 7 in slots 10 and 11. The second use is rejected as
+                             ``REJ_DUPLICATE`` while the first job is queued and again while its
+                             blocks leave, and is accepted and completes once the first record is out
+   sched_address_carry       A channel table that crosses a carry out of the low 32 address bits
+   sched_reset               Reset in mid-slot with commands in flight, every port quiet from the
+                             second reset cycle, then two new slots with a reused tag
+   sched_late_descriptor     Slot 20 starts with two jobs queued. A third descriptor during the slot
+                             and a fourth after its records are rejected as ``REJ_SLOT_DONE``
+   sched_late_while_binding  A descriptor of slot 6 arrives while the start of slot 6 waits for a
+                             buffer held by slot 5, and is rejected once the slot is accepted
+   sched_corrupt_number      A job-less slot start 64 ahead of the queued slots is dropped. No job
+                             fails, a later descriptor is taken, and the queued slots run ``OK``
+   sched_abort_binding       ``ABORT_ALL`` with the answer of slot 60 and with the start of slot 62
+                             (both taken, jobs ``ABORTED``), and slot 61, whose only job was
+                             aborted before its start, dropped
+   sched_idle_intake         One rejected descriptor, then one job, each alone in the intake
+                             stages. ``sched_idle`` stays low from the cycle after a descriptor is
+                             taken until its record has been written
+   ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
 builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.

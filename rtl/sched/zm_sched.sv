@@ -136,6 +136,8 @@ module zm_sched
   logic                                                             reject_ready;
   reject_t                                                          reject;
   logic                                                             intake_busy;
+  logic                                                             deciding;
+  logic         [SlotNumWidth-1:0]                                  deciding_slot;
   logic                                                             free_found;
   logic         [    JobWidth-1:0]                                  free_job;
 
@@ -169,6 +171,8 @@ module zm_sched
       .job_room        (free_found),
       .newest_valid    (newest_valid),
       .newest_slot     (newest_slot),
+      .binding_valid   (deciding),
+      .binding_slot    (deciding_slot),
       .abort_all       (abort_all),
       .abort_tag_valid (abort_tag_valid),
       .abort_tag       (abort_tag),
@@ -315,11 +319,11 @@ module zm_sched
   logic                            answer_buffer;
   logic         [  EntryWidth-1:0] answer_entry;
   logic                            query_fire;
-  logic                            query_newer;
-  logic         [             7:0] query_age;
   logic                            match_found;
   logic         [  EntryWidth-1:0] match_entry;
   logic                            bind_valid;
+  logic                            take_slot;
+  logic                            drop_stuck;
   logic         [    NumEntry-1:0] lost_now;
   logic         [    NumEntry-1:0] missing_now;
   logic         [    NumEntry-1:0] corrupt_now;
@@ -328,8 +332,6 @@ module zm_sched
 
   assign slot_query.ready = rst_n && query_state == QS_IDLE;
   assign query_fire       = slot_query.valid && slot_query.ready;
-  assign query_age        = slot_query.data.slot_num - newest_slot;
-  assign query_newer      = !newest_valid || (query_age != 8'd0 && !query_age[7]);
 
   always_comb begin
     match_found = 1'b0;
@@ -357,6 +359,12 @@ module zm_sched
 
   assign stuck = match_found && !entry_owns[match_entry] && (&owned) && !(|older_owner);
 
+  // Decision
+  assign deciding      = query_state == QS_DECIDE;
+  assign deciding_slot = query_slot;
+  assign take_slot     = deciding && !flush_active && match_found && entry_owns[match_entry];
+  assign drop_stuck    = deciding && !flush_active && stuck;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       query_state  <= QS_IDLE;
@@ -365,17 +373,15 @@ module zm_sched
     end else begin
       case (query_state)
         QS_IDLE: begin
-          if (query_fire) begin
-            query_state <= QS_DECIDE;
-            if (query_newer) begin
-              newest_valid <= 1'b1;
-              newest_slot  <= slot_query.data.slot_num;
-            end
-          end
+          if (query_fire) query_state <= QS_DECIDE;
         end
         QS_DECIDE: begin
           if (flush_active || !match_found || entry_owns[match_entry] || stuck) begin
             query_state <= QS_ANSWER;
+          end
+          if (take_slot) begin
+            newest_valid <= 1'b1;
+            newest_slot  <= query_slot;
           end
         end
         QS_ANSWER: begin
@@ -389,7 +395,7 @@ module zm_sched
   always_ff @(posedge clk) begin
     if (query_fire) query_slot <= slot_query.data.slot_num;
     if (query_state == QS_DECIDE) begin
-      answer_accept <= !flush_active && match_found && entry_owns[match_entry];
+      answer_accept <= take_slot;
       answer_buffer <= entry_buffer[match_entry];
       answer_entry  <= match_entry;
     end
@@ -401,10 +407,14 @@ module zm_sched
   assign slot_answer.data.buffer = answer_buffer;
   assign bind_valid              = slot_answer.valid && slot_answer.ready && answer_accept;
 
-  // The entry being answered keeps its state until the answer is taken
+  // The entry of a slot start keeps its state from the decision until the
+  // answer is taken, so that an abort in those cycles cannot turn it lost
+  // while the ingest binds its buffer
   always_comb begin
     for (int e = 0; e < NumEntry; e++) begin
-      locked[e] = query_state == QS_ANSWER && answer_accept && answer_entry == EntryWidth'(e);
+      locked[e] = (query_state == QS_DECIDE && !flush_active && match_found &&
+                   match_entry == EntryWidth'(e)) ||
+                  (query_state == QS_ANSWER && answer_accept && answer_entry == EntryWidth'(e));
     end
   end
 
@@ -415,9 +425,10 @@ module zm_sched
 
   always_comb begin
     for (int e = 0; e < NumEntry; e++) begin
-      entry_age[e] = slot_query.data.slot_num - entry_slot[e];
-      missing_now[e] = query_fire && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
-                       entry_age[e] != 8'd0 && !entry_age[e][7];
+      entry_age[e] = query_slot - entry_slot[e];
+      missing_now[e] = (take_slot && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
+                        entry_age[e] != 8'd0 && !entry_age[e][7]) ||
+                       (drop_stuck && match_entry == EntryWidth'(e));
       corrupt_now[e] = slot_event_valid && slot_event.kind == SLOT_CORRUPT &&
                        entry_state[e] == ENTRY_BOUND && entry_owns[e] &&
                        entry_buffer[e] == slot_event.buffer;

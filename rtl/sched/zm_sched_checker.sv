@@ -27,7 +27,12 @@ module zm_sched_checker
     input logic                                                  eq_done_valid,
     input logic                                                  track_valid,
     input logic                                                  mf_done_valid,
-    input logic         [$clog2(CmdDepth+1)-1:0]                 mf_credit
+    input logic         [$clog2(CmdDepth+1)-1:0]                 mf_credit,
+    input logic                                                  accept_valid,
+    input logic         [      SlotNumWidth-1:0]                 accept_slot,
+    input logic                                                  newest_valid,
+    input logic         [      SlotNumWidth-1:0]                 newest_slot,
+    input logic                                                  take_slot
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -78,6 +83,21 @@ module zm_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) mf_done_valid |-> 32'(mf_credit) < CmdDepth)
   else $error("zm_sched: more mf_done beats than requests");
 
+  // Slot order
+  logic [SlotNumWidth-1:0] accept_age;
+
+  assign accept_age = newest_slot - accept_slot;
+
+  a_job_before_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_valid |-> !newest_valid || accept_age[SlotNumWidth-1])
+  else $error("zm_sched: job of slot %0d taken after slot %0d started", accept_slot, newest_slot);
+
+  a_newest_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !take_slot |=> $stable(newest_slot) && $stable(newest_valid))
+  else $error("zm_sched: newest slot changed without an accepted slot start");
+
 endmodule
 
 bind zm_sched zm_sched_checker u_zm_sched_checker (
@@ -102,5 +122,10 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .eq_done_valid(eq_done.valid),
     .track_valid  (u_seq.track_valid),
     .mf_done_valid(mf_done.valid),
-    .mf_credit    (u_seq.mf_credit)
+    .mf_credit    (u_seq.mf_credit),
+    .accept_valid (accept_valid),
+    .accept_slot  (accept.rec.slot_num),
+    .newest_valid (newest_valid),
+    .newest_slot  (newest_slot),
+    .take_slot    (take_slot)
 );

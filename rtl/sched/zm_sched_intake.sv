@@ -27,6 +27,8 @@ module zm_sched_intake
     input logic                                              job_room,
     input logic                                              newest_valid,
     input logic         [SlotNumWidth-1:0]                   newest_slot,
+    input logic                                              binding_valid,
+    input logic         [SlotNumWidth-1:0]                   binding_slot,
     input logic                                              abort_all,
     input logic                                              abort_tag_valid,
     input logic         [    TagWidth-1:0]                   abort_tag,
@@ -171,6 +173,7 @@ module zm_sched_intake
   logic                     slot_done;
   logic                     age_done;
   logic                     entry_wait;
+  logic                     slot_hold;
   logic    [           7:0] age;
   status_e                  status;
   logic    [           3:0] active_symbols;
@@ -196,14 +199,18 @@ module zm_sched_intake
   assign second_last = entry_found && entry_last[entry_index];
   assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
   assign age = newest_slot - b_desc.slot_num;
-  assign age_done = newest_valid && age != 8'd0 && !age[7];
+  assign age_done = newest_valid && !age[7];
   assign slot_done = age_done || (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
 
-  // An aborted descriptor whose slot entry was lost meanwhile waits for that
-  // entry to retire and then enters a new one, so that it still completes as
-  // ABORTED with its erasures
-  assign entry_wait  = b_aborted && status == ST_REJ_SLOT_DONE && !age_done &&
+  // A descriptor whose slot entry was lost while its slot has not started
+  // waits for that entry to retire and then enters a new one. Rejecting it
+  // would make the outcome depend on how long the lost entry takes to drain.
+  assign entry_wait  = status == ST_REJ_SLOT_DONE && !age_done && entry_found &&
                        entry_state[entry_index] == ENTRY_LOST;
+
+  // Hold a descriptor of the slot whose start is being decided, because the
+  // decision settles whether the slot has started
+  assign slot_hold   = binding_valid && binding_slot == b_desc.slot_num;
 
   always_comb begin
     if (b_item.status != ST_OK) status = b_item.status;
@@ -220,11 +227,12 @@ module zm_sched_intake
     for (int s = 0; s < NumSymbol; s++) active_symbols += 4'(b_desc.symbol_mask[s]);
   end
 
-  assign accept_valid     = b_valid && status == ST_OK && job_room && (entry_found || entry_room);
+  assign accept_valid     = b_valid && !slot_hold && status == ST_OK && job_room &&
+                            (entry_found || entry_room);
   assign accept_aborted   = b_aborted;
   assign accept_new_entry = !entry_found;
   assign accept_entry     = entry_index;
-  assign reject_valid     = b_valid && status != ST_OK && !entry_wait;
+  assign reject_valid     = b_valid && !slot_hold && status != ST_OK && !entry_wait;
   assign b_done           = accept_valid || (reject_valid && reject_ready);
   assign busy             = a_valid || b_valid;
 

@@ -435,18 +435,24 @@ module tb_sched
   end
 
   // Sends one slot start and, when accepted, its 14 symbols; corrupt_after
-  // marks the slot corrupt after that many symbols
+  // marks the slot corrupt after that many symbols, and the abort flags raise
+  // ABORT_ALL with the slot start or in the cycle that takes the answer
   task automatic send_slot(input int unsigned slot, input int corrupt_after = -1,
-                           input int unsigned symbol_cycles = 40);
+                           input int unsigned symbol_cycles = 40,
+                           input bit abort_at_start = 1'b0, input bit abort_at_answer = 1'b0);
     logic buffer;
     slot_query.valid         <= 1'b1;
     slot_query.data.slot_num <= 8'(slot);
+    if (abort_at_start) abort_all <= 1'b1;
     do @(posedge clk); while (!slot_query.ready);
     slot_query.valid <= 1'b0;
+    abort_all        <= 1'b0;
     do @(posedge clk); while (!slot_answer.valid);
     slot_answer.ready <= 1'b1;
+    if (abort_at_answer) abort_all <= 1'b1;
     @(posedge clk);
     slot_answer.ready <= 1'b0;
+    abort_all         <= 1'b0;
     buffer = slot_answer.data.buffer;
     slot_event_valid  <= 1'b1;
     slot_event.kind   <= slot_answer.data.accept ? zm_ingest_pkg::SLOT_ACCEPTED :
@@ -734,6 +740,17 @@ module tb_sched
     repeat (50) @(posedge clk);
   endtask
 
+  task automatic wait_record(input int unsigned tag, input int unsigned limit);
+    int unsigned started = cycle;
+    while (!records.exists(tag)) begin
+      if (cycle - started > limit) begin
+        fail($sformatf("no record of tag %0d after %0d cycles", tag, limit));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
   task automatic scenario_basic();
     add_job(1, 10, 0, 4, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
     add_job(2, 10, 4, 2, 1, 14'h3ff7, 1'b0, ST_OK, ST_OK);
@@ -774,10 +791,14 @@ module tb_sched
     add_job(21, 31, 0, 2, 1, 14'h0fff, 1'b0, ST_OK, ST_OK);
     add_job(22, 31, 2, 2, 2, 14'h3ff0, 1'b1, ST_OK, ST_OK);
     add_job(23, 33, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    add_job(24, 35, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
     repeat (2000) @(posedge clk);
     send_slot(31);
     send_slot(31);
     send_slot(34);
+    repeat (2000) @(posedge clk);
+    if (records.exists(23)) fail("tag 23 completed on a dropped slot start");
+    send_slot(35);
     wait_records();
     if (drops != 2) fail($sformatf("%0d dropped slots, expected 2", drops));
   endtask
@@ -871,14 +892,10 @@ module tb_sched
     if (!sched_idle) fail("not idle after the last record");
   endtask
 
-  task automatic scenario_queue_full();
+  // Counts the descriptors taken while the queue fills: 96 queued and one
+  // in each intake register
+  task automatic check_queue_full();
     automatic int unsigned taken = 0;
-    for (int slot = 0; slot < 4; slot++) begin
-      for (int j = 0; j < 32; j++) begin
-        add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK, ST_OK);
-      end
-    end
-    add_job(200, 80, 40, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_SLOT_DONE);
     fork
       begin
         forever begin
@@ -890,9 +907,18 @@ module tb_sched
         repeat (20000) @(posedge clk);
       end
     join_any
-    // 96 queued and one in each intake register
-    if (taken != 98) fail($sformatf("%0d descriptors taken with the queue full, expected 98", taken));
     disable fork;
+    if (taken != 98) fail($sformatf("%0d descriptors taken with the queue full, expected 98", taken));
+  endtask
+
+  task automatic scenario_queue_full();
+    for (int slot = 0; slot < 4; slot++) begin
+      for (int j = 0; j < 32; j++) begin
+        add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK, ST_OK);
+      end
+    end
+    add_job(200, 80, 40, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_SLOT_DONE);
+    check_queue_full();
     for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
     wait_records(400000);
   endtask
@@ -903,6 +929,7 @@ module tb_sched
     add_job(72, 5, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
     repeat (3000) @(posedge clk);
     send_slot(5);
+    wait_record(72, 5000);
     send_slot(6);
     send_slot(7);
     wait_records();
@@ -963,7 +990,6 @@ module tb_sched
   // Abort of all with the queue full: the two descriptors in the intake
   // stages are aborted with the queued jobs
   task automatic scenario_abort_intake();
-    automatic int unsigned taken = 0;
     for (int slot = 0; slot < 3; slot++) begin
       for (int j = 0; j < 32; j++) begin
         add_job(32 * slot + j, 80 + slot, j, 1, 1, 14'(1 << (j % 14)), j == 31, ST_OK,
@@ -972,19 +998,7 @@ module tb_sched
     end
     add_job(96, 83, 0, 1, 1, 14'h0003, 1'b0, ST_OK, ST_ABORTED);
     add_job(97, 83, 1, 1, 1, 14'h000c, 1'b1, ST_OK, ST_ABORTED);
-    fork
-      begin
-        forever begin
-          @(posedge clk);
-          if (ul_desc.valid && ul_desc.ready) taken++;
-        end
-      end
-      begin
-        repeat (20000) @(posedge clk);
-      end
-    join_any
-    disable fork;
-    if (taken != 98) fail($sformatf("%0d descriptors taken with the queue full, expected 98", taken));
+    check_queue_full();
     abort_all <= 1'b1;
     @(posedge clk);
     abort_all <= 1'b0;
@@ -1026,6 +1040,128 @@ module tb_sched
       end
     join
     wait_records();
+  endtask
+
+  // Slot 20 starts with two of its four jobs queued. The third arrives
+  // while the slot runs and the fourth after the slot has ended, and both
+  // are rejected.
+  task automatic scenario_late_descriptor();
+    add_job(120, 20, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(121, 20, 2, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    fork
+      send_slot(20);
+      begin
+        while (!(slot_event_valid && slot_event.kind == zm_ingest_pkg::SLOT_ACCEPTED)) begin
+          @(posedge clk);
+        end
+        add_job(122, 20, 4, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_SLOT_DONE);
+        add_job(124, 21, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+      end
+    join
+    wait_record(120, 20000);
+    wait_record(121, 20000);
+    repeat (500) @(posedge clk);
+    add_job(123, 20, 5, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    wait_record(123, 2000);
+    send_slot(21);
+    wait_records();
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // A descriptor of slot 6 arrives while the start of slot 6 waits for the
+  // buffer of slot 5, which the stopped completion ring keeps. The slot is
+  // then taken, so the descriptor is rejected.
+  task automatic scenario_late_while_binding();
+    add_job(130, 7, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(131, 5, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(132, 6, 0, 1, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    cpl_hold = 1'b1;
+    send_slot(5);
+    fork
+      send_slot(6);
+      begin
+        do @(posedge clk); while (!(slot_query.valid && slot_query.ready));
+        add_job(133, 6, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+        repeat (1000) @(posedge clk);
+        if (slot_answer.valid) fail("slot 6 answered while slot 5 held both buffers");
+        cpl_hold = 1'b0;
+      end
+    join
+    send_slot(7);
+    wait_records();
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // A slot start whose number is 64 ahead and has no job is dropped and
+  // leaves the queued slots and later descriptors as they were
+  task automatic scenario_corrupt_number();
+    add_job(110, 40, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(111, 40, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(112, 41, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(104);
+    add_job(113, 50, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (1000) @(posedge clk);
+    if (record_count != 0) fail("record written after a dropped slot start");
+    send_slot(40);
+    send_slot(41);
+    send_slot(50);
+    wait_records();
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
+  // ABORT_ALL with the answer that binds slot 60: the slot is taken and its
+  // jobs are aborted, and slot 61, whose only job was aborted with them, is
+  // dropped. ABORT_ALL with the start of slot 62 gives the same as slot 60.
+  task automatic scenario_abort_binding();
+    add_job(140, 60, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
+    add_job(141, 60, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_job(142, 61, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    send_slot(60, -1, 40, 1'b0, 1'b1);
+    if (drops != 0) fail("slot 60 dropped");
+    add_job(143, 62, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
+    add_job(144, 62, 2, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    send_slot(61);
+    if (drops != 1) fail("slot 61 taken although its only job was aborted");
+    send_slot(62, -1, 40, 1'b1, 1'b0);
+    add_job(145, 63, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(63);
+    wait_records();
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
+  // One descriptor at a time with the scheduler otherwise empty: it is busy
+  // from the cycle after a descriptor is taken until that descriptor's
+  // record has been written
+  bit          check_idle = 1'b0;
+  int unsigned outstanding = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && check_idle && outstanding != 0 && sched_idle) begin
+      fail($sformatf("idle with %0d descriptors taken and not recorded", outstanding));
+    end
+    if (rst_n && ul_desc.valid && ul_desc.ready) outstanding++;
+    if (rst_n && cpl.valid && cpl.ready) outstanding--;
+  end
+
+  task automatic scenario_idle_intake();
+    repeat (200) @(posedge clk);
+    if (!sched_idle) fail("not idle before the first descriptor");
+    check_idle = 1'b1;
+    add_job(150, 70, 20, 1, 1, 14'h3fff, 1'b0, ST_REJ_PRB, ST_REJ_PRB);
+    wait_record(150, 2000);
+    repeat (200) @(posedge clk);
+    add_job(151, 70, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(70);
+    wait_records();
+    repeat (200) @(posedge clk);
+    if (!sched_idle) fail("not idle after the last record");
   endtask
 
   // Reset in the middle of traffic: the models forget everything in flight
@@ -1160,6 +1296,11 @@ module tb_sched
       "ooo_hang": scenario_out_of_order_hang();
       "abort_intake": scenario_abort_intake();
       "abort_done": scenario_abort_done();
+      "late_descriptor": scenario_late_descriptor();
+      "late_while_binding": scenario_late_while_binding();
+      "corrupt_number": scenario_corrupt_number();
+      "abort_binding": scenario_abort_binding();
+      "idle_intake": scenario_idle_intake();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin

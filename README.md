@@ -123,7 +123,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
 | Top-level cases not written by the model | `top_tables_late_small`, `top_completion_error_small` and `top_flush_small` fail (known) because the case generator does not write these cases yet |
-| Scheduler review findings open | R23 (buffer hand-over for two passes), R24 (an older slot is dropped when both buffers belong to newer slots), R25 (late descriptors of a bound slot are rejected), R28 (two-pass descriptors complete as one pass), R29 (a corrupted slot number drops many slots), R31 and R32 of `doc/design_review.rst` |
+| Scheduler review findings open | R23 (buffer hand-over for two passes) and R28 (two-pass descriptors complete as one pass) of `doc/design_review.rst` |
 | Completion records are not written in end order | Records pending at the same time leave rejections first and then by job index, as the Interface Specification section 9.5 now states |
 | No synthesis figures | `make synth` exists but has produced no netlist: the zm_inv run stopped in the Yosys check pass after 49 minutes and zm_mf was refused for plain arrays over 4,096 bits. The arrays of zm_mf_array, zm_mf_out and the zm_inv product engine are now written as registers, but synthesis has not been run again. No timing figure is claimed, and `make pnr` does not exist |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
