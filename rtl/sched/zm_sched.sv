@@ -357,7 +357,7 @@ module zm_sched
     end
   end
 
-  assign stuck = match_found && !entry_owns[match_entry] && (&owned) && !(|older_owner);
+  assign stuck         = match_found && !entry_owns[match_entry] && (&owned) && !(|older_owner);
 
   // Decision
   assign deciding      = query_state == QS_DECIDE;

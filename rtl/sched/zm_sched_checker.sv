@@ -94,8 +94,11 @@ module zm_sched_checker
   else $error("zm_sched: job of slot %0d taken after slot %0d started", accept_slot, newest_slot);
 
   a_newest_on_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !take_slot |=> $stable(newest_slot) && $stable(newest_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !take_slot |=> $stable(
+      newest_slot
+  ) && $stable(
+      newest_valid
+  ))
   else $error("zm_sched: newest slot changed without an accepted slot start");
 
 endmodule

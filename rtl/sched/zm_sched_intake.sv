@@ -269,6 +269,6 @@ module zm_sched_intake
   assign unused_desc = ^{b_desc.reserved, b_desc.reserved0a, b_desc.reserved0b, b_desc.reserved1,
                          b_desc.reserved1a, b_desc.reserved1b, b_desc.reserved1c, b_desc.reserved2,
                          b_desc.reserved3, b_desc.flags_reserved, b_desc.desc_type, a_desc,
-                         load_desc, ul_desc.last};
+                         load_desc, ul_desc.last, age[6:0]};
 
 endmodule
