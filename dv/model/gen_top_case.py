@@ -33,6 +33,7 @@ SPILL_BASE = 0x0100_0000
 TABLE_BASE = 0x1000_0000
 TABLE_ALIGN = 0x0010_0000
 NOISE_OFFSET = 0x000F_F000
+CPL_BYTES = 192
 
 SAMPLE_SCALE = 2.0**12
 WAVEFORMS = {"ofdm": 0, "dfts": 1}
@@ -304,21 +305,64 @@ def build_case(case, build, seed):
         "slots": len(case["slots"]),
         "watchdog_cycles": 2 * len(beats) + 2_000_000,
     }
-    flags = [bool(entry.get("late")) for entry in expand(case["descriptors"])]
-    late = sum(flags)
-    if flags != sorted(flags):
-        raise SystemExit("late descriptors must come last")
-    if late:
-        config["ul_desc_late"] = late
     config.update(case.get("config", {}))
+    config.update(post_settings(case, len(descs), beats, num_ant))
+    if "cpl_error_entry" in case:
+        low = CPL_RING_BASE + case["cpl_error_entry"] * CPL_BYTES
+        config["write_error_low"] = low
+        config["write_error_high"] = low + CPL_BYTES - 1
     return config, memory, beats, jobs
 
 
-def expected(config, memory, beats):
+# ----------------------------------------------------------------------------
+# Descriptor posting
+# ----------------------------------------------------------------------------
+POST_ORDER = {"first": 0, "mid": 1, "late": 2}
+SLOT_START_MARGIN = 1000
+
+
+def post_stage(entry):
+    if entry.get("late"):
+        return "late"
+    return "mid" if entry.get("mid") else "first"
+
+
+def post_settings(case, count, beats, num_ant):
+    """Testbench keys of the descriptor batches and the model's fetch points."""
+    stages = [post_stage(entry) for entry in expand(case["descriptors"])]
+    ranks = [POST_ORDER[stage] for stage in stages]
+    if ranks != sorted(ranks):
+        raise SystemExit("descriptors must be listed first, mid, late")
+    first, mid, late = (stages.count(stage) for stage in ("first", "mid", "late"))
+    config = case.get("config", {})
+    keys = {}
+    if late:
+        keys["ul_desc_late"] = late
+    late_before = None
+    if "flush_slot" in case:
+        late_before = case["flush_slot"] + 2 if config.get("desc_after_flush") else None
+    mid_before = 0
+    if mid:
+        after = config.get("desc_after_beats")
+        if after is None:
+            raise SystemExit("descriptors posted mid-stream need desc_after_beats")
+        starts = [index for index, beat in enumerate(beats) if beat.user >> 64 & 1]
+        mid_before = sum(start < after for start in starts)
+        following = [start for start in starts if start >= after]
+        if following and following[0] - after < SLOT_START_MARGIN:
+            raise SystemExit("descriptors posted too close to the next slot start")
+        keys["ul_desc_first"] = first
+    keys["model_posts"] = [(first, 0), (mid, mid_before), (late, late_before)]
+    return keys
+
+
+def expected(config, memory, beats, case):
     settings = top.Settings(config["num_ant"], config["num_layer"], config["ul_ring_base"],
                             config["ul_ring_size"], config["ul_desc_count"],
                             config["pivot_min"], config["resid_bound"],
-                            config.get("abort_tag"), config.get("ul_desc_late", 0))
+                            config.get("abort_tag"), config.get("ul_desc_late", 0),
+                            posts=tuple(config.pop("model_posts")),
+                            flush_slot=case.get("flush_slot"))
     return top.run(settings, memory, beats)
 
 
@@ -347,7 +391,7 @@ def main():
 
     case = load_case(args.case)
     config, memory, beats, _ = build_case(case, args.build, args.seed)
-    result = expected(config, memory, beats)
+    result = expected(config, memory, beats, case)
     config["expect_drop_slots"] = result.dropped_slots
     write_case(args.out, config, memory, beats, result)
     print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "

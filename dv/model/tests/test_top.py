@@ -67,6 +67,8 @@ def test_queue_checks():
         records.REJ_SLOT_DONE
     assert records.queue_status(records.UplinkDescriptor(tag=9, slot_num=4), [], 3) == \
         records.OK
+    assert records.queue_status(records.UplinkDescriptor(tag=9, slot_num=3), [], 3) == \
+        records.REJ_SLOT_DONE
 
 
 def test_completion_words():
@@ -152,9 +154,9 @@ def test_first_pass_sinr_agrees_with_double_precision(waveform, snr_db):
 # Case outcomes
 # ----------------------------------------------------------------------------
 def run_case(name):
-    config, memory, beats, jobs = gen_top_case.build_case(gen_top_case.load_case(name),
-                                                          "small", 1)
-    return config, gen_top_case.expected(config, memory, beats), jobs
+    case = gen_top_case.load_case(name)
+    config, memory, beats, jobs = gen_top_case.build_case(case, "small", 1)
+    return config, gen_top_case.expected(config, memory, beats, case), jobs
 
 
 def statuses(result):
@@ -202,6 +204,38 @@ def test_slot_binding_outcomes():
     assert config["ul_desc_late"] == 2
     assert statuses(result) == {251: records.OK, 252: records.REJ_SLOT_DONE,
                                 253: records.REJ_SLOT_DONE}
+
+
+def test_scheduler_rule_outcomes():
+    config, result, jobs = run_case("late_descriptor")
+    assert config["ul_desc_first"] == 2
+    assert statuses(result) == {170: records.OK, 171: records.OK, 172: records.REJ_SLOT_DONE,
+                                173: records.REJ_SLOT_DONE, 174: records.OK}
+
+    config, result, jobs = run_case("buffers_taken")
+    assert result.dropped_slots == 1
+    assert statuses(result) == {180: records.OK, 181: records.OK, 182: records.SLOT_MISSING}
+    assert all(block.erasure and block.error for block in result.blocks if block.tag == 182)
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+    config, result, jobs = run_case("corrupt_slot_number")
+    assert result.dropped_slots == 1
+    assert statuses(result) == {190: records.OK, 191: records.OK}
+
+
+def test_flush_and_late_table_outcomes():
+    config, result, jobs = run_case("flush")
+    assert result.dropped_slots == 1
+    assert statuses(result) == {160: records.ABORTED, 161: records.ABORTED,
+                                162: records.ABORTED, 163: records.OK}
+    flushed = [block for block in result.blocks if block.tag == 162]
+    assert flushed and all(block.erasure and not block.error for block in flushed)
+    assert not any(block.erasure for block in result.blocks if block.tag != 162)
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+    config, result, jobs = run_case("tables_late")
+    assert config["ul_desc_first"] == 1
+    assert statuses(result) == {140: records.OK, 141: records.OK, 142: records.OK}
 
 
 def test_failure_outcomes():
@@ -252,8 +286,9 @@ def ideal_codes(config, memory, beats):
 
 @pytest.mark.parametrize("name", ["ofdm_low_snr", "dfts_low_snr"])
 def test_llr_codes_against_double_precision(name):
-    config, memory, beats, _ = gen_top_case.build_case(gen_top_case.load_case(name), "small", 1)
-    result = gen_top_case.expected(config, memory, beats)
+    case = gen_top_case.load_case(name)
+    config, memory, beats, _ = gen_top_case.build_case(case, "small", 1)
+    result = gen_top_case.expected(config, memory, beats, case)
     ideal = ideal_codes(config, memory, beats)
     assert len(result.blocks) == len(ideal)
     for block in result.blocks:

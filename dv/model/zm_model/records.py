@@ -140,7 +140,7 @@ def queue_status(desc, queued, newest):
         return REJ_LAST
     if len(same) >= MAX_JOBS_PER_SLOT:
         return REJ_JOB_COUNT
-    if newest is not None and older(desc.slot_num, newest):
+    if newest is not None and (desc.slot_num == newest or older(desc.slot_num, newest)):
         return REJ_SLOT_DONE
     return OK
 

@@ -45,6 +45,14 @@ class Settings:
     resid_bound: int = 0x0100
     abort_tag: int = None
     ul_desc_late: int = 0
+    posts: tuple = None
+    flush_slot: int = None
+
+    def post_points(self):
+        """(descriptor count, index of the slot it is fetched before) in ring order."""
+        if self.posts is not None:
+            return list(self.posts)
+        return [(self.ul_desc_count - self.ul_desc_late, 0), (self.ul_desc_late, None)]
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -213,18 +221,28 @@ def completion(desc, status, statistics=None, num_layer=16):
 # ----------------------------------------------------------------------------
 # Whole uplink
 # ----------------------------------------------------------------------------
+def buffer_holders(queued):
+    """Slot numbers holding the two slot buffers, taken in queue order."""
+    holders = []
+    for desc in queued:
+        if desc.slot_num not in holders:
+            holders.append(desc.slot_num)
+    return holders[:2]
+
+
 def run(settings, memory, beats):
     """LLR blocks and completion records of a posted ring and an antenna stream.
 
-    Every descriptor is fetched and validated before the first slot start
-    arrives, except the last ul_desc_late, which are fetched after the last
-    slot. A job named by abort_tag keeps its normal blocks here, and the
+    Descriptors are fetched in batches, each before the slot start of a given
+    stream position or after the last slot. A job named by abort_tag, and
+    every job of a flushed slot, keeps its normal blocks here, and the
     scoreboard accepts any tail of them as erasures.
     """
     blocks = []
     completions = []
     queued = []
     weights = {}
+    result = Result(blocks, completions)
 
     # descriptor fetch and validation
     def fetch(first, last, newest):
@@ -238,62 +256,95 @@ def run(settings, memory, beats):
                 completions.append(completion(desc, status))
                 continue
             queued.append(desc)
+            if desc.desc_type != records.DESC_UL_JOB:
+                continue
+            if desc.passes != 1:
+                raise NotImplementedError("feedback passes are not modelled")
+            if table_error(memory, desc, settings.num_ant):
+                weights[id(desc)] = None
+            else:
+                weights[id(desc)] = job_weights(memory, desc, settings)
 
-    posted = settings.ul_desc_count - settings.ul_desc_late
-    fetch(0, posted, None)
+    posts = []
+    first = 0
+    for count, before in settings.post_points():
+        posts.append((first, first + count, before))
+        first += count
 
-    # tables of queued jobs
-    for desc in list(queued):
-        if desc.desc_type != records.DESC_UL_JOB:
-            continue
-        if desc.passes != 1:
-            raise NotImplementedError("feedback passes are not modelled")
-        if table_error(memory, desc, settings.num_ant):
-            weights[id(desc)] = None
-        else:
-            weights[id(desc)] = job_weights(memory, desc, settings)
+    def fetch_due(position, newest):
+        for low, high, before in posts:
+            if before is not None and before == position:
+                fetch(low, high, newest)
+
+    def fail_job(desc, status, error):
+        if desc.desc_type == records.DESC_UL_JOB:
+            blocks.extend(erasure_blocks(desc, error))
+        completions.append(completion(desc, status))
 
     # slots in stream order
-    result = Result(blocks, completions)
     newest = None
-    for slot in parse_stream(beats, settings.num_ant):
-        if newest is None or records.older(newest, slot.slot_num):
-            newest = slot.slot_num
-            for desc in [job for job in queued if records.older(job.slot_num, newest)]:
-                queued.remove(desc)
-                if desc.desc_type == records.DESC_UL_JOB:
-                    blocks.extend(erasure_blocks(desc, error=True))
-                completions.append(completion(desc, records.SLOT_MISSING))
-
+    flushed = False
+    slots = parse_stream(beats, settings.num_ant)
+    for position, slot in enumerate(slots):
+        fetch_due(position, newest)
         bound = [job for job in queued if job.slot_num == slot.slot_num]
         if not bound:
             result.dropped_slots += 1
             continue
+
+        # both buffers taken by newer slots
+        holders = buffer_holders(queued)
+        if slot.slot_num not in holders and len(holders) == 2 and \
+                all(records.older(slot.slot_num, number) for number in holders):
+            result.dropped_slots += 1
+            for desc in bound:
+                queued.remove(desc)
+                fail_job(desc, records.SLOT_MISSING, error=True)
+            continue
+
+        # only an accepted slot start advances the newest number
+        if newest is None or records.older(newest, slot.slot_num):
+            newest = slot.slot_num
+            for desc in [job for job in queued if records.older(job.slot_num, newest)]:
+                queued.remove(desc)
+                fail_job(desc, records.SLOT_MISSING, error=True)
+
         if slot.corrupt:
             result.input_errors += 1
+        aborted = position == settings.flush_slot
         for desc in bound:
             queued.remove(desc)
             if desc.desc_type != records.DESC_UL_JOB:
-                completions.append(completion(desc, records.OK if not slot.corrupt
-                                              else records.INPUT_ERROR))
+                status = records.INPUT_ERROR if slot.corrupt else records.OK
+                completions.append(completion(desc, records.ABORTED if aborted else status))
             elif slot.corrupt:
-                blocks.extend(erasure_blocks(desc, error=True))
-                completions.append(completion(desc, records.INPUT_ERROR))
+                fail_job(desc, records.INPUT_ERROR, error=True)
             elif weights[id(desc)] is None:
-                blocks.extend(erasure_blocks(desc, error=True))
-                completions.append(completion(desc, records.AXI_ERROR))
+                fail_job(desc, records.AXI_ERROR, error=True)
             else:
                 job_blocks, statistics = first_pass(desc, settings, weights[id(desc)], slot)
                 blocks.extend(job_blocks)
-                if desc.tag == settings.abort_tag:
+                if aborted or desc.tag == settings.abort_tag:
                     completions.append(completion(desc, records.ABORTED))
                 else:
                     completions.append(completion(desc, records.OK, statistics,
                                                   settings.num_layer))
 
+        # a flush empties the queue
+        if aborted:
+            flushed = True
+            for desc in list(queued):
+                queued.remove(desc)
+                fail_job(desc, records.ABORTED, error=False)
+    if settings.flush_slot is not None and not flushed:
+        raise ValueError("the flush falls in no accepted slot")
+
     # descriptors posted after the last slot
     waiting = len(queued)
-    fetch(posted, settings.ul_desc_count, newest)
+    fetch_due(len(slots), newest)
+    for low, high, before in posts:
+        if before is None or before > len(slots):
+            fetch(low, high, newest)
     if len(queued) > waiting:
         raise ValueError("a descriptor posted after the last slot must be rejected")
     return result
