@@ -242,8 +242,10 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
    ``descriptors``         Descriptor fields by name as in the Interface Specification, section
                            9.2 (``waveform`` as ``ofdm`` or ``dfts``, ``num_layers`` as a number
                            or ``all``, ``modulation`` repeated over the layers). ``repeat`` makes
-                           n copies with consecutive tags and PRB ranges, and ``late`` posts the
-                           descriptor after the last slot
+                           n copies with consecutive tags and PRB ranges. ``mid`` posts the
+                           descriptor once ``desc_after_beats`` antenna beats have been sent, and
+                           ``late`` posts it after the last slot or after the flush. Descriptors
+                           are listed in that posting order
    ``slots``               Slot numbers in stream order, ``framing_error_beat`` inverts ``tlast``
                            on that beat of the slot
    ``snr_db``              SNR per layer and antenna, 30 by default
@@ -253,6 +255,9 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
    ``saturated_antennas``  Antennas whose samples are all at full scale with exponent 0
    ``identical_layers``    Pairs of layers that share one channel
    ``error_table``         Index of the descriptor whose second channel granule reads SLVERR
+   ``cpl_error_entry``     Completion ring entry whose record write returns SLVERR
+   ``flush_slot``          Index in stream order of the slot during which ``CTRL.FLUSH`` is
+                           written
    ``config``              Extra settings copied into ``config.txt``
    ======================  ========================================================================
 
@@ -274,7 +279,8 @@ The files are listed below. All hexadecimal is lower case without a prefix.
    ==================  ====================  ==================================================
 
 The keys of ``config.txt`` are given below. The ring sizes are powers of two that hold every
-descriptor and record of the case, so the rings never wrap.
+descriptor and record of the case, so the rings never wrap, except the completion ring of
+``record_order``, which is kept full on purpose.
 
 .. table:: Case settings
 
@@ -299,13 +305,24 @@ descriptor and record of the case, so the rings never wrap.
    ``abort_tag``           Tag written with ``ABORT_TAG``
    ``llr_ready_percent``   Percentage of cycles with ``m_axis_llr_tready`` high
    ``ul_desc_late``        The last this many descriptors are posted only after the last slot has
-                           been sent and every other completion record has been written
+                           been sent and every other completion record has been written, or right
+                           after the flush when ``desc_after_flush`` is 1
+   ``desc_after_beats``    Antenna beats sent before the ``mid`` descriptors are posted
+   ``ul_desc_first``       Descriptors posted before the stream when ``desc_after_beats`` is given
+   ``write_error_low``     First byte of the completion ring entry whose writes return SLVERR,
+                           with ``write_error_high`` the last
+   ``flush_after_blocks``  ``CTRL.FLUSH`` is written once this many LLR blocks have left
+   ``desc_after_flush``    1 when the late descriptors are posted as soon as the flush is done
+   ``cpl_hold``            ``CPL_RING_TAIL`` stays at zero until this many records have arrived,
+                           the late descriptors have been taken and 2,000 more cycles have passed
+   ``cpl_first_tag``       Tag of the record that must be read first after the ring is freed
    ======================  ========================================================================
 
-The descriptors must all be in the engine's queue before the first slot start, because a slot
-start with no queued job is dropped. The testbench therefore writes ``ul_desc_count`` minus
-``ul_desc_late`` to ``UL_RING_TAIL``, waits until ``UL_RING_HEAD`` has reached it and only then
-starts ``s_axis_ul``.
+A slot start with no queued job is dropped, so the descriptors of a slot must be in the engine's
+queue before its slot start. The testbench writes ``UL_RING_TAIL`` for the descriptors posted
+first, waits until ``UL_RING_HEAD`` has reached it and only then starts ``s_axis_ul``. The model
+fetches each later batch just before the first slot start that follows its posting point, and the
+generator refuses a ``desc_after_beats`` closer than 1,000 beats to that slot start.
 
 4.3 Cases
 ---------
@@ -354,6 +371,26 @@ samples within int16.
    ``framing_error``         ``tlast`` on beat 100 of the first group of a slot                  30 dB
    ``abort``                 Abort of a DFT-spread job after 20 blocks, LLR sink ready 30% of    30 dB
                              the time, a second slot behind it
+   ``tables_late``           The descriptors and tables of the second slot, 22 PRBs of both      30 dB
+                             waveforms, posted 3,728 beats before its slot start
+   ``completion_error``      SLVERR on the write of completion ring entry 1. The ring halts and  30 dB
+                             is resumed, and every record arrives
+   ``flush``                 ``CTRL.FLUSH`` after 12 blocks of the first slot with the LLR sink  30 dB
+                             ready 30% of the time. The job of the second slot is flushed from
+                             the queue, that slot is dropped, and a job posted after the flush
+                             runs in the third slot
+   ``late_descriptor``       Two of four jobs of a slot posted 45,000 beats into it are          30 dB
+                             rejected (``REJ_SLOT_DONE``), and a job of the next slot posted
+                             with them runs
+   ``buffers_taken``         Descriptors of slots 6 and 7 posted ahead of slot 5, stream 5, 6,   30 dB
+                             7. Slot 5 is dropped and its job completes as ``SLOT_MISSING``
+   ``corrupt_slot_number``   A slot start numbered 84 with no job ahead of the queued slots 20   30 dB
+                             and 21. Only slot 84 is dropped
+   ``record_order``          The completion ring of two entries is kept full while the second    30 dB
+                             slot's job ends and a rejected descriptor is posted. The rejection
+                             record must be written first once the ring is freed
+   ``mixed``                 QPSK to 256QAM over the layers of an OFDM job and of two DFT-       30 dB
+                             spread jobs in one slot, granules 4 and 12
    ========================  ==================================================================  ======
 
 At 20 dB and 30 dB nearly every LLR code saturates at 127 in magnitude, because the
@@ -365,10 +402,11 @@ cases at -3 dB put 95% of the codes inside the range and check the weights and t
 
 LLR blocks are compared per tag, in the order of ``expect_llr.txt``, and every block must be
 present exactly once. The payload, ``tkeep`` and every ``m_axis_llr_tuser`` field are compared.
-For the tag named by ``abort_tag`` the model lists the blocks of a normal run. The received blocks
-of that tag must be a leading part of this list (possibly empty) followed, for every remaining
-block, by an erasure block of the same symbol, layer and length with ``erasure`` set, ``error``
-clear and all bytes zero.
+For the tag named by ``abort_tag``, and for every job of the flushed slot, the model lists the
+blocks of a normal run. The received blocks of such a tag must be a leading part of this list
+(possibly empty) followed, for every remaining block, by an erasure block of the same symbol,
+layer and length with ``erasure`` set, ``error`` clear and all bytes zero. Jobs of later slots
+that a flush removes from the queue are listed as erasures only.
 
 Completion records are matched by tag and slot number, and their order is free. Word 0 is
 compared in every record. The other words are compared as given below.
@@ -418,6 +456,21 @@ Where the specifications leave a point open, the model takes the reading below.
    LLR block length                One byte per LLR, so a block has N x Qm bytes
    ``inv_mode`` of a single pass   Has no effect, because the first pass inverts in exact mode
                                    (zm_dfe specification, section 2.5)
+   Newest slot number              Only an accepted slot start advances it. A dropped slot start
+                                   changes nothing but the drop counter and ``SlotDrop``
+   Descriptor of a started slot    A slot number equal to the newest accepted number, or older, is
+                                   rejected with ``REJ_SLOT_DONE``
+   Buffers held by newer slots     The two slot buffers go to the first two slot numbers of the queue
+                                   in descriptor order and are freed when their slot has been
+                                   processed. A slot start whose number holds no buffer while both
+                                   are held by newer numbers is dropped, and its jobs complete as
+                                   ``SLOT_MISSING`` with every block an erasure
+   Remainder of a flushed slot     Beats of the flushed slot after the flush produce no output and
+                                   no drop. The next slot start is handled normally
+   Completion write error          The failing record is held and written again at the same
+                                   ``CPL_RING_HEAD`` after ``CplRingErr`` is cleared, so the case
+                                   expects every record. ``ERR_DETAIL`` reads 0x8000011e (SLVERR,
+                                   source 7, write, valid) and ``ERR_ADDR_LO`` the entry address
    ==============================  ===================================================================
 
 4.6 First-pass SINR of the bit-true model
@@ -541,16 +594,22 @@ The test runs the steps below in order.
    ``PIVOT_MIN``, ``DL_SHARE``, ``INT_ENABLE`` and ``CTRL.ENABLE``.
 #. Write ``UL_RING_TAIL`` and wait until ``UL_RING_HEAD`` reaches it (at most 96, the queue
    depth), because a slot start with no queued job is dropped. The test fails if this takes more
-   than 20,000 cycles. Descriptors that the case posts late are left out of this write.
+   than 20,000 cycles. Descriptors that the case posts in the stream, after a flush or at the end
+   are left out of this write.
 #. Send ``ul_stream.txt`` on ``s_axis_ul``. Meanwhile the LLR scoreboard takes every block, and
    the completion collector reads ``CPL_RING_HEAD`` every 200 cycles, checks and clears
    ``INT_STATUS.Completion``, compares every new record and advances ``CPL_RING_TAIL``. An abort
-   or a flush is written once the configured number of LLR blocks has left.
+   or a flush is written once the configured number of LLR blocks has left. When
+   ``INT_STATUS.CplRingErr`` is set, the collector checks ``STATUS.CPL_HALTED``, ``ERR_DETAIL``,
+   ``ERR_ADDR_LO`` and ``CPL_RING_HEAD``, lifts the write error and clears the bit to resume the
+   ring.
 #. Wait until every expected block and record has arrived, then 4,000 cycles more for any extra
    output. The test fails when no LLR beat and no record has arrived for 200,000 cycles.
 #. Check that no block or record is missing, that ``UL_RING_HEAD`` equals the descriptor count,
    that ``CPL_RING_HEAD`` equals the records read, ``CNT_DROP_SLOTS`` and ``INT_STATUS`` where
-   the case gives them, and that ``irq`` equals the OR of the enabled status bits.
+   the case gives them, and that ``irq`` equals the OR of the enabled status bits. A case with a
+   write error must have halted the completion ring exactly once, and a case with a flush must
+   end with ``FlushDone`` set.
 
 A hand-made case can give ``ul_slots.txt`` (one decimal slot number a line) instead of
 ``ul_stream.txt``. The testbench then sends one well-framed slot of random samples and exponents
@@ -578,6 +637,11 @@ given.
                                         ``write_error_high``)
    ``desc_after_beats``    none         ``UL_RING_TAIL`` is written after this many antenna beats,
                                         without waiting for the descriptors
+   ``ul_desc_first``       none         With ``desc_after_beats``, this many descriptors are posted
+                                        and taken before the stream starts
+   ``desc_after_flush``    0            1 posts the late descriptors as soon as the flush is done
+   ``cpl_hold``            0            Records read before ``CPL_RING_TAIL`` is first written
+   ``cpl_first_tag``       none         Tag of the first record read after that write
    ``ul_desc_late``        0            The last this many descriptors are posted after the stream
                                         has been sent and every other record has arrived
    ``abort_after_blocks``  none         Abort written once this many LLR blocks have left
@@ -613,7 +677,12 @@ which is bound to ``zm_top`` and so runs in every top-level test.
                                 exactly one LLR set
    Aborted tag                  After the abort, the blocks of ``abort_tag`` that were not yet
                                 sent must be erasures of the expected symbol, layer and length
-                                with ``error`` clear, in the expected order
+                                with ``error`` clear, in the expected order. After a flush the
+                                same holds for every tag
+   Completion ring halt         Only a case with a write error may halt the ring, once. While it
+                                is halted, ``CPL_HALTED`` is set, ``ERR_DETAIL`` is 0x8000011e,
+                                ``ERR_ADDR_LO`` is the failing entry and ``CPL_RING_HEAD`` stays
+                                on it
    Completion records           Matched by type, tag and slot number in any order. Word 0 is
                                 compared in every record. For a job that ends ``OK``, words 1 to 3
                                 and 12 to 47 are compared bit for bit and ``delta`` (words 4 to
@@ -711,13 +780,15 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``table_error``                                 Small       AXI read error on a table
    ``framing_error``                               Small       Antenna framing error
    ``abort``                                       Both        R6, abort under LLR backpressure
-   ``tables_late``, ``completion_error``,          Small       R3, R8, flush in traffic
-   ``flush``
+   ``tables_late``                                 Small       R3, tables later than one slot
+                                                               period
+   ``completion_error``                            Small       AXI write error on a record
+   ``flush``                                       Small       R8, flush in traffic
+   ``late_descriptor``, ``buffers_taken``,         Small       R25, R24, R29
+   ``corrupt_slot_number``
+   ``mixed``                                       Both        Every modulation on both waveforms
+   ``record_order``                                Small       R30, order of pending records
    ==============================================  ==========  ====================================
-
-The last three cases use the settings ``desc_after_beats``, ``write_error_low`` and
-``flush_after_blocks``, which the testbench supports, but the case generator does not write them
-yet.
 
 6.5 Tests not yet built
 -----------------------

@@ -14,6 +14,10 @@ logic                    error_range_given = 1'b0;
 
 localparam logic [ApbDataWidth-1:0] CompletionMask = 32'h0000_0001;
 localparam logic [ApbDataWidth-1:0] SlotDropMask = 32'h0000_0010;
+localparam logic [ApbDataWidth-1:0] CplRingErrMask = 32'h0000_0008;
+localparam logic [ApbDataWidth-1:0] CplHalted = 32'h0000_0004;
+localparam logic [ApbDataWidth-1:0] FlushDoneMask = 32'h0000_0080;
+localparam logic [ApbDataWidth-1:0] ErrDetailWrite = 32'h8000_011e;
 localparam logic [ApbDataWidth-1:0] CtrlAbortAll = 32'h0000_0004;
 localparam logic [ApbDataWidth-1:0] CtrlAbortTag = 32'h0000_0008;
 localparam int unsigned CplWords = 48;
@@ -41,6 +45,10 @@ initial begin
   settings["write_error_high"]   = -1;
   settings["desc_after_beats"]   = -1;
   settings["ul_desc_late"]       = 0;
+  settings["ul_desc_first"]      = -1;
+  settings["desc_after_flush"]   = 0;
+  settings["cpl_hold"]           = 0;
+  settings["cpl_first_tag"]      = -1;
   settings["abort_after_blocks"] = -1;
   settings["abort_tag"]          = AbortAllTag;
   settings["flush_after_blocks"] = -1;
@@ -340,6 +348,11 @@ function automatic void llr_error(input string message);
   else failures++;
 endfunction
 
+function automatic logic erasure_tail_allowed(input int unsigned tag);
+  if (setting("flush_after_blocks") >= 0) return 1'b1;
+  return tag == setting("abort_tag") && setting("abort_after_blocks") >= 0;
+endfunction
+
 function automatic void check_block(input llr_user_t user);
   block_t expected;
   int key;
@@ -360,10 +373,10 @@ function automatic void check_block(input llr_user_t user);
 
   expected = expected_blocks[expected_order[user.tag].pop_front()];
 
-  // Blocks of the aborted tag that were not in flight leave as erasures of a
-  // normal block's symbol, layer and length
-  if (user.tag == setting("abort_tag") && setting("abort_after_blocks") >= 0
-      && (user.erasure || tag_erased[user.tag]) && !expected.erasure) begin
+  // Blocks of an aborted or flushed job that were not in flight leave as
+  // erasures of a normal block's symbol, layer and length
+  if (erasure_tail_allowed(user.tag) && (user.erasure || tag_erased[user.tag])
+      && !expected.erasure) begin
     tag_erased[user.tag] = 1'b1;
     if (user.symbol != expected.symbol || user.layer != expected.layer || !user.erasure
         || user.error || current_bytes.size() != expected.nbytes) begin
@@ -543,10 +556,18 @@ function automatic void check_gamma(input record_t record);
   end
 endfunction
 
+// Records held back by a full completion ring
+logic        cpl_released = 1'b0;
+int unsigned records_before_release;
+
 function automatic void check_record(input record_t record);
   logic [31:0] word0 = record_word(record, 0);
   int index = -1;
   records_received++;
+  if (cpl_released && records_received == records_before_release + 1
+      && setting("cpl_first_tag") >= 0 && word0[15:8] != 8'(setting("cpl_first_tag")))
+    fail($sformatf("record of tag %0d written first after the ring was freed, expected tag %0d",
+                   word0[15:8], setting("cpl_first_tag")));
   foreach (expected_records[i]) begin
     if (!record_matched[i]
         && (record_word(expected_records[i], 0) & 32'h00ff_ffff) == (word0 & 32'h00ff_ffff)) begin
@@ -614,8 +635,34 @@ endtask
 // ----------------------------------------------------------------------------
 logic [15:0] cpl_tail;
 logic        collecting;
+int unsigned cpl_halts = 0;
+
+// The write error covers one ring entry. It is lifted before the ring is
+// resumed, so the held record is written again at the same HEAD.
+task automatic resume_completion_ring();
+  logic [ApbDataWidth-1:0] data;
+  longint low = setting("write_error_low");
+  longint entry;
+  cpl_halts++;
+  $display("case: completion ring halted at cycle %0d", cycle);
+  if (low < 0 || cpl_halts > 1) fail("completion ring halted without a planned write error");
+  reg_read(RegStatus, data);
+  if ((data & CplHalted) == '0) fail($sformatf("STATUS 0x%08h without CPL_HALTED", data));
+  reg_read(RegErrDetail, data);
+  if (data != ErrDetailWrite)
+    fail($sformatf("ERR_DETAIL 0x%08h, expected 0x%08h", data, ErrDetailWrite));
+  reg_read(RegErrAddrLo, data);
+  if (data != 32'(low)) fail($sformatf("ERR_ADDR_LO 0x%08h, expected 0x%08h", data, 32'(low)));
+  entry = (low - setting("cpl_ring_base")) / CplBytes;
+  reg_read(RegCplRingHead, data);
+  if (longint'(data[15:0]) != entry)
+    fail($sformatf("CPL_RING_HEAD %0d while halted, expected %0d", data[15:0], entry));
+  memory.set_write_error('1, '0);
+  reg_write(RegIntStatus, CplRingErrMask);
+endtask
 
 task automatic collect_records();
+  logic tail_held = 1'b0;
   logic [ApbDataWidth-1:0] head;
   logic [ApbDataWidth-1:0] status;
   longint unsigned base = longint'(setting("cpl_ring_base"));
@@ -623,10 +670,15 @@ task automatic collect_records();
 
   while (collecting) begin
     repeat (200) @(posedge clk);
+    if (setting("cpl_hold") > 0 && cpl_released && tail_held) begin
+      reg_write(RegCplRingTail, 32'(cpl_tail));
+      tail_held = 1'b0;
+    end
 
     // Clear the status before HEAD is read, so that a record written between
     // the two reads sets the bit again and is not lost to the W1C write
     reg_read(RegIntStatus, status);
+    if ((status & CplRingErrMask) != '0) resume_completion_ring();
     if ((status & CompletionMask) == '0) begin
       reg_read(RegCplRingHead, head);
       if (head[15:0] == cpl_tail) continue;
@@ -642,7 +694,8 @@ task automatic collect_records();
       check_record(record);
       cpl_tail++;
     end
-    reg_write(RegCplRingTail, 32'(cpl_tail));
+    if (setting("cpl_hold") > 0 && !cpl_released) tail_held = 1'b1;
+    else reg_write(RegCplRingTail, 32'(cpl_tail));
   end
 endtask
 
@@ -680,6 +733,10 @@ task automatic flush_at_block();
     reg_read(RegCtrl, data);
   end while ((data & CtrlFlush) != '0 && !apb.last_timeout);
   $display("case: flush done at cycle %0d", cycle);
+  if (setting("desc_after_flush") > 0 && setting("ul_desc_late") > 0) begin
+    reg_write(RegUlRingTail, 32'(setting("ul_desc_count")));
+    $display("case: %0d late descriptors posted after the flush", setting("ul_desc_late"));
+  end
 endtask
 
 // The last ul_desc_late descriptors are held back until the end of the stream
@@ -693,11 +750,53 @@ task automatic post_descriptors();
   if (setting("dl_desc_count") > 0) reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
 endtask
 
+// The ring holds cpl_hold records and CPL_RING_TAIL stays at zero, so the
+// records of the last job and of the late rejections are pending together
+// when the ring is freed.
+localparam int unsigned HoldQuietCycles = 50_000;
+localparam int unsigned HoldSettleCycles = 2_000;
+
+task automatic post_into_full_ring();
+  logic [ApbDataWidth-1:0] head;
+  longint unsigned last_change = cycle;
+  longint unsigned last_beats = llr_sink.beats_received;
+  longint unsigned posted;
+  while ((records_received < setting("cpl_hold") || blocks_received < blocks_expected)
+         && cycle - last_change < HoldQuietCycles) begin
+    @(posedge clk);
+    if (llr_sink.beats_received != last_beats) begin
+      last_change = cycle;
+      last_beats  = llr_sink.beats_received;
+    end
+  end
+  if (records_received != setting("cpl_hold"))
+    fail($sformatf("%0d records in a ring of %0d held entries", records_received,
+                   setting("cpl_hold")));
+  reg_write(RegUlRingTail, 32'(setting("ul_desc_count")));
+  posted = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    reg_read(RegUlRingHead, head);
+  end while (longint'(head[15:0]) < setting("ul_desc_count") && !apb.last_timeout
+             && cycle - posted < DescriptorWaitCycles);
+  if (longint'(head[15:0]) < setting("ul_desc_count"))
+    fail($sformatf("UL_RING_HEAD %0d after the late descriptors", head[15:0]));
+  repeat (HoldSettleCycles) @(posedge clk);
+  records_before_release = records_received;
+  cpl_released = 1'b1;
+  $display("case: %0d late descriptors taken, completion ring freed at cycle %0d",
+           setting("ul_desc_late"), cycle);
+endtask
+
 task automatic post_late_descriptors();
   longint late = setting("ul_desc_late");
   longint unsigned last_change = cycle;
   int unsigned last_records = records_received;
-  if (late <= 0) return;
+  if (late <= 0 || setting("desc_after_flush") > 0) return;
+  if (setting("cpl_hold") > 0) begin
+    post_into_full_ring();
+    return;
+  end
   while (records_received + late < expected_records.size()
          && cycle - last_change < longint'(setting("stall_cycles"))) begin
     @(posedge clk);
@@ -742,9 +841,9 @@ function automatic void configure_models();
 endfunction
 
 // Descriptors must be queued before their slot starts, or the slot is dropped
-task automatic wait_descriptors_taken(output logic ok);
+task automatic wait_descriptors_taken(input longint posted, output logic ok);
   logic [ApbDataWidth-1:0] head;
-  longint target = setting("ul_desc_count") - setting("ul_desc_late");
+  longint target = posted;
   longint unsigned start = cycle;
   if (target > QueueDepth) target = QueueDepth;
   do begin
@@ -790,6 +889,13 @@ task automatic check_final_state();
     fail($sformatf("UL_RING_HEAD %0d, expected %0d", data[15:0], setting("ul_desc_count")));
   reg_read(RegCplRingHead, data);
   if (data[15:0] != cpl_tail) fail($sformatf("CPL_RING_HEAD %0d after the last record", data));
+
+  if (setting("write_error_low") >= 0 && cpl_halts != 1)
+    fail($sformatf("%0d completion ring halts, expected one", cpl_halts));
+  if (setting("flush_after_blocks") >= 0) begin
+    reg_read(RegIntStatus, data);
+    if ((data & FlushDoneMask) == '0) fail($sformatf("INT_STATUS 0x%08h without FlushDone", data));
+  end
 
   expected = setting("expect_drop_slots");
   reg_read(RegCntDropSlots, data);
@@ -862,7 +968,10 @@ task automatic test_case();
       ok = 1'b1;
       if (setting("desc_after_beats") < 0) begin
         post_descriptors();
-        wait_descriptors_taken(ok);
+        wait_descriptors_taken(setting("ul_desc_count") - setting("ul_desc_late"), ok);
+      end else if (setting("ul_desc_first") > 0) begin
+        reg_write(RegUlRingTail, 32'(setting("ul_desc_first")));
+        wait_descriptors_taken(setting("ul_desc_first"), ok);
       end
       if (ok) send_antenna_stream(folder, ok);
       if (ok) begin

@@ -315,7 +315,7 @@ task automatic test_measure();
     sample_counters();
     begin
       post_descriptors();
-      wait_descriptors_taken(ok);
+      wait_descriptors_taken(setting("ul_desc_count") - setting("ul_desc_late"), ok);
       if (ok) begin
         measuring = 1'b1;
         send_antenna_stream(folder, ok);
