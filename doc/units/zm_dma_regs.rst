@@ -322,6 +322,10 @@ to 16.
                             descriptor and ``HEAD`` compared
    dma_desc_check           As above with 45 % of the descriptors spoiled in one field, statuses
                             against the model, every ``ST_REJ_*`` code of section 4 seen
+   dma_desc_unused_mod      Uplink jobs of 1 to 15 layers with each invalid modulation code on
+                            the first unused layer and random invalid codes above it, all
+                            accepted, and the same codes on the last active layer, all rejected
+                            with ``REJ_MOD``, statuses against the model
    dma_rob_reorder          Four clients, random requests of 1 to 40 beats, latency 1 to 400 then
                             200 to 400 cycles with 32 reads outstanding, random client ready,
                             SLVERR and DECERR pages

@@ -1209,6 +1209,82 @@ task automatic test_header();
 endtask
 
 // ==========================================================================
+// Test: modulation codes of unused layers
+// ==========================================================================
+// Uplink job with bad modulation codes from one layer up
+function automatic logic [DescBits-1:0] layer_mod_desc(int unsigned layers,
+                                                       int unsigned first_spoiled,
+                                                       logic [3:0] code);
+  logic [DescBits-1:0] d = random_desc(1'b0, 0);
+  logic [3:0] invalid[] = '{0, 1, 3, 5, 7, 9, 10, 11, 12, 13, 14, 15};
+  d[7:0]   = 8'h01;
+  d[68:64] = 5'(layers);
+  for (int l = first_spoiled; l < 16; l++) d[128+4*l+:4] = invalid[$urandom%invalid.size()];
+  if (first_spoiled < 16) d[128+4*first_spoiled+:4] = code;
+  return d;
+endfunction
+
+task automatic post_ul_ring(int unsigned size, longint unsigned base,
+                            ref logic [DescBits-1:0] descs[$]);
+  int unsigned posted = 0;
+  logic [31:0] head;
+  while (posted < descs.size()) begin
+    apb_read(ring_reg(0, 12), head);
+    if (16'(posted - head) < size) begin
+      int unsigned chunk = size - 16'(posted - head);
+      if (chunk > descs.size() - posted) chunk = descs.size() - posted;
+      for (int i = 0; i < chunk; i++) begin
+        u_mem.write_beat((base >> 6) + (posted % size), descs[posted]);
+        posted++;
+      end
+      apb_write(ring_reg(0, 16), 32'(16'(posted)));
+    end
+    repeat ($urandom % 20) @(posedge clk);
+  end
+endtask
+
+task automatic test_unused_mod();
+  logic [3:0] invalid[] = '{0, 1, 3, 5, 7, 9, 10, 11, 12, 13, 14, 15};
+  logic [DescBits-1:0] descs[$];
+  logic [7:0] status[$];
+  longint unsigned base = random_base(64'h0000_0012_0000_0000);
+  int unsigned accepted = 0;
+  int unsigned rejected = 0;
+
+  // Every bad code on the first inactive layer, then on the last active one
+  for (int unsigned layers = 1; layers < NUM_LAYER; layers++) begin
+    foreach (invalid[c]) begin
+      descs.push_back(layer_mod_desc(layers, layers, invalid[c]));
+      status.push_back(8'h00);
+      descs.push_back(layer_mod_desc(layers, layers - 1, invalid[c]));
+      status.push_back(8'h15);
+    end
+  end
+  descs.push_back(layer_mod_desc(NUM_LAYER, NUM_LAYER, 4'd0));
+  status.push_back(8'h00);
+  descs.push_back(layer_mod_desc(NUM_LAYER, NUM_LAYER - 1, 4'd0));
+  status.push_back(8'h15);
+
+  foreach (descs[i]) begin
+    if (model_status(descs[i], 1'b0) !== status[i]) begin
+      fail($sformatf("descriptor %0d: model status 0x%02x, specification 0x%02x", i,
+                     model_status(descs[i], 1'b0), status[i]));
+    end
+  end
+
+  setup_ring(0, base, 16);
+  apb_write(12'h008, 32'h1);
+  post_ul_ring(16, base, descs);
+  repeat (400) @(posedge clk);
+  compare_ring("UL ring", ul_got, status, descs);
+  check_reg(ring_reg(0, 12), 32'(16'(descs.size())), "UL HEAD");
+
+  foreach (status[i]) if (status[i] == 8'h00) accepted++;
+  rejected = status.size() - accepted;
+  $display("unused modulation: %0d accepted, %0d rejected", accepted, rejected);
+endtask
+
+// ==========================================================================
 // Test sequencer
 // ==========================================================================
 initial begin
@@ -1240,6 +1316,7 @@ initial begin
     "regs":       test_regs();
     "ring_wrap":  test_ring_wrap(0, 6);
     "desc_check": test_ring_wrap(45, 25, 16);
+    "unused_mod":   test_unused_mod();
     "rob": begin
       // Short and long latencies mixed, then only long ones so that every
       // slot is in flight at once
