@@ -333,6 +333,7 @@ package zm_pkg;
   localparam int unsigned SlotRowAddrWidth  = $bits(slot_row_addr_t);
   localparam int unsigned SlotBeatAddrWidth = $bits(slot_beat_addr_t);
   localparam int unsigned SlotExpAddrWidth  = $bits(slot_exp_addr_t);
+  localparam int unsigned ExpWordWidth      = MaxAnt * BfpExpWidth;
   localparam int unsigned MfWordWidth       = $bits(mf_word_t);
   localparam int unsigned SoftWordWidth     = $bits(soft_word_t);
 

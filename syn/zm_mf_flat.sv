@@ -33,9 +33,9 @@ module zm_mf_flat
     input  logic                    exponent_read_gnt,
     output logic                    exponent_read_write,
     output logic [SlotExpAddrWidth-1:0] exponent_read_addr,
-    output logic [ExpDataWidth-1:0] exponent_read_wdata,
+    output logic [ExpWordWidth-1:0] exponent_read_wdata,
     input  logic                    exponent_read_rvalid,
-    input  logic [ExpDataWidth-1:0] exponent_read_rdata,
+    input  logic [ExpWordWidth-1:0] exponent_read_rdata,
 
     // Channel-store reads
     output logic                      chan_read_req,
@@ -86,7 +86,7 @@ module zm_mf_flat
 
   zm_mem_if #(
       .ADDR_WIDTH(SlotExpAddrWidth),
-      .DATA_WIDTH(ExpDataWidth)
+      .DATA_WIDTH(ExpWordWidth)
   ) exp_rd (
       .clk  (clk),
       .rst_n(rst_n)

@@ -12,7 +12,6 @@ package zm_ingest_pkg;
   localparam int unsigned NumRegion = NumSlotBuf * NumSymbol;
   localparam int unsigned RegionWidth = $clog2(NumRegion);
   localparam int unsigned GroupExpWidth = AntPerBeat * BfpExpWidth;
-  localparam int unsigned ExpReadWidth = MaxAnt * BfpExpWidth;
   localparam int unsigned ExpIndexWidth = $clog2(NumRegion * NumPrb);
 
   // --------------------------------------------------------------------------

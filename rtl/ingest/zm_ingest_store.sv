@@ -238,8 +238,8 @@ module zm_ingest_store
   logic [ExpIndexWidth-1:0] exp_base2;
   logic [     PrbWidth-1:0] exp_prb2;
   logic [GroupExpWidth-1:0] exp_rdata      [SampleGroups];
-  logic [ ExpReadWidth-1:0] exp_word3;
-  logic [ ExpReadWidth-1:0] exp_word4;
+  logic [ ExpWordWidth-1:0] exp_word3;
+  logic [ ExpWordWidth-1:0] exp_word4;
   logic                     exp_valid3;
   logic                     exp_valid4;
   logic [ ExpAddrWidth-1:0] exp_read_index;

@@ -35,7 +35,7 @@ module zm_mf #(
   logic      [AxiDataWidth-1:0] sample_data    [4];
   logic                         sample_pop;
   logic                         exp_valid;
-  logic      [ExpDataWidth-1:0] exp_data;
+  logic      [ExpWordWidth-1:0] exp_data;
   logic                         exp_pop;
   logic                         group_valid;
   mf_group_t                    group_data;

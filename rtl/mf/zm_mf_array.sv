@@ -18,7 +18,7 @@ module zm_mf_array #(
     input  logic                 [   zm_pkg::AxiDataWidth-1:0] sample_data [4],
     output logic                                               sample_pop,
     input  logic                                               exp_valid,
-    input  logic                 [zm_mf_pkg::ExpDataWidth-1:0] exp_data,
+    input  logic                 [   zm_pkg::ExpWordWidth-1:0] exp_data,
     output logic                                               exp_pop,
     input  logic                                               group_valid,
     input  zm_mf_pkg::mf_group_t                               group_data,

@@ -26,7 +26,7 @@ module zm_mf_fetch #(
     output logic                 [   zm_pkg::AxiDataWidth-1:0] sample_data [4],
     input  logic                                               sample_pop,
     output logic                                               exp_valid,
-    output logic                 [zm_mf_pkg::ExpDataWidth-1:0] exp_data,
+    output logic                 [   zm_pkg::ExpWordWidth-1:0] exp_data,
     input  logic                                               exp_pop,
     output logic                                               group_valid,
     output zm_mf_pkg::mf_group_t                               group_data,
@@ -329,7 +329,7 @@ module zm_mf_fetch #(
   assign exp_rd.wdata = '0;
 
   zm_fifo #(
-      .WIDTH(ExpDataWidth),
+      .WIDTH(ExpWordWidth),
       .DEPTH(ExpDepth)
   ) u_exp_data (
       .clk      (clk),

@@ -7,9 +7,8 @@ package zm_mf_pkg;
   import zm_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Exponent word and group size
+  // Group size
   // --------------------------------------------------------------------------
-  localparam int unsigned ExpDataWidth = MaxAnt * BfpExpWidth;
   localparam int unsigned RePerGroup = 4;
 
   // --------------------------------------------------------------------------

@@ -316,7 +316,7 @@ module zm_top
 
   zm_mem_if #(
     .ADDR_WIDTH(SlotExpAddrWidth),
-    .DATA_WIDTH(zm_ingest_pkg::ExpReadWidth)
+    .DATA_WIDTH(ExpWordWidth)
   ) exponent_read (
     .clk  (clk),
     .rst_n(rst_n)

@@ -174,7 +174,7 @@ module tb_ingest
   );
   zm_mem_if #(
       .ADDR_WIDTH($bits(slot_exp_addr_t)),
-      .DATA_WIDTH(ExpReadWidth)
+      .DATA_WIDTH(ExpWordWidth)
   ) exp_rd (
       .clk  (clk),
       .rst_n(rst_n)

@@ -30,7 +30,7 @@ module tb_gram_mf
   logic        [     AxiDataWidth:0] row_mem       [MaxRows];
   logic        [$bits(mf_req_t)-1:0] mf_req_mem    [ MaxReq];
   logic        [   AxiDataWidth-1:0] slot_mem      [int];
-  logic        [   ExpDataWidth-1:0] exp_mem       [int];
+  logic        [   ExpWordWidth-1:0] exp_mem       [int];
 
   initial begin
     int file;
@@ -52,7 +52,7 @@ module tb_gram_mf
     while ($fscanf(file, "%d %h", addr, data) == 2) slot_mem[addr] = data;
     $fclose(file);
     file = $fopen("exp.txt", "r");
-    while ($fscanf(file, "%d %h", addr, data) == 2) exp_mem[addr] = data[ExpDataWidth-1:0];
+    while ($fscanf(file, "%d %h", addr, data) == 2) exp_mem[addr] = data[ExpWordWidth-1:0];
     $fclose(file);
   end
 
@@ -151,7 +151,7 @@ module tb_gram_mf
   );
   zm_mem_if #(
       .ADDR_WIDTH(SlotExpAddrWidth),
-      .DATA_WIDTH(ExpDataWidth)
+      .DATA_WIDTH(ExpWordWidth)
   ) exp_rd (
       .clk  (clk),
       .rst_n(rst_n)

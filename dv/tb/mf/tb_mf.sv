@@ -34,7 +34,7 @@ module tb_mf
 
   logic        [$bits(mf_req_t)-1:0] req_mem       [MaxReq];
   logic        [   AxiDataWidth-1:0] slot_mem      [int];
-  logic        [   ExpDataWidth-1:0] exp_mem       [int];
+  logic        [   ExpWordWidth-1:0] exp_mem       [int];
   logic        [     StoreWidth-1:0] chan_mem      [int];
 
   function automatic int unsigned get(input string name, input int unsigned fallback);
@@ -55,7 +55,7 @@ module tb_mf
     ) == 2) begin
       case (kind)
         0: slot_mem[addr] = data[AxiDataWidth-1:0];
-        1: exp_mem[addr] = data[ExpDataWidth-1:0];
+        1: exp_mem[addr] = data[ExpWordWidth-1:0];
         default: chan_mem[addr] = data;
       endcase
     end
@@ -143,7 +143,7 @@ module tb_mf
   );
   zm_mem_if #(
       .ADDR_WIDTH(SlotExpAddrWidth),
-      .DATA_WIDTH(ExpDataWidth)
+      .DATA_WIDTH(ExpWordWidth)
   ) exp_rd (
       .clk  (clk),
       .rst_n(rst_n)
@@ -205,7 +205,7 @@ module tb_mf
   logic        [     Latency-1:0] exp_pipe;
   logic        [     Latency-1:0] chan_pipe;
   logic        [AxiDataWidth-1:0] slot_data  [Latency];
-  logic        [ExpDataWidth-1:0] exp_data   [Latency];
+  logic        [ExpWordWidth-1:0] exp_data   [Latency];
   logic        [  StoreWidth-1:0] chan_data  [Latency];
   int unsigned                    missing;
 
