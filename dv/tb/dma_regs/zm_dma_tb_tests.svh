@@ -1211,15 +1211,17 @@ endtask
 // ==========================================================================
 // Test: modulation codes of unused layers
 // ==========================================================================
+logic [3:0] bad_modulations[] = '{0, 1, 3, 5, 7, 9, 10, 11, 12, 13, 14, 15};
+
 // Uplink job with bad modulation codes from one layer up
-function automatic logic [DescBits-1:0] layer_mod_desc(int unsigned layers,
-                                                       int unsigned first_spoiled,
-                                                       logic [3:0] code);
+function automatic logic [DescBits-1:0] layer_mod_desc(
+    int unsigned layers, int unsigned first_spoiled, logic [3:0] code);
   logic [DescBits-1:0] d = random_desc(1'b0, 0);
-  logic [3:0] invalid[] = '{0, 1, 3, 5, 7, 9, 10, 11, 12, 13, 14, 15};
   d[7:0]   = 8'h01;
   d[68:64] = 5'(layers);
-  for (int l = first_spoiled; l < 16; l++) d[128+4*l+:4] = invalid[$urandom%invalid.size()];
+  for (int l = first_spoiled; l < 16; l++) begin
+    d[128+4*l+:4] = bad_modulations[$urandom%bad_modulations.size()];
+  end
   if (first_spoiled < 16) d[128+4*first_spoiled+:4] = code;
   return d;
 endfunction
@@ -1244,19 +1246,18 @@ task automatic post_ul_ring(int unsigned size, longint unsigned base,
 endtask
 
 task automatic test_unused_mod();
-  logic [3:0] invalid[] = '{0, 1, 3, 5, 7, 9, 10, 11, 12, 13, 14, 15};
   logic [DescBits-1:0] descs[$];
   logic [7:0] status[$];
   longint unsigned base = random_base(64'h0000_0012_0000_0000);
   int unsigned accepted = 0;
   int unsigned rejected = 0;
 
-  // Every bad code on the first inactive layer, then on the last active one
+  // Every bad code on the first unused layer, then on the last active one
   for (int unsigned layers = 1; layers < NUM_LAYER; layers++) begin
-    foreach (invalid[c]) begin
-      descs.push_back(layer_mod_desc(layers, layers, invalid[c]));
+    foreach (bad_modulations[c]) begin
+      descs.push_back(layer_mod_desc(layers, layers, bad_modulations[c]));
       status.push_back(8'h00);
-      descs.push_back(layer_mod_desc(layers, layers - 1, invalid[c]));
+      descs.push_back(layer_mod_desc(layers, layers - 1, bad_modulations[c]));
       status.push_back(8'h15);
     end
   end
@@ -1266,9 +1267,9 @@ task automatic test_unused_mod();
   status.push_back(8'h15);
 
   foreach (descs[i]) begin
-    if (model_status(descs[i], 1'b0) !== status[i]) begin
-      fail($sformatf("descriptor %0d: model status 0x%02x, specification 0x%02x", i,
-                     model_status(descs[i], 1'b0), status[i]));
+    logic [7:0] model = model_status(descs[i], 1'b0);
+    if (model !== status[i]) begin
+      fail($sformatf("descriptor %0d: model 0x%02x, specification 0x%02x", i, model, status[i]));
     end
   end
 
@@ -1316,7 +1317,7 @@ initial begin
     "regs":       test_regs();
     "ring_wrap":  test_ring_wrap(0, 6);
     "desc_check": test_ring_wrap(45, 25, 16);
-    "unused_mod":   test_unused_mod();
+    "unused_mod": test_unused_mod();
     "rob": begin
       // Short and long latencies mixed, then only long ones so that every
       // slot is in flight at once
