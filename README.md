@@ -131,6 +131,6 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | `make elab` checks drivers and loops on the small build only | On the large build, with its hierarchy kept and every instance a module of its own, the Yosys check pass ran for over 35 minutes without finishing, so it is left out of the landing run. The small build is checked flattened, and the large build is checked for latches |
-| Mutants M22, M25 and M28 survive | No descriptor test sets an invalid modulation above the layer count (M22), no zm_sched test offers a descriptor to one intake stage alone while the scheduler reports busy (M25), and no zm_dfe test leaves the last-row flag of its weight pipeline set while its valid is low (M28). Each needs a new test or a proof of equivalence. M14 is waived as equivalent (reason in the table) |
+| Mutant M25 survives | No zm_sched test offers a descriptor to one intake stage alone while the scheduler reports busy. It needs a new test, since M14 and M28 are waived as equivalent (reasons in the table) and take both waivers the table allows |
 | Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
