@@ -126,6 +126,11 @@ only an accepted slot start changes it.
   it was, so a bit error in one slot number loses that one slot only, and the queued slots behind
   it run when they arrive.
 
+Because a dropped slot start retires no job, a gap in the stream that skips every queued slot
+leaves those jobs queued. When the queue is then full, which it is at 96 jobs or at four queued
+slots, no descriptor of a later slot can be taken and every later slot start is dropped. The host
+recovers by aborting the stale jobs (section 13.1).
+
 The two buffers are handed to queued slots in descriptor order. The host should therefore post
 the descriptors of its slots in slot-number order, since a slot whose descriptors follow those of
 two newer slots finds both buffers taken and is dropped.

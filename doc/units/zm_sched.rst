@@ -209,7 +209,9 @@ yet own a buffer is answered once it does.
 =====================
 
 The table reader takes the jobs of the owned entries in entry order and job
-order. For each job that has not failed it sends, in this order, the
+order. It waits on an entry that it has already read, because an entry that
+retires ahead of older ones is taken again in ring order, and the reader may
+come round to an older entry that has not yet retired. For each job that has not failed it sends, in this order, the
 ``weight_job`` beat (``layer_scale`` all 1.0, 16'h8000 in unsigned Q1.15,
 pass 0), the
 ``gram_req`` beat, one noise read and the channel reads. The fields of the
@@ -405,8 +407,8 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All twenty-two pass with the default seed. Other seeds
-have not been run on this version.
+``sched_large_basic``. All twenty-three pass with the default seed and with
+seeds 3 and 17. Other seeds have not been run on this version.
 
 .. table:: Tests
 
@@ -462,6 +464,9 @@ have not been run on this version.
    sched_idle_intake         One rejected descriptor, then one job, each alone in the intake
                              stages. ``sched_idle`` stays low from the cycle after a descriptor is
                              taken until its record has been written
+   sched_stream_gap          Four queued slots skipped by the stream. The dropped start retires
+                             nothing and no record is written until an abort of all, after which
+                             a slot in a reused entry with a new job index runs ``OK``
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both

@@ -132,6 +132,7 @@ module zm_sched
   logic                                                             accept_new_entry;
   logic         [  EntryWidth-1:0]                                  accept_entry;
   logic         [  EntryWidth-1:0]                                  insert_entry;
+  logic         [    PosWidth-2:0]                                  insert_position;
   logic                                                             reject_valid;
   logic                                                             reject_ready;
   reject_t                                                          reject;
@@ -187,13 +188,17 @@ module zm_sched
       .busy            (intake_busy)
   );
 
-  assign insert_entry = accept_new_entry ? entry_tail : accept_entry;
+  // A new entry keeps the job count of its previous slot until this cycle,
+  // so its first job goes to position 0 explicitly
+  assign insert_entry    = accept_new_entry ? entry_tail : accept_entry;
+  assign insert_position = accept_new_entry ? '0 : entry_count[insert_entry][PosWidth-2:0];
 
   // --------------------------------------------------------------------------
   // Tables and weights
   // --------------------------------------------------------------------------
   logic [EntryWidth-1:0] reader_entry;
   logic [  PosWidth-1:0] reader_position;
+  logic                  reader_here;
   logic                  reader_valid;
   logic [  JobWidth-1:0] reader_job;
   logic                  reader_skip;
@@ -205,14 +210,17 @@ module zm_sched
   logic                  tables_busy;
 
   assign reader_job = entry_list[reader_entry][reader_position[PosWidth-2:0]];
-  assign reader_valid = entry_state[reader_entry] != ENTRY_FREE &&
-                        reader_position != entry_count[reader_entry] &&
+
+  // The reader waits on an entry it has already read. An entry may retire
+  // ahead of older ones and be taken again, so the reader can come round to
+  // an older entry that still waits to retire and must not read it twice.
+  assign reader_here = entry_state[reader_entry] != ENTRY_FREE && !entry_read[reader_entry];
+  assign reader_valid = reader_here && reader_position != entry_count[reader_entry] &&
                         (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST);
   assign reader_skip  = !entry_owns[reader_entry] || job_status[reader_job] != ST_OK ||
                         job_empty[reader_job];
   assign reader_take = reader_valid && reader_ready;
-  assign reader_leave = entry_state[reader_entry] != ENTRY_FREE &&
-                        reader_position == entry_count[reader_entry] &&
+  assign reader_leave = reader_here && reader_position == entry_count[reader_entry] &&
                         (entry_state[reader_entry] != ENTRY_QUEUED || entry_last[reader_entry]);
 
   always_ff @(posedge clk) begin
@@ -749,7 +757,7 @@ module zm_sched
 
   always_ff @(posedge clk) begin
     if (accept_valid) begin
-      entry_list[insert_entry][entry_count[insert_entry][PosWidth-2:0]] <= free_job;
+      entry_list[insert_entry][insert_position] <= free_job;
       if (accept_new_entry) entry_slot[entry_tail] <= accept.rec.slot_num;
     end
     if (owner_found && !(&owned)) entry_buffer[owner_entry] <= free_buffer;

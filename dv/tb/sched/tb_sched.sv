@@ -1135,6 +1135,27 @@ module tb_sched
     if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
   endtask
 
+  // Four slots queued and a stream that skips them all: the dropped slot
+  // start retires nothing, the descriptor of a later slot finds no slot
+  // entry, and only an abort of all lets the uplink go on
+  task automatic scenario_stream_gap();
+    for (int s = 0; s < 4; s++) add_job(160 + s, 30 + s, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_job(164, 40, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    send_slot(38);
+    repeat (2000) @(posedge clk);
+    if (record_count != 0) fail("record written while the stream skipped every queued slot");
+    abort_all <= 1'b1;
+    @(posedge clk);
+    abort_all <= 1'b0;
+    wait_records();
+    add_job(165, 41, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(41);
+    wait_records();
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
   // One descriptor at a time with the scheduler otherwise empty: it is busy
   // from the cycle after a descriptor is taken until that descriptor's
   // record has been written
@@ -1301,6 +1322,7 @@ module tb_sched
       "corrupt_number": scenario_corrupt_number();
       "abort_binding": scenario_abort_binding();
       "idle_intake": scenario_idle_intake();
+      "stream_gap": scenario_stream_gap();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
