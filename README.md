@@ -122,7 +122,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Throughput target missed (single pass) | `make measure-throughput` on the large build: the LLRs of back-to-back loaded single-pass slots leave every 294,182 cycles against the 245,760-cycle target, and the input is stalled from the third slot on (`top_full_load_large`, known). The small build leaves one slot every 183,484 cycles for an input period of 91,732 (`top_full_load_small`, known). The stage that runs below the first-pass rate is not yet found. The two-pass target configuration and the concurrent downlink slot cannot run yet |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
-| Slot binding rules R24 and R29 in the scheduler | `top_buffers_taken_small` and `top_corrupt_slot_number_small` (known) follow the rules for slots whose buffers are taken by newer slots and for dropped slot numbers, which the scheduler does not apply yet |
+| Slot binding rule R29 in the scheduler | `top_corrupt_slot_number_small` (known) sends slot 84 with no job ahead of the queued slots 20 and 21. The scheduler lets the dropped slot start advance the newest slot number, so every block of both jobs leaves as an erasure with `error` set and `CNT_DROP_SLOTS` is 3 against 1 |
 | `top_mixed_large` not run (known) | Its large-build testbench did not finish compiling on the loaded machine. The same case on the small build is `top_mixed_small` |
 | Scheduler review findings open | R23 (buffer hand-over for two passes), R24 (an older slot is dropped when both buffers belong to newer slots), R25 (late descriptors of a bound slot are rejected), R28 (two-pass descriptors complete as one pass), R29 (a corrupted slot number drops many slots), R31 and R32 of `doc/design_review.rst` |
 | Completion records are not written in end order | Records pending at the same time leave rejections first and then by job index, as the Interface Specification section 9.5 now states |
