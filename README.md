@@ -123,7 +123,8 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
 | Slot binding rule R29 in the scheduler | `top_corrupt_slot_number_small` (known) sends slot 84 with no job ahead of the queued slots 20 and 21. The scheduler lets the dropped slot start advance the newest slot number, so every block of both jobs leaves as an erasure with `error` set and `CNT_DROP_SLOTS` is 3 against 1 |
-| `top_mixed_large` not run (known) | Its large-build testbench did not finish compiling on the loaded machine. The same case on the small build is `top_mixed_small` |
+| Order of pending records | `top_record_order_small` (known) keeps a two-entry completion ring full while the job of slot 51 ends and a descriptor for the older slot 49 is rejected. When the ring is freed, the job's record is written first, although section 9.5 of the Interface Specification writes a pending rejection ahead of pending job records |
+| `top_mixed_large` not run (known) | Its large-build testbench did not finish compiling on the loaded machine. The same case passes on the small build as `top_mixed_small` |
 | Scheduler review findings open | R23 (buffer hand-over for two passes), R24 (an older slot is dropped when both buffers belong to newer slots), R25 (late descriptors of a bound slot are rejected), R28 (two-pass descriptors complete as one pass), R29 (a corrupted slot number drops many slots), R31 and R32 of `doc/design_review.rst` |
 | Completion records are not written in end order | Records pending at the same time leave rejections first and then by job index, as the Interface Specification section 9.5 now states |
 | No synthesis figures | `make synth` exists but has produced no netlist: the zm_inv run stopped in the Yosys check pass after 49 minutes and zm_mf was refused for plain arrays over 4,096 bits. The arrays of zm_mf_array, zm_mf_out and the zm_inv product engine are now written as registers, but synthesis has not been run again. No timing figure is claimed, and `make pnr` does not exist |
