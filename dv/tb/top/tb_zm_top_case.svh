@@ -581,6 +581,9 @@ function automatic void check_record(input record_t record);
     return;
   end
   record_matched[index] = 1'b1;
+  if (word0[31:24] != record_word(expected_records[index], 0) >> 24)
+    fail($sformatf("tag %0d slot %0d: status 0x%02h, expected 0x%02h", word0[15:8], word0[23:16],
+                   word0[31:24], record_word(expected_records[index], 0) >> 24));
   // Only records of jobs that ended OK carry figures the model predicts
   if (word0[31:24] != 8'h00 || !job_layers.exists(record_key(word0))) return;
   for (int w = 1; w < CplWords; w++) begin
