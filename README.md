@@ -124,6 +124,8 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
 | Top-level cases not written by the model | `top_tables_late_small`, `top_completion_error_small` and `top_flush_small` fail (known) because the case generator does not write these cases yet |
 | Scheduler review findings open | R23 (buffer hand-over for two passes) and R28 (two-pass descriptors complete as one pass) of `doc/design_review.rst` |
+| Order of pending records | `top_record_order_small` (known) keeps a two-entry completion ring full while the job of slot 51 ends and a descriptor for the older slot 49 is rejected. When the ring is freed, the job's record is written first, although section 9.5 of the Interface Specification writes a pending rejection ahead of pending job records |
+| `top_mixed_large` not run (known) | Its large-build testbench did not finish compiling on the loaded machine. The same case passes on the small build as `top_mixed_small` |
 | Completion records are not written in end order | Records pending at the same time leave rejections first and then by job index, as the Interface Specification section 9.5 now states |
 | No synthesis figures | `make synth` exists but has produced no netlist: the zm_inv run stopped in the Yosys check pass after 49 minutes and zm_mf was refused for plain arrays over 4,096 bits. The arrays of zm_mf_array, zm_mf_out and the zm_inv product engine are now written as registers, but synthesis has not been run again. No timing figure is claimed, and `make pnr` does not exist |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
