@@ -15,21 +15,24 @@ their Liberty views. Every unit uses the same flow settings and the same SDC.
 A unit with interface ports is synthesized inside a shell with flat ports
 (``syn/<unit>_flat.sv``). The shell instantiates one interface per stream or RAM port
 and connects its signals to ports of the same name, so it holds no logic and the ports
-of the netlist are those of the unit.
+of the netlist are those of the unit. The shells share one macro per kind of port
+(``syn/zm_flat_ports.svh``), which declares the interface and ties each of its
+signals to the shell port ``<port>_<signal>``.
 
 The files of the synthesis are listed below.
 
-====================  ============================================================
-File                  Content
-====================  ============================================================
-syn/config.mk.in      Flow settings, shared by every unit
-syn/constraints.sdc   Clock and port delays, shared by every unit
-syn/synth.sh          Configuration, flow run, memory guard and timing
-syn/sta.tcl           Setup timing of the netlist at the slow corner
-syn/summary.py        Figures of one run
-syn/zm_inv_flat.sv    Flat-port shell of ``zm_inv``
-syn/zm_mf_flat.sv     Flat-port shell of ``zm_mf``
-====================  ============================================================
+======================  ============================================================
+File                    Content
+======================  ============================================================
+syn/config.mk.in        Flow settings, shared by every unit
+syn/constraints.sdc     Clock and port delays, shared by every unit
+syn/synth.sh            Configuration, flow run, memory guard and timing
+syn/sta.tcl             Setup timing of the netlist at the slow corner
+syn/summary.py          Figures of one run
+syn/zm_flat_ports.svh   Interfaces tied to flat ports, shared by the shells
+syn/zm_inv_flat.sv      Flat-port shell of ``zm_inv``
+syn/zm_mf_flat.sv       Flat-port shell of ``zm_mf``
+======================  ============================================================
 
 2. Running
 ==========

@@ -63,6 +63,7 @@ mkdir -p "$work"
 sed -e "s|@TOP@|$top|" \
     -e "s|@NICKNAME@|$unit-$build|" \
     -e "s|@FILES@|$files|" \
+    -e "s|@INCLUDE_DIRS@|$repo/syn|" \
     -e "s|@PARAMS@|$params|" \
     -e "s|@SDC@|$repo/syn/constraints.sdc|" \
     -e "s|@MACRO_LEFS@|$macro_lefs|" \

@@ -2,6 +2,8 @@
 // zm_inv_flat.sv : zm_inv with flat ports for synthesis
 // ============================================================================
 
+`include "zm_flat_ports.svh"
+
 module zm_inv_flat
   import zm_pkg::*;
   import zm_inv_pkg::*;
@@ -40,53 +42,10 @@ module zm_inv_flat
     output inv_resp_t result_data
 );
 
-  zm_stream_if #(
-      .payload_t(inv_req_t)
-  ) feedback_req (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  zm_stream_if #(
-      .payload_t(inv_req_t)
-  ) firstpass_req (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  zm_stream_if #(
-      .payload_t(inv_req_t)
-  ) downlink_req (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  zm_stream_if #(
-      .payload_t(inv_resp_t)
-  ) result (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  assign feedback_req.valid  = feedback_valid;
-  assign feedback_req.last   = feedback_last;
-  assign feedback_req.data   = feedback_data;
-  assign feedback_ready      = feedback_req.ready;
-
-  assign firstpass_req.valid = firstpass_valid;
-  assign firstpass_req.last  = firstpass_last;
-  assign firstpass_req.data  = firstpass_data;
-  assign firstpass_ready     = firstpass_req.ready;
-
-  assign downlink_req.valid  = downlink_valid;
-  assign downlink_req.last   = downlink_last;
-  assign downlink_req.data   = downlink_data;
-  assign downlink_ready      = downlink_req.ready;
-
-  assign result_valid        = result.valid;
-  assign result_last         = result.last;
-  assign result_data         = result.data;
-  assign result.ready        = result_ready;
+  `ZM_FLAT_STREAM_IN(feedback_req, feedback, inv_req_t)
+  `ZM_FLAT_STREAM_IN(firstpass_req, firstpass, inv_req_t)
+  `ZM_FLAT_STREAM_IN(downlink_req, downlink, inv_req_t)
+  `ZM_FLAT_STREAM_OUT(result, result, inv_resp_t)
 
   zm_inv #(
       .NUM_LAYER(NUM_LAYER)
