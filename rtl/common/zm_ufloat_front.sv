@@ -35,8 +35,8 @@ module zm_ufloat_front
   // --------------------------------------------------------------------------
   // Valid and tag pipeline
   // --------------------------------------------------------------------------
-  logic [    LATENCY:1] valid_q;
-  logic [TAG_WIDTH-1:0] tag_q   [1:LATENCY];
+  logic [LATENCY:1]                valid_q;
+  logic [LATENCY:1][TAG_WIDTH-1:0] tag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

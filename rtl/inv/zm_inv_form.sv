@@ -224,9 +224,9 @@ module zm_inv_form
     logic                  parity;
   } row_info_t;
 
-  logic      [   Offset-1:1] valid_q;
-  row_info_t                 info_q  [1:Offset-1];
-  cplx16_t   [NUM_LAYER-1:0] gram_q  [       1:8];
+  logic      [Offset-1:1]                valid_q;
+  row_info_t                             info_q  [1:Offset-1];
+  cplx16_t   [       8:1][NUM_LAYER-1:0] gram_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -231,9 +231,11 @@ module zm_inv_ldl_stage
   // --------------------------------------------------------------------------
   localparam int unsigned Depth = Wait + Steps;
 
-  logic      [    Depth-1:0] valid_q;
-  row_info_t                 info_q  [Depth];
-  slot_t     [NUM_LAYER-1:0] slot_q  [Depth];
+  // The row delay is packed so that synthesis keeps it as flops. As an
+  // unpacked array it is inferred as a memory above the flow's size limit.
+  logic      [Depth-1:0]                valid_q;
+  row_info_t                            info_q  [Depth];
+  slot_t     [Depth-1:0][NUM_LAYER-1:0] slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
