@@ -105,11 +105,16 @@ output, and is reported.
 5. Results
 ==========
 
-Every run below was started with ``make synth UNIT=<unit> BUILD=<build>``, once
-each. No run produced a netlist, so no cell count, area or setup slack is given.
-The table lists the limit on plain arrays that the run used, the peak resident
-memory of the largest flow process and the wall-clock time of the Yosys steps up
-to the end of the run.
+Every run below was started with ``make synth UNIT=<unit> BUILD=<build>``, one at a
+time. The tables give the peak resident memory of the largest flow process and the
+wall-clock time up to the end of the run. No run has produced a netlist, so no cell
+count, area or setup slack is given.
+
+5.1 Runs with unpacked pipeline arrays
+--------------------------------------
+
+The first runs used the RTL with unpacked pipeline arrays. The table also lists the
+limit on plain arrays that each run used.
 
 =======  =====  ===========  ===========  ========  ================================
 Unit     Build  Array limit  Peak memory  Run time  Outcome
@@ -141,12 +146,47 @@ build machine ran out of memory. The small build fails on the result banks alone
 coarse and fine steps and was stopped after 24 minutes in ABC's cell mapping,
 before any netlist was written.
 
-No other unit was synthesized, and the fast corner, hold timing and a gate-level
-simulation of a netlist were not run.
+5.2 Runs with packed pipeline arrays
+------------------------------------
 
-After these runs, the pipeline arrays of ``zm_mf_array``, ``zm_mf_out`` and
-``zm_inv_product`` were rewritten as packed arrays, so that Yosys keeps them as
-registers. Read alone with ``proc`` and ``memory_collect``, ``zm_inv_product`` then
-shows no memory and ``zm_mf`` keeps only the RAM macro models and its small FIFOs.
-The shell of ``zm_mf`` was also corrected to the package's slot-store widths.
-Synthesis has not been run again since these changes.
+The pipeline arrays of ``zm_mf_array``, ``zm_mf_out`` and ``zm_inv_product`` were
+then rewritten as packed arrays, so that Yosys keeps them as registers. The runs
+below used that RTL and the limit of 4,096 bits. Other builds shared the machine
+during them, with a load average of 11 to 19 on its eight cores and 5 to 19 GB of
+memory available.
+
+=======  =====  =======  ===========  ========  ====================================
+Unit     Build  Sharing  Peak memory  Run time  Outcome
+=======  =====  =======  ===========  ========  ====================================
+zm_inv   large  On       4.3 GB       22 min    Stopped in the share pass
+zm_inv   large  Off      4.6 GB       15 min    Refused, arrays over the limit
+zm_inv   large  Off      3.7 GB       19 min    Stopped in the fine optimization
+zm_mf    small  Off      4.9 GB       53 min    Stopped in the cell mapping
+=======  =====  =======  ===========  ========  ====================================
+
+The first run of ``zm_inv`` spent its last 11 minutes in Yosys's share pass, which
+looks for arithmetic cells that can be merged. It tests every pair of variable
+shifters with a SAT query, and the product engines hold two for each of their
+terms. On ``zm_inv_product`` of the small build alone, the pass took 2.3 minutes
+for 16,256 pairs and merged none, and the number of pairs grows with the square of
+the number of shifters. Resource sharing is therefore off in the flow settings
+(``SYNTH_ARGS = -noabc -noshare``), for every unit.
+
+The second run stopped at the limit on plain arrays. The row delay of every LDL^H
+stage (``slot_q`` in ``zm_inv_ldl_stage``, 32,768 bits), the Gram row delay of
+``zm_inv_form`` (8,192 bits) and the tag delay of the reciprocal square root in
+``zm_inv_yscale`` (``tag_q`` in ``zm_ufloat_front``, 8,448 bits) were still unpacked
+arrays. They are now packed as well.
+
+The third run passed the memory check and reached the fine optimization after 14
+minutes. It was stopped there after 19 minutes, before technology mapping, so that
+``zm_mf`` could be run. Its multipliers had not yet been mapped to gates, so the run
+gives no estimate of the final cell count or memory.
+
+The run of ``zm_mf`` in the small build passed the memory check, the coarse and
+fine steps and flip-flop mapping in 40 minutes. It was stopped after 13 minutes in
+ABC's cell mapping of the flattened unit, before any netlist was written.
+
+The large build of ``zm_mf`` was not run again with the packed arrays, and no other
+unit was synthesized. The fast corner, hold timing and a gate-level
+simulation of a netlist were not run.
