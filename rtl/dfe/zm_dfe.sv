@@ -234,18 +234,16 @@ module zm_dfe #(
   logic                                      issue;
   logic                                      issue_entry;
   mf_word_t                                  issue_mf;
-  logic                                      issue_half;
   logic                                      issue_last;
   logic [1:0][PairWords-1:0][XWordWidth-1:0] entry_words;
   logic [1:0][SWordWidth-1:0]                entry_scalars;
   logic [1:0][LayerCntWidth-1:0]             entry_layers;
-  logic [1:0]                                half_owned;
+  logic [TurnCountWidth-1:0]                 free_rows;
   logic                                      claim;
-  logic                                      claim_half;
+  logic [TurnCountWidth-1:0]                 claim_rows;
   logic                                      row_valid;
   cplx16_t [NUM_LAYER-1:0]                   row_sample;
   ufloat_t [NUM_LAYER-1:0]                   row_weight;
-  logic                                      row_half;
   logic                                      row_last;
 
   zm_dfe_fetch #(
@@ -267,13 +265,12 @@ module zm_dfe #(
       .s_rd_en       (s_rd_en),
       .s_rd_addr     (s_rd_addr),
       .s_rd_data     (s_rd_data),
-      .half_owned    (half_owned),
+      .free_rows     (free_rows),
       .claim         (claim),
-      .claim_half    (claim_half),
+      .claim_rows    (claim_rows),
       .issue         (issue),
       .issue_entry   (issue_entry),
       .issue_mf      (issue_mf),
-      .issue_half    (issue_half),
       .issue_last    (issue_last),
       .entry_words   (entry_words),
       .entry_scalars (entry_scalars),
@@ -288,7 +285,6 @@ module zm_dfe #(
       .issue        (issue),
       .issue_entry  (issue_entry),
       .issue_mf     (issue_mf),
-      .issue_half   (issue_half),
       .issue_last   (issue_last),
       .entry_words  (entry_words),
       .entry_scalars(entry_scalars),
@@ -296,7 +292,6 @@ module zm_dfe #(
       .out_valid    (row_valid),
       .out_sample   (row_sample),
       .out_weight   (row_weight),
-      .out_half     (row_half),
       .out_last     (row_last)
   );
 
@@ -311,11 +306,10 @@ module zm_dfe #(
       .row_valid (row_valid),
       .row_sample(row_sample),
       .row_weight(row_weight),
-      .row_half  (row_half),
       .row_last  (row_last),
       .claim     (claim),
-      .claim_half(claim_half),
-      .half_owned(half_owned),
+      .claim_rows(claim_rows),
+      .free_rows (free_rows),
       .cmd_valid (block_valid),
       .cmd       (block_cmd),
       .cmd_pop   (block_pop),

@@ -17,7 +17,6 @@ module zm_dfe_array
     input logic                                      issue,
     input logic                                      issue_entry,
     input mf_word_t                                  issue_mf,
-    input logic                                      issue_half,
     input logic                                      issue_last,
     input logic [1:0][PairWords-1:0][XWordWidth-1:0] entry_words,
     input logic [1:0][SWordWidth-1:0]                entry_scalars,
@@ -26,7 +25,6 @@ module zm_dfe_array
     output logic                          out_valid,
     output cplx16_t [NUM_LAYER-1:0]       out_sample,
     output ufloat_t [NUM_LAYER-1:0]       out_weight,
-    output logic                          out_half,
     output logic                          out_last
 );
 
@@ -50,7 +48,6 @@ module zm_dfe_array
   endfunction
 
   typedef struct packed {
-    logic                                  half;
     logic                                  last;
     logic signed [7:0]                     mf_exp;
     exp_t                                  emax;
@@ -83,7 +80,6 @@ module zm_dfe_array
   always_ff @(posedge clk) begin
     if (issue) begin
       sel0_q            <= issue_entry;
-      side_q[0].half    <= issue_half;
       side_q[0].last    <= issue_last;
       side_q[0].mf_exp  <= issue_mf.exp;
       side_q[0].emax    <= '0;
@@ -340,7 +336,6 @@ module zm_dfe_array
         out_sample[p].im <= place(gain_im_q[p], gain_shift_q[p]);
         out_weight[p]    <= side_q[SumStage+2].scalars[p].weight;
       end
-      out_half <= side_q[SumStage+2].half;
       out_last <= side_q[SumStage+2].last;
     end
   end

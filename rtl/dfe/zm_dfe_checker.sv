@@ -16,9 +16,8 @@ module zm_dfe_checker (
     input logic block_push,
     input logic block_room,
     input logic claim,
-    input logic claim_owned,
-    input logic row_write,
-    input logic row_owned,
+    input logic claim_room,
+    input logic rows_bounded,
     input logic dft_return,
     input logic dft_weight
 );
@@ -40,12 +39,12 @@ module zm_dfe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) result_take |-> result_match)
   else $error("zm_dfe: inverter result does not belong to the oldest job");
 
-  // Turn buffer halves
-  assert property (@(posedge clk) disable iff (!rst_n) claim |-> !claim_owned)
-  else $error("zm_dfe: turn buffer half claimed while still owned");
+  // Turn buffer rows
+  assert property (@(posedge clk) disable iff (!rst_n) claim |-> claim_room)
+  else $error("zm_dfe: turn buffer rows claimed beyond the free rows");
 
-  assert property (@(posedge clk) disable iff (!rst_n) row_write |-> row_owned)
-  else $error("zm_dfe: RE row written into a half that no command owns");
+  assert property (@(posedge clk) disable iff (!rst_n) rows_bounded)
+  else $error("zm_dfe: more turn buffer rows free than the buffer holds");
 
   // Blocks back from zm_dft find their weight
   assert property (@(posedge clk) disable iff (!rst_n) dft_return |-> dft_weight)
@@ -68,9 +67,8 @@ bind zm_dfe zm_dfe_checker u_zm_dfe_checker (
     .block_push      (u_turn.fetch_q),
     .block_room      (u_turn.unused_out_ready),
     .claim           (u_fetch.claim),
-    .claim_owned     (u_turn.half_owned[u_fetch.claim_half]),
-    .row_write       (u_turn.row_valid),
-    .row_owned       (u_turn.half_owned[u_turn.row_half]),
+    .claim_room      (u_fetch.claim_rows <= u_turn.free_rows),
+    .rows_bounded    (32'(u_turn.free_rows) <= 2 * zm_dfe_pkg::TurnRows),
     .dft_return      (dft_out.valid && dft_out.ready),
     .dft_weight      (u_turn.weight_valid)
 );

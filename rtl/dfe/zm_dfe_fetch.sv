@@ -32,14 +32,13 @@ module zm_dfe_fetch
     output logic [ScalarAddrWidth-1:0] s_rd_addr,
     input  logic [     SWordWidth-1:0] s_rd_data,
 
-    input  logic [1:0] half_owned,
-    output logic       claim,
-    output logic       claim_half,
+    input  logic [TurnCountWidth-1:0] free_rows,
+    output logic                      claim,
+    output logic [TurnCountWidth-1:0] claim_rows,
 
     output logic                                          issue,
     output logic                                          issue_entry,
     output mf_word_t                                      issue_mf,
-    output logic                                          issue_half,
     output logic                                          issue_last,
     output logic [1:0][PairWords-1:0][XWordWidth-1:0]     entry_words,
     output logic [1:0][SWordWidth-1:0]                    entry_scalars,
@@ -207,6 +206,7 @@ module zm_dfe_fetch
   logic                         load_long_q;
   logic                         load_dfts_q;
   logic [LayerCntWidth-1:0]     load_layers_q;
+  logic [TurnCountWidth-1:0]    load_rows_q;
   logic                         load_issue;
   logic                         load_granule_end;
   logic [ScalarAddrWidth-1:0]   unit_base;
@@ -217,6 +217,8 @@ module zm_dfe_fetch
   logic                         capture_last_q;
   logic                         capture_long_q;
   logic [LayerCntWidth-1:0]     capture_layers_q;
+  logic [TurnCountWidth-1:0]    capture_rows_q;
+  logic [1:0][TurnCountWidth-1:0] entry_rows_q;
   logic                         issue_free;
   logic                         issue_sel_q;
 
@@ -252,6 +254,7 @@ module zm_dfe_fetch
       load_long_q       <= (load_cmd.granule == 4'd12);
       load_dfts_q       <= (load_cmd.waveform == WAVE_DFTS);
       load_layers_q     <= load_cmd.num_layers;
+      load_rows_q       <= TurnCountWidth'(3 * load_cmd.prb_count);
       load_unit_q       <= UnitWidth'(3 * load_cmd.prb_start);
       load_first_unit_q <= UnitWidth'(3 * load_cmd.prb_start);
       load_left_q       <= (load_cmd.granule == 4'd12) ? GranuleWidth'(load_cmd.prb_count) :
@@ -285,6 +288,7 @@ module zm_dfe_fetch
       capture_last_q   <= (load_left_q == GranuleWidth'(1));
       capture_long_q   <= load_long_q;
       capture_layers_q <= load_layers_q;
+      capture_rows_q   <= load_rows_q;
     end
   end
 
@@ -302,6 +306,7 @@ module zm_dfe_fetch
         entry_last_q[capture_sel_q]  <= capture_last_q;
         entry_long_q[capture_sel_q]  <= capture_long_q;
         entry_layers[capture_sel_q]  <= capture_layers_q;
+        entry_rows_q[capture_sel_q]  <= capture_rows_q;
       end
     end
   end
@@ -311,34 +316,26 @@ module zm_dfe_fetch
   // --------------------------------------------------------------------------
   logic [3:0] re_count_q;
   logic       first_re_q;
-  logic       next_half_q;
-  logic       current_half_q;
   logic       granule_end;
 
+  // A command's first RE waits until the turn buffer has room for all its rows
   assign issue = rst_n && (state_q[issue_sel_q] == ENTRY_READY) && mf_valid &&
-      (!first_re_q || !half_owned[next_half_q]);
+      (!first_re_q || entry_rows_q[issue_sel_q] <= free_rows);
   assign mf_pop      = issue;
   assign granule_end = (re_count_q == (entry_long_q[issue_sel_q] ? 4'd11 : 4'd3));
   assign issue_free  = issue && granule_end;
   assign issue_entry = issue_sel_q;
-  assign issue_half  = first_re_q ? next_half_q : current_half_q;
   assign issue_last  = issue_free && entry_last_q[issue_sel_q];
   assign claim       = issue && first_re_q;
-  assign claim_half  = next_half_q;
+  assign claim_rows  = entry_rows_q[issue_sel_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      re_count_q     <= '0;
-      first_re_q     <= 1'b1;
-      next_half_q    <= 1'b0;
-      current_half_q <= 1'b0;
-      issue_sel_q    <= 1'b0;
+      re_count_q  <= '0;
+      first_re_q  <= 1'b1;
+      issue_sel_q <= 1'b0;
     end else if (issue) begin
       re_count_q <= granule_end ? '0 : re_count_q + 4'd1;
-      if (first_re_q) begin
-        current_half_q <= next_half_q;
-        next_half_q    <= !next_half_q;
-      end
       first_re_q <= issue_last;
       if (granule_end) begin
         issue_sel_q <= !issue_sel_q;

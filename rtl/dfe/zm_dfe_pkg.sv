@@ -15,6 +15,7 @@ package zm_dfe_pkg;
   localparam int unsigned TurnBanks    = 4;
   localparam int unsigned TurnRows     = NumSubcarrier / TurnBanks;
   localparam int unsigned TurnAddrWidth = $clog2(2 * TurnRows);
+  localparam int unsigned TurnCountWidth = $clog2(2 * TurnRows + 1);
   localparam int unsigned ScalarAddrWidth = $clog2(2 * UnitCount);
   localparam int unsigned EqShift      = 5;
   localparam int unsigned ExpWidth     = 12;

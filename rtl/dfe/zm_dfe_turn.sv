@@ -14,12 +14,11 @@ module zm_dfe_turn
     input logic                    row_valid,
     input cplx16_t [NUM_LAYER-1:0] row_sample,
     input ufloat_t [NUM_LAYER-1:0] row_weight,
-    input logic                    row_half,
     input logic                    row_last,
 
-    input  logic       claim,
-    input  logic       claim_half,
-    output logic [1:0] half_owned,
+    input  logic                       claim,
+    input  logic [TurnCountWidth-1:0]  claim_rows,
+    output logic [TurnCountWidth-1:0]  free_rows,
 
     input  logic    cmd_valid,
     input  eq_cmd_t cmd,
@@ -37,6 +36,10 @@ module zm_dfe_turn
   localparam int unsigned OutDepth    = 4;
   localparam int unsigned WeightDepth = 8;
 
+  function automatic logic [TurnAddrWidth-1:0] next_row(logic [TurnAddrWidth-1:0] row);
+    next_row = (row == TurnAddrWidth'(2 * TurnRows - 1)) ? '0 : row + TurnAddrWidth'(1);
+  endfunction
+
   typedef struct packed {
     cplx16_t [DftLanes-1:0] sample;
     ufloat_t                weight;
@@ -49,29 +52,27 @@ module zm_dfe_turn
   // --------------------------------------------------------------------------
   // Row writes
   // --------------------------------------------------------------------------
-  logic [1:0]             write_bank_q;
-  logic [RowWidth-1:0]    write_row_q;
-  logic [1:0]             written_q;
-  logic [TurnAddrWidth-1:0] write_addr;
-  logic [TurnAddrWidth-1:0] read_addr;
-  logic                   read_en;
-  logic [SampleWidth-1:0] bank_data [TurnBanks];
-  logic [WeightWidth-1:0] weight_data;
-  logic                   release_half;
-  logic                   read_half_q;
-
-  assign write_addr = (row_half ? TurnAddrWidth'(TurnRows) : '0) + TurnAddrWidth'(write_row_q);
+  // The buffer is one ring of 2 x 819 rows. A command writes the rows after
+  // the previous command's and frees them after its last layer is read, so a
+  // symbol's short job does not hold a whole symbol's rows.
+  logic [1:0]               write_bank_q;
+  logic [TurnAddrWidth-1:0] write_addr_q;
+  logic [TurnAddrWidth-1:0] read_addr_q;
+  logic                     read_en;
+  logic [SampleWidth-1:0]   bank_data [TurnBanks];
+  logic [WeightWidth-1:0]   weight_data;
+  logic                     release_rows;
+  logic [TurnCountWidth-1:0] release_count;
+  logic [2:0]               written_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_bank_q <= '0;
-      write_row_q  <= '0;
+      write_addr_q <= '0;
     end else if (row_valid) begin
       write_bank_q <= row_last ? '0 : write_bank_q + 2'd1;
-      if (row_last) begin
-        write_row_q <= '0;
-      end else if (write_bank_q == 2'd3) begin
-        write_row_q <= write_row_q + RowWidth'(1);
+      if (row_last || write_bank_q == 2'd3) begin
+        write_addr_q <= next_row(write_addr_q);
       end
     end
   end
@@ -84,10 +85,10 @@ module zm_dfe_turn
         .clk    (clk),
         .rst_n  (rst_n),
         .wr_en  (row_valid && write_bank_q == 2'(bank)),
-        .wr_addr(write_addr),
+        .wr_addr(write_addr_q),
         .wr_data(row_sample),
         .rd_en  (read_en),
-        .rd_addr(read_addr),
+        .rd_addr(read_addr_q),
         .rd_data(bank_data[bank])
     );
   end
@@ -99,40 +100,18 @@ module zm_dfe_turn
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (row_valid && write_bank_q == 2'd0),
-      .wr_addr(write_addr),
+      .wr_addr(write_addr_q),
       .wr_data(row_weight),
       .rd_en  (read_en),
-      .rd_addr(read_addr),
+      .rd_addr(read_addr_q),
       .rd_data(weight_data)
   );
-
-  // --------------------------------------------------------------------------
-  // Half ownership
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      half_owned <= '0;
-      written_q  <= '0;
-    end else begin
-      for (int h = 0; h < 2; h++) begin
-        if (claim && claim_half == 1'(h)) begin
-          half_owned[h] <= 1'b1;
-        end else if (release_half && read_half_q == 1'(h)) begin
-          half_owned[h] <= 1'b0;
-        end
-        if (row_valid && row_last && row_half == 1'(h)) begin
-          written_q[h] <= 1'b1;
-        end else if (release_half && read_half_q == 1'(h)) begin
-          written_q[h] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Block reads
   // --------------------------------------------------------------------------
   logic                       running_q;
+  logic [TurnAddrWidth-1:0]   read_base_q;
   logic                       zero_q;
   logic                       route_q;
   eq_cmd_t                    cmd_q;
@@ -168,19 +147,20 @@ module zm_dfe_turn
   assign layers = (cmd.num_layers == '0) ? LayerCntWidth'(1) :
       ((32'(cmd.num_layers) > NUM_LAYER) ? LayerCntWidth'(NUM_LAYER) : cmd.num_layers);
 
-  assign start = rst_n && !running_q && cmd_valid && (cmd.erasure || written_q[read_half_q]);
+  assign start = rst_n && !running_q && cmd_valid && (cmd.erasure || written_count_q != '0);
   assign cmd_pop = start;
   assign step = running_q && (32'(out_count) + 32'(in_flight_q) < OutDepth);
   assign block_end   = step && (beat_q == beat_end_q);
   assign command_end = block_end && (layer_q == layer_end_q);
-  assign release_half = command_end && !zero_q;
-  assign read_en   = step && !zero_q;
-  assign read_addr = (read_half_q ? TurnAddrWidth'(TurnRows) : '0) + TurnAddrWidth'(beat_q);
+  assign release_rows  = command_end && !zero_q;
+  assign release_count = TurnCountWidth'(beat_end_q) + TurnCountWidth'(1);
+  assign read_en       = step && !zero_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running_q   <= 1'b0;
-      read_half_q <= 1'b0;
+      read_base_q <= '0;
+      read_addr_q <= '0;
       in_flight_q <= '0;
       fetch_q     <= 1'b0;
     end else begin
@@ -189,8 +169,15 @@ module zm_dfe_turn
       end else if (command_end) begin
         running_q <= 1'b0;
       end
-      if (release_half) begin
-        read_half_q <= !read_half_q;
+
+      // Every layer of a command reads the same rows again
+      if (release_rows) begin
+        read_base_q <= next_row(read_addr_q);
+        read_addr_q <= next_row(read_addr_q);
+      end else if (block_end) begin
+        read_addr_q <= read_base_q;
+      end else if (read_en) begin
+        read_addr_q <= next_row(read_addr_q);
       end
       in_flight_q <= in_flight_q + 2'(step) - 2'(fetch_q);
       fetch_q     <= step;
@@ -243,6 +230,19 @@ module zm_dfe_turn
         beat_in.sample[lane] = bank_data[lane][CplxWidth*fetch_layer_q+:CplxWidth];
       end
       beat_in.weight = weight_data[$bits(ufloat_t)*fetch_layer_q+:$bits(ufloat_t)];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row credits and written commands
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_rows <= TurnCountWidth'(2 * TurnRows);
+      written_count_q <= '0;
+    end else begin
+      free_rows <= free_rows - (claim ? claim_rows : '0) + (release_rows ? release_count : '0);
+      written_count_q <= written_count_q + 3'(row_valid && row_last) - 3'(start && !cmd.erasure);
     end
   end
 

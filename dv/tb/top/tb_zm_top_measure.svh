@@ -168,6 +168,104 @@ always @(posedge clk) begin
 end
 
 // ----------------------------------------------------------------------------
+// Stage counters
+// ----------------------------------------------------------------------------
+// Each first-pass hand-over is read by hierarchical reference, as busy
+// (valid and ready), starved (ready without valid) and blocked (valid
+// without ready) cycles while the measurement runs.
+typedef enum int unsigned {
+  STAGE_INPUT,
+  STAGE_SLOT_READ,
+  STAGE_MF_REQUEST,
+  STAGE_MF_WRITE,
+  STAGE_MF_DONE,
+  STAGE_EQ_COMMAND,
+  STAGE_MF_READ,
+  STAGE_DFE_ISSUE,
+  STAGE_DFT_IN,
+  STAGE_DFT_OUT,
+  STAGE_DEMAP_IN,
+  STAGE_LLR_LANE,
+  STAGE_LLR_PORT,
+  STAGE_COUNT
+} stage_e;
+
+const string stage_names [STAGE_COUNT] = '{
+  "s_axis_ul",
+  "slot store read",
+  "mf request",
+  "mf write",
+  "mf done",
+  "eq command",
+  "mf store read",
+  "dfe issue",
+  "dft #0 in",
+  "dft #0 out",
+  "demap lane 0 in",
+  "demap LLR",
+  "m_axis_llr"
+};
+
+longint unsigned stage_busy    [STAGE_COUNT];
+longint unsigned stage_starved [STAGE_COUNT];
+longint unsigned stage_blocked [STAGE_COUNT];
+longint unsigned row_waits;
+longint unsigned measured_cycles;
+
+initial begin
+  foreach (stage_busy[i]) begin
+    stage_busy[i]    = 0;
+    stage_starved[i] = 0;
+    stage_blocked[i] = 0;
+  end
+  row_waits       = 0;
+  measured_cycles = 0;
+end
+
+function automatic void count_stage(input stage_e stage, input logic valid, input logic ready);
+  if (valid && ready) stage_busy[stage]++;
+  else if (ready) stage_starved[stage]++;
+  else if (valid) stage_blocked[stage]++;
+endfunction
+
+// The dfe issue counts a command held back for corner-turn rows as blocked
+always @(posedge clk) begin
+  if (rst_n && measuring) begin
+    logic entry_ready;
+    logic rows_free;
+    entry_ready = dut.u_dfe.u_fetch.state_q[dut.u_dfe.u_fetch.issue_sel_q] == 2'd2;
+    rows_free = !dut.u_dfe.u_fetch.first_re_q
+        || dut.u_dfe.u_fetch.claim_rows <= dut.u_dfe.u_fetch.free_rows;
+    measured_cycles++;
+    count_stage(STAGE_INPUT, s_axis_ul_tvalid, s_axis_ul_tready);
+    count_stage(STAGE_SLOT_READ, dut.slot_read.req, dut.slot_read.gnt);
+    count_stage(STAGE_MF_REQUEST, dut.mf_req.valid, dut.mf_req.ready);
+    count_stage(STAGE_MF_WRITE, dut.mf_write.req, dut.mf_write.gnt);
+    count_stage(STAGE_MF_DONE, dut.mf_done.valid, dut.mf_done.ready);
+    count_stage(STAGE_EQ_COMMAND, dut.eq_cmd.valid, dut.eq_cmd.ready);
+    count_stage(STAGE_MF_READ, dut.mf_read.req, dut.mf_read.gnt);
+    count_stage(STAGE_DFE_ISSUE, entry_ready && dut.u_dfe.u_fetch.mf_valid, rows_free);
+    count_stage(STAGE_DFT_IN, dut.dft_in[0].valid, dut.dft_in[0].ready);
+    count_stage(STAGE_DFT_OUT, dut.dft_out[0].valid, dut.dft_out[0].ready);
+    count_stage(STAGE_DEMAP_IN, dut.demap_first.valid, dut.demap_first.ready);
+    count_stage(STAGE_LLR_LANE, dut.llr.valid, dut.llr.ready);
+    count_stage(STAGE_LLR_PORT, m_axis_llr_tvalid, m_axis_llr_tready);
+    if (entry_ready && dut.u_dfe.u_fetch.mf_valid && !rows_free) row_waits++;
+  end
+end
+
+function automatic void report_stages();
+  $display("measure: stage              busy    starved   blocked  (of %0d cycles)", measured_cycles);
+  for (int i = 0; i < STAGE_COUNT; i++) begin
+    string name = stage_names[i];
+    while (name.len() < 16) name = {name, " "};
+    $display("measure: %s %9d  %9d  %9d", name, stage_busy[i], stage_starved[i],
+             stage_blocked[i]);
+  end
+  $display("measure: dfe issue held for corner-turn rows %0d cycles", row_waits);
+endfunction
+
+// ----------------------------------------------------------------------------
 // Counter samples
 // ----------------------------------------------------------------------------
 // The counters are read as each slot start is seen, so each reading lags its
@@ -331,6 +429,7 @@ task automatic test_measure();
   if (!ok) return;
 
   report_measure();
+  report_stages();
   if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
   check_measure_registers();
   $display("measure: %0d LLR blocks with their framing checked, LLR values not compared, %0d completion records",
