@@ -27,7 +27,7 @@ The unit is built from five parts that work concurrently.
 4. The equalizer reads the mf rows of one command from the slot store, loads
    X and the scalars of each granule into operand registers and computes
    S~_p = kappa_p (X mf)_p for every layer of one RE per cycle.
-5. The corner turn writes RE rows into one of two halves of the turn buffer
+5. The corner turn writes RE rows into a ring of rows in the turn buffer
    and reads them back as blocks of one layer, four samples per beat.
    DFT-spread blocks pass through zm_dft #0 (IDFT) and every block leaves on
    the demapper lane 0 with its weights, in command order.
@@ -433,12 +433,14 @@ passed the scalar pipeline. A DFT-spread job writes only the word of unit
 5.3 Turn buffer
 ---------------
 
-The turn buffer has two halves of 819 rows in each of four sample banks. RE n
-of a command (n = 0 to N - 1) is written to bank n mod 4, row
-h 819 + floor(n / 4) of half h, with layer p in bits 32 p + 31 to 32 p. The
+The turn buffer holds 1,638 rows in each of four sample banks, used as one
+ring. A command of N REs takes the N / 4 rows that follow the previous
+command's rows, wrapping from row 1,637 to row 0. With b the first row of the
+command, RE n (n = 0 to N - 1) is written to bank n mod 4, row
+(b + floor(n / 4)) mod 1,638, with layer p in bits 32 p + 31 to 32 p. The
 weights of RE n with n mod 4 = 0 go to the same row of the weight bank, layer
-p in bits 24 p + 23 to 24 p. A block beat t of layer p reads row h 819 + t of
-all five banks.
+p in bits 24 p + 23 to 24 p. A block beat t of layer p reads row
+(b + t) mod 1,638 of all five banks.
 
 6. Flow control
 ===============
@@ -469,33 +471,35 @@ the second of two operand registers while the array uses the first. Granules
 of 4 REs keep one RE per cycle in both builds.
 
 The array starts an RE when its mf word and its granule's operands are
-present and the RE's turn buffer half is owned by its command. A command takes
-the next half when that half has been read out completely. The array is a
-fixed pipeline and never stalls once an RE has started.
+present. The first RE of a command also waits until the turn buffer has as
+many free rows as the command needs, and then claims them. The rows of a
+command are freed after its last layer has been read. Since the two jobs of a
+full symbol take 819 rows together, the next symbol is equalized while the
+blocks of this one are read. The array is a fixed pipeline and never stalls
+once an RE has started.
 
 6.3 Blocks
 ----------
 
-The block reader starts a command once its half has been written, or at once
-for an erasure command. It reads one beat per cycle while the output queue
+The block reader starts a command once all its rows have been written, or at
+once for an erasure command. It reads one beat per cycle while the output queue
 (four beats) has room. The first beat of a DFT-spread block enters
 ``dft_in`` only while the weight queue (8 blocks) has room, and its weight
 waits there for the transformed block. While any DFT-spread block is between
 ``dft_in`` and ``demap_out``, the direct path waits, so ``demap_out`` carries
-the blocks exactly in command order. A half is released after its last layer
-has been read.
+the blocks exactly in command order.
 
 The command throughput is therefore set by the block output, L N / 4 cycles
 for a command of L layers, while the equalizer takes N cycles. Backpressure on
-``demap_out`` or ``dft_in`` holds the block reader and, once both halves are
-full, the equalizer and the mf reads.
+``demap_out`` or ``dft_in`` holds the block reader and, once the ring has no
+room for the next command, the equalizer and the mf reads.
 
 6.4 Reset
 ---------
 
 Reset returns every control register to idle, empties all queues, drops the
-Gram bank, the pending rows and the job sums, and releases both turn buffer
-halves. The contents of the X, scalar and turn stores are kept but must be
+Gram bank, the pending rows and the job sums, and frees every row of the turn
+buffer. The contents of the X, scalar and turn stores are kept but must be
 written again before use. No port accepts or offers a transfer while
 ``rst_n`` is low. ``weight_job`` and ``eq_cmd`` accept in the first cycle after
 reset. ``gram_in`` and ``inv_resp`` take a beat of another client at once and
