@@ -602,6 +602,16 @@ Equalizer REs per cycle     32/8   1       1.000, 600 REs in 600 cycles
                                            (``-k dfe_rate_small``)
 ==========================  =====  ======  ======================================
 
+At the top level, the small-build full-load test (``top_full_load_small``,
+two slots of a 270-PRB and a 3-PRB DFT-spread job, seed 141) was run with the
+turn buffer as a ring of rows and a weight queue of 8 blocks. The LLRs of
+slot 1 left 183,484 cycles after those of slot 0, twice the input period of
+91,732 cycles. Over the 413,603 measured cycles the first RE of a command
+waited 234,347 cycles for free turn buffer rows, while ``dft_in`` was idle
+with zm_dft ready for 230,147 cycles and never refused a beat. The block
+reader thus offered blocks only about half of the time. The large-build
+figure was not measured with this version.
+
 8.3 Coverage limits
 -------------------
 
