@@ -484,8 +484,11 @@ once an RE has started.
 The block reader starts a command once all its rows have been written, or at
 once for an erasure command. It reads one beat per cycle while the output queue
 (four beats) has room. The first beat of a DFT-spread block enters
-``dft_in`` only while the weight queue (8 blocks) has room, and its weight
-waits there for the transformed block. While any DFT-spread block is between
+``dft_in`` only while the weight queue (32 blocks) has room, and its weight
+waits there for the transformed block. A block of 3,240 samples spends about
+7,400 cycles between its first input and its last output beat at zm_dft, so
+about nine such blocks and the short blocks behind them are in flight at full
+rate, and the queue is sized with room to spare. While any DFT-spread block is between
 ``dft_in`` and ``demap_out``, the direct path waits, so ``demap_out`` carries
 the blocks exactly in command order.
 
@@ -609,8 +612,8 @@ slot 1 left 183,484 cycles after those of slot 0, twice the input period of
 91,732 cycles. Over the 413,603 measured cycles the first RE of a command
 waited 234,347 cycles for free turn buffer rows, while ``dft_in`` was idle
 with zm_dft ready for 230,147 cycles and never refused a beat. The block
-reader thus offered blocks only about half of the time. The large-build
-figure was not measured with this version.
+reader thus offered blocks only about half of the time. The weight queue of
+32 blocks has not yet been measured at the top level.
 
 8.3 Coverage limits
 -------------------

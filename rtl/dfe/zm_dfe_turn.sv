@@ -34,7 +34,8 @@ module zm_dfe_turn
   localparam int unsigned RowWidth    = $clog2(TurnRows);
   localparam int unsigned LayerBits   = $clog2(NUM_LAYER);
   localparam int unsigned OutDepth    = 4;
-  localparam int unsigned WeightDepth = 8;
+  localparam int unsigned WeightDepth = 32;
+  localparam int unsigned WeightCountWidth = $clog2(WeightDepth + 1);
 
   function automatic logic [TurnAddrWidth-1:0] next_row(logic [TurnAddrWidth-1:0] row);
     next_row = (row == TurnAddrWidth'(2 * TurnRows - 1)) ? '0 : row + TurnAddrWidth'(1);
@@ -264,16 +265,16 @@ module zm_dfe_turn
   // --------------------------------------------------------------------------
   // Routing to zm_dft and the demapper, in block order
   // --------------------------------------------------------------------------
-  logic       weight_ready;
-  logic       weight_valid;
-  ufloat_t    weight_head;
-  logic       weight_pop;
-  logic [3:0] unused_weight_count;
-  logic [3:0] outstanding_q;
-  logic       dft_take;
-  logic       dft_first;
-  logic       direct_take;
-  logic       returned_last;
+  logic                        weight_ready;
+  logic                        weight_valid;
+  ufloat_t                     weight_head;
+  logic                        weight_pop;
+  logic [WeightCountWidth-1:0] unused_weight_count;
+  logic [WeightCountWidth-1:0] outstanding_q;
+  logic                        dft_take;
+  logic                        dft_first;
+  logic                        direct_take;
+  logic                        returned_last;
 
   assign dft_in.valid = rst_n && head_valid && head.route && (!head.first || weight_ready);
   assign dft_in.last  = head.last;
@@ -284,6 +285,9 @@ module zm_dfe_turn
   assign direct_take = head_valid && !head.route && (outstanding_q == '0) && demap_out.ready;
   assign head_pop    = dft_take || direct_take;
 
+  // Size the weight queue for every block inside zm_dft at full rate. A block
+  // of 3,240 samples stays there about 7,400 cycles, so about nine large
+  // blocks and the short blocks queued behind them are in flight at once.
   zm_fifo #(
       .WIDTH($bits(ufloat_t)),
       .DEPTH(WeightDepth)
@@ -328,7 +332,8 @@ module zm_dfe_turn
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + 4'(dft_first) - 4'(returned_last);
+      outstanding_q <= outstanding_q + WeightCountWidth'(dft_first) -
+          WeightCountWidth'(returned_last);
     end
   end
 
