@@ -612,8 +612,11 @@ slot 1 left 183,484 cycles after those of slot 0, twice the input period of
 91,732 cycles. Over the 413,603 measured cycles the first RE of a command
 waited 234,347 cycles for free turn buffer rows, while ``dft_in`` was idle
 with zm_dft ready for 230,147 cycles and never refused a beat. The block
-reader thus offered blocks only about half of the time. The weight queue of
-32 blocks has not yet been measured at the top level.
+reader thus offered blocks only about half of the time. With the weight
+queue of 32 blocks the same test gave 114,660 cycles between the last LLRs of
+the two slots, last-LLR latencies of 70,140 and 93,068 cycles, and no cycle
+in which the first RE of a command waited for turn buffer rows. The
+large-build figure was not measured with the 32-block queue.
 
 8.3 Coverage limits
 -------------------
