@@ -20,6 +20,10 @@ Tests with the same top, f and args share one Verilator model, built once.
 Tests that also share pre, plus and timeout share one simulation, since the
 seed is common, and each then runs its own post command on its output.
 
+Verilation, C++ compiles and simulations share -j job slots through a make
+jobserver, so a large model compiles on every slot the small tests leave
+free. Work with the longest time limit starts first.
+
 A test passes when its simulation exits 0, prints TEST PASSED and prints
 no TEST FAILED and no Verilator error, and its post command exits 0. A
 known-issue test is run and reported on its own line and does not count
@@ -27,22 +31,27 @@ towards the failures.
 """
 
 import argparse
-import concurrent.futures
 import fcntl
 import hashlib
+import heapq
+import itertools
 import os
 import pathlib
+import queue
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "test"
 
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "--x-assign", "unique",
@@ -91,20 +100,52 @@ def build_key(test):
     return test["top"] + "_" + hashlib.sha1(text.encode()).hexdigest()[:10]
 
 
-def build(key, test, jobs):
+class JobSlots:
+    """A make jobserver on a named pipe, shared with the compile steps."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.path = BUILD / f"jobslots.{os.getpid()}"
+        BUILD.mkdir(parents=True, exist_ok=True)
+        if self.path.exists():
+            self.path.unlink()
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * jobs)
+
+    def acquire(self):
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def make_environment(self):
+        return dict(os.environ, MAKEFLAGS=f"-j{self.jobs} --jobserver-auth=fifo:{self.path}")
+
+    def close(self):
+        os.close(self.fd)
+        self.path.unlink()
+
+
+def verilate(key, test):
     folder = BUILD / "obj" / key
     folder.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
+    command = ["verilator", *VERILATOR_FLAGS,
                "-f", str(ROOT / test["f"]), "--top-module", test["top"],
                *shlex.split(test.get("args", "")),
                "-Mdir", str(folder), "-o", "sim"]
-    log = folder / "build.log"
-    # Runs started side by side share build folders, so each build is locked
-    with open(folder / ".lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, log
+    with open(folder / "build.log", "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, folder / "build.log"
+
+
+def compile_model(key, test, slots):
+    folder = BUILD / "obj" / key
+    command = ["make", "-C", str(folder), "-f", f"V{test['top']}.mk", "sim"]
+    with open(folder / "build.log", "a") as handle:
+        result = subprocess.run(command, cwd=ROOT, env=slots.make_environment(),
+                                stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, folder / "build.log"
 
 
 def simulate(group, key, seed):
@@ -181,45 +222,91 @@ def main():
         key = build_key(test)
         stimulus = (test.get("pre", ""), test.get("plus", ""), test.get("timeout", "900"))
         groups.setdefault(key, {}).setdefault(stimulus, []).append(test)
-    order = sorted(groups, key=lambda k: -len(groups[k]))
-    per_build = max(1, options.jobs // len(groups))
 
-    # A free worker takes a ready simulation before it starts another build
+    def limit(group):
+        return int(group[0].get("timeout", "900"))
+
+    def weight(key):
+        return max(limit(group) for group in groups[key].values()), len(groups[key])
+
+    # Each task holds one job slot, and a compile takes more from the jobserver
     by_name = {test["name"]: test for test in tests}
     results = {}
-    builds = list(order)
-    simulations = []
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        pending = {}
-        while builds or simulations or pending:
-            while len(pending) < options.jobs and (simulations or builds):
-                if simulations:
-                    key, group = simulations.pop(0)
-                    pending[pool.submit(simulate, group, key, options.seed)] = key
-                else:
-                    key = builds.pop(0)
-                    first = next(iter(groups[key].values()))[0]
-                    pending[pool.submit(build, key, first, per_build)] = key
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                key = pending.pop(future)
-                outcome = future.result()
-                if isinstance(outcome, dict):
-                    results.update(outcome)
-                    for name, (ok, reason, log, seconds) in outcome.items():
-                        test = by_name[name]
-                        state = "PASS" if ok else ("KNOWN" if "known" in test else "FAIL")
-                        where = f" ({reason}: {log.relative_to(ROOT)})" if not ok else ""
-                        print(f"{state:5} {name} {seconds:.1f} s{where}", flush=True)
+    locks = {}
+    slots = JobSlots(options.jobs)
+    finished = queue.Queue()
+    ready = []
+    order = itertools.count()
+    running = 0
+
+    def schedule(priority, kind, key, group=None):
+        heapq.heappush(ready, ((-priority[0], -priority[1], kind), next(order), kind, key, group))
+
+    def work(token, kind, key, group):
+        try:
+            first = next(iter(groups[key].values()))[0]
+            if kind == "verilate":
+                # Runs started side by side share build folders, so each build is locked
+                folder = BUILD / "obj" / key
+                folder.mkdir(parents=True, exist_ok=True)
+                locks[key] = open(folder / ".lock", "w")
+                fcntl.flock(locks[key], fcntl.LOCK_EX)
+                outcome = verilate(key, first)
+            elif kind == "compile":
+                outcome = compile_model(key, first, slots)
+            else:
+                outcome = simulate(group, key, options.seed)
+        except Exception as error:
+            outcome = error
+        finally:
+            slots.release(token)
+        finished.put((kind, key, group, outcome))
+
+    def settle(kind, key, group, outcome):
+        if isinstance(outcome, Exception):
+            raise outcome
+        if kind == "simulate":
+            results.update(outcome)
+            for name, (ok, reason, log, seconds) in outcome.items():
+                test = by_name[name]
+                state = "PASS" if ok else ("KNOWN" if "known" in test else "FAIL")
+                where = f" ({reason}: {log.relative_to(ROOT)})" if not ok else ""
+                print(f"{state:5} {name} {seconds:.1f} s{where}", flush=True)
+            return
+        ok, log = outcome
+        if kind == "compile" or not ok:
+            locks.pop(key).close()
+        if not ok:
+            print(f"BUILD FAILED {key}: see {log.relative_to(ROOT)}", flush=True)
+            for failed_group in groups[key].values():
+                for test in failed_group:
+                    results[test["name"]] = (False, "build failed", log, 0.0)
+        elif kind == "verilate":
+            schedule(weight(key), "compile", key)
+        else:
+            for stimulus_group in groups[key].values():
+                schedule((limit(stimulus_group), 0), "simulate", key, stimulus_group)
+
+    for key in groups:
+        schedule(weight(key), "verilate", key)
+    try:
+        while ready or running:
+            if ready:
+                token = slots.acquire()
+                while not finished.empty():
+                    running -= 1
+                    settle(*finished.get())
+                if not ready:
+                    slots.release(token)
                     continue
-                ok, log = outcome
-                if not ok:
-                    print(f"BUILD FAILED {key}: see {log.relative_to(ROOT)}", flush=True)
-                    for group in groups[key].values():
-                        for test in group:
-                            results[test["name"]] = (False, "build failed", log, 0.0)
-                    continue
-                simulations.extend((key, group) for group in groups[key].values())
+                _, _, kind, key, group = heapq.heappop(ready)
+                running += 1
+                threading.Thread(target=work, args=(token, kind, key, group)).start()
+            else:
+                running -= 1
+                settle(*finished.get())
+    finally:
+        slots.close()
 
     passed = sum(1 for t in tests if "known" not in t and results[t["name"]][0])
     failed = sum(1 for t in tests if "known" not in t and not results[t["name"]][0])
