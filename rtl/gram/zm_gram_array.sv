@@ -262,11 +262,23 @@ module zm_gram_array #(
     end
   end
 
+  // The slot is selected once for all lanes, so that each lane picks its
+  // layer from one slot's rows and not from the whole slot store
+  cplx16_t [NUM_LAYER-1:0] comp_weighted[AntPerGroup];
+  cplx16_t [NUM_LAYER-1:0] comp_plain   [AntPerGroup];
+
+  always_comb begin
+    for (int i = 0; i < AntPerGroup; i++) begin
+      comp_weighted[i] = slot_weighted[comp_slot][i];
+      comp_plain[i]    = slot_plain[comp_slot][i];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < AntPerGroup; i++) begin
       for (int e = 0; e < EntryBeat; e++) begin
-        operand_a[i*EntryBeat+e] <= slot_weighted[comp_slot][i][row_of[e]];
-        operand_b[i*EntryBeat+e] <= slot_plain[comp_slot][i][col_of[e]];
+        operand_a[i*EntryBeat+e] <= comp_weighted[i][row_of[e]];
+        operand_b[i*EntryBeat+e] <= comp_plain[i][col_of[e]];
       end
     end
   end
