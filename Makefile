@@ -17,11 +17,10 @@ MAKEFLAGS += --no-print-directory
 
 all: ci
 
-# Elaboration is one Yosys process at a time, so it runs beside the tests
+# Every check runs beside the others on one jobserver of JOBS slots, and a
+# failing check lets the others finish before the run fails
 ci:
-	$(MAKE) lint
-	$(MAKE) -j2 elab test
-	$(MAKE) mutants
+	$(MAKE) -k -j$(JOBS) lint elab test mutants
 
 # ----------------------------------------------------------------------------
 # Lint

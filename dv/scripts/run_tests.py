@@ -20,9 +20,10 @@ Tests with the same top, f and args share one Verilator model, built once.
 Tests that also share pre, plus and timeout share one simulation, since the
 seed is common, and each then runs its own post command on its output.
 
-Verilation, C++ compiles and simulations share -j job slots through a make
-jobserver, so a large model compiles on every slot the small tests leave
-free. Work with the longest time limit starts first.
+Verilation, C++ compiles and simulations share job slots through a make
+jobserver, the calling make's when it runs with -j and otherwise one of -j
+slots, so a large model compiles on every slot the small tests leave free.
+Work with the longest time limit starts first.
 
 A test passes when its simulation exits 0, prints TEST PASSED and prints
 no TEST FAILED and no Verilator error, and its post command exits 0. A
@@ -101,17 +102,25 @@ def build_key(test):
 
 
 class JobSlots:
-    """A make jobserver on a named pipe, shared with the compile steps."""
+    """A make jobserver on a named pipe, the calling make's when there is one."""
 
     def __init__(self, jobs):
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         self.jobs = jobs
-        self.path = BUILD / f"jobslots.{os.getpid()}"
-        BUILD.mkdir(parents=True, exist_ok=True)
-        if self.path.exists():
-            self.path.unlink()
-        os.mkfifo(self.path)
+        self.owned = found is None
+        if self.owned:
+            self.path = BUILD / f"jobslots.{os.getpid()}"
+            BUILD.mkdir(parents=True, exist_ok=True)
+            if self.path.exists():
+                self.path.unlink()
+            os.mkfifo(self.path)
+        else:
+            self.path = pathlib.Path(found.group(1))
         self.fd = os.open(self.path, os.O_RDWR)
-        os.write(self.fd, b"+" * jobs)
+
+        # A make recipe holds one slot without a token, so that slot is lent
+        # to the pipe for as long as this run lasts
+        os.write(self.fd, b"+" * (jobs if self.owned else 1))
 
     def acquire(self):
         return os.read(self.fd, 1)
@@ -123,8 +132,11 @@ class JobSlots:
         return dict(os.environ, MAKEFLAGS=f"-j{self.jobs} --jobserver-auth=fifo:{self.path}")
 
     def close(self):
+        if not self.owned:
+            os.read(self.fd, 1)
         os.close(self.fd)
-        self.path.unlink()
+        if self.owned:
+            self.path.unlink()
 
 
 def verilate(key, test):
