@@ -53,11 +53,11 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-rtl:
-	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --recipe -j $(JOBS)
 
 # Long measurements, outside the per-landing run
 test-long:
-	$(PYTHON) dv/scripts/run_tests.py --long -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --recipe --long -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate one-line faults, applied to copies only)

@@ -104,7 +104,7 @@ def build_key(test):
 class JobSlots:
     """A make jobserver on a named pipe, the calling make's when there is one."""
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, recipe):
         found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         self.jobs = jobs
         self.owned = found is None
@@ -120,7 +120,8 @@ class JobSlots:
 
         # A make recipe holds one slot without a token, so that slot is lent
         # to the pipe for as long as this run lasts
-        os.write(self.fd, b"+" * (jobs if self.owned else 1))
+        self.lent = 0 if self.owned or not recipe else 1
+        os.write(self.fd, b"+" * (jobs if self.owned else self.lent))
 
     def acquire(self):
         return os.read(self.fd, 1)
@@ -132,7 +133,7 @@ class JobSlots:
         return dict(os.environ, MAKEFLAGS=f"-j{self.jobs} --jobserver-auth=fifo:{self.path}")
 
     def close(self):
-        if not self.owned:
+        if self.lent:
             os.read(self.fd, 1)
         os.close(self.fd)
         if self.owned:
@@ -217,6 +218,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--long", action="store_true", help="run the long measurements instead")
+    parser.add_argument("--recipe", action="store_true", help="lend the make recipe's own job slot")
     options = parser.parse_args()
 
     tests = parse_lists(options.pattern, options.long)
@@ -245,7 +247,7 @@ def main():
     by_name = {test["name"]: test for test in tests}
     results = {}
     locks = {}
-    slots = JobSlots(options.jobs)
+    slots = JobSlots(options.jobs, options.recipe)
     finished = queue.Queue()
     ready = []
     order = itertools.count()
