@@ -42,7 +42,7 @@ elab:
 
 elab-%:
 	mkdir -p $(BUILD_DIR)/elab
-	ZM_FILELIST=rtl/zm_$*.f ZM_BUILD=$* yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+	ZM_FILELIST=rtl/zm_$*.f yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -11,20 +11,20 @@ foreach model [glob rtl/common/macros/*.sv] {
   yosys read_liberty -lib $macro_dir/$name.lib
 }
 
-# Every instance becomes a module of its own
+# Flat elaboration, so that the checks follow nets through module ports.
+# Unpacked arrays are read as registers, which is what the RAM wrappers leave
+# to synthesis. Read as memories, arrays written in loops became memory cells
+# with thousands of ports, and the check pass did not finish on them.
 set filelist $::env(ZM_FILELIST)
-yosys read_slang --keep-hierarchy --top zm_top -f $filelist
+yosys read_slang --no-implicit-memories --top zm_top -f $filelist
 yosys hierarchy -check -top zm_top
-yosys proc
 
-# No latch anywhere
+# The frontend lowers every process, so none is left for proc
+yosys select -assert-none p:*
+
+# No latch cell. A latch the frontend builds as a feedback multiplexer is
+# found by the loop check below.
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
-# No combinational loop, undriven or multiply driven net. The small build is
-# flattened, so that loops through module ports are found as well. The check
-# pass does not finish on the large build within a landing run, so the large
-# build gets the latch check alone and shares the small build's RTL checks.
-if {$::env(ZM_BUILD) eq "small"} {
-  yosys flatten
-  yosys check -assert -noinit
-}
+# No combinational loop, undriven or multiply driven net
+yosys check -assert -noinit
