@@ -66,26 +66,28 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 ## Build and test
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and slang on both builds,
-waivers with their reasons in `rtl/lint/waivers.vlt`), then `make elab` beside `make test`, then
-`make mutants`. `make elab` elaborates both builds with Yosys and checks them as set out below.
-`make test` runs the model self-tests with pytest, then every testbench in `dv/tb/*/tests.list`
-with Verilator, random initial state and assertions on. Each testbench is built once for each set
-of Verilator arguments, and tests with the same stimulus share one simulation and run their own
-checks on it. `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a
-copy and runs its test there. `.ci/run` installs the Debian and Python packages these use and runs
-`make ci`. `make test-long` runs the full-size zm_ingest tests, which are too slow for every
-landing.
+waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab`, `make test` and `make mutants`
+side by side on one make jobserver with as many slots as the machine has cores (`JOBS`). A failing
+check lets the others finish, and then fails the run. `make test` runs the model self-tests with
+pytest, then every testbench in `dv/tb/*/tests.list` with Verilator, random initial state and
+assertions on. Each testbench is built once for each set of Verilator arguments, and tests with
+the same stimulus share one simulation and run their own checks on it. The test runner verilates,
+compiles and simulates in separate steps that take their slots from the jobserver, and it starts
+the work with the longest time limit first, so the large top-level testbench is verilated at once
+and its C++ compiles on every slot that the shorter tests leave free. `make mutants` applies each
+deliberate one-line fault of `dv/mutants/table.tsv` to a copy and runs its test there. `.ci/run`
+installs the Debian and Python packages these use and runs `make ci`. `make test-long` runs the
+full-size zm_ingest tests, which are too slow for every landing.
 
-Both builds are checked for latches. Combinational loops, undriven nets and nets with more than
-one driver are checked with Yosys `check` on the small build, flattened, so that loops through
-module ports are found as well. On the large build the check pass ran for over 35 minutes without
-finishing (see Known issues), so the large build gets the latch check alone.
-
-In a clean-clone `.ci/run` of this version on the 8-core, 24 GB build machine, `make lint` took
-2.5 minutes and `make elab-small` 15 minutes at a peak of 9.0 GB while `make test` ran beside it.
-The run was not timed to its end. The longest step of `make test` is the build of the large
-top-level testbench, which took 43 minutes on a loaded machine, and the large-build top-level
-tests take 6 to 15 minutes each, so the whole run is expected well above the ten-minute aim.
+`make elab` elaborates the small build and then the large build with Yosys `read_slang`, flat,
+and checks the whole netlist of each. It asserts that no process is left unlowered and that there
+is no latch cell, and Yosys `check -assert` finds no combinational loop, undriven net or net with
+more than one driver. Because the netlist is flat, loops through module ports are found as well,
+and a latch that the frontend builds as a feedback multiplexer is reported as a loop. Every
+instance is checked in place, so a module used several times is checked each time. Unpacked
+arrays are read as registers, which is what the RAM wrappers leave to synthesis. Read as
+memories, the arrays written in loops became memory cells with thousands of ports, and on these
+the check pass had not finished in over 35 minutes.
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
@@ -130,7 +132,8 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
-| `make elab` checks drivers and loops on the small build only | On the large build, with its hierarchy kept and every instance a module of its own, the Yosys check pass ran for over 35 minutes without finishing, so it is left out of the landing run. The small build is checked flattened, and the large build is checked for latches |
+| `make elab-large` not seen to pass | `make elab-small` passes in 6.7 minutes at a peak of 7.9 GB. On the large build the flat check pass was still collecting cell edges after 11 minutes, at 12 GB and rising, and the run was stopped when the machine ran short of memory. The time goes into the multiplexers of several thousand bits that a write with a signal index into a packed array gives, since the pass handles each cell in a time that grows with the square of its width. zm_mf_out alone, with the large parameters, takes 258 seconds in the check pass for 1,913 cells. The same construct is in zm_dfe_fetch |
+| `make ci` above the ten-minute aim | The longest chain is the large top-level testbench, then its longest case. Its verilation took 2.2 minutes, and its 217 MB of C++ in 88 compile units take about 42 processor-minutes at `-O1` (82 MB were compiled in 7.9 minutes on two slots), so about 6 minutes when eight slots are free. The large-build cases then take 6 to 15 minutes each |
 | Mutants M22, M25 and M28 survive | No descriptor test sets an invalid modulation above the layer count (M22), no zm_sched test offers a descriptor to one intake stage alone while the scheduler reports busy (M25), and no zm_dfe test leaves the last-row flag of its weight pipeline set while its valid is low (M28). Each needs a new test or a proof of equivalence. M14 is waived as equivalent (reason in the table) |
 | Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
