@@ -62,14 +62,32 @@ module zm_mf_out #(
     return (bank == BankWidth'(NUM_BANK - 1)) ? '0 : bank + 1'b1;
   endfunction
 
+  // Decode the bank once rather than index the array by a signal, which
+  // elaborates into multiplexers as wide as the whole array.
   always_ff @(posedge clk) begin
-    if (result_valid) begin
-      bank_group[write_bank] <= result_group;
-      bank_max[write_bank]   <= result_exp_max;
-      for (int r = 0; r < 4; r++) begin
-        for (int p = 0; p < NUM_LAYER; p++) begin
-          bank_value[write_bank][r][2*p]   <= result_re[r][p];
-          bank_value[write_bank][r][2*p+1] <= result_im[r][p];
+    for (int b = 0; b < NUM_BANK; b++) begin
+      if (result_valid && write_bank == BankWidth'(b)) begin
+        bank_group[b] <= result_group;
+        bank_max[b]   <= result_exp_max;
+        for (int r = 0; r < 4; r++) begin
+          for (int p = 0; p < NUM_LAYER; p++) begin
+            bank_value[b][r][2*p]   <= result_re[r][p];
+            bank_value[b][r][2*p+1] <= result_im[r][p];
+          end
+        end
+      end
+    end
+  end
+
+  // Element read as a one-hot AND-OR
+  value_t [Parts-1:0] read_value;
+
+  always_comb begin
+    read_value = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (read_bank == BankWidth'(b) && element == 2'(e)) begin
+          read_value = read_value | bank_value[b][e];
         end
       end
     end
@@ -117,8 +135,7 @@ module zm_mf_out #(
   always_comb begin
     magnitude_or = '0;
     for (int j = 0; j < Parts; j++) begin
-      magnitude_or = magnitude_or
-                   | 31'(bank_value[read_bank][element][j] ^ (bank_value[read_bank][element][j] >>> 31));
+      magnitude_or = magnitude_or | 31'(read_value[j] ^ (read_value[j] >>> 31));
     end
     bit_length = '0;
     for (int i = 0; i < 31; i++) begin
@@ -147,7 +164,7 @@ module zm_mf_out #(
   end
 
   always_ff @(posedge clk) begin
-    stage1_value <= bank_value[read_bank][element];
+    stage1_value <= read_value;
     stage1_shift <= 6'(signed'({1'b0, bit_length})) - 6'sd15;
     stage1_addr <= '{
         buffer: group.row.buffer,
