@@ -13,7 +13,7 @@ export FLOW_HOME
 
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all ci lint elab test test-model test-rtl test-long mutants clean
+.PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-long mutants clean
 
 all: ci
 
@@ -40,9 +40,17 @@ elab:
 	$(MAKE) elab-small
 	$(MAKE) elab-large
 
-elab-%:
+# The small build is checked flat, so loops through module ports are found.
+# The check pass does not finish on the large build flat, so the large build
+# keeps its hierarchy and every module is checked on its own.
+elab-small:
 	mkdir -p $(BUILD_DIR)/elab
-	ZM_FILELIST=rtl/zm_$*.f yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+	ZM_FILELIST=rtl/zm_small.f yosys -q -l $(BUILD_DIR)/elab/small.log -c syn/elab.tcl
+
+elab-large:
+	mkdir -p $(BUILD_DIR)/elab
+	ZM_FILELIST=rtl/zm_large.f ZM_ELAB_HIERARCHY=1 \
+	  yosys -q -l $(BUILD_DIR)/elab/large.log -c syn/elab.tcl
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -11,12 +11,19 @@ foreach model [glob rtl/common/macros/*.sv] {
   yosys read_liberty -lib $macro_dir/$name.lib
 }
 
-# Flat elaboration, so that the checks follow nets through module ports.
+# With ZM_ELAB_HIERARCHY=1 the hierarchy is kept and each instance becomes a
+# module of its own, checked alone. A loop through module ports is then missed,
+# so the flat read is used wherever the check pass finishes on it.
 # Unpacked arrays are read as registers, which is what the RAM wrappers leave
 # to synthesis. Read as memories, arrays written in loops became memory cells
 # with thousands of ports, and the check pass did not finish on them.
 set filelist $::env(ZM_FILELIST)
-yosys read_slang --no-implicit-memories --top zm_top -f $filelist
+set keep_hierarchy [expr {[info exists ::env(ZM_ELAB_HIERARCHY)] && $::env(ZM_ELAB_HIERARCHY) eq "1"}]
+if {$keep_hierarchy} {
+  yosys read_slang --no-implicit-memories --keep-hierarchy --top zm_top -f $filelist
+} else {
+  yosys read_slang --no-implicit-memories --top zm_top -f $filelist
+}
 yosys hierarchy -check -top zm_top
 
 # The frontend lowers every process, so none is left for proc
