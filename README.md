@@ -79,15 +79,22 @@ deliberate one-line fault of `dv/mutants/table.tsv` to a copy and runs its test 
 installs the Debian and Python packages these use and runs `make ci`. `make test-long` runs the
 full-size zm_ingest tests, which are too slow for every landing.
 
-`make elab` elaborates the small build and then the large build with Yosys `read_slang`, flat,
-and checks the whole netlist of each. It asserts that no process is left unlowered and that there
-is no latch cell, and Yosys `check -assert` finds no combinational loop, undriven net or net with
-more than one driver. Because the netlist is flat, loops through module ports are found as well,
-and a latch that the frontend builds as a feedback multiplexer is reported as a loop. Every
-instance is checked in place, so a module used several times is checked each time. Unpacked
-arrays are read as registers, which is what the RAM wrappers leave to synthesis. Read as
-memories, the arrays written in loops became memory cells with thousands of ports, and on these
-the check pass had not finished in over 35 minutes.
+`make elab` elaborates the small build and then the large build with Yosys `read_slang`, with
+unpacked arrays read as registers, which is what the RAM wrappers leave to synthesis. Read as
+memories, the arrays written in loops became memory cells with thousands of ports, and the check
+pass did not finish on them. Each build gets the same three checks. No process is left unlowered,
+there is no latch cell, and Yosys `check -assert` finds no combinational loop, no undriven net that
+is read and no net with more than one driver. A latch that the frontend builds as a feedback
+multiplexer is reported as a loop. The frontend drives a variable that is never assigned through
+a buffer from an undefined constant, and the check pass counts that buffer as a driver, so such a
+variable is not found by `make elab`.
+
+The small build is checked flat, so loops that pass through module ports are found as well, and
+every instance is checked in place. The large build keeps its hierarchy, because the check pass
+does not finish on it flat. The frontend then gives each instance a module of its own, so every
+module definition with every parameter set of the large build is checked at least once, but a loop
+that passes through a module port is found only in the small build. `make elab-small` took
+4 minutes 11 seconds at a peak of 7.4 GB, and `make elab-large` took 9 minutes 4 seconds at a peak of 2.8 GB. Both were measured with /usr/bin/time on a shared machine, the two targets running side by side.
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
@@ -132,7 +139,8 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
-| `make elab-large` not seen to pass | `make elab-small` passes in 6.7 minutes at a peak of 7.9 GB. On the large build the flat check pass was still collecting cell edges after 11 minutes, at 12 GB and rising, and the run was stopped when the machine ran short of memory. The time goes into the multiplexers of several thousand bits that a write with a signal index into a packed array gives, since the pass handles each cell in a time that grows with the square of its width. zm_mf_out alone, with the large parameters, takes 258 seconds in the check pass for 1,913 cells. The same construct is in zm_dfe_fetch |
+| Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant finds three in the large build. One is the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read, and two are in zm_dfe_array and not yet traced. The search is not part of `make elab` until these are resolved |
+| Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` above the ten-minute aim | The longest chain is the large top-level testbench, then its longest case. Its verilation took 2.2 minutes, and its 217 MB of C++ in 88 compile units take about 42 processor-minutes at `-O1` (82 MB were compiled in 7.9 minutes on two slots), so about 6 minutes when eight slots are free. The large-build cases then take 6 to 15 minutes each |
 | Mutants M22, M25 and M28 survive | No descriptor test sets an invalid modulation above the layer count (M22), no zm_sched test offers a descriptor to one intake stage alone while the scheduler reports busy (M25), and no zm_dfe test leaves the last-row flag of its weight pipeline set while its valid is low (M28). Each needs a new test or a proof of equivalence. M14 is waived as equivalent (reason in the table) |
 | Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
