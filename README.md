@@ -94,7 +94,8 @@ every instance is checked in place. The large build keeps its hierarchy, because
 does not finish on it flat. The frontend then gives each instance a module of its own, so every
 module definition with every parameter set of the large build is checked at least once, but a loop
 that passes through a module port is found only in the small build. `make elab-small` took
-4 minutes 11 seconds at a peak of 7.4 GB, and `make elab-large` took 9 minutes 4 seconds at a peak of 2.8 GB. Both were measured with /usr/bin/time on a shared machine, the two targets running side by side.
+4 minutes 11 seconds at a peak of 7.4 GB, and `make elab-large` took 9 minutes 4 seconds at a
+peak of 2.8 GB, both measured on a shared machine with the two targets running side by side.
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
