@@ -13,15 +13,14 @@ export FLOW_HOME
 
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all ci lint elab test test-model test-rtl test-long mutants clean
+.PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-long mutants clean
 
 all: ci
 
-# Elaboration is one Yosys process at a time, so it runs beside the tests
+# Every check runs beside the others on one jobserver of JOBS slots, and a
+# failing check lets the others finish before the run fails
 ci:
-	$(MAKE) lint
-	$(MAKE) -j2 elab test
-	$(MAKE) mutants
+	$(MAKE) -k -j$(JOBS) lint elab test mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -41,9 +40,17 @@ elab:
 	$(MAKE) elab-small
 	$(MAKE) elab-large
 
-elab-%:
+# The small build is checked flat, so loops through module ports are found.
+# The check pass does not finish on the large build flat, so the large build
+# keeps its hierarchy and every module is checked on its own.
+elab-small:
 	mkdir -p $(BUILD_DIR)/elab
-	ZM_FILELIST=rtl/zm_$*.f ZM_BUILD=$* yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+	ZM_FILELIST=rtl/zm_small.f yosys -q -l $(BUILD_DIR)/elab/small.log -c syn/elab.tcl
+
+elab-large:
+	mkdir -p $(BUILD_DIR)/elab
+	ZM_FILELIST=rtl/zm_large.f ZM_ELAB_HIERARCHY=1 \
+	  yosys -q -l $(BUILD_DIR)/elab/large.log -c syn/elab.tcl
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -54,11 +61,11 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-rtl:
-	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --recipe -j $(JOBS)
 
 # Long measurements, outside the per-landing run
 test-long:
-	$(PYTHON) dv/scripts/run_tests.py --long -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --recipe --long -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate one-line faults, applied to copies only)

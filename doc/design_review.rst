@@ -91,9 +91,10 @@ The findings are listed below. Cycle figures are for the large build at full loa
           exponent on X leaves the other 14 layers with             [0.25, 1). Every entry fits because ``|X_pq|^2  at 20 dB). ``top_identical_users_small`` is
           a few LSBs and about 10 dB instead of 37 dB,              <= X_pp X_qq``                                  listed and fails until zm_ingest, the
           while their reported SINR stays high                                                                      scheduler and the equalizer are placed
-   R16    A gap in the antenna stream fills the queue     High      Every well-framed slot start, accepted or       Top-level test with a gap of two slots at 32
-          with stale jobs. No newer slot can be opened,             dropped, advances the newest slot number that   jobs per slot. Not built yet
-          so every later slot is dropped                            retires older jobs without a buffer
+   R16    A gap in the antenna stream fills the queue     High      Open again since R29: only an accepted slot     ``sched_stream_gap`` shows the stated
+          with stale jobs. No newer slot can be opened,             start advances the newest number, so the        outcome
+          so every later slot is dropped                            stale jobs stay queued. Section 4.2 states
+                                                                    this, and the host aborts them
    R17    One missing downlink slot shifts or stops the   High      A downlink slot start numbered s completes      zm_prec alone in ``prec_missing_large``. Top-
           downlink for good                                         older downlink jobs as slot missing and         level test not built yet
                                                                     releases their buffers, then uses the weights

@@ -66,26 +66,36 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 ## Build and test
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and slang on both builds,
-waivers with their reasons in `rtl/lint/waivers.vlt`), then `make elab` beside `make test`, then
-`make mutants`. `make elab` elaborates both builds with Yosys and checks them as set out below.
-`make test` runs the model self-tests with pytest, then every testbench in `dv/tb/*/tests.list`
-with Verilator, random initial state and assertions on. Each testbench is built once for each set
-of Verilator arguments, and tests with the same stimulus share one simulation and run their own
-checks on it. `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a
-copy and runs its test there. `.ci/run` installs the Debian and Python packages these use and runs
-`make ci`. `make test-long` runs the full-size zm_ingest tests, which are too slow for every
-landing.
+waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab`, `make test` and `make mutants`
+side by side on one make jobserver with as many slots as the machine has cores (`JOBS`). A failing
+check lets the others finish, and then fails the run. `make test` runs the model self-tests with
+pytest, then every testbench in `dv/tb/*/tests.list` with Verilator, random initial state and
+assertions on. Each testbench is built once for each set of Verilator arguments, and tests with
+the same stimulus share one simulation and run their own checks on it. The test runner verilates,
+compiles and simulates in separate steps that take their slots from the jobserver, and it starts
+the work with the longest time limit first, so the large top-level testbench is verilated at once
+and its C++ compiles on every slot that the shorter tests leave free. `make mutants` applies each
+deliberate one-line fault of `dv/mutants/table.tsv` to a copy and runs its test there. `.ci/run`
+installs the Debian and Python packages these use and runs `make ci`. `make test-long` runs the
+full-size zm_ingest tests, which are too slow for every landing.
 
-Both builds are checked for latches. Combinational loops, undriven nets and nets with more than
-one driver are checked with Yosys `check` on the small build, flattened, so that loops through
-module ports are found as well. On the large build the check pass ran for over 35 minutes without
-finishing (see Known issues), so the large build gets the latch check alone.
+`make elab` elaborates the small build and then the large build with Yosys `read_slang`, with
+unpacked arrays read as registers, which is what the RAM wrappers leave to synthesis. Read as
+memories, the arrays written in loops became memory cells with thousands of ports, and the check
+pass did not finish on them. Each build gets the same three checks. No process is left unlowered,
+there is no latch cell, and Yosys `check -assert` finds no combinational loop, no undriven net that
+is read and no net with more than one driver. A latch that the frontend builds as a feedback
+multiplexer is reported as a loop. The frontend drives a variable that is never assigned through
+a buffer from an undefined constant, and the check pass counts that buffer as a driver, so such a
+variable is not found by `make elab`.
 
-In a clean-clone `.ci/run` of this version on the 8-core, 24 GB build machine, `make lint` took
-2.5 minutes and `make elab-small` 15 minutes at a peak of 9.0 GB while `make test` ran beside it.
-The run was not timed to its end. The longest step of `make test` is the build of the large
-top-level testbench, which took 43 minutes on a loaded machine, and the large-build top-level
-tests take 6 to 15 minutes each, so the whole run is expected well above the ten-minute aim.
+The small build is checked flat, so loops that pass through module ports are found as well, and
+every instance is checked in place. The large build keeps its hierarchy, because the check pass
+does not finish on it flat. The frontend then gives each instance a module of its own, so every
+module definition with every parameter set of the large build is checked at least once, but a loop
+that passes through a module port is found only in the small build. `make elab-small` took
+4 minutes 11 seconds at a peak of 7.4 GB, and `make elab-large` took 9 minutes 4 seconds at a
+peak of 2.8 GB, both measured on a shared machine with the two targets running side by side.
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
@@ -108,31 +118,33 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | zm_prec REs per cycle | large / small | 0.2500 / 0.5000 | `prec_rate_large`, `prec_slot14_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
-| Loaded single-pass slot, LLR output period (target 245,760 cycles, two passes) | large | 294,182 cycles, miss | `make measure-throughput` (3 slots) |
-| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 242,977 to 404,902 cycles over 3 slots, rising | `make measure-throughput` |
+| Loaded single-pass slot, LLR output period (target 245,760 cycles, two passes) | large | 294,182 cycles, miss, measured before the weight-queue change | `make measure-throughput` (3 slots) |
+| Loaded single-pass slot, LLR output period (input period 91,732 cycles) | small | 114,660 cycles | `top_full_load_small` (2 slots, `make test-long`) |
+| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 242,977 to 404,902 cycles over 3 slots, rising, measured before the weight-queue change | `make measure-throughput` |
+| Last LLR after the slot's last input beat | small | 70,140 and 93,068 cycles | `top_full_load_small` |
 | First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB | `make measure-sinr` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff. zm_dfe has no feedback context, and DFT instances #1 and #2 are idle. The Gram spill is not written |
+| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The buffer hand-over that two passes need at full load is open (R23) |
 | Neumann inversion mode not built | zm_inv runs the exact mode only, and `fallback_count` is always zero |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
-| Throughput target missed (single pass) | `make measure-throughput` on the large build: the LLRs of back-to-back loaded single-pass slots leave every 294,182 cycles against the 245,760-cycle target, and the input is stalled from the third slot on (`top_full_load_large`, known). The small build leaves one slot every 183,484 cycles for an input period of 91,732 (`top_full_load_small`, known). The stage that runs below the first-pass rate is not yet found. The two-pass target configuration and the concurrent downlink slot cannot run yet |
+| Throughput target missed (single pass) | The weight queue between the corner turn and DFT #0 was 8 blocks deep, so the eight 36-sample blocks of a 3-PRB job that waited inside zm_dft behind 3,240-sample blocks held every entry, and the next symbol could not enter until the last one drained. With 32 entries the small build leaves one loaded slot every 114,660 cycles against an input period of 91,732 (`top_full_load_small`, 2 slots, was 183,484). The large build was last measured before this change at 294,182 cycles against the 245,760-cycle target, with the input stalled from the third slot (`make measure-throughput`, `top_full_load_large`, known). The next limit is thought to be zm_mf catching up after the first slot's late weights, which a two-slot run cannot show. The two-pass target configuration and the concurrent downlink slot cannot run yet |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
-| Top-level cases not written by the model | `top_tables_late_small`, `top_completion_error_small` and `top_flush_small` fail (known) because the case generator does not write these cases yet |
-| Scheduler review findings open | R23 (buffer hand-over for two passes) and R28 (two-pass descriptors complete as one pass) of `doc/design_review.rst` |
-| Order of pending records | `top_record_order_small` (known) keeps a two-entry completion ring full while the job of slot 51 ends and a descriptor for the older slot 49 is rejected. When the ring is freed, the job's record is written first, although section 9.5 of the Interface Specification writes a pending rejection ahead of pending job records |
-| `top_mixed_large` not run (known) | Its large-build testbench did not finish compiling on the loaded machine. The same case passes on the small build as `top_mixed_small` |
-| Completion records are not written in end order | Records pending at the same time leave rejections first and then by job index, as the Interface Specification section 9.5 now states |
-| No synthesis figures | `make synth` exists but has produced no netlist: the zm_inv run stopped in the Yosys check pass after 49 minutes and zm_mf was refused for plain arrays over 4,096 bits. The arrays of zm_mf_array, zm_mf_out and the zm_inv product engine are now written as registers, but synthesis has not been run again. No timing figure is claimed, and `make pnr` does not exist |
+| A stream gap that skips every queued slot stops the uplink until the host aborts | Only an accepted slot start advances the newest slot number (Interface Specification section 4.2, review row R29), so a corrupted slot number loses one slot only. This reopens review row R16: when the stream skips all queued slots while the queue is full, no later descriptor can be taken and every later slot start is dropped until the host aborts the stale jobs, as section 4.2 states and `sched_stream_gap` shows. Letting a dropped start advance the newest number within a short window would serve both cases and is not built |
+| Order of pending records | Pending rejection records are handed to the record writer ahead of pending job records, but a job record that the writer has already taken waits there while the completion ring is full. `top_record_order_small` (known) fills a two-entry ring, lets the job of slot 51 end and then has a descriptor for slot 49 rejected: the job's record is written first, while section 9.5 of the Interface Specification writes a pending rejection first |
+| No synthesis figures | `make synth` has produced no netlist. zm_inv (large) ran three times: sharing on, stopped after 11 minutes in the share pass; sharing off, refused for three plain arrays over 4,096 bits, which are now packed; then stopped after 19 minutes in fine optimization, before mapping. zm_mf (small) was stopped after 53 minutes in cell mapping. Peak memory stayed below 5 GB. No timing figure is claimed, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
+| Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant finds three in the large build. One is the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read, and two are in zm_dfe_array and not yet traced. The search is not part of `make elab` until these are resolved |
+| Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
+| `make ci` above the ten-minute aim | CI_TIME_PLACEHOLDER |
+| `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
-| `make elab` checks drivers and loops on the small build only | On the large build, with its hierarchy kept and every instance a module of its own, the Yosys check pass ran for over 35 minutes without finishing, so it is left out of the landing run. The small build is checked flattened, and the large build is checked for latches |
-| Mutant M25 survives | No zm_sched test offers a descriptor to one intake stage alone while the scheduler reports busy. It needs a new test, since M14 and M28 are waived as equivalent (reasons in the table) and take both waivers the table allows |
+| Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only |
 | Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
