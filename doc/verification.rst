@@ -884,10 +884,9 @@ above 491,520 cycles (``check_throughput.py`` reads the periods and latencies fr
 output period is checked because the two slot buffers absorb a processing rate below the input
 rate for about two slots, so a short run shows it there first and as input stall only later.
 
-The run of the large build used 3 back-to-back slots (seed 140) and took 34 minutes of wall time,
+The run of the large build used 3 back-to-back slots (seed 140) and took 36 minutes of wall time,
 so the 8 slots of the target were not run. The target's second pass and its concurrent downlink
-slot are not built, so these are single-pass figures of the uplink alone. They are given
-below.
+slot are not built, so these are single-pass figures of the uplink alone. They are given below.
 
 .. table:: Full-load figures, large build, 3 slots
 
@@ -895,25 +894,22 @@ below.
    Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
                     period   stall   period
    ====  =========  =======  ======  =======  =========  =========  ========  ============
-   0     169        183,460  4       \-       183,628    426,605    242,977   448 of 448
-   1     183,629    183,460  4       294,182  367,088    720,787    353,699   448 of 448
-   2     367,089    \-       59,523  294,182  610,067    1,014,969  404,902   448 of 448
+   0     169        183,460  4       \-       183,628    365,293    181,665   448 of 448
+   1     183,629    183,460  4       229,320  367,088    594,613    227,525   448 of 448
+   2     367,089    \-       4       229,320  550,548    823,933    273,385   448 of 448
    ====  =========  =======  ======  =======  =========  =========  ========  ============
 
-The input took slots 0 and 1 at one beat per cycle, with 4 stall cycles each. The LLRs of slot 1,
-however, left 294,182 cycles after those of slot 0, above the 245,760-cycle target, although a
-first-pass unit at four samples per cycle needs 183,456 cycles for a slot. Slot 2 was held at the
-input while its symbol regions were still taken by slot 0. Over more slots this input stall would grow
-until the input period equals the output period, so the single pass alone misses the throughput
-target. ``CNT_SLOT_CYCLES`` read 183,456 at each slot start, the beat count of one slot.
-The last-LLR latency grew from 242,977 to 404,902 cycles over the three slots and stayed below
-the 491,520-cycle limit. Every LLR block and completion record arrived, and ``CNT_IN_STALL``
-read 59,531, equal to the port count. The test itself passed in this run, which did not yet
-include the output-period check. That check, run on its log, fails on the output periods of
-294,182 cycles, so the test is listed as a known issue.
+Every period and latency is within its limit, so the test passes. The input took every slot at
+one beat per cycle with 4 stall cycles, and ``CNT_IN_STALL`` read 12, equal to the port count.
+The LLRs of consecutive slots left 229,320 cycles apart, which is 5 cycles per RE, while the input
+brings a slot every 183,460 cycles. The last-LLR latency therefore grows by 45,860 cycles per slot,
+and over 8 slots sent at this rate it would pass the 491,520-cycle limit. At the 245,760-cycle
+slot period the first pass keeps up. The stage counters of the run show zm_mf's requests waiting
+for most of the run and the slot-store port busy with antenna-beat reads and mf write-backs, so
+the fifth cycle per RE is thought to be the write-back.
 
-The same test on the small build (``top_full_load_small``, 2 slots, seed 141, not part of
-``make measure-throughput``) gave the figures below.
+The same test on the small build (``top_full_load_small``, 2 slots, seed 141, run by
+``make test-long``) gave the figures below.
 
 .. table:: Full-load figures, small build, 2 slots
 
@@ -921,12 +917,13 @@ The same test on the small build (``top_full_load_small``, 2 slots, seed 141, no
    Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
                     period   stall   period
    ====  =========  =======  ======  =======  =========  =========  ========  ============
-   0     169        91,732   4       \-       91,900     225,947    134,047   224 of 224
-   1     91,901     \-       4       183,484  183,632    409,431    225,799   224 of 224
+   0     169        91,732   4       \-       91,900     162,040    70,140    224 of 224
+   1     91,901     \-       4       114,660  183,632    276,700    93,068    224 of 224
    ====  =========  =======  ======  =======  =========  =========  ========  ============
 
-``CNT_IN_STALL`` read 8, equal to the port count. The small build also emits a slot's LLRs at
-half its input rate.
+Both builds were measured after the weight queue between the corner turn and DFT #0 was deepened
+from 8 to 32 blocks (zm_dfe specification). With 8 blocks the large build left a slot every
+294,182 cycles and the small build every 183,484.
 
 7.2 SINR accuracy
 -----------------

@@ -118,9 +118,9 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | zm_prec REs per cycle | large / small | 0.2500 / 0.5000 | `prec_rate_large`, `prec_slot14_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
-| Loaded single-pass slot, LLR output period (target 245,760 cycles, two passes) | large | 294,182 cycles, miss, measured before the weight-queue change | `make measure-throughput` (3 slots) |
-| Loaded single-pass slot, LLR output period (input period 91,732 cycles) | small | 114,660 cycles | `top_full_load_small` (2 slots, `make test-long`) |
-| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 242,977 to 404,902 cycles over 3 slots, rising, measured before the weight-queue change | `make measure-throughput` |
+| Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots | `make measure-throughput` |
+| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 181,665, 227,525, 273,385 cycles over 3 slots | `make measure-throughput` |
+| Loaded single-pass slots at the full input rate, LLR output period | small | 114,660 cycles over 2 slots | `top_full_load_small` (`make test-long`) |
 | Last LLR after the slot's last input beat | small | 70,140 and 93,068 cycles | `top_full_load_small` |
 | First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB | `make measure-sinr` |
 
@@ -131,7 +131,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The buffer hand-over that two passes need at full load is open (R23) |
 | Neumann inversion mode not built | zm_inv runs the exact mode only, and `fallback_count` is always zero |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
-| Throughput target missed (single pass) | The weight queue between the corner turn and DFT #0 was 8 blocks deep, so the eight 36-sample blocks of a 3-PRB job that waited inside zm_dft behind 3,240-sample blocks held every entry, and the next symbol could not enter until the last one drained. With 32 entries the small build leaves one loaded slot every 114,660 cycles against an input period of 91,732 (`top_full_load_small`, 2 slots, was 183,484). The large build was last measured before this change at 294,182 cycles against the 245,760-cycle target, with the input stalled from the third slot (`make measure-throughput`, `top_full_load_large`, known). The next limit is thought to be zm_mf catching up after the first slot's late weights, which a two-slot run cannot show. The two-pass target configuration and the concurrent downlink slot cannot run yet |
+| Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
 | A stream gap that skips every queued slot stops the uplink until the host aborts | Only an accepted slot start advances the newest slot number (Interface Specification section 4.2, review row R29), so a corrupted slot number loses one slot only. This reopens review row R16: when the stream skips all queued slots while the queue is full, no later descriptor can be taken and every later slot start is dropped until the host aborts the stale jobs, as section 4.2 states and `sched_stream_gap` shows. Letting a dropped start advance the newest number within a short window would serve both cases and is not built |
