@@ -140,7 +140,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant finds three in the large build. One is the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read, and two are in zm_dfe_array and not yet traced. The search is not part of `make elab` until these are resolved |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` above the ten-minute aim | CI_TIME_PLACEHOLDER |
+| `make ci` above the ten-minute aim | A clean-clone `.ci/run` of this version, with an empty HOME on the 8-core, 24 GB machine, took 49 minutes 21 seconds (314 processor-minutes) with one other simulation running beside it for its first 38 minutes. `make elab` ended 14 minutes into the run (the large build 560 s of Yosys at a 2.7 GB peak) and `make mutants` 26 minutes into it. `make test` ran to the end, and its last 8 minutes were the large-build `top_reset_stream`, which the runner started late because it had the default time limit. It now has a limit of 3,600 s, so that it starts with the other large-build cases. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 6 to 15 minutes each. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
