@@ -28,11 +28,7 @@ module zm_inv
   localparam int unsigned RowDepth = CREDITS * NUM_LAYER;
   localparam int unsigned GuardBits = GuardShift;
   localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
-  localparam int unsigned MaxLevels = $clog2(NUM_LAYER);
-  localparam int unsigned Leaves = 1 << MaxLevels;
 
-  typedef logic signed [7:0] exp_t;
-  typedef logic signed [5:0] norm_t;
   typedef logic signed [NUM_LAYER-1:0][7:0] layer_exp_t;
   typedef logic signed [NUM_LAYER-1:0][5:0] layer_norm_t;
 
@@ -62,15 +58,6 @@ module zm_inv
     ufloat_t                 diag;
     cplx16_t [NUM_LAYER-1:0] x_row;
   } out_row_t;
-
-  // Maxima over the layers are balanced trees of these
-  function automatic exp_t larger_exp(exp_t a, exp_t b);
-    return (b > a) ? b : a;
-  endfunction
-
-  function automatic norm_t larger_norm(norm_t a, norm_t b);
-    return (b > a) ? b : a;
-  endfunction
 
   // ==========================================================================
   // Request arbitration and admission
@@ -387,27 +374,20 @@ module zm_inv
   end
 
   // Terms of layers with a small Y row are aligned to the largest active one
-  exp_t [MaxLevels:0][Leaves-1:0] y_exp_tree;
+  layer_exp_t y_exp_active;
 
-  for (genvar k = 0; k < Leaves; k++) begin : g_y_exp_leaf
-    if (k < NUM_LAYER) begin : g_layer
-      assign y_exp_tree[0][k] = (LayerCntWidth'(k) < y_layers_q) ? y_exp_q[k] : -8'sd128;
-    end else begin : g_padding
-      assign y_exp_tree[0][k] = -8'sd128;
-    end
+  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_y_exp_active
+    assign y_exp_active[k] = (LayerCntWidth'(k) < y_layers_q) ? y_exp_q[k] : -8'sd128;
   end
 
-  for (genvar l = 1; l <= MaxLevels; l++) begin : g_y_exp_level
-    for (genvar k = 0; k < Leaves; k++) begin : g_y_exp_node
-      if (k < (Leaves >> l)) begin : g_max
-        assign y_exp_tree[l][k] = larger_exp(y_exp_tree[l-1][2*k], y_exp_tree[l-1][2*k+1]);
-      end else begin : g_unused
-        assign y_exp_tree[l][k] = '0;
-      end
-    end
-  end
-
-  assign y_exp_max = y_exp_tree[MaxLevels][0];
+  zm_max_tree #(
+      .COUNT (NUM_LAYER),
+      .WIDTH (8),
+      .SIGNED(1'b1)
+  ) u_y_exp_max (
+      .values (y_exp_active),
+      .maximum(y_exp_max)
+  );
 
   always_comb begin
     for (int k = 0; k < NUM_LAYER; k++) begin
@@ -556,27 +536,20 @@ module zm_inv
     end
   end
 
-  norm_t [MaxLevels:0][Leaves-1:0] norm_tree;
+  layer_norm_t norm_active;
 
-  for (genvar k = 0; k < Leaves; k++) begin : g_norm_leaf
-    if (k < NUM_LAYER) begin : g_layer
-      assign norm_tree[0][k] = (LayerCntWidth'(k) < fmt_layers_q) ? norm_q[k] : -6'sd32;
-    end else begin : g_padding
-      assign norm_tree[0][k] = -6'sd32;
-    end
+  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_norm_active
+    assign norm_active[k] = (LayerCntWidth'(k) < fmt_layers_q) ? norm_q[k] : -6'sd32;
   end
 
-  for (genvar l = 1; l <= MaxLevels; l++) begin : g_norm_level
-    for (genvar k = 0; k < Leaves; k++) begin : g_norm_node
-      if (k < (Leaves >> l)) begin : g_max
-        assign norm_tree[l][k] = larger_norm(norm_tree[l-1][2*k], norm_tree[l-1][2*k+1]);
-      end else begin : g_unused
-        assign norm_tree[l][k] = '0;
-      end
-    end
-  end
-
-  assign norm_max = norm_tree[MaxLevels][0];
+  zm_max_tree #(
+      .COUNT (NUM_LAYER),
+      .WIDTH (6),
+      .SIGNED(1'b1)
+  ) u_norm_max (
+      .values (norm_active),
+      .maximum(norm_max)
+  );
 
   always_comb begin
     for (int k = 0; k < NUM_LAYER; k++) begin

@@ -79,32 +79,13 @@ module zm_mf_array #(
   logic [NUM_ANT-1:0][3:0] current_shift;
   logic [        3:0]      exp_max_comb;
 
-  // Balanced maximum tree, padded with zero exponents to a power of two
-  localparam int unsigned MaxLevels = $clog2(NUM_ANT);
-  localparam int unsigned Leaves = 1 << MaxLevels;
-
-  logic [MaxLevels:0][Leaves-1:0][3:0] exp_tree;
-
-  for (genvar a = 0; a < Leaves; a++) begin : g_exp_leaf
-    if (a < NUM_ANT) begin : g_antenna
-      assign exp_tree[0][a] = exp_data[4*a+:4];
-    end else begin : g_padding
-      assign exp_tree[0][a] = '0;
-    end
-  end
-
-  for (genvar l = 1; l <= MaxLevels; l++) begin : g_exp_level
-    for (genvar a = 0; a < Leaves; a++) begin : g_exp_node
-      if (a < (Leaves >> l)) begin : g_max
-        assign exp_tree[l][a] = (exp_tree[l-1][2*a+1] > exp_tree[l-1][2*a])
-                              ? exp_tree[l-1][2*a+1] : exp_tree[l-1][2*a];
-      end else begin : g_unused
-        assign exp_tree[l][a] = '0;
-      end
-    end
-  end
-
-  assign exp_max_comb = exp_tree[MaxLevels][0];
+  zm_max_tree #(
+      .COUNT(NUM_ANT),
+      .WIDTH(4)
+  ) u_exp_max (
+      .values (exp_data[4*NUM_ANT-1:0]),
+      .maximum(exp_max_comb)
+  );
 
   assign exp_pop = exp_valid && !next_valid;
 
