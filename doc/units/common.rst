@@ -29,6 +29,7 @@ zm_wrr_arb      Fixed priority with a guaranteed share for the last     0
 zm_cmul         Exact complex product, optional conjugate of ``a``      2
 zm_recip        Reciprocal of a ``ufloat_t``                            10
 zm_rsqrt        Inverse square root of a ``ufloat_t``                   14
+zm_max_tree     Largest of COUNT values, balanced compare tree          0
 =============== ======================================================= =========
 
 2. RAM wrappers
@@ -303,10 +304,21 @@ The four products ``a.re*b.re``, ``a.im*b.im``, ``a.re*b.im`` and
 exact for every operand, including -32768. The multipliers are fed directly
 from the ports, so ``a`` and ``b`` should come from registers.
 
-6. Reciprocal and inverse square root
+6. Maximum tree
+===============
+
+``zm_max_tree #(COUNT, WIDTH, SIGNED)`` returns the largest of ``COUNT`` values
+of ``WIDTH`` bits, compared as signed numbers when ``SIGNED`` is set. It is
+combinational. The values are compared in pairs over ceil(log2(COUNT)) levels,
+so the depth of a 64-value maximum is six compares rather than 63. Leaves beyond
+``COUNT`` hold the smallest value of the range and never win. zm_mf_array uses
+it for the exponent maximum over the antennas, and zm_inv for the largest
+Y row exponent and the largest output norm over the active layers.
+
+7. Reciprocal and inverse square root
 =====================================
 
-6.1 Ports
+7.1 Ports
 ---------
 
 ``zm_recip #(TAG_WIDTH = 1)`` and ``zm_rsqrt #(TAG_WIDTH = 1)`` have the same
@@ -330,7 +342,7 @@ out_zero    out    1             The input mantissa was zero
 
 A ``ufloat_t`` with mantissa M and exponent X has the value M * 2^(X-15).
 
-6.2 Notation
+7.2 Notation
 ------------
 
 All quantities are unsigned integers unless marked signed. ``>>`` is a shift
@@ -339,7 +351,7 @@ values), and ``~P`` is the bitwise complement of P. Bits
 ``[a:b]`` of a value are ``(value >> b) mod 2^(a-b+1)``, read as signed where
 stated. No step rounds unless it says so.
 
-6.3 Normalization and special cases
+7.3 Normalization and special cases
 -----------------------------------
 
 If M is zero, the result is mantissa ``0xffff`` and exponent 127 with
@@ -353,7 +365,7 @@ input is normalized:
 The input value is then m * 2^(e-15), and both algorithms read ``m`` with
 ``f = m / 2^15`` in [1, 2).
 
-6.4 Seed tables
+7.4 Seed tables
 ---------------
 
 Both seed tables are indexed by the six bits ``i = m[14:9]``. Entry i of the
@@ -372,7 +384,7 @@ the entry is
 The tables are constant modules (``zm_recip_seed``, ``zm_rsqrt_seed``) written
 by ``rtl/common/gen_tables.py``.
 
-6.5 Reciprocal
+7.5 Reciprocal
 --------------
 
 The result is found as y, an approximation of 2^16 / f. With Y = y / 2^16,
@@ -407,7 +419,7 @@ The result is formed in stage 10:
 * If that exponent is above 127, the result saturates to mantissa ``0xffff``
   and exponent 127, with ``out_zero`` low. The exponent is never below -128.
 
-6.6 Inverse square root
+7.6 Inverse square root
 -----------------------
 
 The exponent parity is ``o = e mod 2`` (bit 0 of e) and the half exponent is
@@ -456,7 +468,7 @@ The result is formed in stage 14:
 
 The exponent lies between -64 and 72, so no saturation is needed.
 
-6.7 Accuracy
+7.7 Accuracy
 ------------
 
 The requirement is a mantissa within 1 LSB of the exactly rounded result over
@@ -482,7 +494,7 @@ The inverse square root is limited by the rounding of y^2 to 16 bits in each
 step, which can move the result by up to about 0.35 LSB before the final
 rounding.
 
-7. Checkers
+8. Checkers
 ===========
 
 The bound checkers are listed in ``rtl/common/common_checkers.f``. Each file
@@ -507,7 +519,7 @@ zm_wrr_arb_checker    Grant one-hot or zero and only to a requester, some grant
                       once N' - 1 have passed
 ===================== ===========================================================
 
-8. Verification
+9. Verification
 ===============
 
 The tests are listed in ``dv/tb/common/tests.list`` and run with
@@ -547,8 +559,8 @@ wrappers and the FIFO, with the package, the interfaces, the macro models and
 the checkers. Yosys finds no latch, combinational loop, undriven or multiply
 driven net in any block at those sizes.
 
-9. Implementation figures
-=========================
+10. Implementation figures
+==========================
 
 The arithmetic blocks were taken through synthesis, floorplan, placement and
 clock tree synthesis of the OpenROAD flow on ASAP7, each as its own top with

@@ -38,7 +38,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | Unit | State |
 |---|---|
 | Package, unit interfaces, stream and RAM-port checkers | Built, `base_layouts` |
-| Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, reciprocal, inverse square root) | Built, unit tests, recip and rsqrt bit exact |
+| Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, maximum tree, reciprocal, inverse square root) | Built, unit tests (the maximum tree through the zm_inv and zm_mf tests), recip and rsqrt bit exact |
 | zm_ingest (antenna stream, slot store, exponent store, framing) | Built, unit tests, top |
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
 | zm_inv (exact LDL^H inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact, top. Neumann mode not built |
