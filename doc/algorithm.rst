@@ -45,7 +45,7 @@ one RE and S_bar the soft decisions of the previous pass in the frequency domain
    ===================  ====================================================  ===========
 
 In the first pass rho = 0, so S = I and S_bar = 0, and the equalizer reduces to
-S~_p = (X mf)_p / g_p.
+S~_p = (X mf)_p / g_p. Section 5 gives the later passes.
 
 3. Inverting at layer size
 ==========================
@@ -78,7 +78,65 @@ SINR of a subcarrier is (1 - X_pp) / X_pp. OFDM layers use it per RE. DFT-spread
 block mean of the error variance, nu_p = mean(X_pp / (1 - X_pp)) over the block, so SINR = 1 / nu_p
 for every symbol of the block. The demapper receives the weight w = 1/nu per sample.
 
-5. Formats between units
+5. Feedback passes
+==================
+
+The feedback passes are specified here and are not built in this version.
+
+A job runs ``passes`` passes (1 to 4), numbered j = 0 to passes - 1 in the ``pass`` fields of the
+engine, so pass 0 is the first pass and pass passes - 1 the final pass. Every pass except the final
+one produces soft symbols and Delta_p and no LLRs. The final pass produces the LLRs and nothing
+else. A pass j >= 1 uses only what pass j - 1 produced and the first-pass Gram, as listed below.
+
+.. table:: Quantities carried into pass j >= 1
+
+   ===================  ==========================================================================
+   Quantity             Definition
+   ===================  ==========================================================================
+   S_bar_p(k)           Soft-symbol mean of layer p at subcarrier k from the demapper of pass j - 1,
+                        in the frequency domain. For an OFDM layer it is the mean of subcarrier k
+                        itself, and for a DFT-spread layer the unitary forward DFT of the block of
+                        means. Q4.12, one value per RE and layer, kept in the slot store
+   Delta_p              Mean soft-symbol variance of layer p over every sample of the job's masked
+                        symbols in pass j - 1, clamped to [2^-12, 1]
+   s_p                  sqrt(Delta_p), unsigned Q1.15, at least 2^-6 and at most 1.0
+   G                    The first-pass Gram of the granule, bit for bit as zm_gram produced it
+   ===================  ==========================================================================
+
+Each granule is then inverted again with the pass's layer scales, M = S G S + I and X = M^-1, in
+the job's inversion mode, and every RE is equalized as
+
+::
+
+    r    = mf - G S_bar
+    S~_p = S_bar_p + (s_p / g_p) (X S r)_p
+
+with g_p the mean over the job's granules of 1 - X_pp for a DFT-spread layer and 1 - X_pp of the
+RE's granule for an OFDM layer, as in the first pass, and kappa_p = 1 / g_p. The identity
+(S X S G)_pp = 1 - X_pp of section 3 makes the gain of S~_p on the error s_p - S_bar_p exactly
+(1 - X_pp) / g_p, so gamma_p = 1 holds in every pass. For a layer with rho_p near 1, s_p, (X S r)_p
+and 1 - X_pp all become small, and the quotient s_p (X S r)_p / (1 - X_pp) stays near
+r_p / G_pp. The engine therefore carries s_p / g_p and the demapper weight in floating point, so
+that neither underflows.
+
+The error of S~_p is the estimation error of s_p - S_bar_p, whose prior variance is Delta_p. Its
+variance is Delta_p X_pp / (1 - X_pp), and the post-equalization SINR of a feedback pass is
+therefore
+
+::
+
+    SINR_p = (1 - X_pp) / (Delta_p X_pp)
+
+per RE for an OFDM layer, and 1 / (Delta_p nu_p) with nu_p = mean(X_pp / (1 - X_pp)) over the job's
+granules for a DFT-spread layer. With Delta_p = 1 both reduce to the first-pass figures of section
+4, and the demapper weight is w = SINR_p in the same way. Delta_p in these formulas is s_p^2 of the
+Q1.15 value, so that the model and the engine use the same number.
+
+A DFT-spread layer's S~ goes through the IDFT before the demapper, as in the first pass. The soft
+means of a non-final pass of a DFT-spread layer go back through the forward DFT before they are
+stored, so the next pass needs no transform on its input.
+
+6. Formats between units
 ========================
 
 The formats that cross unit boundaries are listed below. ufloat is an unsigned mantissa m of 16
@@ -109,14 +167,14 @@ exponent that leaves the other layers' entries (X_pp near 2 x 10^-4 at 20 dB) wi
 Because ``|X_pq|^2 <= X_pp X_qq`` for a positive definite X, every entry fits when
 2^(2 e_p) >= X_pp, and the Hermitian packing is kept.
 
-6. Downlink
+7. Downlink
 ===========
 
 The downlink uses the layers x antennas channel H of each PRB. The engine computes
 A = H H^H + alpha I, X = A^-1, W = H^H X and F = W P^(1/2) / ||W P^(1/2)||_F with the per-layer
 powers P of the descriptor, and precodes x = F s per RE with output saturation.
 
-7. Neumann mode
+8. Neumann mode
 ===============
 
 In Neumann mode the inverse of A (or of M on the uplink) is approximated as
@@ -126,7 +184,7 @@ R = I - A X is computed after every inversion. When its largest entry exceeds ``
 Neumann result falls back to the exact inverse and the fallback is counted, and an exact result is
 counted as ill-conditioned. A pivot below ``PIVOT_MIN`` is clamped to it and counted as singular.
 
-8. Rounding and saturation
+9. Rounding and saturation
 ==========================
 
 Unless a unit's section says otherwise, rounding is round-half-up (add 2^(k-1), then shift right

@@ -463,12 +463,29 @@ and the variance is ``m x 2^(e - 15)`` in the units of the squared sample value 
 9.7 Gram spill region
 ---------------------
 
-The first-pass Gram of every uplink granule is written to the spill region at ``SPILL_BASE`` and
-reloaded by the feedback passes. The region holds three slot sets of 512 KiB, and slot set k
-starts at ``SPILL_BASE + k x 2^19``. Consecutive accepted slots take sets 0, 1, 2, 0 and so on. A
-slot's first spill write waits until the previous owner of its set has no feedback pass left, so
-a reload never reads a Gram of a later slot. A granule's record is 9 beats at offset 576 x g
-within the set. The software must not use this region for anything else.
+The first-pass Gram of every uplink granule of a job with two or more passes is written to the
+spill region at ``SPILL_BASE`` and reloaded by the feedback passes. The region holds three slot
+sets of 512 KiB, and slot set k starts at ``SPILL_BASE + k x 2^19``. A slot with such a job takes
+a set when its Grams are computed, which is before its slot start at full load, and the slots
+that do so take sets 0, 1, 2, 0 and so on. Its Grams are computed only once the previous owner
+of its set has no feedback pass left, so a reload never reads a Gram of a later slot. The
+record of the granule that starts at subcarrier 4u is 9 beats at offset 576 x u within the set,
+laid out as below. The software must not use this region for anything else.
+
+.. table:: Gram spill record
+
+   ======  =========  =========================================================================
+   Beat    Bits       Contents
+   ======  =========  =========================================================================
+   0-7     511:0      Entries 16b to 16b + 15 of the row-major upper triangle (p <= q) of beat b,
+                      entry 16b + i in bits 32i+31:32i, I in the low half, as ``cplx16_t``
+   8       255:0      Entries 128 to 135 in the same form
+   8       263:256    Shared exponent exp_G, signed
+   8       511:264    Zero
+   ======  =========  =========================================================================
+
+The small build has 36 entries, in beats 0 to 2, and writes the other entries as zero. The
+record is reloaded unchanged, so a feedback pass uses exactly the Gram of the first pass.
 
 10. Registers
 =============

@@ -55,9 +55,8 @@ Gram bank               Flops, upper triangle                 4,096
 X operand registers     Flops, 2 entries of X and scalars     about 11,000
 ======================  ====================================  =============
 
-The feedback context (the third X bank and the feedback Gram) is not part
-of this version. Its X bank will sit beside the two first-pass halves of the
-X store with the same word layout.
+The feedback context (the third X bank, the feedback Gram and the soft
+return) is not part of this version. Section 8 specifies it.
 
 The parameters are given in the table below.
 
@@ -520,10 +519,226 @@ num_layers) gives xq = 0 and is never used. Two users with identical channels
 give X_pp near 0.5 for both layers, which the per-layer exponents of X keep
 at full precision. An mf word of zero gives zero samples with z_p = 0.
 
-8. Verification
+8. Feedback context
+===================
+
+8.1 Design
+----------
+
+The feedback context is specified here and is not built in this version. It
+runs passes 1 to 3 of one slot at a time, beside the first-pass context of the
+next slot, with the algorithm of the Zlarin-MIMO Algorithm Specification,
+section 5. It adds the parts below to the unit. The array, the mf reader and
+the stats path are shared with the first pass.
+
+1. The feedback feed writes the reloaded Gram of every granule into the
+   feedback G bank and sends the inverter requests of each feedback pass from
+   that bank, with the pass's layer scales, to zm_inv's ``feedback_req``.
+2. The feedback weight writer packs the ``CLIENT_FEEDBACK`` results into the
+   feedback X bank and forms the gains and weights of section 8.4.
+3. The feedback equalizer reads the mf and soft-symbol rows of each feedback
+   command and equalizes one RE in two array cycles (section 8.5).
+4. The feedback turn buffer, a copy of the first-pass one, turns the RE rows
+   into layer blocks for zm_dft #2 and the demapper lane 1.
+5. The soft return takes the soft-symbol blocks of non-final passes of both
+   contexts, sends the DFT-spread ones through zm_dft #1 and writes them into
+   the slot store as RE rows (section 8.6).
+
+The added storage of the large build is listed below.
+
+======================  ====================================  =============
+Store                   Organization                          Size (bits)
+======================  ====================================  =============
+Feedback X bank         4 banks x 1,638 words x 560           3,669,120
+Feedback G bank         4 banks x 1,638 words x 560           3,669,120
+Feedback scalar store   819 words x 768                       628,992
+Feedback turn buffer    As the first-pass turn buffer         3,983,616
+Soft turn buffer        2 rings x 16 banks x 1,638 x 128      6,709,248
+======================  ====================================  =============
+
+8.2 Ports
+---------
+
+The ports below are added. ``weight_job``, ``gram_in``, ``inv_req`` and
+``weight_stats`` keep their first-pass use, and ``inv_resp`` now also takes
+``CLIENT_FEEDBACK`` results.
+
+===================  =========  ===============================  ================================================
+Port                 Direction  Payload                          Use
+===================  =========  ===============================  ================================================
+``fb_weight_job``    sink       ``weight_job_t``                 One record per job and feedback pass
+``fb_gram_in``       sink       ``zm_gram_pkg::gram_beat_t``     Reloaded Gram beats, first feedback pass only
+``fb_inv_req``       source     ``zm_inv_pkg::inv_req_t``        Requests to zm_inv's ``feedback_req``
+``fb_weight_stats``  source     ``weight_stats_t``               One record per feedback job record
+``fb_cmd``           sink       ``eq_cmd_t``                     One job on one symbol in one feedback pass
+``fb_done``          source     ``eq_done_t``                    One record per ``fb_cmd``, in order
+``soft_rd``          requester  ``slot_row_addr_t``              Soft-symbol rows of the feedback context
+``fb_dft_in``        source     ``dft_beat_t``                   DFT-spread blocks to zm_dft #2 (IDFT)
+``fb_dft_out``       sink       ``dft_beat_t``                   The same blocks back from zm_dft #2
+``fb_demap_out``     source     ``sym_beat_t``                   Blocks with weights to demapper lane 1
+``soft_in``          sink       ``zm_demap_pkg::soft_beat_t``    Soft blocks of both demapper lanes
+``soft_dft_in``      source     ``dft_beat_t``                   DFT-spread soft blocks to zm_dft #1 (DFT)
+``soft_dft_out``     sink       ``dft_beat_t``                   The same blocks back from zm_dft #1
+``soft_wr``          requester  ``slot_row_addr_t``              Soft-symbol rows to the slot store
+``soft_done``        source     ``eq_done_t``                    One record per non-final command, rows written
+===================  =========  ===============================  ================================================
+
+The mf rows of both contexts are read through ``mf_rd``, whose return data
+the unit attributes to the contexts in request order. A ``fb_weight_job``
+record has ``pass`` 1 to 3 and ``layer_scale`` s_p of the pass. A record of
+pass 1 is followed by the NG beats of each of the job's K granules on
+``fb_gram_in``, with ``tag.client`` = ``CLIENT_FEEDBACK``. A record of pass 2 or 3 has no Gram
+beats, and its requests are read from the G bank. A ``fb_cmd`` has ``pass``
+1 to 3 and may be sent only after the ``fb_weight_stats`` record of its job and
+pass has left, and only after the ``soft_done`` record of the same job and
+symbol in the previous pass. The feedback context holds one slot at a time, so
+the records of one feedback run all name the same buffer.
+
+8.3 Feedback G and X banks
+--------------------------
+
+The G bank holds the Gram of granule unit u as L/2 pair words at address
+u L / 8 + floor(k / 4) of bank k mod 4, in the layout of section 5.1 with
+g_pq in place of x_pq, the shared exponent e_G in bits 32 L + 39 to 32 L + 32
+and zero in bits 32 L + 47 to 32 L + 40. The imaginary part of g_pp is stored
+as zero. The feedback X bank has the same addresses and exactly the layout of
+section 5.1. Neither bank has a slot-buffer bit, because the feedback context
+holds one slot.
+
+The inverter request of a feedback granule is that of section 2.3 with client
+``CLIENT_FEEDBACK``, ``gram_exp`` e_G, ``layer_scale`` from the
+``fb_weight_job`` record and ``gram_row`` read back from the G bank. The
+first ``fb_weight_job`` of a pass may arrive only after every ``fb_cmd`` of the
+context's previous pass has its ``fb_done``, because the results overwrite the
+X bank in place and a pass-1 reload overwrites the G bank.
+
+8.4 Gains and weights
+---------------------
+
+Every feedback result row p gives the values of section 4.1 and, with s_p of
+the job record as an unsigned 16-bit integer,
+
+::
+
+    su    = ufl(s_p, 15)                      s_p
+    dl    = ufl(s_p^2, 30)                    Delta_p
+    rdl   = recip(dl)
+    cr    = fmul(kr, su)                      per-RE gain s_p / (1 - X_pp)
+    vr    = fmul(wr, rdl)                     per-RE weight (1 - X_pp) / (Delta_p X_pp)
+
+and the job figures of section 4.3 are extended by
+
+::
+
+    cj    = fmul(kj, su)                      s_p / g_p
+    vj    = fmul(wj, rdl)                     1 / (Delta_p nu_p)
+
+The scalar word of the feedback scalar store (address u, layout of section
+5.2) holds cr and vr for an OFDM job, written per granule, and cj and vj for a
+DFT-spread job, written at unit 3 prb_start. The ``fb_weight_stats`` record
+carries ``kappa`` = fix(kj, 12) and ``gamma`` = fix(gj, 14) as in section 4.4,
+and ``sinr_log2`` from vj in place of wj. The counts are formed as in the
+first pass.
+
+8.5 Feedback equalizer
+----------------------
+
+For one RE of a feedback command, with mf_q = (m_q, exp_mf) from the mf field,
+b_q the soft-symbol mean of layer q (Q4.12) from the soft field, the
+granule's G (g_pq, e_G) and X (x_pq, e_p), the unit computes the two products
+below. Lanes q at or above num_layers of b, m and y are taken as zero, and
+"max over active q" runs over q < num_layers.
+
+The first array cycle forms the feedback product G S_bar. The operand of entry
+(p, q) is g_pq for q >= p and conj(g_qp) for q < p.
+
+::
+
+    Q_pq = operand(p, q) b_q                    exact complex product
+    U_p  = sum over q of rnd(Q_pq, 5)           per part, exact, within 2^30
+    zu   = max(0, max over active q of bits(U_q) - 16)
+    v_p  = sat16(rnd(U_p, zu))                  value v_p 2^(e_G - 22 + zu)
+
+The residual and the layer scale follow in two stages outside the array.
+
+::
+
+    em   = exp_mf - 15
+    ev   = e_G - 22 + zu
+    ec   = max(em, ev) + 1
+    r_p  = sat16(rnd(m_p, ec - em) - rnd(v_p, ec - ev))   value r_p 2^ec
+    Y_q  = s_q r_q                                 exact, per part
+    zy   = max(0, max over active q of bits(Y_q) - 16)
+    y_q  = sat16(rnd(Y_q, zy))                     value y_q 2^(ec - 15 + zy)
+
+The second array cycle is the equalizer of section 4.5 with m_q replaced by
+y_q, exp_mf by ec + zy (not limited to 8 bits) and the gain by cr of the RE's
+granule (OFDM) or cj (DFT-spread). Its result c_p is in Q4.12, and the sample is
+
+::
+
+    S~_p = sat16(b_p + c_p)                        per part, Q4.12
+
+The weight lanes carry vr (OFDM, per granule) or vj (DFT-spread). The
+exponents em and ev can differ by any amount. For a shift s above 16,
+rnd(v, s) of a 16-bit v is zero.
+
+The array takes one operation per cycle: a first-pass RE, or the first or
+second product of a feedback RE. The second product of an RE enters the array
+a fixed number of cycles after its first product, in a cycle left free for it.
+When both contexts have an RE ready, whole REs alternate between them, so a
+feedback RE costs two cycles and a first-pass RE one. The feedback mf reads and
+soft reads of one RE are made in the same cycle from the same address
+{buffer, symbol, k}, in ascending k. At the target load the two contexts need
+0.75 mf reads per cycle, one every four cycles for the first pass and one every
+two for the feedback pass. The feedback X, G and scalar words of the next
+granule are loaded into the context's second operand register while the first
+is in use, as in section 6.2, in L / 8 cycles each for X and G.
+
+8.6 Soft return
+---------------
+
+The demapper sends the soft-symbol blocks of non-final passes of both lanes on
+one stream, whole blocks at a time, each lane in its command order. The soft
+return matches every block to its command by lane (``block.pass`` 0 for lane
+0, 1 to 3 for lane 1) and order, and takes ``buffer`` and ``prb_start`` from
+that command. The mean of sample n of a DFT-spread block goes to
+``soft_dft_in`` with ``inverse`` clear and comes back from ``soft_dft_out``.
+An OFDM block is taken as it is.
+
+The slot store's soft field has no write mask, so a layer block cannot be
+written into the RE rows alone. Each lane therefore has a soft turn ring of 16
+layer banks of 1,638 words of 128 bits, word t of bank p holding samples 4 t to
+4 t + 3 of layer p. A command of N REs claims N / 4 words of the ring. When the
+last layer block of the command is in, word t is read from all banks at once
+for t = 0 to N / 4 - 1 and written as four slot-store rows, one per cycle, RE
+4 t + i to row {buffer, symbol, 12 prb_start + 4 t + i} with layer p in bits
+32 p + 31 to 32 p. Lanes at or above num_layers are written as zero. The words
+are freed after the last row is written, and a ``soft_done`` record (tag,
+buffer, symbol and pass of the command) leaves in the same cycle, in command
+order per lane. The blocks of an erasure command write nothing, and their
+``soft_done`` leaves when the last of them is in. A ring holds 6,552 REs, two
+full symbols, so one command is written while the next arrives.
+
+The soft return writes one row per cycle while ``soft_wr`` grants and accepts
+one soft beat per cycle, so a lane is never held by it for more than the
+rows of one command.
+
+8.7 Flow control and reset
+--------------------------
+
+The feedback turn buffer, zm_dft #2 path and ``fb_demap_out`` follow sections
+6.2 and 6.3 with the feedback command stream in place of ``eq_cmd``. The two
+contexts have separate command queues, operand registers and turn buffers, so
+neither waits for the other except for the array cycles of section 8.5. Reset
+acts as in section 6.4 on every part of the feedback context, drops the soft
+turn rings and frees their words. ``fb_weight_job``, ``fb_cmd`` and
+``soft_in`` accept in the first cycle after reset.
+
+9. Verification
 ===============
 
-8.1 Testbench
+9.1 Testbench
 -------------
 
 The unit testbench (``dv/tb/dfe``) drives the ports from files written by
@@ -590,7 +805,7 @@ for X_pp from 2^-24 to 0.97, gamma within 2^-10 of 1 and the SINR field within
 4 units for random jobs, and the equalizer on a diagonal X with different
 per-layer exponents.
 
-8.2 Measured figures
+9.2 Measured figures
 --------------------
 
 The rate tests count the RE rows written into the turn buffer and the cycles
@@ -618,7 +833,7 @@ the two slots, last-LLR latencies of 70,140 and 93,068 cycles, and no cycle
 in which the first RE of a command waited for turn buffer rows. The
 large-build figure was not measured with the 32-block queue.
 
-8.3 Coverage limits
+9.3 Coverage limits
 -------------------
 
 Apart from dfe_with_dft_small, the unit tests use the echo in place of

@@ -45,6 +45,31 @@ stalls inside a block. A stage starts a block when the whole block is in its
 input store and the next store has room for it. Only the input beats and the
 output beats follow the stream handshakes.
 
+The three instances have fixed roles, given below. Only instance #0 is
+connected in this version. The roles of #1 and #2 are specified here and are
+not built.
+
+.. table:: Instances
+
+   ========  =========  ======================================================================
+   Instance  Direction  Blocks
+   ========  =========  ======================================================================
+   #0        IDFT       Equalized DFT-spread blocks of the first pass, between zm_dfe's
+                        ``dft_in`` and ``dft_out``
+   #1        DFT        Soft-symbol means of DFT-spread blocks of every non-final pass, both
+                        contexts, between zm_dfe's ``soft_dft_in`` and ``soft_dft_out``, so
+                        that the next pass reads them in the frequency domain
+   #2        IDFT       Equalized DFT-spread blocks of the feedback passes, between zm_dfe's
+                        ``fb_dft_in`` and ``fb_dft_out``
+   ========  =========  ======================================================================
+
+Each instance still takes the direction from every block's ``inverse`` flag,
+so the roles are set by what zm_dfe sends. At the two-pass target load every
+instance carries 733,824 samples per slot, 75% of its rate. With three or four
+passes, #1 carries the soft symbols of both contexts at once and becomes the
+limit, which slows the passes but cannot block them, because each lane's
+soft blocks drain into its own soft turn ring in zm_dfe.
+
 2. Ports
 ========
 

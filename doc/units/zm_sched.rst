@@ -36,6 +36,7 @@ built, so every job runs its first pass as its final pass, whatever its
 ``passes`` field holds, and reports ``passes_done`` = 1. No Gram spill is
 written: the beats of zm_gram's ``spill_out`` are taken and discarded, and
 Delta records are taken and discarded because a final pass produces none.
+Section 8 specifies the feedback passes.
 
 2. Interfaces
 =============
@@ -391,7 +392,151 @@ the ``symbol_done`` of symbol 13 of the same buffer. ``sched_idle`` is high
 when no job is queued, no record is waiting and no table read or command is in
 progress.
 
-8. Verification
+8. Feedback passes
+==================
+
+8.1 Passes and contexts
+-----------------------
+
+The feedback passes are specified here and are not built in this version.
+
+A job with ``passes`` = P runs passes 0 to P - 1, and pass P - 1 is its final
+pass. The first-pass context of section 5.2 runs pass 0 of every entry and
+sets ``final_pass`` on a job's commands when P = 1. An entry with a job of
+P >= 2 that has not failed before its first pass begins then joins the
+feedback queue, in the order in which the first passes of the entries end. The
+feedback context takes the entry at the head of that queue and runs passes 1 to
+P_max - 1 of it, where P_max is the largest ``passes`` of its jobs, one pass
+after the other. It then takes the next entry. Each pass walks symbols 0 to 13,
+with the jobs of the entry in queue order inside each symbol, as the first
+pass does.
+
+A job takes part in pass j when j < P. Its commands in pass j have ``pass`` =
+j and ``final_pass`` set when j = P - 1. Feedback commands go to zm_dfe's
+``fb_cmd`` and are answered on ``fb_done``. The LLR blocks of a job therefore
+all come from one pass and one demapper lane, lane 0 for P = 1 and lane 1
+otherwise, and section 6.1 counts them unchanged.
+
+8.2 Layer scales of a feedback pass
+-----------------------------------
+
+zm_sched takes a ``delta`` record in every cycle in which one is offered. A
+record whose tag names a running job, whose ``pass`` is the job's current pass
+and whose ``symbol`` is the highest symbol set in the job's mask holds Delta_p
+of that layer for the pass, and it is written into the Delta table (96 jobs x
+16 layers). Every other record is dropped. With Delta = (m, e) the layer scale
+of the next pass is
+
+::
+
+    s_p = 16'h8000                                   if e >= 0 (Delta_p >= 1)
+    s_p = fix(fmul(Delta, rsqrt(Delta)), 15)         otherwise
+
+with rsqrt the zm_rsqrt block of the common blocks specification and fix and
+fmul as in the zm_dfe specification, section 3. Because zm_demap clamps Delta_p
+to at least 2^-12, s_p is at least 512. Layers at or above the job's layer
+count get 16'h8000.
+
+8.3 Re-inversion and Gram reload
+--------------------------------
+
+Pass j of an entry starts once every command of the feedback context's
+previous pass, of this entry or of the previous one, has its ``fb_done``, and
+every job taking part in pass j has the Delta record of each of its layers for
+pass j - 1. The first condition is needed because zm_dfe's feedback X bank is
+rewritten in place and its G bank is read by every feedback RE. For each such
+job in queue order the sequencer then sends one ``fb_weight_job`` record
+(``pass`` j, the entry's buffer, ``layer_scale`` s_p). In pass 1 the record is
+followed by the job's Gram reload, which is described below. A command of a job
+that is not an erasure is sent only after the job's ``fb_weight_stats`` of the
+pass and after the ``soft_done`` of the same job and symbol in pass j - 1.
+``feedback_burst`` of zm_inv is high from the first ``fb_weight_job`` of a
+pass until its last ``fb_weight_stats``.
+
+The reload of a job reads its K granule records from the spill set of the
+entry (Interface Specification, section 9.7), one read of 9 beats per granule
+in ascending granule unit u at ``SPILL_BASE`` + 2^19 set + 576 u. The reads
+of one entry are sent only after every spill write response of that entry
+has returned. Each record is unpacked into the NG Gram beats of the zm_gram
+beat format, client ``CLIENT_FEEDBACK``, and sent on zm_dfe's
+``fb_gram_in``. Once a job's ``fb_weight_job`` has been sent, all its reload
+reads and beats are sent and its ``fb_weight_stats`` is awaited, also when the
+job fails or is aborted meanwhile, because zm_dfe counts K granules per record.
+A read beat with ``error`` set fails the job with ``AXI_ERROR``.
+
+8.4 Gram spill
+--------------
+
+zm_gram's ``spill_out`` carries every uplink Gram. The beats of a job with
+P >= 2 that has not failed are packed into the 9-beat record of its granule
+and written with one spill write request per granule, in the order zm_gram
+produces them, to the entry's spill set. The beats of any other job are
+taken and dropped. A response with the error flag fails the job with
+``AXI_ERROR``, and that job is never reloaded. The sequencer counts the
+outstanding responses of each entry.
+
+An entry with a job of P >= 2 takes a spill set when it takes a table buffer
+(section 8.6), sets 0, 1 and 2 in turn. The set is free again once its entry
+has no feedback pass left: its feedback passes have sent their last commands,
+or its entry has become LOST or retired. The Gram request of a job with
+P >= 2 is sent only when its entry holds a set and the previous owner of that
+set has freed it, so zm_gram never waits for ``spill_out`` and the downlink
+Grams are never held behind it.
+
+8.5 Failure and abort in a feedback run
+---------------------------------------
+
+A job that has failed or been aborted when one of its passes begins takes that
+pass as its final pass. Every command of it in that pass is an erasure with
+``final_pass`` set, it sends no ``fb_weight_job`` in that pass and takes
+part in no later pass. A job that fails or is aborted during a non-final pass
+has no further command sent in that pass, a command already queued is sent as
+an erasure with ``final_pass`` clear, and the job sends all its blocks as
+erasures in the next pass of its entry. Its LLR blocks thus keep their order,
+and no final block of it has left before the failure. A region counts no reader
+for an erasure command, so a failed job holds no region.
+
+8.6 Buffer hand-over
+--------------------
+
+With the feedback context an entry does not keep its buffer until it retires.
+It owns the buffer's tables (zm_gram's channel store half, zm_dfe's first-pass
+X and scalar halves) until every first-pass command of the entry has ended, a
+final command when its last block has left ``llr_out`` and a non-final one when
+its ``soft_done`` has arrived, and its table work has ended. The buffer then
+passes to the oldest QUEUED entry without one, which reads its tables into it
+and answers its slot start with it. The slot-store regions of the buffer are
+guarded by the region credits of section 5.3 alone, so the next slot may start
+arriving while this entry is still in its feedback passes. Region (b, s) is
+released when the last pass of every job of the entry has finished symbol s
+and no reader is counted on it. A non-final command counts as a reader of its
+region from its push until its ``soft_done``, so no soft row is written into a
+region after its release.
+
+8.7 Completion
+--------------
+
+A job completes when the pass that is its final pass has been sequenced and all
+its blocks have left. ``passes_done`` is P for ``OK``, and for a failed job the
+number of its passes whose commands were all sent before the failure. The
+counts, ``kappa``, ``gamma`` and ``sinr_log2`` come from the stats record of the
+final pass, with ``singular_count``, ``residual_count`` and ``fallback_count``
+summed over all its passes and saturated at 65,535. ``delta`` holds, per layer,
+fix(Delta_p, 16) limited to 65,535 of the Delta record with which the final
+pass was equalized, and zero for P = 1.
+
+8.8 Abort, flush and reset
+--------------------------
+
+An abort acts on a job in a feedback pass as section 8.5 states. A flush aborts
+every job. The spill writes that zm_dma_regs answers with an error during the
+flush change nothing, because the jobs have already failed, and the reload
+reads it still issues after the flush return beats that are sent on to zm_dfe
+or dropped as section 8.3 states. The beats of zm_gram that follow the flush
+are taken and dropped. Reset empties the feedback queue, the Delta table and
+the spill-set ownership, and the next entry takes set 0.
+
+9. Verification
 ===============
 
 The testbench ``dv/tb/sched`` drives the unit with task models of its
@@ -472,11 +617,12 @@ seeds 3 and 17. Other seeds have not been run on this version.
 Verilator ``-Wall`` and slang report no warning for the whole design in both
 builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 
-9. Limits of this version
-=========================
+10. Limits of this version
+==========================
 
 The following is not built or not verified. The feedback passes, the Gram
-spill and the Delta fields are absent, as section 1 states. Its unit tests use
+spill and the Delta fields are absent, as section 1 states, and section 8 is
+their specification. Its unit tests use
 task models of the partner units, and the first pass with the real units is
 covered by the top-level tests. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide
 per-job searches (done and free job, weights ready per entry) are single-level
