@@ -133,11 +133,13 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           10's last blocks are counted to slot 11's job,            completion record is handed on, and
           slot 10's job never completes and its buffer              ``REJ_DUPLICATE`` covers every held tag
           is held for good
-   R23    Two passes at target load: a slot entry owns    High      Open. The channel-store and first-pass X-bank   Throughput run over two-pass slots. Not built
-          its buffer until its final pass ends, so slot             buffer must pass to the next entry after the    yet
-          n+2's Grams and first-pass inverses start                 last equalizer read of the first pass, with
-          after slot n's feedback pass, about 34,000                slot-store reuse guarded by the region credits
-          cycles late                                               alone. Needed before feedback passes are built
+   R23    Two passes at target load: a slot entry owns    High      Closed in the specification. An entry hands     Throughput run over two-pass slots. Not built
+          its buffer until its final pass ends, so slot             its buffer's tables (channel store half,        yet
+          n+2's Grams and first-pass inverses start                 first-pass X and scalar halves) to the next
+          after slot n's feedback pass, about 34,000                entry once its first pass has ended, and the
+          cycles late                                               slot-store regions are guarded by the region
+                                                                    credits alone (zm_sched section 8.6). Not
+                                                                    built yet
    R24    Descriptors for slots 6 and 7, then 5, stream   Medium    A slot start whose entry has no buffer while    ``sched_out_of_order`` (the record of slot 5's
           5, 6, 7: both buffers belong to the entries of            both buffers belong to entries of newer slots   job is written before slot 6 starts)
           6 and 7, so slot 5 is dropped although it has             is dropped, and its jobs complete at once as
@@ -156,7 +158,7 @@ Rows marked open are not fixed in this version and stand in the known issues of 
    R27    A job whose last block has left and whose       Medium    An abort or flush skips a job whose blocks      ``sched_abort_done``
           record waits for a full completion ring is                have all left
           aborted and reported ``ABORTED``
-   R28    A descriptor with two passes completes ``OK``   Medium    Open until the feedback context is built,       Not built yet
+   R28    A descriptor with two passes completes ``OK``   Medium    Specified in zm_sched section 8, open and       Not built yet
           with pass-0 LLRs and ``passes_done`` = 1                  listed as a known issue
    R29    A bit error turns a slot number into one 64     Medium    Only an accepted slot start sets the newest     ``sched_corrupt_number``, ``sched_missing``
           ahead: the queued slots become                            slot number and fails the older queued slots
@@ -178,3 +180,93 @@ Rows marked open are not fixed in this version and stand in the known issues of 
                                                                     scheduler already did                           ``top_framing_error_small`` places the error
                                                                                                                     where both readings agree
    =====  ==============================================  ========  ==============================================  ==============================================
+
+4. Review of the feedback-pass specification
+============================================
+
+The specification of the feedback passes (the Zlarin-MIMO Algorithm Specification, section 5, and
+the feedback sections of zm_dfe, zm_sched, zm_dft, zm_demap and zm_ingest) was reviewed in the
+same way before any of it is built. The cases worked through were two back-to-back two-pass slots
+at full load, four passes, an abort in pass 0, a spill write error, a flush in mid-spill, a
+single-pass slot n+1 beside a two-pass slot n, a layer with rho near 1 and a reset in a feedback
+pass. The specification was fixed for every finding, and every row is open for verification
+because nothing of it is built.
+
+The two-pass budget was recomputed with the specified rules. The feedback pass of slot n starts
+when the last Delta record of its first pass is in, at about L + 22,700. Re-inversion is limited by
+the feedback feed at NG + L = 33 cycles per granule, 27,027 cycles for 819 granules rather than
+the plan's 26,208. The first symbol then takes about 6,600 cycles, the 14 symbols stream through
+zm_dft #2 in 183,456 cycles and the drain takes about 1,500, so the pass ends at about L + 241,300.
+Its last feedback read is at about L + 233,000, so the feedback X and G banks are free long
+before slot n+1 needs them at about L + 268,500. The margin is about 27,000 cycles (11%). The
+array carries 0.75 operations per cycle (one per first-pass RE and two per feedback RE), the mf
+port 0.75 reads per cycle, zm_dft #1 75% of its rate, and the soft rows are written and read
+45,864 times per slot each. With the hand-over of R23, slot n+2's Grams start at about L + 23,000
+and end about 135,000 cycles before its first beat.
+
+The other cases found no fault beyond the rows below. A layer with rho near 1 (Delta = 2^-12,
+s_p = 512) keeps every operand within its range, and only the reported ``kappa`` saturates at
+32,767, as its field states, while the equalizer uses the floating-point gain. A spill write error
+fails only its job, which is never reloaded. In a flush the jobs are already ``ABORTED`` when the
+spill answers carry the error, and the Grams zm_gram still computes afterwards are not written.
+Beside a single-pass slot n+1, which takes no spill set, the two lanes fill 75% of the output
+port. A reset in a feedback pass leaves nothing that a later slot reads before writing it.
+
+.. table:: Feedback-pass findings
+
+   =====  ==============================================  ========  ==============================================  ==============================================
+   ID     Failing case                                    Severity  Fix                                             Covering test or run
+   =====  ==============================================  ========  ==============================================  ==============================================
+   R33    Two-pass DFT-spread job of 16 layers on 270     High      zm_dfe collects each command's soft blocks in   zm_dfe unit test of the soft return with the
+          PRBs: zm_dft #1 returns the soft means of a               a soft turn ring per lane (16 layer banks of    soft blocks of both lanes interleaved, rows
+          symbol one layer block at a time, four samples            128-bit words, 6.7 Mbit in all) and writes      compared with the model, and the top-level
+          of one layer per beat. A soft row of the slot             whole rows (zm_dfe section 8.6)                 two-pass test bit exact. Not built yet
+          store holds all 16 layers of one subcarrier
+          and its macros have no write mask, so writing
+          layer 0 destroys layers 1 to 15 of the row,
+          and a read-modify-write needs eight accesses
+          per beat on a single-port bank
+   R34    Slot n has a three-pass DFT-spread job of 3     High      zm_dfe sends a soft_done record when a          Top-level test of that case in the small
+          PRBs with only symbol 13 set, while slot n+1              command's soft rows are written. zm_sched       build, LLRs bit exact. Not built yet
+          runs a two-pass 270-PRB first pass. The job's             sends a command of pass j only after the
+          last pass-1 block gives its Delta record as it            soft_done of the same job and symbol in the
+          leaves the demapper, then waits in zm_dft #1              previous pass (zm_sched section 8.3)
+          behind up to nine blocks of 3,240 samples
+          (more than 7,400 cycles). Its 9 granules are
+          re-inverted in about 300 cycles, and pass 2
+          reads soft rows that still hold pass-0 means
+   R35    Target timing: slot n+1's Grams are computed    High      A slot entry with a multi-pass job takes a set  Top-level test of back-to-back two-pass slots
+          and spilled during slot n, before its slot                when it takes a table buffer, sets 0, 1, 2 in   with tables posted one slot ahead and a
+          start is accepted, but the Interface                      turn (Interface Specification, section 9.7,     different channel per slot, LLRs bit exact.
+          Specification gave slot sets to accepted slots            zm_sched section 8.4). The 9-beat record        Not built yet
+          in turn, so the first spill write of every                layout is now stated there
+          slot has no address
+   R36    Four-pass slots at full load with a downlink    Medium    A multi-pass job's Gram request is sent only    Top-level test of four-pass uplink slots
+          slot: slot n+3 takes the spill set of slot n              once its set is free, so zm_gram never waits    beside a downlink slot, downlink weights and
+          once slot n+1's first pass ends, but slot n's             for spill_out (zm_sched section 8.4)            output not delayed by the uplink. Not built
+          three feedback passes last about 650,000                                                                  yet
+          cycles more. Its first spill beat waits that
+          long, zm_gram's queue fills because a beat
+          leaves only when both outputs have taken it,
+          and the downlink Grams behind it stall
+   R37    ABORT_ALL while zm_dfe has taken 300 of the     High      A feedback job record that has been sent is     Top-level test with an abort during a feedback
+          810 reloaded Grams of a three-pass job in pass            completed with all its reloads, inverses and    re-inversion and the one-LLR-set-per-RE
+          1. The plan drops all non-final work, so the              stats record, and only its commands change      checker. Not built yet
+          other 510 reloads are never sent, zm_dfe waits            (zm_sched section 8.3)
+          for them for good, and every later slot's
+          feedback pass, region release and input stall
+          with it
+   R38    Two-pass job aborted in pass 0 at symbol 6:     Medium    A job that fails in a non-final pass sends      Top-level test: abort in pass 0 of a two-pass
+          queuing its erasures on lane 0 behind its last            nothing more in that pass and sends all its     job beside a job that goes on, erasure order
+          in-flight block sends 224 blocks of 810 beats             blocks as erasures in the next pass of its      checked per tag, no input stall. Not built yet
+          (181,440 beats) through the first-pass                    entry, on lane 1 (zm_sched section 8.5)
+          context, which holds the first pass of the
+          slot's other jobs and the next slot for
+          180,000 to 360,000 cycles and backpressures
+          the input
+   R39    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      Top-level two-pass test checks the completion
+          symbols and no Delta record (zm_demap section             final pass was equalized, and zero for a        record. Not built yet
+          7), so the completion field Delta after the               single-pass job (zm_sched section 8.7)
+          last pass has no value
+   =====  ==============================================  ========  ==============================================  ==============================================
+
