@@ -199,9 +199,9 @@ the plan's 26,208. The first symbol then takes about 6,600 cycles, the 14 symbol
 zm_dft #2 in 183,456 cycles and the drain takes about 1,500, so the pass ends at about L + 241,300.
 Its last feedback read is at about L + 233,000, so the feedback X and G banks are free long
 before slot n+1 needs them at about L + 268,500. The margin is about 27,000 cycles (11%). The
-array carries 0.75 operations per cycle (one per first-pass RE and two per feedback RE), the mf
-port 0.75 reads per cycle, zm_dft #1 75% of its rate, and the soft rows are written and read
-45,864 times per slot each. With the hand-over of R23, slot n+2's Grams start at about L + 23,000
+array carries 0.75 operations per cycle (one per first-pass RE and two per feedback RE), the
+feedback context's own mf port 0.5 reads per cycle, zm_dft #1 75% of its rate, and the soft rows
+are written and read 45,864 times per slot each. With the hand-over of R23, slot n+2's Grams start at about L + 23,000
 and end about 135,000 cycles before its first beat.
 
 The other cases found no fault beyond the rows below. A layer with rho near 1 (Delta = 2^-12,
@@ -258,12 +258,11 @@ port. A reset in a feedback pass leaves nothing that a later slot reads before w
           with it
    R38    Two-pass job aborted in pass 0 at symbol 6:     Medium    A job that fails in a non-final pass sends      Top-level test: abort in pass 0 of a two-pass
           queuing its erasures on lane 0 behind its last            nothing more in that pass and sends all its     job beside a job that goes on, erasure order
-          in-flight block sends 224 blocks of 810 beats             blocks as erasures in the next pass of its      checked per tag, no input stall. Not built yet
-          (181,440 beats) through the first-pass                    entry, on lane 1 (zm_sched section 8.5)
-          context, which holds the first pass of the
-          slot's other jobs and the next slot for
-          180,000 to 360,000 cycles and backpressures
-          the input
+          in-flight block sends 224 blocks of 810 input             blocks as erasures in the next pass of its      checked per tag, no input stall. Not built yet
+          beats through the first-pass context, which               entry, on lane 1 (zm_sched section 8.5)
+          holds the first pass of the slot's other jobs
+          for about 181,000 cycles and backpressures the
+          input
    R39    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      Top-level two-pass test checks the completion
           symbols and no Delta record (zm_demap section             final pass was equalized, and zero for a        record. Not built yet
           7), so the completion field Delta after the               single-pass job (zm_sched section 8.7)

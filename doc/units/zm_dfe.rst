@@ -528,8 +528,8 @@ at full precision. An mf word of zero gives zero samples with z_p = 0.
 The feedback context is specified here and is not built in this version. It
 runs passes 1 to 3 of one slot at a time, beside the first-pass context of the
 next slot, with the algorithm of the Zlarin-MIMO Algorithm Specification,
-section 5. It adds the parts below to the unit. The array, the mf reader and
-the stats path are shared with the first pass.
+section 5. It adds the parts below to the unit. The array and the stats path
+are shared with the first pass.
 
 1. The feedback feed writes the reloaded Gram of every granule into the
    feedback G bank and sends the inverter requests of each feedback pass from
@@ -572,6 +572,7 @@ Port                 Direction  Payload                          Use
 ``fb_weight_stats``  source     ``weight_stats_t``               One record per feedback job record
 ``fb_cmd``           sink       ``eq_cmd_t``                     One job on one symbol in one feedback pass
 ``fb_done``          source     ``eq_done_t``                    One record per ``fb_cmd``, in order
+``fb_mf_rd``         requester  ``slot_row_addr_t``              mf rows of the feedback context
 ``soft_rd``          requester  ``slot_row_addr_t``              Soft-symbol rows of the feedback context
 ``fb_dft_in``        source     ``dft_beat_t``                   DFT-spread blocks to zm_dft #2 (IDFT)
 ``fb_dft_out``       sink       ``dft_beat_t``                   The same blocks back from zm_dft #2
@@ -583,8 +584,8 @@ Port                 Direction  Payload                          Use
 ``soft_done``        source     ``eq_done_t``                    One record per non-final command, rows written
 ===================  =========  ===============================  ================================================
 
-The mf rows of both contexts are read through ``mf_rd``, whose return data
-the unit attributes to the contexts in request order. A ``fb_weight_job``
+The feedback context reads mf rows through its own port, because the
+first-pass reads wait whenever zm_mf writes the same region. A ``fb_weight_job``
 record has ``pass`` 1 to 3 and ``layer_scale`` s_p of the pass. A record of
 pass 1 is followed by the NG beats of each of the job's K granules on
 ``fb_gram_in``, with ``tag.client`` = ``CLIENT_FEEDBACK``. A record of pass 2 or 3 has no Gram
@@ -689,9 +690,8 @@ a fixed number of cycles after its first product, in a cycle left free for it.
 When both contexts have an RE ready, whole REs alternate between them, so a
 feedback RE costs two cycles and a first-pass RE one. The feedback mf reads and
 soft reads of one RE are made in the same cycle from the same address
-{buffer, symbol, k}, in ascending k. At the target load the two contexts need
-0.75 mf reads per cycle, one every four cycles for the first pass and one every
-two for the feedback pass. The feedback X, G and scalar words of the next
+{buffer, symbol, k}, in ascending k, at most one RE every two cycles. The
+feedback X, G and scalar words of the next
 granule are loaded into the context's second operand register while the first
 is in use, as in section 6.2, in L / 8 cycles each for X and G.
 

@@ -121,7 +121,11 @@ feedback context in the next pass of the job. The row of a subcarrier that no
 multi-pass job covers, or of a symbol cleared in the job's mask, is neither
 written nor read. Nothing clears the field between slots, so a row is read
 only after its ``soft_done``, and zm_sched releases a region only after the
-last reader and the last soft write of its slot have ended.
+last reader and the last soft write of its slot have ended. The feedback
+context reads the mf field through a second read port, ``fb_mf_rd``, with the
+address, data and latency of ``mf_rd``. It is not granted while ``mf_wr`` or
+``mf_rd`` accesses the same region in that cycle, which does not happen in
+normal operation because the two contexts work on different buffers.
 
 3.2 Exponent store
 ------------------
