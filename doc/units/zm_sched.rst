@@ -532,8 +532,10 @@ An abort acts on a job in a feedback pass as section 8.5 states. A flush aborts
 every job. The spill writes that zm_dma_regs answers with an error during the
 flush change nothing, because the jobs have already failed, and the reload
 reads it still issues after the flush return beats that are sent on to zm_dfe
-or dropped as section 8.3 states. The beats of zm_gram that follow the flush
-are taken and dropped. Reset empties the feedback queue, the Delta table and
+or dropped as section 8.3 states. A spill record whose request was sent before
+the flush is sent to its last beat, which zm_dma_regs accepts and drops, so no
+beat of it is left to be taken as data of a later request. The later beats of
+zm_gram belong to aborted jobs and are taken and dropped. Reset empties the feedback queue, the Delta table and
 the spill-set ownership, and the next entry takes set 0.
 
 9. Verification

@@ -14,21 +14,21 @@ module zm_dfe_array
     input logic clk,
     input logic rst_n,
 
-    input logic                                      issue,
-    input logic                                      issue_entry,
-    input mf_word_t                                  issue_mf,
-    input logic                                      issue_last,
-    input logic [1:0][PairWords-1:0][XWordWidth-1:0] entry_words,
-    input logic [1:0][SWordWidth-1:0]                entry_scalars,
-    input logic [1:0][LayerCntWidth-1:0]             entry_layers,
+    input logic                                              issue,
+    input logic                                              issue_entry,
+    input mf_word_t                                          issue_mf,
+    input logic                                              issue_last,
+    input logic     [1:0][    PairWords-1:0][XWordWidth-1:0] entry_words,
+    input logic     [1:0][   SWordWidth-1:0]                 entry_scalars,
+    input logic     [1:0][LayerCntWidth-1:0]                 entry_layers,
 
-    output logic                          out_valid,
-    output cplx16_t [NUM_LAYER-1:0]       out_sample,
-    output ufloat_t [NUM_LAYER-1:0]       out_weight,
-    output logic                          out_last
+    output logic                    out_valid,
+    output cplx16_t [NUM_LAYER-1:0] out_sample,
+    output ufloat_t [NUM_LAYER-1:0] out_weight,
+    output logic                    out_last
 );
 
-  localparam int unsigned Levels  = $clog2(NUM_LAYER);
+  localparam int unsigned Levels = $clog2(NUM_LAYER);
   localparam int unsigned Latency = Levels + 8;
   localparam int unsigned SumStage = Levels + 4;
 
@@ -48,15 +48,15 @@ module zm_dfe_array
   endfunction
 
   typedef struct packed {
-    logic                                  last;
-    logic signed [7:0]                     mf_exp;
-    exp_t                                  emax;
-    logic [NUM_LAYER-1:0][7:0]             exps;
-    scalar_t [NUM_LAYER-1:0]               scalars;
+    logic                      last;
+    logic signed [7:0]         mf_exp;
+    exp_t                      emax;
+    logic [NUM_LAYER-1:0][7:0] exps;
+    scalar_t [NUM_LAYER-1:0]   scalars;
   } side_t;
 
   logic  [Latency-1:0] valid_q;
-  side_t               side_q [Latency];
+  side_t               side_q  [Latency];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,13 +69,12 @@ module zm_dfe_array
   // --------------------------------------------------------------------------
   // Stage 0: RE and granule operands
   // --------------------------------------------------------------------------
-  logic                      sel0_q;
-  cplx16_t [NUM_LAYER-1:0]   mf0_q;
-  logic [NUM_LAYER-1:0]      active0_q;
-  logic [LayerCntWidth-1:0]  layers;
+  logic                        sel0_q;
+  cplx16_t [    NUM_LAYER-1:0] mf0_q;
+  logic    [    NUM_LAYER-1:0] active0_q;
+  logic    [LayerCntWidth-1:0] layers;
 
-  assign layers = (entry_layers[issue_entry] == '0) ? LayerCntWidth'(1) :
-      entry_layers[issue_entry];
+  assign layers = (entry_layers[issue_entry] == '0) ? LayerCntWidth'(1) : entry_layers[issue_entry];
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -106,7 +105,7 @@ module zm_dfe_array
   // Stage 1: products and exponent alignment
   // --------------------------------------------------------------------------
   exp_t emax;
-  logic [5:0] shift1_q [NUM_LAYER];
+  logic [5:0] shift1_q[NUM_LAYER];
 
   always_comb begin
     emax = -exp_t'(128);
@@ -133,14 +132,14 @@ module zm_dfe_array
     end
   end
 
-  logic signed [31:0] re_re_q [NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] im_im_q [NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] re_im_q [NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] im_re_q [NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] re_re_q[NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] im_im_q[NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] re_im_q[NUM_LAYER][NUM_LAYER];
+  logic signed [31:0] im_re_q[NUM_LAYER][NUM_LAYER];
 
   for (genvar p = 0; p < NUM_LAYER; p++) begin : g_row
     for (genvar q = 0; q < NUM_LAYER; q++) begin : g_col
-      localparam int unsigned Low  = (q >= p) ? p : q;
+      localparam int unsigned Low = (q >= p) ? p : q;
       localparam int unsigned High = (q >= p) ? q : p;
       cplx16_t operand;
       assign operand = entry_words[sel0_q][word_of(Low)][32*lane_of(Low, High)+:32];
@@ -158,9 +157,9 @@ module zm_dfe_array
   // --------------------------------------------------------------------------
   // Stage 2: complex sums, lower triangle conjugated
   // --------------------------------------------------------------------------
-  logic signed [32:0] product_re_q [NUM_LAYER][NUM_LAYER];
-  logic signed [32:0] product_im_q [NUM_LAYER][NUM_LAYER];
-  logic [5:0]         shift2_q [NUM_LAYER];
+  logic signed [32:0] product_re_q[NUM_LAYER] [NUM_LAYER];
+  logic signed [32:0] product_im_q[NUM_LAYER] [NUM_LAYER];
+  logic        [ 5:0] shift2_q    [NUM_LAYER];
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
@@ -189,15 +188,22 @@ module zm_dfe_array
     round_term = (part + 33'sd1) >>> 1;
   endfunction
 
-  logic signed [31:0] tree_re_q [Levels+1][NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] tree_im_q [Levels+1][NUM_LAYER][NUM_LAYER];
+  // Every level of a row's tree packed one after the other, root last
+  localparam int unsigned Nodes = 2 * NUM_LAYER - 1;
+
+  function automatic int unsigned level_base(int unsigned level);
+    level_base = 2 * NUM_LAYER - ((2 * NUM_LAYER) >> level);
+  endfunction
+
+  logic signed [31:0] tree_re_q[NUM_LAYER][Nodes];
+  logic signed [31:0] tree_im_q[NUM_LAYER][Nodes];
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int p = 0; p < NUM_LAYER; p++) begin
         for (int q = 0; q < NUM_LAYER; q++) begin
-          tree_re_q[0][p][q] <= 32'(round_term(product_re_q[p][q], shift2_q[q]));
-          tree_im_q[0][p][q] <= 32'(round_term(product_im_q[p][q], shift2_q[q]));
+          tree_re_q[p][q] <= 32'(round_term(product_re_q[p][q], shift2_q[q]));
+          tree_im_q[p][q] <= 32'(round_term(product_im_q[p][q], shift2_q[q]));
         end
       end
     end
@@ -211,10 +217,20 @@ module zm_dfe_array
       if (valid_q[level+2]) begin
         for (int p = 0; p < NUM_LAYER; p++) begin
           for (int node = 0; node < (NUM_LAYER >> level); node++) begin
-            tree_re_q[level][p][node] <= tree_re_q[level-1][p][2*node] +
-                tree_re_q[level-1][p][2*node+1];
-            tree_im_q[level][p][node] <= tree_im_q[level-1][p][2*node] +
-                tree_im_q[level-1][p][2*node+1];
+            tree_re_q[p][level_base(
+                level
+            )+node] <= tree_re_q[p][level_base(
+                level-1
+            )+2*node] + tree_re_q[p][level_base(
+                level-1
+            )+2*node+1];
+            tree_im_q[p][level_base(
+                level
+            )+node] <= tree_im_q[p][level_base(
+                level-1
+            )+2*node] + tree_im_q[p][level_base(
+                level-1
+            )+2*node+1];
           end
         end
       end
@@ -253,15 +269,15 @@ module zm_dfe_array
     end
   endfunction
 
-  logic [4:0] norm_shift [NUM_LAYER];
+  logic [4:0] norm_shift[NUM_LAYER];
 
   always_comb begin
     for (int p = 0; p < NUM_LAYER; p++) begin
       logic [5:0] width_re;
       logic [5:0] width_im;
       logic [5:0] width;
-      width_re      = signed_bits32(tree_re_q[Levels][p][0]);
-      width_im      = signed_bits32(tree_im_q[Levels][p][0]);
+      width_re      = signed_bits32(tree_re_q[p][Nodes-1]);
+      width_im      = signed_bits32(tree_im_q[p][Nodes-1]);
       width         = (width_re > width_im) ? width_re : width_im;
       norm_shift[p] = (width > 6'd16) ? 5'(width - 6'd16) : 5'd0;
     end
@@ -269,45 +285,48 @@ module zm_dfe_array
 
   logic signed [31:0] sum_re_q   [NUM_LAYER];
   logic signed [31:0] sum_im_q   [NUM_LAYER];
-  logic [4:0]         sum_shift_q [NUM_LAYER];
+  logic        [ 4:0] sum_shift_q[NUM_LAYER];
 
   always_ff @(posedge clk) begin
     if (valid_q[SumStage-1]) begin
       sum_shift_q <= norm_shift;
       for (int p = 0; p < NUM_LAYER; p++) begin
-        sum_re_q[p] <= tree_re_q[Levels][p][0];
-        sum_im_q[p] <= tree_im_q[Levels][p][0];
+        sum_re_q[p] <= tree_re_q[p][Nodes-1];
+        sum_im_q[p] <= tree_im_q[p][Nodes-1];
       end
     end
   end
 
   cplx16_t [NUM_LAYER-1:0] norm_q;
-  exp_t                    out_shift_q [NUM_LAYER];
+  exp_t                    out_shift_q[NUM_LAYER];
 
   always_ff @(posedge clk) begin
     if (valid_q[SumStage]) begin
       for (int p = 0; p < NUM_LAYER; p++) begin
-        norm_q[p].re   <= round_sat16(sum_re_q[p], sum_shift_q[p]);
-        norm_q[p].im   <= round_sat16(sum_im_q[p], sum_shift_q[p]);
-        out_shift_q[p] <= exp_t'(sum_shift_q[p]) + side_q[SumStage].emax +
-            exp_t'($signed(side_q[SumStage].exps[p])) + exp_t'(side_q[SumStage].mf_exp) +
-            exp_t'(side_q[SumStage].scalars[p].gain.exp) - exp_t'(28);
+        norm_q[p].re <= round_sat16(sum_re_q[p], sum_shift_q[p]);
+        norm_q[p].im <= round_sat16(sum_im_q[p], sum_shift_q[p]);
+        out_shift_q[p] <= exp_t'(sum_shift_q[p]) + side_q[SumStage].emax + exp_t'($signed(
+            side_q[SumStage].exps[p]
+        )) + exp_t'(side_q[SumStage].mf_exp) + exp_t'(side_q[SumStage].scalars[p].gain.exp) -
+            exp_t'(28);
       end
     end
   end
 
-  logic signed [32:0] gain_re_q [NUM_LAYER];
-  logic signed [32:0] gain_im_q [NUM_LAYER];
-  exp_t               gain_shift_q [NUM_LAYER];
+  logic signed [32:0] gain_re_q   [NUM_LAYER];
+  logic signed [32:0] gain_im_q   [NUM_LAYER];
+  exp_t               gain_shift_q[NUM_LAYER];
 
   always_ff @(posedge clk) begin
     if (valid_q[SumStage+1]) begin
       gain_shift_q <= out_shift_q;
       for (int p = 0; p < NUM_LAYER; p++) begin
-        gain_re_q[p] <= 33'(norm_q[p].re) *
-            $signed({1'b0, side_q[SumStage+1].scalars[p].gain.mant});
-        gain_im_q[p] <= 33'(norm_q[p].im) *
-            $signed({1'b0, side_q[SumStage+1].scalars[p].gain.mant});
+        gain_re_q[p] <= 33'(norm_q[p].re) * $signed(
+            {1'b0, side_q[SumStage+1].scalars[p].gain.mant}
+        );
+        gain_im_q[p] <= 33'(norm_q[p].im) * $signed(
+            {1'b0, side_q[SumStage+1].scalars[p].gain.mant}
+        );
       end
     end
   end

@@ -27,7 +27,7 @@ module zm_dfe_fetch
 
     output logic                       x_rd_en,
     output logic [     XAddrWidth-1:0] x_rd_addr,
-    input  logic [     XWordWidth-1:0] x_rd_data  [XBanks],
+    input  logic [     XWordWidth-1:0] x_rd_data[XBanks],
     output logic                       s_rd_en,
     output logic [ScalarAddrWidth-1:0] s_rd_addr,
     input  logic [     SWordWidth-1:0] s_rd_data,
@@ -36,25 +36,25 @@ module zm_dfe_fetch
     output logic                      claim,
     output logic [TurnCountWidth-1:0] claim_rows,
 
-    output logic                                          issue,
-    output logic                                          issue_entry,
-    output mf_word_t                                      issue_mf,
-    output logic                                          issue_last,
-    output logic [1:0][PairWords-1:0][XWordWidth-1:0]     entry_words,
-    output logic [1:0][SWordWidth-1:0]                    entry_scalars,
-    output logic [1:0][LayerCntWidth-1:0]                 entry_layers
+    output logic                                              issue,
+    output logic                                              issue_entry,
+    output mf_word_t                                          issue_mf,
+    output logic                                              issue_last,
+    output logic     [1:0][    PairWords-1:0][XWordWidth-1:0] entry_words,
+    output logic     [1:0][   SWordWidth-1:0]                 entry_scalars,
+    output logic     [1:0][LayerCntWidth-1:0]                 entry_layers
 );
 
-  localparam int unsigned MfDepth       = 8;
-  localparam int unsigned MfCountWidth  = $clog2(MfDepth + 1);
-  localparam int unsigned ReadCycles    = NUM_LAYER / 8;
-  localparam int unsigned CycleWidth    = (ReadCycles > 1) ? $clog2(ReadCycles) : 1;
-  localparam int unsigned DoneDepth     = 4;
-  localparam int unsigned CountWidth    = 13;
+  localparam int unsigned MfDepth = 8;
+  localparam int unsigned MfCountWidth = $clog2(MfDepth + 1);
+  localparam int unsigned ReadCycles = NUM_LAYER / 8;
+  localparam int unsigned CycleWidth = (ReadCycles > 1) ? $clog2(ReadCycles) : 1;
+  localparam int unsigned DoneDepth = 4;
+  localparam int unsigned CountWidth = 13;
 
   typedef struct packed {
-    eq_done_t             record;
-    logic [ScWidth-1:0]   rows;
+    eq_done_t           record;
+    logic [ScWidth-1:0] rows;
   } pending_t;
 
   typedef enum logic [1:0] {
@@ -66,42 +66,42 @@ module zm_dfe_fetch
   // --------------------------------------------------------------------------
   // mf reads
   // --------------------------------------------------------------------------
-  logic                    reading_q;
-  logic                    read_buffer_q;
-  logic [SymbolWidth-1:0]  read_symbol_q;
-  logic [ScWidth-1:0]      subcarrier_q;
-  logic [ScWidth-1:0]      subcarrier_end_q;
-  logic [MfCountWidth-1:0] in_flight_q;
-  logic [MfCountWidth-1:0] mf_count;
-  logic                    credit_ok;
-  logic                    read_start;
-  logic                    read_granted;
-  logic                    pending_ready;
-  pending_t                pending_in;
-  logic                    pending_valid;
-  pending_t                pending_head;
-  logic                    pending_pop;
-  logic [CountWidth-1:0]   returned_q;
-  logic [$clog2(DoneDepth+1)-1:0] unused_pending_count;
-  logic                    mf_valid;
-  logic                    mf_pop;
-  logic                    unused_mf_ready;
-  logic [ScWidth-1:0]      first_subcarrier;
-  logic [ScWidth-1:0]      command_rows;
+  logic                               reading_q;
+  logic                               read_buffer_q;
+  logic     [        SymbolWidth-1:0] read_symbol_q;
+  logic     [            ScWidth-1:0] subcarrier_q;
+  logic     [            ScWidth-1:0] subcarrier_end_q;
+  logic     [       MfCountWidth-1:0] in_flight_q;
+  logic     [       MfCountWidth-1:0] mf_count;
+  logic                               credit_ok;
+  logic                               read_start;
+  logic                               read_granted;
+  logic                               pending_ready;
+  pending_t                           pending_in;
+  logic                               pending_valid;
+  pending_t                           pending_head;
+  logic                               pending_pop;
+  logic     [         CountWidth-1:0] returned_q;
+  logic     [$clog2(DoneDepth+1)-1:0] unused_pending_count;
+  logic                               mf_valid;
+  logic                               mf_pop;
+  logic                               unused_mf_ready;
+  logic     [            ScWidth-1:0] first_subcarrier;
+  logic     [            ScWidth-1:0] command_rows;
 
   // Fields that the reader and the loader do not read
-  logic unused_fields;
+  logic                               unused_fields;
   assign unused_fields = ^{read_cmd.final_pass, read_cmd.waveform, read_cmd.num_layers,
                            read_cmd.granule, read_cmd.modulation, load_cmd.tag, load_cmd.symbol,
                            load_cmd.pass, load_cmd.final_pass, load_cmd.erasure,
                            load_cmd.modulation};
 
   assign first_subcarrier = ScWidth'(read_cmd.prb_start) * ScWidth'(ScPerPrb);
-  assign command_rows     = ScWidth'(read_cmd.prb_count) * ScWidth'(ScPerPrb);
-  assign credit_ok        = (32'(in_flight_q) + 32'(mf_count) < MfDepth);
-  assign read_start       = rst_n && !reading_q && read_cmd_valid && pending_ready;
-  assign read_cmd_pop     = read_start;
-  assign read_granted     = mf_rd.req && mf_rd.gnt;
+  assign command_rows = ScWidth'(read_cmd.prb_count) * ScWidth'(ScPerPrb);
+  assign credit_ok = (32'(in_flight_q) + 32'(mf_count) < MfDepth);
+  assign read_start = rst_n && !reading_q && read_cmd_valid && pending_ready;
+  assign read_cmd_pop = read_start;
+  assign read_granted = mf_rd.req && mf_rd.gnt;
 
   always_comb begin
     pending_in               = '0;
@@ -175,8 +175,7 @@ module zm_dfe_fetch
       .count    (unused_pending_count)
   );
 
-  assign eq_done.valid = rst_n && pending_valid &&
-      (returned_q >= CountWidth'(pending_head.rows));
+  assign eq_done.valid = rst_n && pending_valid && (returned_q >= CountWidth'(pending_head.rows));
   assign eq_done.last  = 1'b1;
   assign eq_done.data  = pending_head.record;
   assign pending_pop   = eq_done.valid && eq_done.ready;
@@ -193,38 +192,37 @@ module zm_dfe_fetch
   // --------------------------------------------------------------------------
   // Granule loads
   // --------------------------------------------------------------------------
-  entry_state_e [1:0]           state_q;
-  logic [1:0]                   entry_last_q;
-  logic [1:0]                   entry_long_q;
-  logic                         loading_q;
-  logic                         load_sel_q;
-  logic [CycleWidth-1:0]        load_cycle_q;
-  logic [UnitWidth-1:0]         load_unit_q;
-  logic [UnitWidth-1:0]         load_first_unit_q;
-  logic [GranuleWidth-1:0]      load_left_q;
-  logic                         load_buffer_q;
-  logic                         load_long_q;
-  logic                         load_dfts_q;
-  logic [LayerCntWidth-1:0]     load_layers_q;
-  logic [TurnCountWidth-1:0]    load_rows_q;
-  logic                         load_issue;
-  logic                         load_granule_end;
-  logic [ScalarAddrWidth-1:0]   unit_base;
-  logic                         capture_q;
-  logic                         capture_sel_q;
-  logic [CycleWidth-1:0]        capture_cycle_q;
-  logic                         capture_end_q;
-  logic                         capture_last_q;
-  logic                         capture_long_q;
-  logic [LayerCntWidth-1:0]     capture_layers_q;
-  logic [TurnCountWidth-1:0]    capture_rows_q;
-  logic [1:0][TurnCountWidth-1:0] entry_rows_q;
-  logic                         issue_free;
-  logic                         issue_sel_q;
+  entry_state_e [                1:0]                     state_q;
+  logic         [                1:0]                     entry_last_q;
+  logic         [                1:0]                     entry_long_q;
+  logic                                                   loading_q;
+  logic                                                   load_sel_q;
+  logic         [     CycleWidth-1:0]                     load_cycle_q;
+  logic         [      UnitWidth-1:0]                     load_unit_q;
+  logic         [      UnitWidth-1:0]                     load_first_unit_q;
+  logic         [   GranuleWidth-1:0]                     load_left_q;
+  logic                                                   load_buffer_q;
+  logic                                                   load_long_q;
+  logic                                                   load_dfts_q;
+  logic         [  LayerCntWidth-1:0]                     load_layers_q;
+  logic         [ TurnCountWidth-1:0]                     load_rows_q;
+  logic                                                   load_issue;
+  logic                                                   load_granule_end;
+  logic         [ScalarAddrWidth-1:0]                     unit_base;
+  logic                                                   capture_q;
+  logic                                                   capture_sel_q;
+  logic         [     CycleWidth-1:0]                     capture_cycle_q;
+  logic                                                   capture_end_q;
+  logic                                                   capture_last_q;
+  logic                                                   capture_long_q;
+  logic         [  LayerCntWidth-1:0]                     capture_layers_q;
+  logic         [ TurnCountWidth-1:0]                     capture_rows_q;
+  logic         [                1:0][TurnCountWidth-1:0] entry_rows_q;
+  logic                                                   issue_free;
+  logic                                                   issue_sel_q;
 
   assign load_cmd_pop     = rst_n && !loading_q && load_cmd_valid;
-  assign load_issue       = loading_q &&
-      (load_cycle_q != '0 || state_q[load_sel_q] == ENTRY_FREE);
+  assign load_issue       = loading_q && (load_cycle_q != '0 || state_q[load_sel_q] == ENTRY_FREE);
   assign load_granule_end = load_issue && (load_cycle_q == CycleWidth'(ReadCycles - 1));
   assign unit_base        = load_buffer_q ? ScalarAddrWidth'(UnitCount) : '0;
 
@@ -250,12 +248,12 @@ module zm_dfe_fetch
 
   always_ff @(posedge clk) begin
     if (load_cmd_pop) begin
-      load_buffer_q     <= load_cmd.buffer;
-      load_long_q       <= (load_cmd.granule == 4'd12);
-      load_dfts_q       <= (load_cmd.waveform == WAVE_DFTS);
-      load_layers_q     <= load_cmd.num_layers;
-      load_rows_q       <= TurnCountWidth'(3 * load_cmd.prb_count);
-      load_unit_q       <= UnitWidth'(3 * load_cmd.prb_start);
+      load_buffer_q <= load_cmd.buffer;
+      load_long_q <= (load_cmd.granule == 4'd12);
+      load_dfts_q <= (load_cmd.waveform == WAVE_DFTS);
+      load_layers_q <= load_cmd.num_layers;
+      load_rows_q <= TurnCountWidth'(3 * load_cmd.prb_count);
+      load_unit_q <= UnitWidth'(3 * load_cmd.prb_start);
       load_first_unit_q <= UnitWidth'(3 * load_cmd.prb_start);
       load_left_q       <= (load_cmd.granule == 4'd12) ? GranuleWidth'(load_cmd.prb_count) :
           GranuleWidth'(3 * load_cmd.prb_count);
@@ -265,12 +263,11 @@ module zm_dfe_fetch
     end
   end
 
-  assign x_rd_en   = load_issue;
+  assign x_rd_en = load_issue;
   assign x_rd_addr = XAddrWidth'(unit_base + ScalarAddrWidth'(load_unit_q)) *
       XAddrWidth'(ReadCycles) + XAddrWidth'(load_cycle_q);
-  assign s_rd_en   = load_issue && (load_cycle_q == '0);
-  assign s_rd_addr = unit_base +
-      ScalarAddrWidth'(load_dfts_q ? load_first_unit_q : load_unit_q);
+  assign s_rd_en = load_issue && (load_cycle_q == '0);
+  assign s_rd_addr = unit_base + ScalarAddrWidth'(load_dfts_q ? load_first_unit_q : load_unit_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,10 +300,10 @@ module zm_dfe_fetch
         entry_scalars[capture_sel_q] <= s_rd_data;
       end
       if (capture_end_q) begin
-        entry_last_q[capture_sel_q]  <= capture_last_q;
-        entry_long_q[capture_sel_q]  <= capture_long_q;
-        entry_layers[capture_sel_q]  <= capture_layers_q;
-        entry_rows_q[capture_sel_q]  <= capture_rows_q;
+        entry_last_q[capture_sel_q] <= capture_last_q;
+        entry_long_q[capture_sel_q] <= capture_long_q;
+        entry_layers[capture_sel_q] <= capture_layers_q;
+        entry_rows_q[capture_sel_q] <= capture_rows_q;
       end
     end
   end
@@ -321,13 +318,13 @@ module zm_dfe_fetch
   // A command's first RE waits until the turn buffer has room for all its rows
   assign issue = rst_n && (state_q[issue_sel_q] == ENTRY_READY) && mf_valid &&
       (!first_re_q || entry_rows_q[issue_sel_q] <= free_rows);
-  assign mf_pop      = issue;
+  assign mf_pop = issue;
   assign granule_end = (re_count_q == (entry_long_q[issue_sel_q] ? 4'd11 : 4'd3));
-  assign issue_free  = issue && granule_end;
+  assign issue_free = issue && granule_end;
   assign issue_entry = issue_sel_q;
-  assign issue_last  = issue_free && entry_last_q[issue_sel_q];
-  assign claim       = issue && first_re_q;
-  assign claim_rows  = entry_rows_q[issue_sel_q];
+  assign issue_last = issue_free && entry_last_q[issue_sel_q];
+  assign claim = issue && first_re_q;
+  assign claim_rows = entry_rows_q[issue_sel_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -16,9 +16,9 @@ module zm_dfe_turn
     input ufloat_t [NUM_LAYER-1:0] row_weight,
     input logic                    row_last,
 
-    input  logic                       claim,
-    input  logic [TurnCountWidth-1:0]  claim_rows,
-    output logic [TurnCountWidth-1:0]  free_rows,
+    input  logic                      claim,
+    input  logic [TurnCountWidth-1:0] claim_rows,
+    output logic [TurnCountWidth-1:0] free_rows,
 
     input  logic    cmd_valid,
     input  eq_cmd_t cmd,
@@ -31,9 +31,9 @@ module zm_dfe_turn
 
   localparam int unsigned SampleWidth = CplxWidth * NUM_LAYER;
   localparam int unsigned WeightWidth = $bits(ufloat_t) * NUM_LAYER;
-  localparam int unsigned RowWidth    = $clog2(TurnRows);
-  localparam int unsigned LayerBits   = $clog2(NUM_LAYER);
-  localparam int unsigned OutDepth    = 4;
+  localparam int unsigned RowWidth = $clog2(TurnRows);
+  localparam int unsigned LayerBits = $clog2(NUM_LAYER);
+  localparam int unsigned OutDepth = 4;
   localparam int unsigned WeightDepth = 32;
   localparam int unsigned WeightCountWidth = $clog2(WeightDepth + 1);
 
@@ -43,11 +43,11 @@ module zm_dfe_turn
 
   typedef struct packed {
     cplx16_t [DftLanes-1:0] sample;
-    ufloat_t                weight;
-    block_tag_t             block;
-    logic                   route;
-    logic                   first;
-    logic                   last;
+    ufloat_t                        weight;
+    block_tag_t                     block;
+    logic                           route;
+    logic                           first;
+    logic                           last;
   } out_beat_t;
 
   // --------------------------------------------------------------------------
@@ -56,15 +56,15 @@ module zm_dfe_turn
   // The buffer is one ring of 2 x 819 rows. A command writes the rows after
   // the previous command's and frees them after its last layer is read, so a
   // symbol's short job does not hold a whole symbol's rows.
-  logic [1:0]               write_bank_q;
-  logic [TurnAddrWidth-1:0] write_addr_q;
-  logic [TurnAddrWidth-1:0] read_addr_q;
-  logic                     read_en;
-  logic [SampleWidth-1:0]   bank_data [TurnBanks];
-  logic [WeightWidth-1:0]   weight_data;
-  logic                     release_rows;
+  logic [               1:0] write_bank_q;
+  logic [ TurnAddrWidth-1:0] write_addr_q;
+  logic [ TurnAddrWidth-1:0] read_addr_q;
+  logic                      read_en;
+  logic [   SampleWidth-1:0] bank_data       [TurnBanks];
+  logic [   WeightWidth-1:0] weight_data;
+  logic                      release_rows;
   logic [TurnCountWidth-1:0] release_count;
-  logic [2:0]               written_count_q;
+  logic [               2:0] written_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,37 +111,37 @@ module zm_dfe_turn
   // --------------------------------------------------------------------------
   // Block reads
   // --------------------------------------------------------------------------
-  logic                       running_q;
-  logic [TurnAddrWidth-1:0]   read_base_q;
-  logic                       zero_q;
-  logic                       route_q;
-  eq_cmd_t                    cmd_q;
-  logic [LayerBits-1:0]       layer_q;
-  logic [LayerBits-1:0]       layer_end_q;
-  logic [RowWidth-1:0]        beat_q;
-  logic [RowWidth-1:0]        beat_end_q;
-  logic                       start;
-  logic                       step;
-  logic                       block_end;
-  logic                       command_end;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic [1:0]                 in_flight_q;
-  logic                       fetch_q;
-  logic                       fetch_zero_q;
-  logic                       fetch_route_q;
-  logic                       fetch_first_q;
-  logic                       fetch_last_q;
-  logic [LayerBits-1:0]       fetch_layer_q;
-  block_tag_t                 fetch_block_q;
-  out_beat_t                  beat_in;
-  out_beat_t                  head;
-  logic                       head_valid;
-  logic                       head_pop;
-  logic                       unused_out_ready;
-  logic [LayerCntWidth-1:0]   layers;
+  logic                                running_q;
+  logic       [     TurnAddrWidth-1:0] read_base_q;
+  logic                                zero_q;
+  logic                                route_q;
+  eq_cmd_t                             cmd_q;
+  logic       [         LayerBits-1:0] layer_q;
+  logic       [         LayerBits-1:0] layer_end_q;
+  logic       [          RowWidth-1:0] beat_q;
+  logic       [          RowWidth-1:0] beat_end_q;
+  logic                                start;
+  logic                                step;
+  logic                                block_end;
+  logic                                command_end;
+  logic       [$clog2(OutDepth+1)-1:0] out_count;
+  logic       [                   1:0] in_flight_q;
+  logic                                fetch_q;
+  logic                                fetch_zero_q;
+  logic                                fetch_route_q;
+  logic                                fetch_first_q;
+  logic                                fetch_last_q;
+  logic       [         LayerBits-1:0] fetch_layer_q;
+  block_tag_t                          fetch_block_q;
+  out_beat_t                           beat_in;
+  out_beat_t                           head;
+  logic                                head_valid;
+  logic                                head_pop;
+  logic                                unused_out_ready;
+  logic       [     LayerCntWidth-1:0] layers;
 
   // Fields that the block reader takes from the command itself
-  logic unused_fields;
+  logic                                unused_fields;
   assign unused_fields = ^{cmd_q.buffer, cmd_q.waveform, cmd_q.num_layers, cmd_q.granule,
                            cmd_q.prb_start};
 
@@ -151,11 +151,11 @@ module zm_dfe_turn
   assign start = rst_n && !running_q && cmd_valid && (cmd.erasure || written_count_q != '0);
   assign cmd_pop = start;
   assign step = running_q && (32'(out_count) + 32'(in_flight_q) < OutDepth);
-  assign block_end   = step && (beat_q == beat_end_q);
+  assign block_end = step && (beat_q == beat_end_q);
   assign command_end = block_end && (layer_q == layer_end_q);
-  assign release_rows  = command_end && !zero_q;
+  assign release_rows = command_end && !zero_q;
   assign release_count = TurnCountWidth'(beat_end_q) + TurnCountWidth'(1);
-  assign read_en       = step && !zero_q;
+  assign read_en = step && !zero_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -265,25 +265,25 @@ module zm_dfe_turn
   // --------------------------------------------------------------------------
   // Routing to zm_dft and the demapper, in block order
   // --------------------------------------------------------------------------
-  logic                        weight_ready;
-  logic                        weight_valid;
-  ufloat_t                     weight_head;
-  logic                        weight_pop;
-  logic [WeightCountWidth-1:0] unused_weight_count;
-  logic [WeightCountWidth-1:0] outstanding_q;
-  logic                        dft_take;
-  logic                        dft_first;
-  logic                        direct_take;
-  logic                        returned_last;
+  logic                           weight_ready;
+  logic                           weight_valid;
+  ufloat_t                        weight_head;
+  logic                           weight_pop;
+  logic    [WeightCountWidth-1:0] unused_weight_count;
+  logic    [WeightCountWidth-1:0] outstanding_q;
+  logic                           dft_take;
+  logic                           dft_first;
+  logic                           direct_take;
+  logic                           returned_last;
 
   assign dft_in.valid = rst_n && head_valid && head.route && (!head.first || weight_ready);
   assign dft_in.last  = head.last;
-  assign dft_in.data  = '{sample: head.sample, inverse: 1'b1, block: head.block};
+  assign dft_in.data  = '{sample : head.sample, inverse: 1'b1, block: head.block};
   assign dft_take     = dft_in.valid && dft_in.ready;
   assign dft_first    = dft_take && head.first;
 
-  assign direct_take = head_valid && !head.route && (outstanding_q == '0) && demap_out.ready;
-  assign head_pop    = dft_take || direct_take;
+  assign direct_take  = head_valid && !head.route && (outstanding_q == '0) && demap_out.ready;
+  assign head_pop     = dft_take || direct_take;
 
   // Size the weight queue for every block inside zm_dft at full rate. A block
   // of 3,240 samples stays there about 7,400 cycles, so about nine large
@@ -306,27 +306,27 @@ module zm_dfe_turn
   always_comb begin
     demap_out.data = '0;
     if (outstanding_q != '0) begin
-      demap_out.valid        = rst_n && dft_out.valid && weight_valid;
-      demap_out.last         = dft_out.last;
-      demap_out.data.sample  = dft_out.data.sample;
-      demap_out.data.block   = dft_out.data.block;
+      demap_out.valid       = rst_n && dft_out.valid && weight_valid;
+      demap_out.last        = dft_out.last;
+      demap_out.data.sample = dft_out.data.sample;
+      demap_out.data.block  = dft_out.data.block;
       for (int lane = 0; lane < DftLanes; lane++) begin
         demap_out.data.weight[lane] = weight_head;
       end
     end else begin
-      demap_out.valid        = rst_n && head_valid && !head.route;
-      demap_out.last         = head.last;
-      demap_out.data.sample  = head.sample;
-      demap_out.data.block   = head.block;
+      demap_out.valid       = rst_n && head_valid && !head.route;
+      demap_out.last        = head.last;
+      demap_out.data.sample = head.sample;
+      demap_out.data.block  = head.block;
       for (int lane = 0; lane < DftLanes; lane++) begin
         demap_out.data.weight[lane] = head.weight;
       end
     end
   end
 
-  assign dft_out.ready  = rst_n && (outstanding_q != '0) && weight_valid && demap_out.ready;
-  assign returned_last  = dft_out.valid && dft_out.ready && dft_out.last;
-  assign weight_pop     = returned_last;
+  assign dft_out.ready = rst_n && (outstanding_q != '0) && weight_valid && demap_out.ready;
+  assign returned_last = dft_out.valid && dft_out.ready && dft_out.last;
+  assign weight_pop    = returned_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -128,7 +128,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 
 | Item | Reason |
 |---|---|
-| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The buffer hand-over that two passes need at full load is open (R23) |
+| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The feedback passes, the Gram spill and the buffer hand-over that two passes need at full load (R23) are specified in the unit documents and their review is rows R33 to R39 of the design review, but none of it is built |
 | Neumann inversion mode not built | zm_inv runs the exact mode only, and `fallback_count` is always zero |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
@@ -138,7 +138,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Order of pending records | Pending rejection records are handed to the record writer ahead of pending job records, but a job record that the writer has already taken waits there while the completion ring is full. `top_record_order_small` (known) fills a two-entry ring, lets the job of slot 51 end and then has a descriptor for slot 49 rejected: the job's record is written first, while section 9.5 of the Interface Specification writes a pending rejection first |
 | No synthesis figures | `make synth` has produced no netlist. zm_inv (large) ran three times: sharing on, stopped after 11 minutes in the share pass; sharing off, refused for three plain arrays over 4,096 bits, which are now packed; then stopped after 19 minutes in fine optimization, before mapping. zm_mf (small) was stopped after 53 minutes in cell mapping. Peak memory stayed below 5 GB. No timing figure is claimed, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
-| Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant finds three in the large build. One is the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read, and two are in zm_dfe_array and not yet traced. The search is not part of `make elab` until these are resolved |
+| Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant (`$buf` cells whose input is all `x` after `read_slang`) finds one in each build, the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read. The two that it found in zm_dfe_array were the unused upper entries of each level of the adder trees `tree_re_q` and `tree_im_q`, also never read, and are gone since those trees are packed level after level. The search is not part of `make elab` until the last one is resolved |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` above the ten-minute aim | A clean-clone `.ci/run` of this version, with an empty HOME on the 8-core, 24 GB machine, took 49 minutes 21 seconds (314 processor-minutes) with one other simulation running beside it for its first 38 minutes. `make elab` ended 14 minutes into the run (the large build 560 s of Yosys at a 2.7 GB peak) and `make mutants` 26 minutes into it. `make test` ran to the end, and its last 8 minutes were the large-build `top_reset_stream`, which the runner started late because it had the default time limit. It now has a limit of 3,600 s, so that it starts with the other large-build cases. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 6 to 15 minutes each. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
