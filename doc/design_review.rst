@@ -263,7 +263,18 @@ port. A reset in a feedback pass leaves nothing that a later slot reads before w
           holds the first pass of the slot's other jobs
           for about 181,000 cycles and backpressures the
           input
-   R39    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      Top-level two-pass test checks the completion
+   R39    Four-pass slot n in buffer 0 is in its          High      Each region records its owner entry, the older  Top-level test of four-pass slots with a
+          feedback passes when slot n+2's start is                  one until its release. symbol_done, readers     framing error in slot n+2 while slot n is in a
+          answered into buffer 0 (hand-over of R23),                and release count for the owner, a first-pass   feedback pass, LLRs and statuses checked. Not
+          while regions (0, 5) to (0, 13) still hold                symbol waits for a symbol_done received while   built yet
+          slot n's samples with their symbol_done                   its entry owns the region, and SLOT_CORRUPT is
+          recorded. Slot n+2's first pass takes that                matched by buffer and slot number (zm_sched
+          symbol_done as its own and equalizes slot n's             section 8.6)
+          samples of symbol 5, and a SLOT_CORRUPT of
+          slot n+2, which names only buffer 0 for the
+          rule of section 5.1, may fail slot n's jobs
+          instead
+   R40    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      Top-level two-pass test checks the completion
           symbols and no Delta record (zm_demap section             final pass was equalized, and zero for a        record. Not built yet
           7), so the completion field Delta after the               single-pass job (zm_sched section 8.7)
           last pass has no value

@@ -704,7 +704,9 @@ return matches every block to its command by lane (``block.pass`` 0 for lane
 0, 1 to 3 for lane 1) and order, and takes ``buffer`` and ``prb_start`` from
 that command. The mean of sample n of a DFT-spread block goes to
 ``soft_dft_in`` with ``inverse`` clear and comes back from ``soft_dft_out``.
-An OFDM block is taken as it is.
+An OFDM block is taken as it is, but only while no DFT-spread block of its lane
+is in zm_dft #1, so every lane's blocks reach the soft turn ring in command
+order.
 
 The slot store's soft field has no write mask, so a layer block cannot be
 written into the RE rows alone. Each lane therefore has a soft turn ring of 16

@@ -513,6 +513,14 @@ and no reader is counted on it. A non-final command counts as a reader of its
 region from its push until its ``soft_done``, so no soft row is written into a
 region after its release.
 
+Two BOUND entries can then share a buffer, so every region records its owner
+entry. Region (b, s) belongs to the older entry until its release and to the
+newer one from then on. ``symbol_done`` of (b, s) and the region's readers count
+for its owner only, a first-pass symbol of an entry waits for a
+``symbol_done`` that arrived while the entry owned the region, and a
+``SLOT_CORRUPT`` event fails the jobs of the BOUND entry whose buffer and slot
+number it names.
+
 8.7 Completion
 --------------
 
