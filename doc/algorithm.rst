@@ -86,7 +86,8 @@ The feedback passes are specified here and are not built in this version.
 A job runs ``passes`` passes (1 to 4), numbered j = 0 to passes - 1 in the ``pass`` fields of the
 engine, so pass 0 is the first pass and pass passes - 1 the final pass. Every pass except the final
 one produces soft symbols and Delta_p and no LLRs. The final pass produces the LLRs and nothing
-else. A pass j >= 1 uses only what pass j - 1 produced and the first-pass Gram, as listed below.
+else. A pass j >= 1 uses the matched-filter output and the Gram of the first pass and what pass
+j - 1 produced, as listed below.
 
 .. table:: Quantities carried into pass j >= 1
 

@@ -590,9 +590,9 @@ record has ``pass`` 1 to 3 and ``layer_scale`` s_p of the pass. A record of
 pass 1 is followed by the NG beats of each of the job's K granules on
 ``fb_gram_in``, with ``tag.client`` = ``CLIENT_FEEDBACK``. A record of pass 2 or 3 has no Gram
 beats, and its requests are read from the G bank. A ``fb_cmd`` has ``pass``
-1 to 3 and may be sent only after the ``fb_weight_stats`` record of its job and
-pass has left, and only after the ``soft_done`` record of the same job and
-symbol in the previous pass. The feedback context holds one slot at a time, so
+1 to 3. One that is not an erasure may be sent only after the
+``fb_weight_stats`` record of its job and pass has left, and only after the
+``soft_done`` record of the same job and symbol in the previous pass. The feedback context holds one slot at a time, so
 the records of one feedback run all name the same buffer.
 
 8.3 Feedback G and X banks

@@ -417,6 +417,30 @@ j and ``final_pass`` set when j = P - 1. Feedback commands go to zm_dfe's
 all come from one pass and one demapper lane, lane 0 for P = 1 and lane 1
 otherwise, and section 6.1 counts them unchanged.
 
+The feedback passes add the ports below. ``gram_spill`` and ``delta`` keep their
+names and are no longer discarded.
+
+.. table:: Added ports
+
+   ===================  =======  ================================  =========================================
+   Port                 Modport  Payload                           Meaning
+   ===================  =======  ================================  =========================================
+   ``spill_base``       in       64 bits                           ``SPILL_BASE`` from zm_dma_regs
+   ``feedback_burst``   out      1 bit                             To zm_inv, section 8.3
+   ``spill_wr_req``     source   ``wr_req_t``                      One spill write request per granule
+   ``spill_wr_data``    source   ``wr_data_t``                     Its 9 beats
+   ``spill_wr_rsp``     sink     ``logic``                         One response per request, 1 on error
+   ``spill_rd_req``     source   ``rd_req_t``                      One reload read per granule
+   ``spill_rd_data``    sink     ``rd_data_t``                     Its 9 beats
+   ``fb_gram``          source   ``zm_gram_pkg::gram_beat_t``      Reloaded Gram beats to zm_dfe
+   ``fb_weight_job``    source   ``weight_job_t``                  Feedback job records to zm_dfe
+   ``fb_weight_stats``  sink     ``weight_stats_t``                Their figures
+   ``fb_cmd``           source   ``eq_cmd_t``                      Feedback commands to zm_dfe
+   ``fb_done``          sink     ``eq_done_t``                     zm_dfe has read the rows of one of them
+   ``soft_done``        sink     ``eq_done_t``                     zm_dfe has written the soft rows of one
+                                                                   non-final command
+   ===================  =======  ================================  =========================================
+
 8.2 Layer scales of a feedback pass
 -----------------------------------
 
