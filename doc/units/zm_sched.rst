@@ -409,7 +409,9 @@ feedback context takes the entry at the head of that queue and runs passes 1 to
 P_max - 1 of it, where P_max is the largest ``passes`` of its jobs, one pass
 after the other. It then takes the next entry. Each pass walks symbols 0 to 13,
 with the jobs of the entry in queue order inside each symbol, as the first
-pass does.
+pass does. The two contexts run at the same time, so slot n's feedback passes
+overlap slot n+1's first pass. They share zm_dfe's array, zm_inv (feedback
+requests first), the soft stream through zm_dft #1 and the LLR output.
 
 A job takes part in pass j when j < P. Its commands in pass j have ``pass`` =
 j and ``final_pass`` set when j = P - 1. Feedback commands go to zm_dfe's
