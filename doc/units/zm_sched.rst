@@ -503,8 +503,8 @@ outstanding responses of each entry.
 
 An entry with a job of P >= 2 takes a spill set when it takes a table buffer
 (section 8.6), sets 0, 1 and 2 in turn. The set is free again once its entry
-has no feedback pass left: its feedback passes have sent their last commands,
-or its entry has become LOST or retired. The Gram request of a job with
+has no feedback pass left, which is when its feedback passes have sent their
+last commands or its entry has become LOST or retired. The Gram request of a job with
 P >= 2 is sent only when its entry holds a set and the previous owner of that
 set has freed it, so zm_gram never waits for ``spill_out`` and the downlink
 Grams are never held behind it.
