@@ -235,12 +235,12 @@ port. A reset in a feedback pass leaves nothing that a later slot reads before w
           (more than 7,400 cycles). Its 9 granules are
           re-inverted in about 300 cycles, and pass 2
           reads soft rows that still hold pass-0 means
-   R35    Target timing: slot n+1's Grams are computed    High      A slot entry with a multi-pass job takes a set  Top-level test of back-to-back two-pass slots
-          and spilled during slot n, before its slot                when it takes a table buffer, sets 0, 1, 2 in   with tables posted one slot ahead and a
-          start is accepted, but the Interface                      turn (Interface Specification, section 9.7,     different channel per slot, LLRs bit exact.
-          Specification gave slot sets to accepted slots            zm_sched section 8.4). The 9-beat record        Not built yet
-          in turn, so the first spill write of every                layout is now stated there
-          slot has no address
+   R35    Target timing: slot n+1's Grams are computed    High      Every slot entry takes a set when it takes a    Top-level test of back-to-back two-pass slots
+          and spilled during slot n, before its slot                table buffer, sets 0, 1, 2 in turn, and a       with tables posted one slot ahead and a
+          start is accepted, but the Interface                      multi-pass job's Grams wait for the set         different channel per slot, LLRs bit exact.
+          Specification gave slot sets to accepted slots            (Interface Specification, section 9.7,          Not built yet
+          in turn, so the first spill write of every                zm_sched section 8.4). The 9-beat record
+          slot has no address                                       layout is now stated there
    R36    Four-pass slots at full load with a downlink    Medium    A multi-pass job's Gram request is sent only    Top-level test of four-pass uplink slots
           slot: slot n+3 takes the spill set of slot n              once its set is free, so zm_gram never waits    beside a downlink slot, downlink weights and
           once slot n+1's first pass ends, but slot n's             for spill_out (zm_sched section 8.4)            output not delayed by the uplink. Not built

@@ -501,8 +501,9 @@ taken and dropped. A response with the error flag fails the job with
 ``AXI_ERROR``, and that job is never reloaded. The sequencer counts the
 outstanding responses of each entry.
 
-An entry with a job of P >= 2 takes a spill set when it takes a table buffer
-(section 8.6), sets 0, 1 and 2 in turn. The set is free again once its entry
+Every entry takes a spill set when it takes a table buffer (section 8.6),
+sets 0, 1 and 2 in turn, so the sets follow the entry order even when a
+multi-pass descriptor of an entry arrives after its buffer. The set is free again once its entry
 has no feedback pass left, which is when its feedback passes have sent their
 last commands or its entry has become LOST or retired. The Gram request of a job with
 P >= 2 is sent only when its entry holds a set and the previous owner of that
