@@ -192,25 +192,26 @@ single-pass slot n+1 beside a two-pass slot n, a layer with rho near 1 and a res
 pass. The specification was fixed for every finding, and every row is open for verification
 because nothing of it is built.
 
-The two-pass budget was recomputed with the specified rules. The feedback pass of slot n starts
-when the last Delta record of its first pass is in, at about L + 22,700. Re-inversion is limited by
-the feedback feed at NG + L = 33 cycles per granule, 27,027 cycles for 819 granules rather than
-the plan's 26,208. The first symbol then takes about 6,600 cycles, the 14 symbols stream through
-zm_dft #2 in 183,456 cycles and the drain takes about 1,500, so the pass ends at about L + 241,300.
-Its last feedback read is at about L + 233,000, so the feedback X and G banks are free long
-before slot n+1 needs them at about L + 268,500. The margin is about 27,000 cycles (11%). The
-array carries 0.75 operations per cycle (one per first-pass RE and two per feedback RE), the
-feedback context's own mf port 0.5 reads per cycle, zm_dft #1 75% of its rate, and the soft rows
-are written and read 45,864 times per slot each. With the hand-over of R23, slot n+2's Grams start at about L + 23,000
+The two-pass budget was recomputed with the specified rules. The feedback pass of slot n starts when
+the last Delta record of its first pass is in, at about L + 22,700. Re-inversion is limited by the
+feedback feed at NG + L = 33 cycles per granule, 27,027 cycles for 819 granules rather than the
+plan's 26,208. The first symbol then takes about 6,600 cycles, the 14 symbols stream through zm_dft
+#2 in 183,456 cycles and the drain takes about 1,500, so the pass ends at about L + 241,300. Its
+last feedback read is at about L + 233,000, so the feedback X and G banks are free long before slot
+n+1 needs them at about L + 268,500. The margin is about 27,000 cycles (11%). The array carries 0.75
+operations per cycle (one per first-pass RE and two per feedback RE), the feedback context's own mf
+port at most 0.5 reads per cycle, zm_dft #1 75% of its rate, and the soft rows are written and read
+45,864 times per slot each. With the hand-over of R23, slot n+2's Grams start at about L + 23,000
 and end about 135,000 cycles before its first beat.
 
-The other cases found no fault beyond the rows below. A layer with rho near 1 (Delta = 2^-12,
-s_p = 512) keeps every operand within its range, and only the reported ``kappa`` saturates at
-32,767, as its field states, while the equalizer uses the floating-point gain. A spill write error
-fails only its job, which is never reloaded. In a flush the jobs are already ``ABORTED`` when the
-spill answers carry the error, and the Grams zm_gram still computes afterwards are not written.
-Beside a single-pass slot n+1, which takes no spill set, the two lanes fill 75% of the output
-port. A reset in a feedback pass leaves nothing that a later slot reads before writing it.
+The other cases found no fault beyond the rows below. A layer with rho near 1 (Delta = 2^-12, s_p =
+512) keeps every operand within its range, and only the reported ``kappa`` saturates at 32,767, as
+its field states, while the equalizer uses the floating-point gain. A spill write error fails only
+its job, which is never reloaded. In a flush the jobs are already ``ABORTED`` when the spill answers
+carry the error, and the Grams zm_gram still computes afterwards are not written. Beside a
+single-pass slot n+1, whose spill set is free again when its first pass ends, the two lanes fill 75%
+of the output port. A reset in a feedback pass leaves nothing that a later slot reads before writing
+it.
 
 .. table:: Feedback-pass findings
 
