@@ -276,8 +276,8 @@ it.
           rule of section 5.1, may fail slot n's jobs
           instead
    R40    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      Top-level two-pass test checks the completion
-          symbols and no Delta record (zm_demap section             final pass was equalized, and zero for a        record. Not built yet
-          7), so the completion field Delta after the               single-pass job (zm_sched section 8.7)
+          symbols and no Delta record (zm_demap section             final pass was equalized, 65,535 (Delta_p = 1)  record. Not built yet
+          7), so the completion field Delta after the               for a single-pass job (zm_sched section 8.7)
           last pass has no value
    =====  ==============================================  ========  ==============================================  ==============================================
 

@@ -558,7 +558,8 @@ counts, ``kappa``, ``gamma`` and ``sinr_log2`` come from the stats record of the
 final pass, with ``singular_count``, ``residual_count`` and ``fallback_count``
 summed over all its passes and saturated at 65,535. ``delta`` holds, per layer,
 fix(Delta_p, 16) limited to 65,535 of the Delta record with which the final
-pass was equalized, and zero for P = 1.
+pass was equalized, which is 65,535 for P = 1 because the first pass uses
+Delta_p = 1.
 
 8.8 Abort, flush and reset
 --------------------------
