@@ -213,24 +213,15 @@ module zm_dfe_array
   // Adder tree, one level per stage
   // --------------------------------------------------------------------------
   for (genvar level = 1; level <= Levels; level++) begin : g_level
+    localparam int unsigned Base = level_base(level);
+    localparam int unsigned Below = level_base(level - 1);
+
     always_ff @(posedge clk) begin
       if (valid_q[level+2]) begin
         for (int p = 0; p < NUM_LAYER; p++) begin
           for (int node = 0; node < (NUM_LAYER >> level); node++) begin
-            tree_re_q[p][level_base(
-                level
-            )+node] <= tree_re_q[p][level_base(
-                level-1
-            )+2*node] + tree_re_q[p][level_base(
-                level-1
-            )+2*node+1];
-            tree_im_q[p][level_base(
-                level
-            )+node] <= tree_im_q[p][level_base(
-                level-1
-            )+2*node] + tree_im_q[p][level_base(
-                level-1
-            )+2*node+1];
+            tree_re_q[p][Base+node] <= tree_re_q[p][Below+2*node] + tree_re_q[p][Below+2*node+1];
+            tree_im_q[p][Base+node] <= tree_im_q[p][Below+2*node] + tree_im_q[p][Below+2*node+1];
           end
         end
       end
