@@ -91,10 +91,13 @@ The findings are listed below. Cycle figures are for the large build at full loa
           exponent on X leaves the other 14 layers with             [0.25, 1). Every entry fits because ``|X_pq|^2  at 20 dB). ``top_identical_users_small`` is
           a few LSBs and about 10 dB instead of 37 dB,              <= X_pp X_qq``                                  listed and fails until zm_ingest, the
           while their reported SINR stays high                                                                      scheduler and the equalizer are placed
-   R16    A gap in the antenna stream fills the queue     High      Open again since R29: only an accepted slot     ``sched_stream_gap`` shows the stated
-          with stale jobs. No newer slot can be opened,             start advances the newest number, so the        outcome
-          so every later slot is dropped                            stale jobs stay queued. Section 4.2 states
-                                                                    this, and the host aborts them
+   R16    A gap in the antenna stream fills the queue     High      A dropped slot start with no queued job that    ``sched_stream_gap`` (queue freed at the
+          with stale jobs. No newer slot can be opened,             follows the previous start by one and is newer  second start, later slots run ``OK``),
+          so every later slot is dropped                            than the newest number becomes the newest       ``sched_idle_stream`` (late and early
+                                                                    number, and the older queued slots complete as  descriptors after job-less slots)
+                                                                    ``SLOT_MISSING`` with erasures. A stream that
+                                                                    skips every queued slot frees the queue at its
+                                                                    second consecutive start (section 4.2)
    R17    One missing downlink slot shifts or stops the   High      A downlink slot start numbered s completes      zm_prec alone in ``prec_missing_large``. Top-
           downlink for good                                         older downlink jobs as slot missing and         level test not built yet
                                                                     releases their buffers, then uses the weights
@@ -158,10 +161,13 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           aborted and reported ``ABORTED``
    R28    A descriptor with two passes completes ``OK``   Medium    Open until the feedback context is built,       Not built yet
           with pass-0 LLRs and ``passes_done`` = 1                  listed as a known issue
-   R29    A bit error turns a slot number into one 64     Medium    Only an accepted slot start sets the newest     ``sched_corrupt_number``, ``sched_missing``
-          ahead: the queued slots become                            slot number and fails the older queued slots
-          ``SLOT_MISSING`` and the next 63 slots are                as ``SLOT_MISSING``. A dropped start changes
-          dropped                                                   nothing else (section 4.2)
+   R29    A bit error turns a slot number into one 64     Medium    Only an accepted slot start, or a job-less      ``sched_corrupt_number``, ``sched_missing``
+          ahead: the queued slots become                            start that follows its predecessor by one,
+          ``SLOT_MISSING`` and the next 63 slots are                sets the newest slot number and fails the
+          dropped                                                   older queued slots as ``SLOT_MISSING``. A
+                                                                    corrupted number does not follow its
+                                                                    predecessor, so its dropped start changes
+                                                                    nothing else (section 4.2)
    R30    A rejection record overtakes the record of a    Low       Section 9.5 and section 14 now state the order  No test checks the order yet
           job that ended one cycle earlier                          of records pending at the same time
    R31    ``ABORT_ALL`` in the cycle that binds a slot,   Low       The entry of a slot start cannot become lost    ``sched_abort_binding``, ``sched_abort``
@@ -177,4 +183,8 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           blocks in flight finish                                   erasure with ``error`` set, which is what the   the job carries ``error``.
                                                                     scheduler already did                           ``top_framing_error_small`` places the error
                                                                                                                     where both readings agree
+   R33    A job record waiting for a full completion      Low       The scheduler offers a record only while the    ``sched_record_order``,
+          ring is written ahead of a rejection that ends            completion ring has room and then takes a       ``top_record_order_small``
+          meanwhile, against section 9.5                            waiting rejection first, so the choice is made
+                                                                    when the record enters the ring
    =====  ==============================================  ========  ==============================================  ==============================================

@@ -108,8 +108,9 @@ exponents of the other 11 beats of the PRB are ignored.
 
 A slot start binds the slot to the queued uplink jobs with the same slot number. Slot numbers are
 8-bit and compared modulo 256. A number s is older than the newest number n when (n - s) mod 256
-lies in 1 to 127. The newest number is the number of the last slot start that was accepted, and
-only an accepted slot start changes it.
+lies in 1 to 127, and newer when it lies in 128 to 255. The newest number is set by an accepted
+slot start and by a consecutive dropped slot start, as given below. Until it is first set there is
+no newest number, and every number counts as newer.
 
 * A slot start whose number has at least one queued job (or an empty-slot descriptor, section
   9.2) is accepted into a slot buffer. The slot becomes the newest slot, and from then on no job
@@ -122,14 +123,22 @@ only an accepted slot start changes it.
   The slot is consumed at line rate, the dropped-slot counter is incremented and the ``SlotDrop``
   interrupt status bit is set. In the last case the jobs of the dropped slot complete at once as
   ``SLOT_MISSING`` with every block an erasure.
-* Beyond that, a dropped slot start changes nothing. In particular it leaves the newest number as
-  it was, so a bit error in one slot number loses that one slot only, and the queued slots behind
-  it run when they arrive.
+* The engine remembers the number of the previous slot start, accepted or dropped, and forgets it
+  at reset. A slot start that is dropped because its number has no queued job, whose number is
+  the previous number plus one modulo 256, and which is newer than the newest number, becomes the
+  newest number. Every queued job of an older slot then completes at once as ``SLOT_MISSING``
+  with every block an erasure, as when a newer slot is accepted, and a later descriptor for a
+  slot that is not newer is rejected with ``REJ_SLOT_DONE`` (section 9.3).
+* Any other dropped slot start changes nothing beyond the counter and the ``SlotDrop`` bit. A bit
+  error in one slot number therefore loses that one slot only, because the corrupted number does
+  not follow its predecessor, and the queued slots behind it run when they arrive.
 
-Because a dropped slot start retires no job, a gap in the stream that skips every queued slot
-leaves those jobs queued. When the queue is then full, which it is at 96 jobs or at four queued
-slots, no descriptor of a later slot can be taken and every later slot start is dropped. The host
-recovers by aborting the stale jobs (section 13.1).
+A gap in the stream that skips every queued slot thus frees the queue at its second consecutive
+slot start, and the slots after the gap run. The first slot start after reset has no previous
+number and never sets the newest number in this way. Only a start dropped for want of a queued job
+can set it. A start that repeats the number of an accepted slot is never newer than the newest
+number, and a start dropped for want of a buffer has queued jobs. A slot start inside a slot is a
+framing error (section 4.4) and does not count as a previous slot start.
 
 The two buffers are handed to queued slots in descriptor order. The host should therefore post
 the descriptors of its slots in slot-number order, since a slot whose descriptors follow those of
@@ -348,7 +357,7 @@ A job is taken only for a slot that is still to come. A descriptor whose slot nu
 newest slot number, or is older than it, is rejected with ``REJ_SLOT_DONE``. A slot that starts
 with two of its four jobs queued therefore runs those two, and the two descriptors that arrive
 later are rejected. A descriptor that arrives while the engine decides on a slot start of the same
-number waits for that decision.
+or an older number waits for that decision.
 
 A tag names one job in the LLR sideband, the completion record and ``CTRL.ABORT_TAG``. A job
 therefore holds its tag while it is queued or running and until its completion record is sent to
@@ -516,10 +525,13 @@ record and exactly one LLR set per RE.
    Descriptor fails validation                 Completion with a ``REJ_*`` status, no LLRs, the
                                                ring goes on
    Slot start with no queued job, repeated     Slot consumed at line rate and dropped, counted,
-   number, or both buffers held by newer       ``SlotDrop`` set, nothing else changes (section
-   slots                                       4.2)
-   Job of a slot older than an accepted slot,  Completes as ``SLOT_MISSING``, all blocks erasures
-   or of a slot dropped for want of a buffer
+   number, or both buffers held by newer       ``SlotDrop`` set. A job-less start that follows
+   slots                                       the previous start by one and is newer than the
+                                               newest number becomes the newest number (section
+                                               4.2)
+   Job of a slot older than a new newest       Completes as ``SLOT_MISSING``, all blocks erasures
+   number, or of a slot dropped for want of a
+   buffer
    AXI error on a descriptor read              That ring halts, ``UlRingErr`` or ``DlRingErr`` set,
                                                ``ERR_DETAIL`` latched
    AXI error on a completion write             Completion ring halts, ``CplRingErr`` set

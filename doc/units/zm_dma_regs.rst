@@ -55,6 +55,8 @@ input units and are listed below.
    ``flush_done``         1      in    One-cycle pulse from the scheduler once it has aborted every job
                                        and handed on every completion record of the flush
    ``sched_idle``         1      in    Scheduler holds no job (``STATUS.IDLE``)
+   ``cpl_room``           1      out   The completion ring takes a record offered on ``cpl`` in this
+                                       cycle (section 5.2)
    ``spill_base``         64     out   ``SPILL_BASE``, bits 5:0 zero
    ``resid_bound``        16     out   ``RESID_BOUND``
    ``pivot_min``          16     out   ``PIVOT_MIN``
@@ -212,6 +214,10 @@ error, ``HEAD`` advances and ``Completion`` is set. On an error the ring halts a
 kept, and the write is repeated at the same ``HEAD`` after the ring is resumed. An invalid
 ``SIZE`` with a record waiting halts the ring as well.
 
+``cpl_room`` is the writer's ``cpl.ready`` and does not depend on ``cpl.valid``. The scheduler
+offers a record only while it is high, so that the choice between pending records is made at the
+moment a record enters the ring.
+
 6. Write path
 =============
 
@@ -304,7 +310,8 @@ random ready, random read latency, out-of-order and interleaved read data across
 write responses with random latency and per-page SLVERR or DECERR, and agents for every stream
 with random ready. A watchdog fails a test that stops making progress. Expected read data comes
 from the memory model, descriptor status from a model of section 4 written from the descriptor
-word layout, and record contents from the values the testbench wrote. The tests are listed below
+word layout, and record contents from the values the testbench wrote. The completion agent checks
+in every cycle that no record is taken while ``cpl_room`` is low. The tests are listed below
 and run with ``python3 dv/scripts/run_tests.py -k dma``, all passing with seeds 1 to 7 and 11
 to 16.
 

@@ -61,6 +61,8 @@ ports are listed below.
    ``flush_done``         1      out   One-cycle pulse once every job of the flush has its record
                                        handed on
    ``sched_idle``         1      out   No job is held and no record is waiting
+   ``cpl_room``           1      in    The completion ring takes a record offered on ``cpl`` in
+                                       this cycle
    ``release_valid``      1      out   Release one slot-store region
    ``release_region``     5      out   Buffer and symbol of that region
    ``symbol_done_valid``  1      in    zm_ingest has written one symbol of a bound slot
@@ -145,9 +147,9 @@ per cycle. The checks and their order are given below.
    =====================  ===============================================================
 
 Two cases hold a descriptor in the second stage instead of deciding it. While
-a slot start of the same number is being decided (section 5.1), the
-descriptor waits for the decision, since an accepted start turns it into a
-late descriptor. When its slot entry is LOST but its number is newer than
+a slot start of the same or a newer number is being decided (section 5.1),
+the descriptor waits for the decision, since the decision may move the newest
+slot number to or past the descriptor's slot and so make it a late descriptor. When its slot entry is LOST but its number is newer than
 the newest slot number, it waits until that entry retires and then enters a
 new entry, so that whether it is taken does not depend on how long the lost
 entry takes to drain.
@@ -270,10 +272,15 @@ and the answer is decided in the following cycles as below.
    in progress
    ================================================  ==========================================
 
-An accepted slot becomes the newest slot number, and every other QUEUED entry
-whose number is then older becomes LOST with its jobs failing as
-``SLOT_MISSING``. A dropped slot start leaves the newest number unchanged. A
-slot with a repeated number finds no QUEUED entry and is dropped.
+The number of every decided slot start is kept as the previous number, which
+reset clears. An accepted slot becomes the newest slot number. So does a slot
+start that finds no QUEUED entry, when its number is the previous number plus
+one and newer than the newest number (or no newest number has been set yet).
+When the newest number moves in either way, every other QUEUED entry whose
+number is then older becomes LOST with its jobs failing as ``SLOT_MISSING``.
+Any other dropped slot start leaves the newest number unchanged. A slot with a
+repeated number finds no QUEUED entry and is never newer than the newest
+number, so it is dropped and changes nothing.
 
 From the decision until the answer is taken, the entry of the slot start is
 locked against becoming LOST. An abort in those cycles fails its jobs, but
@@ -357,9 +364,18 @@ once its table work has also ended. The fields of the record are given below.
    ======================================  ==========================================================
 
 A rejected descriptor gives a record with its status and zero in every other
-field but ``desc_type``, ``tag`` and ``slot_num``. Rejection records take
-precedence over job records, and among waiting jobs the lowest job index goes
-first.
+field but ``desc_type``, ``tag`` and ``slot_num``. Rejections wait in a queue
+of four from the cycle after their check. Among waiting jobs the lowest job
+index goes first, and its record is read into the writer while the previous
+one is offered.
+
+A record is offered on ``cpl`` only while ``cpl_room`` is high, and a waiting
+rejection is offered ahead of a job record that has already been read. The
+choice is therefore made in the cycle in which the record enters the
+completion ring, and a job record held back by a full ring gives way to a
+rejection that ends meanwhile. ``cpl_room`` is also high when the ring has an
+invalid ``SIZE``. The ring then refuses the offer and halts, and the offered
+record is held until it is taken, ahead of any rejection that ends later.
 
 7. Abort, flush and counters
 ============================
@@ -431,7 +447,8 @@ seeds 3 and 17. Other seeds have not been run on this version.
    sched_abort               Abort of one tag in mid-slot, the same abort again, abort of all
                              before two slots arrive (their slots are dropped)
    sched_abort_intake        96 queued jobs and two descriptors in the intake stages, abort of all,
-                             all 98 complete ``ABORTED`` with their erasures
+                             all 98 complete ``ABORTED`` with their erasures without their slots,
+                             and the four slots sent afterwards are dropped
    sched_abort_done          Abort of two jobs whose blocks have all left while the completion ring
                              is stopped, one record in the writer and one waiting (both keep
                              ``OK``), and of a queued job of the next slot
@@ -456,17 +473,27 @@ seeds 3 and 17. Other seeds have not been run on this version.
                              and a fourth after its records are rejected as ``REJ_SLOT_DONE``
    sched_late_while_binding  A descriptor of slot 6 arrives while the start of slot 6 waits for a
                              buffer held by slot 5, and is rejected once the slot is accepted
-   sched_corrupt_number      A job-less slot start 64 ahead of the queued slots is dropped. No job
-                             fails, a later descriptor is taken, and the queued slots run ``OK``
+   sched_corrupt_number      A job-less first slot start 64 ahead of the queued slots is dropped and
+                             no job fails. A corrupted number in place of slot 41 loses slot 41
+                             only (``SLOT_MISSING`` once slot 42 is accepted), and slots 40, 42
+                             and 50 run ``OK``
    sched_abort_binding       ``ABORT_ALL`` with the answer of slot 60 and with the start of slot 62
                              (both taken, jobs ``ABORTED``), and slot 61, whose only job was
                              aborted before its start, dropped
    sched_idle_intake         One rejected descriptor, then one job, each alone in the intake
                              stages. ``sched_idle`` stays low from the cycle after a descriptor is
                              taken until its record has been written
-   sched_stream_gap          Four queued slots skipped by the stream. The dropped start retires
-                             nothing and no record is written until an abort of all, after which
-                             a slot in a reused entry with a new job index runs ``OK``
+   sched_stream_gap          Four queued slots skipped by the stream. The first job-less start
+                             retires nothing, the second consecutive one retires the four slots
+                             as ``SLOT_MISSING`` with erasures, and the waiting descriptor of slot
+                             40 and a later one of slot 41 then run ``OK``
+   sched_idle_stream         Slot 254 runs and slots 255 and 0 pass with no job. Late descriptors
+                             of slots 255 and 0 are rejected as ``REJ_SLOT_DONE``, and an early
+                             one of slot 1 runs ``OK``
+   sched_record_order        A job record read while the completion ring is stopped, then a
+                             rejection. The rejection record is written first
+   sched_refused_offer       A job record offered to a completion path that refuses it is held
+                             with its payload and written ahead of a later rejection
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both

@@ -19,6 +19,7 @@ module zm_dma_cpl_ring
     input  logic     cpl_valid,
     output logic     cpl_ready,
     input  cpl_rec_t cpl_data,
+    output logic     room,
 
     // Write source
     output logic     req_valid,
@@ -64,6 +65,10 @@ module zm_dma_cpl_ring
   assign index = ring.head & ring.mask;
 
   assign cpl_ready = rst_n && (state_q == CPL_IDLE) && !ring.halted && ring.size_ok && space;
+
+  // A record offered with an invalid SIZE is not taken but halts the ring,
+  // so room includes that case
+  assign room = rst_n && (state_q == CPL_IDLE) && !ring.halted && (!ring.size_ok || space);
 
   // --------------------------------------------------------------------------
   // Record sequence

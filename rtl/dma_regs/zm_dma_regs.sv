@@ -61,9 +61,10 @@ module zm_dma_regs
     input  logic                    m_axi_rlast,
 
     // Descriptors and completions
-    zm_stream_if.source ul_desc,
-    zm_stream_if.source dl_desc,
-    zm_stream_if.sink   cpl,
+           zm_stream_if.source ul_desc,
+           zm_stream_if.source dl_desc,
+           zm_stream_if.sink   cpl,
+    output logic               cpl_room,
 
     // Read clients
     zm_stream_if.sink   chan_req,
@@ -329,6 +330,7 @@ module zm_dma_regs
       .cpl_valid (cpl.valid),
       .cpl_ready (cpl.ready),
       .cpl_data  (cpl.data),
+      .room      (cpl_room),
       .req_valid (wr_req_valid[0]),
       .req_ready (wr_req_ready[0]),
       .req_data  (wr_req_data[0]),

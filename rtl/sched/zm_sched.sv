@@ -13,8 +13,9 @@ module zm_sched
     input logic rst_n,
 
     // Descriptors and records
-    zm_stream_if.sink   ul_desc,
-    zm_stream_if.source cpl,
+          zm_stream_if.sink   ul_desc,
+          zm_stream_if.source cpl,
+    input logic               cpl_room,
 
     // Tables
     zm_stream_if.source noise_req,
@@ -119,6 +120,8 @@ module zm_sched
 
   logic                                                             newest_valid;
   logic         [SlotNumWidth-1:0]                                  newest_slot;
+  logic                                                             previous_valid;
+  logic         [SlotNumWidth-1:0]                                  previous_slot;
   logic                                                             flush_active;
   logic                                                             flush_seen;
   logic                                                             flush_rise;
@@ -332,6 +335,11 @@ module zm_sched
   logic                            bind_valid;
   logic                            take_slot;
   logic                            drop_stuck;
+  logic                            query_newer;
+  logic                            consecutive;
+  logic                            gap_advance;
+  logic                            newest_moves;
+  logic         [SlotNumWidth-1:0] newest_age;
   logic         [    NumEntry-1:0] lost_now;
   logic         [    NumEntry-1:0] missing_now;
   logic         [    NumEntry-1:0] corrupt_now;
@@ -373,11 +381,22 @@ module zm_sched
   assign take_slot     = deciding && !flush_active && match_found && entry_owns[match_entry];
   assign drop_stuck    = deciding && !flush_active && stuck;
 
+  // A job-less slot start that follows its predecessor by one and is newer
+  // than the newest slot advances the newest slot, so a stream that skips
+  // every queued slot retires them at its second consecutive start
+  assign newest_age    = newest_slot - query_slot;
+  assign query_newer   = !newest_valid || newest_age[7];
+  assign consecutive   = previous_valid && query_slot == previous_slot + 1'b1;
+  assign gap_advance   = deciding && !match_found && consecutive && query_newer;
+  assign newest_moves  = take_slot || gap_advance;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      query_state  <= QS_IDLE;
-      newest_valid <= 1'b0;
-      newest_slot  <= '0;
+      query_state    <= QS_IDLE;
+      newest_valid   <= 1'b0;
+      newest_slot    <= '0;
+      previous_valid <= 1'b0;
+      previous_slot  <= '0;
     end else begin
       case (query_state)
         QS_IDLE: begin
@@ -385,9 +404,11 @@ module zm_sched
         end
         QS_DECIDE: begin
           if (flush_active || !match_found || entry_owns[match_entry] || stuck) begin
-            query_state <= QS_ANSWER;
+            query_state    <= QS_ANSWER;
+            previous_valid <= 1'b1;
+            previous_slot  <= query_slot;
           end
-          if (take_slot) begin
+          if (newest_moves) begin
             newest_valid <= 1'b1;
             newest_slot  <= query_slot;
           end
@@ -434,7 +455,7 @@ module zm_sched
   always_comb begin
     for (int e = 0; e < NumEntry; e++) begin
       entry_age[e] = query_slot - entry_slot[e];
-      missing_now[e] = (take_slot && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
+      missing_now[e] = (newest_moves && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
                         entry_age[e] != 8'd0 && !entry_age[e][7]) ||
                        (drop_stuck && match_entry == EntryWidth'(e));
       corrupt_now[e] = slot_event_valid && slot_event.kind == SLOT_CORRUPT &&
@@ -581,6 +602,7 @@ module zm_sched
       .stats_job     (stats_job),
       .stats_data    (stats_data),
       .cpl           (cpl),
+      .cpl_room      (cpl_room),
       .record_sent   (record_sent),
       .busy          (out_busy)
   );
@@ -823,6 +845,6 @@ module zm_sched
   logic unused_inputs;
   assign unused_inputs = ^{enable, seq_busy, slot_event.slot_num, gram_done.last, weight_stats.last,
                            weight_stats.data.pass, weight_stats.data.buffer, gram_spill.data,
-                           gram_spill.last, delta.data, delta.last, slot_query.last};
+                           gram_spill.last, delta.data, delta.last, slot_query.last, newest_age[6:0]};
 
 endmodule

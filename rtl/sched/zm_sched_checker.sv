@@ -32,7 +32,7 @@ module zm_sched_checker
     input logic         [      SlotNumWidth-1:0]                 accept_slot,
     input logic                                                  newest_valid,
     input logic         [      SlotNumWidth-1:0]                 newest_slot,
-    input logic                                                  take_slot
+    input logic                                                  newest_moves
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -94,12 +94,12 @@ module zm_sched_checker
   else $error("zm_sched: job of slot %0d taken after slot %0d started", accept_slot, newest_slot);
 
   a_newest_on_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) !take_slot |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !newest_moves |=> $stable(
       newest_slot
   ) && $stable(
       newest_valid
   ))
-  else $error("zm_sched: newest slot changed without an accepted slot start");
+  else $error("zm_sched: newest slot changed without an accepted or consecutive slot start");
 
 endmodule
 
@@ -130,5 +130,5 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .accept_slot  (accept.rec.slot_num),
     .newest_valid (newest_valid),
     .newest_slot  (newest_slot),
-    .take_slot    (take_slot)
+    .newest_moves (newest_moves)
 );

@@ -175,6 +175,7 @@ module zm_sched_intake
   logic                     entry_wait;
   logic                     slot_hold;
   logic    [           7:0] age;
+  logic    [           7:0] binding_age;
   status_e                  status;
   logic    [           3:0] active_symbols;
 
@@ -208,9 +209,10 @@ module zm_sched_intake
   assign entry_wait  = status == ST_REJ_SLOT_DONE && !age_done && entry_found &&
                        entry_state[entry_index] == ENTRY_LOST;
 
-  // Hold a descriptor of the slot whose start is being decided, because the
-  // decision settles whether the slot has started
-  assign slot_hold   = binding_valid && binding_slot == b_desc.slot_num;
+  // Hold a descriptor of the slot whose start is being decided, or of an
+  // older slot, because the decision may move the newest slot past it
+  assign binding_age = binding_slot - b_desc.slot_num;
+  assign slot_hold   = binding_valid && !binding_age[7];
 
   always_comb begin
     if (b_item.status != ST_OK) status = b_item.status;
@@ -269,6 +271,6 @@ module zm_sched_intake
   assign unused_desc = ^{b_desc.reserved, b_desc.reserved0a, b_desc.reserved0b, b_desc.reserved1,
                          b_desc.reserved1a, b_desc.reserved1b, b_desc.reserved1c, b_desc.reserved2,
                          b_desc.reserved3, b_desc.flags_reserved, b_desc.desc_type, a_desc,
-                         load_desc, ul_desc.last, age[6:0]};
+                         load_desc, ul_desc.last, age[6:0], binding_age[6:0]};
 
 endmodule

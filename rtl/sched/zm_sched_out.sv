@@ -41,6 +41,7 @@ module zm_sched_out
     input stats_t                stats_data,
 
            zm_stream_if.source cpl,
+    input  logic               cpl_room,
     output logic               record_sent,
     output logic               busy
 );
@@ -172,37 +173,34 @@ module zm_sched_out
   // --------------------------------------------------------------------------
   // Record writer
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_READ,
-    ST_SEND
-  } state_e;
+  // A job record is read ahead but offered only while the completion ring
+  // has room, so that a rejection waiting at that moment still goes first.
+  // An offer refused by a ring with an invalid SIZE is held until taken.
+  logic                        job_read;
+  logic                        job_full;
+  logic     [    TagWidth-1:0] tag_q;
+  logic     [SlotNumWidth-1:0] slot_q;
+  status_e                     status_q;
+  logic     [   PassWidth-1:0] passes_q;
+  logic                        has_stats_q;
+  cpl_rec_t                    job_rec;
+  cpl_rec_t                    reject_rec;
+  logic                        offer_held;
+  logic                        offer_reject;
+  logic                        choose_reject;
+  logic                        send_reject;
+  logic                        send_job;
 
-  state_e                     state;
-  logic    [    TagWidth-1:0] tag_q;
-  logic    [SlotNumWidth-1:0] slot_q;
-  status_e                    status_q;
-  logic    [   PassWidth-1:0] passes_q;
-  logic                       has_stats_q;
-
-  assign pending_take = state == ST_IDLE && pending_valid;
-  assign done_ready   = rst_n && state == ST_IDLE && !pending_valid;
+  assign done_ready = rst_n && !job_read && !job_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
+      job_read <= 1'b0;
+      job_full <= 1'b0;
     end else begin
-      case (state)
-        ST_IDLE: begin
-          if (pending_valid) state <= ST_SEND;
-          else if (done_valid) state <= ST_READ;
-        end
-        ST_READ: state <= ST_SEND;
-        ST_SEND: begin
-          if (cpl.ready) state <= ST_IDLE;
-        end
-        default: state <= ST_IDLE;
-      endcase
+      job_read <= done_valid && done_ready;
+      if (job_read) job_full <= 1'b1;
+      else if (send_job && cpl.ready) job_full <= 1'b0;
     end
   end
 
@@ -214,34 +212,53 @@ module zm_sched_out
       passes_q    <= done_passes;
       has_stats_q <= done_has_stats;
     end
-    if (pending_take) begin
-      cpl.data           <= '0;
-      cpl.data.desc_type <= DESC_UL_CPL;
-      cpl.data.tag       <= pending.tag;
-      cpl.data.slot_num  <= pending.slot_num;
-      cpl.data.status    <= pending.status;
-    end
-    if (state == ST_READ) begin
-      cpl.data             <= '0;
-      cpl.data.desc_type   <= DESC_UL_CPL;
-      cpl.data.tag         <= tag_q;
-      cpl.data.slot_num    <= slot_q;
-      cpl.data.status      <= status_q;
-      cpl.data.passes_done <= passes_q;
+    if (job_read) begin
+      job_rec             <= '0;
+      job_rec.desc_type   <= DESC_UL_CPL;
+      job_rec.tag         <= tag_q;
+      job_rec.slot_num    <= slot_q;
+      job_rec.status      <= status_q;
+      job_rec.passes_done <= passes_q;
       if (has_stats_q) begin
-        cpl.data.singular_count <= stats.singular_count;
-        cpl.data.residual_count <= stats.residual_count;
-        cpl.data.fallback_count <= stats.fallback_count;
-        cpl.data.kappa          <= stats.kappa;
-        cpl.data.gamma          <= stats.gamma;
-        cpl.data.sinr_log2      <= stats.sinr_log2;
+        job_rec.singular_count <= stats.singular_count;
+        job_rec.residual_count <= stats.residual_count;
+        job_rec.fallback_count <= stats.fallback_count;
+        job_rec.kappa          <= stats.kappa;
+        job_rec.gamma          <= stats.gamma;
+        job_rec.sinr_log2      <= stats.sinr_log2;
       end
     end
   end
 
-  assign cpl.valid   = state == ST_SEND;
-  assign cpl.last    = 1'b1;
-  assign record_sent = cpl.valid && cpl.ready;
-  assign busy        = pending_valid || state != ST_IDLE || reject_valid;
+  always_comb begin
+    reject_rec           = '0;
+    reject_rec.desc_type = DESC_UL_CPL;
+    reject_rec.tag       = pending.tag;
+    reject_rec.slot_num  = pending.slot_num;
+    reject_rec.status    = pending.status;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+    end else begin
+      offer_held <= cpl.valid && !cpl.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl.valid && !offer_held) offer_reject <= pending_valid;
+  end
+
+  assign choose_reject = offer_held ? offer_reject : pending_valid;
+  assign send_reject   = choose_reject && (offer_held || (cpl_room && pending_valid));
+  assign send_job      = !choose_reject && (offer_held || (cpl_room && job_full));
+  assign pending_take  = send_reject && cpl.ready;
+
+  assign cpl.valid     = send_reject || send_job;
+  assign cpl.data      = choose_reject ? reject_rec : job_rec;
+  assign cpl.last      = 1'b1;
+  assign record_sent   = cpl.valid && cpl.ready;
+  assign busy          = pending_valid || job_read || job_full || reject_valid;
 
 endmodule

@@ -173,6 +173,7 @@ module zm_top
   logic [15:0]             pivot_min;
   logic [3:0]              dl_share;
   logic                    flush_done;
+  logic                    cpl_room;
   logic                    sched_idle;
   logic                    dl_error_event;
   logic                    sched_slot_drop;
@@ -235,6 +236,7 @@ module zm_top
     .ul_desc          (ul_desc),
     .dl_desc          (dl_desc),
     .cpl              (cpl),
+    .cpl_room         (cpl_room),
     .chan_req         (chan_req),
     .chan_data        (chan_data),
     .noise_req        (noise_req),
@@ -777,6 +779,7 @@ module zm_top
     .rst_n            (rst_n),
     .ul_desc          (ul_desc),
     .cpl              (cpl),
+    .cpl_room         (cpl_room),
     .noise_req        (noise_req),
     .noise_data       (noise_data),
     .chan_req         (chan_req),

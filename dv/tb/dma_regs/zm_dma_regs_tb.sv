@@ -90,6 +90,7 @@ module zm_dma_regs_tb;
   logic                    flush_req;
   logic                    flush_done;
   logic                    sched_idle;
+  logic                    cpl_room;
   logic [AxiAddrWidth-1:0] spill_base;
   logic [            15:0] resid_bound;
   logic [            15:0] pivot_min;
@@ -213,6 +214,7 @@ module zm_dma_regs_tb;
       .ul_desc          (ul_desc),
       .dl_desc          (dl_desc),
       .cpl              (cpl),
+      .cpl_room         (cpl_room),
       .chan_req         (chan_req),
       .chan_data        (chan_data),
       .noise_req        (noise_req),

@@ -145,6 +145,7 @@ always @(posedge clk) begin
     cpl.valid <= 1'b0;
     cpl_q.delete();
   end else begin
+    if (cpl.ready && !cpl_room) fail("completion record taken without room");
     if (cpl.valid && !cpl.ready) cpl_stall_cycles++;
     if (cpl.valid && cpl.ready) void'(cpl_q.pop_front());
     if (cpl_q.size() != 0) begin

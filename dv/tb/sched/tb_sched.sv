@@ -70,6 +70,10 @@ module tb_sched
   logic        ev_in_stall;
   logic        slot_cycles_valid;
   logic [31:0] slot_cycles;
+  logic        cpl_room;
+  bit          cpl_refuse = 1'b0;
+
+  assign cpl_room = cpl.ready || cpl_refuse;
 
   zm_sched #(
       .NUM_ANT  (NUM_ANT),
@@ -79,6 +83,7 @@ module tb_sched
       .rst_n            (rst_n),
       .ul_desc          (ul_desc),
       .cpl              (cpl),
+      .cpl_room         (cpl_room),
       .noise_req        (noise_req),
       .noise_data       (noise_data),
       .chan_req         (chan_req),
@@ -156,6 +161,7 @@ module tb_sched
   int unsigned input_errors;
   int unsigned job_done_events;
   int unsigned record_count;
+  int unsigned record_tags [$];
 
   // --------------------------------------------------------------------------
   // Descriptor source
@@ -670,6 +676,7 @@ module tb_sched
         automatic cpl_rec_t rec = cpl.data;
         automatic int tag = rec.tag;
         record_count++;
+        record_tags.push_back(tag);
         if (extra_rejects.exists(tag) && rec.status == extra_rejects[tag]) begin
           extra_rejects.delete(tag);
         end else if (!expected.exists(tag)) begin
@@ -988,7 +995,8 @@ module tb_sched
   endtask
 
   // Abort of all with the queue full: the two descriptors in the intake
-  // stages are aborted with the queued jobs
+  // stages are aborted with the queued jobs, every job completes without
+  // its slot, and the slots that follow are dropped
   task automatic scenario_abort_intake();
     for (int slot = 0; slot < 3; slot++) begin
       for (int j = 0; j < 32; j++) begin
@@ -1002,9 +1010,9 @@ module tb_sched
     abort_all <= 1'b1;
     @(posedge clk);
     abort_all <= 1'b0;
-    repeat (500) @(posedge clk);
-    for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
     wait_records(400000);
+    for (int slot = 0; slot < 4; slot++) send_slot(80 + slot);
+    if (drops != 4) fail($sformatf("%0d dropped slots, expected 4", drops));
   endtask
 
   // Abort of two jobs whose blocks have all left while their records wait
@@ -1094,22 +1102,28 @@ module tb_sched
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
   endtask
 
-  // A slot start whose number is 64 ahead and has no job is dropped and
-  // leaves the queued slots and later descriptors as they were
+  // A job-less slot start with no predecessor is dropped and changes
+  // nothing. A corrupted number in place of slot 41 is newer than the newest
+  // slot but does not follow slot 40, so it loses slot 41 only, and slots 42
+  // and 50 run.
   task automatic scenario_corrupt_number();
     add_job(110, 40, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
     add_job(111, 40, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
-    add_job(112, 41, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(112, 41, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    add_job(114, 42, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
     repeat (2000) @(posedge clk);
     send_slot(104);
     add_job(113, 50, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
     repeat (1000) @(posedge clk);
     if (record_count != 0) fail("record written after a dropped slot start");
     send_slot(40);
-    send_slot(41);
+    send_slot(45);
+    repeat (1000) @(posedge clk);
+    if (records.exists(112)) fail("slot 41 retired at the corrupted number");
+    send_slot(42);
     send_slot(50);
     wait_records();
-    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+    if (drops != 2) fail($sformatf("%0d dropped slots, expected 2", drops));
   endtask
 
   // ABORT_ALL with the answer that binds slot 60: the slot is taken and its
@@ -1135,25 +1149,88 @@ module tb_sched
     if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
   endtask
 
-  // Four slots queued and a stream that skips them all: the dropped slot
-  // start retires nothing, the descriptor of a later slot finds no slot
-  // entry, and only an abort of all lets the uplink go on
+  // Four queued slots and a stream that skips them all. The first job-less
+  // start has no predecessor and changes nothing. The second follows it by
+  // one, so the four slots complete as missing, the descriptor of a later
+  // slot gets a slot entry and the later slots run.
   task automatic scenario_stream_gap();
-    for (int s = 0; s < 4; s++) add_job(160 + s, 30 + s, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
-    add_job(164, 40, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    for (int s = 0; s < 4; s++) begin
+      add_job(160 + s, 30 + s, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    end
+    add_job(164, 40, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
     repeat (2000) @(posedge clk);
     send_slot(38);
     repeat (2000) @(posedge clk);
-    if (record_count != 0) fail("record written while the stream skipped every queued slot");
-    abort_all <= 1'b1;
-    @(posedge clk);
-    abort_all <= 1'b0;
-    wait_records();
+    if (record_count != 0) fail("record written after the first job-less slot start");
+    send_slot(39);
+    for (int s = 0; s < 4; s++) wait_record(160 + s, 5000);
+    if (records.exists(164)) fail("job of slot 40 recorded before its slot");
     add_job(165, 41, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
     repeat (2000) @(posedge clk);
+    send_slot(40);
     send_slot(41);
     wait_records();
-    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+    if (drops != 2) fail($sformatf("%0d dropped slots, expected 2", drops));
+  endtask
+
+  // Slot 254 runs and slots 255 and 0 follow with no job. Each follows its
+  // predecessor by one, so slot 0 becomes the newest slot. Late descriptors
+  // of slots 255 and 0 are rejected and an early one of slot 1 is taken.
+  task automatic scenario_idle_stream();
+    add_job(170, 254, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(254);
+    send_slot(255);
+    send_slot(0);
+    add_job(171, 255, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    add_job(172, 0, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    add_job(173, 1, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    wait_record(171, 2000);
+    wait_record(172, 2000);
+    repeat (2000) @(posedge clk);
+    send_slot(1);
+    wait_records();
+    if (drops != 2) fail($sformatf("%0d dropped slots, expected 2", drops));
+  endtask
+
+  // A job record read while the completion ring is stopped gives way to a
+  // rejection that ends after it, so the rejection is written first
+  task automatic scenario_record_order();
+    add_job(180, 80, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    cpl_hold = 1'b1;
+    send_slot(80);
+    while (blocks.exists(180) ? blocks[180] != expected[180].blocks : 1'b1) @(posedge clk);
+    repeat (50) @(posedge clk);
+    add_job(181, 79, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    repeat (200) @(posedge clk);
+    if (record_count != 0) fail("record written with the completion ring stopped");
+    cpl_hold = 1'b0;
+    wait_records();
+    if (record_tags.size() != 2 || record_tags[0] != 181) begin
+      fail($sformatf("records in order %p, expected 181 first", record_tags));
+    end
+  endtask
+
+  // An offer that the completion path refuses, as a ring with an invalid
+  // SIZE does, is held with its payload until it is taken, so the job
+  // record offered first stays ahead of a rejection that ends after it
+  task automatic scenario_refused_offer();
+    add_job(185, 85, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    cpl_hold   = 1'b1;
+    cpl_refuse = 1'b1;
+    send_slot(85);
+    while (!cpl.valid) @(posedge clk);
+    add_job(186, 84, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    repeat (200) @(posedge clk);
+    if (record_count != 0) fail("record written with the completion path refusing");
+    cpl_refuse = 1'b0;
+    cpl_hold   = 1'b0;
+    wait_records();
+    if (record_tags.size() != 2 || record_tags[0] != 185) begin
+      fail($sformatf("records in order %p, expected the held record of 185 first", record_tags));
+    end
   endtask
 
   // One descriptor at a time with the scheduler otherwise empty: it is busy
@@ -1323,6 +1400,9 @@ module tb_sched
       "abort_binding": scenario_abort_binding();
       "idle_intake": scenario_idle_intake();
       "stream_gap": scenario_stream_gap();
+      "idle_stream": scenario_idle_stream();
+      "record_order": scenario_record_order();
+      "refused_offer": scenario_refused_offer();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin

@@ -134,8 +134,8 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
-| A stream gap that skips every queued slot stops the uplink until the host aborts | Only an accepted slot start advances the newest slot number (Interface Specification section 4.2, review row R29), so a corrupted slot number loses one slot only. This reopens review row R16: when the stream skips all queued slots while the queue is full, no later descriptor can be taken and every later slot start is dropped until the host aborts the stale jobs, as section 4.2 states and `sched_stream_gap` shows. Letting a dropped start advance the newest number within a short window would serve both cases and is not built |
-| Order of pending records | Pending rejection records are handed to the record writer ahead of pending job records, but a job record that the writer has already taken waits there while the completion ring is full. `top_record_order_small` (known) fills a two-entry ring, lets the job of slot 51 end and then has a descriptor for slot 49 rejected: the job's record is written first, while section 9.5 of the Interface Specification writes a pending rejection first |
+| Stream gap rule not in the reference model | zm_sched frees the queue at the second consecutive job-less slot start of a stream gap and still loses only one slot to a corrupted slot number (Interface Specification section 4.2, review rows R16 and R29, `sched_stream_gap`, `sched_idle_stream`, `sched_corrupt_number`). The top-level reference model still moves the newest slot number only on an accepted slot start, so no top-level case checks the rule, and a case with two consecutive job-less slot starts newer than the newest number would not match the RTL |
+| Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | No synthesis figures | `make synth` has produced no netlist. zm_inv (large) ran three times: sharing on, stopped after 11 minutes in the share pass; sharing off, refused for three plain arrays over 4,096 bits, which are now packed; then stopped after 19 minutes in fine optimization, before mapping. zm_mf (small) was stopped after 53 minutes in cell mapping. Peak memory stayed below 5 GB. No timing figure is claimed, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant finds three in the large build. One is the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read, and two are in zm_dfe_array and not yet traced. The search is not part of `make elab` until these are resolved |
