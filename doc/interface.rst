@@ -135,10 +135,9 @@ no newest number, and every number counts as newer.
 
 A gap in the stream that skips every queued slot thus frees the queue at its second consecutive
 slot start, and the slots after the gap run. The first slot start after reset has no previous
-number and never sets the newest number in this way. Only a start dropped for want of a queued job
-can set it. A start that repeats the number of an accepted slot is never newer than the newest
-number, and a start dropped for want of a buffer has queued jobs. A slot start inside a slot is a
-framing error (section 4.4) and does not count as a previous slot start.
+number and never sets the newest number in this way. A start that repeats the number of an
+accepted slot is never newer than the newest number, and a start dropped for want of a buffer has
+queued jobs, so neither sets it.
 
 The two buffers are handed to queued slots in descriptor order. The host should therefore post
 the descriptors of its slots in slot-number order, since a slot whose descriptors follow those of

@@ -423,7 +423,7 @@ and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All twenty-three pass with the default seed and with
+``sched_large_basic``. All twenty-six pass with the default seed and with
 seeds 3 and 17. Other seeds have not been run on this version.
 
 .. table:: Tests
