@@ -147,12 +147,12 @@ per cycle. The checks and their order are given below.
    =====================  ===============================================================
 
 Two cases hold a descriptor in the second stage instead of deciding it. While
-a slot start of the same or a newer number is being decided (section 5.1),
-the descriptor waits for the decision, since the decision may move the newest
-slot number to or past the descriptor's slot and so make it a late descriptor. When its slot entry is LOST but its number is newer than
-the newest slot number, it waits until that entry retires and then enters a
-new entry, so that whether it is taken does not depend on how long the lost
-entry takes to drain.
+a slot start of the same or a newer number is being decided (section 5.1), the
+descriptor waits for the decision, since the decision may move the newest slot
+number to or past the descriptor's slot and so make it a late descriptor. When
+its slot entry is LOST but its number is newer than the newest slot number, it
+waits until that entry retires and then enters a new entry, so that whether it
+is taken does not depend on how long the lost entry takes to drain.
 
 A job holds its tag from the cycle it enters the queue until its completion
 record has been handed to the completion path. The duplicate check compares the
@@ -366,8 +366,8 @@ once its table work has also ended. The fields of the record are given below.
 A rejected descriptor gives a record with its status and zero in every other
 field but ``desc_type``, ``tag`` and ``slot_num``. Rejections wait in a queue
 of four from the cycle after their check. Among waiting jobs the lowest job
-index goes first, and its record is read into the writer while the previous
-one is offered.
+index goes first, and its record is read into the writer once the previous job
+record has been sent.
 
 A record is offered on ``cpl`` only while ``cpl_room`` is high, and a waiting
 rejection is offered ahead of a job record that has already been read. The
