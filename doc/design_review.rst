@@ -185,7 +185,7 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           blocks in flight finish                                   erasure with ``error`` set, which is what the   the job carries ``error``.
                                                                     scheduler already did                           ``top_framing_error_small`` places the error
                                                                                                                     where both readings agree
-   R33    A job record waiting for a full completion      Low       The scheduler offers a record only while the    ``sched_record_order``,
+   R41    A job record waiting for a full completion      Low       The scheduler offers a record only while the    ``sched_record_order``,
           ring is written ahead of a rejection that ends            completion ring has room and then takes a       ``top_record_order_small``
           meanwhile, against section 9.5                            waiting rejection first, so the choice is made
                                                                     when the record enters the ring
