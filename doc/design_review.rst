@@ -170,8 +170,8 @@ Rows marked open are not fixed in this version and stand in the known issues of 
                                                                     corrupted number does not follow its
                                                                     predecessor, so its dropped start changes
                                                                     nothing else (section 4.2)
-   R30    A rejection record overtakes the record of a    Low       Section 9.5 and section 14 now state the order  No test checks the order yet
-          job that ended one cycle earlier                          of records pending at the same time
+   R30    A rejection record overtakes the record of a    Low       Section 9.5 and section 14 now state the order  ``sched_record_order``,
+          job that ended one cycle earlier                          of records pending at the same time             ``top_record_order_small``
    R31    ``ABORT_ALL`` in the cycle that binds a slot,   Low       The entry of a slot start cannot become lost    ``sched_abort_binding``, ``sched_abort``
           and a slot whose jobs all failed before it                from the decision until the answer is taken,
           arrived                                                   so an abort in those cycles leaves the slot
