@@ -416,9 +416,8 @@ compared in every record. The other words are compared as given below.
    ===========================  ==========================================================
    Record                       Fields compared besides word 0
    ===========================  ==========================================================
-   Job with status ``OK``       Words 1 to 3 and 12 to 47 bit for bit. ``gamma`` of every
-                                active layer must also lie within 16 of 16,384 (2^-10 of
-                                1.0). ``delta`` (words 4 to 11) is not compared
+   Job with status ``OK``       Words 1 to 47 bit for bit. ``gamma`` of every active layer
+                                must also lie within 16 of 16,384 (2^-10 of 1.0)
    Any other record             None
    ===========================  ==========================================================
 
@@ -434,8 +433,8 @@ Where the specifications leave a point open, the model takes the reading below.
    ==============================  ===================================================================
    ``RESID_BOUND`` format          The register value has 16 fraction bits (as ``PIVOT_MIN`` has), so
                                    the reset value 0x100 is 2^-8. No case comes near the bound
-   ``delta`` after a single pass   The model writes 0xffff (1.0 clamped to Q0.16). The field is not
-                                   compared, because no Delta record exists for a single pass
+   ``delta`` after a single pass   0xffff (1.0 clamped to Q0.16) for each layer of the job, the Delta
+                                   with which the first pass equalizes, and zero for other layers
    Fields of failed records        The model writes zero into words 1 to 47 of records other than
                                    ``OK`` jobs and of empty-slot records
    Erasure blocks of a failed job  Every block of the job, ``pass`` equal to ``passes`` - 1,

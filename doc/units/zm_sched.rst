@@ -361,7 +361,8 @@ once its table work has also ended. The fields of the record are given below.
    ``passes_done``                         1 for ``OK``, 0 otherwise and for an empty-slot job
    Counts, ``kappa``, ``gamma``,           From ``weight_stats`` when it has arrived, else zero
    ``sinr_log2``
-   ``delta``                               Zero
+   ``delta``                               65,535 (Delta_p = 1 of the first pass) for each layer of
+                                           the job when ``weight_stats`` has arrived, else zero
    ======================================  ==========================================================
 
 A rejected descriptor gives a record with its status and zero in every other

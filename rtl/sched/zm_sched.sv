@@ -88,6 +88,7 @@ module zm_sched
   logic         [      NumJob-1:0][     PrbWidth-1:0]               job_prb_first;
   logic         [      NumJob-1:0][       PrbWidth:0]               job_prb_last;
   logic         [      NumJob-1:0]                                  job_empty;
+  logic         [      NumJob-1:0][LayerCntWidth-1:0]               job_layers;
   status_e      [      NumJob-1:0]                                  job_status;
   logic         [      NumJob-1:0]                                  job_passed;
   logic         [      NumJob-1:0]                                  job_table_busy;
@@ -597,6 +598,7 @@ module zm_sched
       .done_status   (job_status[done_job]),
       .done_passes   (PassWidth'(job_status[done_job] == ST_OK && !job_empty[done_job])),
       .done_has_stats(job_has_stats[done_job]),
+      .done_layers   (job_layers[done_job]),
       .done_ready    (done_ready),
       .stats_write   (weight_stats.valid && weight_stats.ready),
       .stats_job     (stats_job),
@@ -694,6 +696,7 @@ module zm_sched
         job_prb_first[j] <= accept.rec.prb_start;
         job_prb_last[j]  <= accept.prb_last;
         job_empty[j]     <= accept.rec.empty;
+        job_layers[j]    <= accept.rec.num_layers;
         job_expected[j]  <= accept.blocks;
       end
       if (gram_done.valid && store_job == JobWidth'(j)) begin

@@ -26,14 +26,15 @@ module zm_sched_out
     input  reject_t reject,
 
     // Finished jobs
-    input  logic                       done_valid,
-    input  logic    [    JobWidth-1:0] done_job,
-    input  logic    [    TagWidth-1:0] done_tag,
-    input  logic    [SlotNumWidth-1:0] done_slot,
-    input  status_e                    done_status,
-    input  logic    [   PassWidth-1:0] done_passes,
-    input  logic                       done_has_stats,
-    output logic                       done_ready,
+    input  logic                        done_valid,
+    input  logic    [     JobWidth-1:0] done_job,
+    input  logic    [     TagWidth-1:0] done_tag,
+    input  logic    [ SlotNumWidth-1:0] done_slot,
+    input  status_e                     done_status,
+    input  logic    [    PassWidth-1:0] done_passes,
+    input  logic                        done_has_stats,
+    input  logic    [LayerCntWidth-1:0] done_layers,
+    output logic                        done_ready,
 
     // Weight figures
     input logic                  stats_write,
@@ -176,20 +177,24 @@ module zm_sched_out
   // A job record is read ahead but offered only while the completion ring
   // has room, so that a rejection waiting at that moment still goes first.
   // An offer refused by a ring with an invalid SIZE is held until taken.
-  logic                        job_read;
-  logic                        job_full;
-  logic     [    TagWidth-1:0] tag_q;
-  logic     [SlotNumWidth-1:0] slot_q;
-  status_e                     status_q;
-  logic     [   PassWidth-1:0] passes_q;
-  logic                        has_stats_q;
-  cpl_rec_t                    job_rec;
-  cpl_rec_t                    reject_rec;
-  logic                        offer_held;
-  logic                        offer_reject;
-  logic                        choose_reject;
-  logic                        send_reject;
-  logic                        send_job;
+  // The first pass equalizes with Delta_p = 1 on every layer of the job
+  localparam logic [15:0] DeltaFirstPass = 16'hffff;
+
+  logic                         job_read;
+  logic                         job_full;
+  logic     [     TagWidth-1:0] tag_q;
+  logic     [ SlotNumWidth-1:0] slot_q;
+  status_e                      status_q;
+  logic     [    PassWidth-1:0] passes_q;
+  logic                         has_stats_q;
+  logic     [LayerCntWidth-1:0] layers_q;
+  cpl_rec_t                     job_rec;
+  cpl_rec_t                     reject_rec;
+  logic                         offer_held;
+  logic                         offer_reject;
+  logic                         choose_reject;
+  logic                         send_reject;
+  logic                         send_job;
 
   assign done_ready = rst_n && !job_read && !job_full;
 
@@ -211,6 +216,7 @@ module zm_sched_out
       status_q    <= done_status;
       passes_q    <= done_passes;
       has_stats_q <= done_has_stats;
+      layers_q    <= done_layers;
     end
     if (job_read) begin
       job_rec             <= '0;
@@ -226,6 +232,9 @@ module zm_sched_out
         job_rec.kappa          <= stats.kappa;
         job_rec.gamma          <= stats.gamma;
         job_rec.sinr_log2      <= stats.sinr_log2;
+        for (int l = 0; l < MaxLayer; l++) begin
+          job_rec.delta[16*l+:16] <= (LayerCntWidth'(l) < layers_q) ? DeltaFirstPass : '0;
+        end
       end
     end
   end

@@ -605,10 +605,26 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  // RESID_BOUND is unsigned Q0.16
+  // RESID_BOUND is unsigned Q0.16 and zm_inv compares normalized ufloat_t
+  // values, so its leading one is moved to bit 15 of the mantissa
+  function automatic ufloat_t bound_to_ufloat(input logic [15:0] bound);
+    ufloat_t value;
+    value = '0;
+    for (int b = 0; b < 16; b++) begin
+      if (bound[b]) begin
+        value.mant = bound << (15 - b);
+        value.exp  = 8'(b - 16);
+      end
+    end
+    return value;
+  endfunction
+
   ufloat_t resid_bound_value;
-  assign resid_bound_value.mant = resid_bound;
-  assign resid_bound_value.exp  = -8'sd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) resid_bound_value <= '0;
+    else resid_bound_value <= bound_to_ufloat(resid_bound);
+  end
 
   zm_inv #(
     .NUM_LAYER(NUM_LAYER)

@@ -684,6 +684,7 @@ module tb_sched
         end else begin
           automatic expect_t job = expected[tag];
           automatic int unsigned seen = blocks.exists(tag) ? blocks[tag] : 0;
+          automatic logic [MaxLayer*16-1:0] first_pass_delta;
           records[tag] = records.exists(tag) ? records[tag] + 1 : 1;
           if (records[tag] != 1) fail($sformatf("second record of tag %0d", tag));
           if (rec.desc_type != DESC_UL_CPL) fail("record type");
@@ -711,7 +712,15 @@ module tb_sched
           end else if (rec.passes_done != 0) begin
             fail($sformatf("tag %0d passes_done %0d", tag, rec.passes_done));
           end
-          if (rec.delta != '0) fail("delta not zero");
+          // A job that reached its weights reports Delta_p = 1 on its own
+          // layers; an ended job may or may not have reached them
+          first_pass_delta = '0;
+          for (int l = 0; l < int'(job.layers); l++) first_pass_delta[16*l+:16] = 16'hffff;
+          if (job.status == ST_OK && !job.empty) begin
+            if (rec.delta != first_pass_delta) fail($sformatf("tag %0d delta", tag));
+          end else if (rec.delta != '0 && rec.delta != first_pass_delta) begin
+            fail($sformatf("tag %0d delta", tag));
+          end
         end
       end
       llr_out.ready <= rst_n && chance(70);

@@ -588,7 +588,6 @@ function automatic void check_record(input record_t record);
   if (word0[31:24] != 8'h00 || !job_layers.exists(record_key(word0))) return;
   for (int w = 1; w < CplWords; w++) begin
     logic [31:0] expected = record_word(expected_records[index], w);
-    if (w >= 4 && w < 12) continue;
     if (record_word(record, w) != expected) begin
       fail($sformatf("tag %0d slot %0d: completion word %0d (%s) is 0x%08h, expected 0x%08h",
                      word0[15:8], word0[23:16], w, word_name(w), record_word(record, w),
