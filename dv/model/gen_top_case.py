@@ -34,6 +34,8 @@ TABLE_BASE = 0x1000_0000
 TABLE_ALIGN = 0x0010_0000
 NOISE_OFFSET = 0x000F_F000
 CPL_BYTES = 192
+ERR_SLVERR = 2
+ERR_SOURCE_NOISE = 3
 
 SAMPLE_SCALE = 2.0**12
 WAVEFORMS = {"ofdm": 0, "dfts": 1}
@@ -278,15 +280,22 @@ def build_case(case, build, seed):
             data, desc.chan_exp = channel_table(jobs[index], gains, adc_gain, num_ant)
             memory.write(desc.chan_addr, data + bytes(-len(data) % 64))
             memory.write_words(desc.noise_addr, noise_table(gains, variance))
-    size = ring_size(len(descs))
-    for index, desc in enumerate(descs):
-        memory.write_words(UL_RING_BASE + (index % size) * 64, desc.words())
+    size = case.get("config", {}).get("ul_ring_size", ring_size(len(descs)))
+    late_memory = ring_image(case, descs, size, memory)
 
     error_table = case.get("error_table")
     if error_table is not None:
         desc = descs[error_table]
         low = desc.chan_addr + 64 * num_ant
         memory.error_ranges.append((low, low + 64 * num_ant - 1))
+    error_noise = case.get("error_noise")
+    if error_noise is not None:
+        low = descs[error_noise].noise_addr
+        memory.error_ranges.append((low, low + 4 * num_ant - 1))
+    error_descriptor = case.get("error_descriptor")
+    if error_descriptor is not None:
+        low = UL_RING_BASE + (error_descriptor % size) * 64
+        memory.error_ranges.append((low, low + 63))
 
     config = {
         "num_ant": num_ant,
@@ -307,11 +316,38 @@ def build_case(case, build, seed):
     }
     config.update(case.get("config", {}))
     config.update(post_settings(case, len(descs), beats, num_ant))
+    if error_noise is not None:
+        config["expect_err_detail"] = ERR_SLVERR | ERR_SOURCE_NOISE << 2
+        config["expect_err_addr"] = descs[error_noise].noise_addr & 0xFFFF_FFFF
+    if error_descriptor is not None:
+        config["ul_ring_error"] = 1
     if "cpl_error_entry" in case:
         low = CPL_RING_BASE + case["cpl_error_entry"] * CPL_BYTES
         config["write_error_low"] = low
         config["write_error_high"] = low + CPL_BYTES - 1
+    config["model_ring"] = {index: desc.words() for index, desc in enumerate(descs)
+                            if index >= size}
+    config["model_late_memory"] = late_memory
     return config, memory, beats, jobs
+
+
+def ring_image(case, descs, size, memory):
+    """Ring entries in memory, and those that wrap onto taken entries apart.
+
+    A descriptor past the end of the ring overwrites an entry of the first
+    batch, so it is written only when its mid-stream batch is posted.
+    """
+    stages = [post_stage(entry) for entry in expand(case["descriptors"])]
+    late_memory = Memory()
+    for index, desc in enumerate(descs):
+        addr = UL_RING_BASE + (index % size) * 64
+        if index < size:
+            memory.write_words(addr, desc.words())
+            continue
+        if stages[index] != "mid" or stages[index - size] != "first":
+            raise SystemExit("only a mid-stream descriptor may wrap onto a first-batch entry")
+        late_memory.write_words(addr, desc.words())
+    return late_memory
 
 
 # ----------------------------------------------------------------------------
@@ -362,12 +398,17 @@ def expected(config, memory, beats, case):
                             config["pivot_min"], config["resid_bound"],
                             config.get("abort_tag"), config.get("ul_desc_late", 0),
                             posts=tuple(config.pop("model_posts")),
-                            flush_slot=case.get("flush_slot"))
+                            flush_slot=case.get("flush_slot"),
+                            ring_words=config.pop("model_ring"),
+                            abort_slot=case.get("abort_slot"))
     return top.run(settings, memory, beats)
 
 
 def write_case(out, config, memory, beats, result):
     out.mkdir(parents=True, exist_ok=True)
+    late_memory = config.pop("model_late_memory")
+    if late_memory.beats:
+        (out / "memory_late.txt").write_text("\n".join(late_memory.lines()) + "\n")
     lines = [f"{key} {value}" for key, value in config.items()]
     for low, high in memory.error_ranges:
         lines.append(f"error_range {low:x} {high:x}")

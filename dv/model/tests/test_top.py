@@ -10,7 +10,7 @@ import gen_top_case
 import measure_sinr_top
 from zm_ideal import constellation
 from zm_model import dft, inv, records, top
-from zm_model.memory import Memory, parse_stream
+from zm_model.memory import Memory, SlotInput, parse_stream
 
 
 # ----------------------------------------------------------------------------
@@ -294,3 +294,156 @@ def test_llr_codes_against_double_precision(name):
     for block in result.blocks:
         codes = np.frombuffer(block.data, dtype=np.int8).astype(np.int64)
         assert np.max(np.abs(codes - ideal[block.symbol, block.layer])) <= 1
+
+
+# ----------------------------------------------------------------------------
+# Stream gap rule
+# ----------------------------------------------------------------------------
+GAP_TABLES = 0x100_0000
+
+
+def gap_run(monkeypatch, queued, stream, later=()):
+    """Outcome of slot starts against queued descriptors, without arithmetic.
+
+    Job tables read SLVERR, so every job that binds a slot fails as
+    AXI_ERROR and one that is retired first fails as SLOT_MISSING. A
+    descriptor given as (slot, tag) is a job, and as (slot, tag, "empty") an
+    empty-slot descriptor. The later descriptors are posted before the last
+    slot start.
+    """
+    descs = []
+    for index, entry in enumerate(list(queued) + list(later)):
+        slot_num, tag = entry[:2]
+        kind = records.DESC_UL_EMPTY if entry[2:] == ("empty",) else records.DESC_UL_JOB
+        descs.append(records.UplinkDescriptor(
+            desc_type=kind, tag=tag, slot_num=slot_num, last_in_slot=1, num_layers=2,
+            modulation=(2, 2), symbol_mask=0x0003, chan_addr=GAP_TABLES + index * 0x10000,
+            noise_addr=GAP_TABLES + index * 0x10000 + 0x8000))
+    memory = Memory()
+    memory.error_ranges.append((GAP_TABLES, GAP_TABLES + 0xFF_FFFF))
+    num_ant, num_layer = top.BUILDS["small"]
+    slots = [SlotInput(number, None, None, complete=True) for number in stream]
+    monkeypatch.setattr(top, "parse_stream", lambda beats, count: slots)
+    posts = ((len(queued), 0), (len(later), len(stream) - 1))
+    settings = top.Settings(num_ant, num_layer, 0, 256, len(descs), posts=posts,
+                            ring_words=dict(enumerate(desc.words() for desc in descs)))
+    return top.run(settings, memory, [])
+
+
+def test_follows_and_newer():
+    assert top.follows(15, 14) and top.follows(0, 255)
+    assert not top.follows(16, 14) and not top.follows(14, 14) and not top.follows(5, None)
+    assert top.newer(15, 9) and top.newer(1, 255) and top.newer(7, None)
+    assert not top.newer(9, 9) and not top.newer(8, 9) and not top.newer(137, 9)
+
+
+def test_second_consecutive_dropped_start_retires_the_queue(monkeypatch):
+    queued = [(9, 1, "empty"), (10, 2), (11, 3), (12, 4)]
+    result = gap_run(monkeypatch, queued, [9, 14])
+    assert result.dropped_slots == 1
+    assert statuses(result) == {1: records.OK}
+
+    result = gap_run(monkeypatch, queued, [9, 14, 15])
+    assert result.dropped_slots == 2
+    assert statuses(result) == {1: records.OK, 2: records.SLOT_MISSING,
+                                3: records.SLOT_MISSING, 4: records.SLOT_MISSING}
+    assert len(result.blocks) == 3 * 2 * 2
+    assert all(block.erasure and block.error and not any(block.data) for block in result.blocks)
+
+
+def test_dropped_start_that_does_not_follow_changes_nothing(monkeypatch):
+    queued = [(9, 1, "empty"), (10, 2), (11, 3, "empty")]
+    result = gap_run(monkeypatch, queued, [9, 14, 16, 11])
+    assert result.dropped_slots == 2
+    assert statuses(result) == {1: records.OK, 2: records.SLOT_MISSING, 3: records.OK}
+
+    # a repeated number never follows its predecessor
+    result = gap_run(monkeypatch, queued, [9, 9, 11])
+    assert statuses(result) == {1: records.OK, 2: records.SLOT_MISSING, 3: records.OK}
+
+
+def test_first_start_after_reset_has_no_predecessor(monkeypatch):
+    result = gap_run(monkeypatch, [(10, 2), (11, 3, "empty")], [12, 11])
+    assert result.dropped_slots == 1
+    assert statuses(result) == {2: records.SLOT_MISSING, 3: records.OK}
+
+    result = gap_run(monkeypatch, [(30, 2, "empty"), (32, 3, "empty")], [31, 30, 32])
+    assert statuses(result) == {2: records.OK, 3: records.OK}
+
+
+def test_gap_rule_sets_the_newest_number(monkeypatch):
+    later = [(41, 5), (42, 6), (43, 7, "empty")]
+    result = gap_run(monkeypatch, [(40, 1, "empty")], [40, 41, 42, 43], later)
+    assert result.dropped_slots == 2
+    assert statuses(result) == {1: records.OK, 5: records.REJ_SLOT_DONE,
+                                6: records.REJ_SLOT_DONE, 7: records.OK}
+
+    # across the wrap of the slot number
+    result = gap_run(monkeypatch, [(255, 1, "empty"), (1, 2, "empty")], [255, 0, 1], [(0, 3)])
+    assert statuses(result) == {1: records.OK, 2: records.OK, 3: records.REJ_SLOT_DONE}
+
+
+def test_rule_ignores_a_start_dropped_for_want_of_a_buffer(monkeypatch):
+    queued = [(6, 1, "empty"), (7, 2, "empty"), (5, 3)]
+    result = gap_run(monkeypatch, queued, [4, 5, 6, 7])
+    assert result.dropped_slots == 2
+    assert statuses(result) == {1: records.OK, 2: records.OK, 3: records.SLOT_MISSING}
+
+
+def test_full_queue_holds_the_ring_until_the_gap_closes(monkeypatch):
+    queued = [(9, 1, "empty"), (10, 2), (11, 3), (12, 4)]
+    later = [(13, 5), (16, 6, "empty")]
+    result = gap_run(monkeypatch, queued, [9, 14, 15, 16], later)
+    assert statuses(result) == {1: records.OK, 2: records.SLOT_MISSING, 3: records.SLOT_MISSING,
+                                4: records.SLOT_MISSING, 5: records.REJ_SLOT_DONE,
+                                6: records.OK}
+
+    # a fifth slot waits in the ring while four slots are queued
+    assert top.queue_full(records.UplinkDescriptor(slot_num=14),
+                          [records.UplinkDescriptor(slot_num=n) for n in (10, 11, 12, 13)])
+    assert not top.queue_full(records.UplinkDescriptor(slot_num=13),
+                              [records.UplinkDescriptor(slot_num=n) for n in (10, 11, 12, 13)])
+    assert top.queue_full(records.UplinkDescriptor(slot_num=10),
+                          [records.UplinkDescriptor(slot_num=10, tag=t) for t in range(96)])
+
+
+def test_gap_and_idle_slot_cases():
+    config, result, jobs = run_case("stream_gap")
+    assert result.dropped_slots == 2 and config["ul_desc_first"] == 4
+    assert statuses(result) == {120: records.OK, 121: records.SLOT_MISSING,
+                                122: records.SLOT_MISSING, 123: records.SLOT_MISSING,
+                                124: records.SLOT_MISSING, 125: records.OK, 126: records.OK}
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+    config, result, jobs = run_case("idle_slots")
+    assert result.dropped_slots == 2
+    assert statuses(result) == {130: records.OK, 131: records.REJ_SLOT_DONE,
+                                132: records.REJ_SLOT_DONE, 133: records.OK}
+
+
+def test_ring_and_queued_abort_cases():
+    config, result, jobs = run_case("ul_ring_wrap")
+    assert config["ul_ring_size"] == 4 and config["ul_desc_first"] == 3
+    assert set(statuses(result).values()) == {records.OK} and len(result.completions) == 6
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+    config, result, jobs = run_case("abort_queued")
+    assert statuses(result) == {245: records.OK, 246: records.ABORTED, 247: records.OK}
+    aborted = [block for block in result.blocks if block.tag == 246]
+    assert aborted and all(block.erasure and not block.error and not any(block.data)
+                           for block in aborted)
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+    config, result, jobs = run_case("abort_empties_slot")
+    assert result.dropped_slots == 1
+    assert statuses(result) == {250: records.OK, 251: records.ABORTED, 252: records.OK}
+    assert all(block.erasure and not block.error for block in result.blocks if block.tag == 251)
+
+    config, result, jobs = run_case("noise_error")
+    assert statuses(result) == {225: records.AXI_ERROR, 226: records.OK}
+    assert config["expect_err_detail"] == 0x0E
+
+    config, result, jobs = run_case("cpl_ring_wrap")
+    assert [record.status for record in result.completions] == [
+        records.REJ_LAYERS, records.REJ_GRANULE, records.REJ_MOD, records.REJ_PRB,
+        records.OK, records.OK, records.OK]

@@ -7,7 +7,7 @@ import dataclasses
 import numpy as np
 
 from . import demap, dfe, dft, gram, inv, mf, records
-from .memory import parse_stream
+from .memory import Memory, parse_stream
 from .records import UplinkDescriptor
 
 BUILDS = {"large": (64, 16), "small": (32, 8)}
@@ -47,6 +47,8 @@ class Settings:
     ul_desc_late: int = 0
     posts: tuple = None
     flush_slot: int = None
+    ring_words: dict = None
+    abort_slot: int = None
 
     def post_points(self):
         """(descriptor count, index of the slot it is fetched before) in ring order."""
@@ -221,6 +223,10 @@ def completion(desc, status, statistics=None, num_layer=16):
 # ----------------------------------------------------------------------------
 # Whole uplink
 # ----------------------------------------------------------------------------
+QUEUE_JOBS = 96
+SLOT_ENTRIES = 4
+
+
 def buffer_holders(queued):
     """Slot numbers holding the two slot buffers, taken in queue order."""
     holders = []
@@ -230,28 +236,58 @@ def buffer_holders(queued):
     return holders[:2]
 
 
+def queue_full(desc, queued):
+    """The queue cannot take a job, or the job needs a fifth slot entry."""
+    if len(queued) >= QUEUE_JOBS:
+        return True
+    numbers = {job.slot_num for job in queued}
+    return desc.slot_num not in numbers and len(numbers) >= SLOT_ENTRIES
+
+
+def follows(number, previous):
+    return previous is not None and number == (previous + 1) % 256
+
+
+def newer(number, newest):
+    return newest is None or records.older(newest, number)
+
+
 def run(settings, memory, beats):
     """LLR blocks and completion records of a posted ring and an antenna stream.
 
-    Descriptors are fetched in batches, each before the slot start of a given
-    stream position or after the last slot. A job named by abort_tag, and
-    every job of a flushed slot, keeps its normal blocks here, and the
-    scoreboard accepts any tail of them as erasures.
+    Descriptors are posted in batches, each before the slot start of a given
+    stream position or after the last slot, and are taken in ring order while
+    the queue has room. Entries that wrap onto taken ones come from
+    ring_words. A job that abort_tag names while it runs, and every job of a
+    flushed slot, keeps its normal blocks here, and the scoreboard accepts
+    any tail of them as erasures.
     """
     blocks = []
     completions = []
     queued = []
+    waiting = []
     weights = {}
     result = Result(blocks, completions)
+    state = {"newest": None}
 
-    # descriptor fetch and validation
-    def fetch(first, last, newest):
-        for index in range(first, last):
-            addr = settings.ul_ring_base + (index % settings.ul_ring_size) * DESC_BYTES
-            desc = read_descriptor(memory, addr)
+    def ring_descriptor(index):
+        if settings.ring_words and index in settings.ring_words:
+            scratch = Memory()
+            scratch.write_words(0, settings.ring_words[index])
+            return read_descriptor(scratch, 0)
+        addr = settings.ul_ring_base + (index % settings.ul_ring_size) * DESC_BYTES
+        return read_descriptor(memory, addr)
+
+    # descriptor intake and validation, stopped by a full queue
+    def intake():
+        while waiting:
+            desc = ring_descriptor(waiting[0])
             status = records.static_status(desc, settings.num_layer)
             if status == records.OK:
-                status = records.queue_status(desc, queued, newest)
+                status = records.queue_status(desc, queued, state["newest"])
+            if status == records.OK and queue_full(desc, queued):
+                return
+            waiting.pop(0)
             if status != records.OK:
                 completions.append(completion(desc, status))
                 continue
@@ -271,43 +307,64 @@ def run(settings, memory, beats):
         posts.append((first, first + count, before))
         first += count
 
-    def fetch_due(position, newest):
+    def post_due(position):
         for low, high, before in posts:
             if before is not None and before == position:
-                fetch(low, high, newest)
+                waiting.extend(range(low, high))
+        intake()
 
     def fail_job(desc, status, error):
         if desc.desc_type == records.DESC_UL_JOB:
             blocks.extend(erasure_blocks(desc, error))
         completions.append(completion(desc, status))
 
+    # a newer newest number retires every queued job of an older slot
+    def advance(number):
+        state["newest"] = number
+        for desc in [job for job in queued if records.older(job.slot_num, number)]:
+            queued.remove(desc)
+            fail_job(desc, records.SLOT_MISSING, error=True)
+
     # slots in stream order
-    newest = None
+    previous = None
     flushed = False
     slots = parse_stream(beats, settings.num_ant)
     for position, slot in enumerate(slots):
-        fetch_due(position, newest)
-        bound = [job for job in queued if job.slot_num == slot.slot_num]
+        post_due(position)
+
+        # an abort that reaches a job while it is still queued
+        if position == settings.abort_slot:
+            for desc in [job for job in queued if job.tag == settings.abort_tag]:
+                queued.remove(desc)
+                fail_job(desc, records.ABORTED, error=False)
+            intake()
+        number = slot.slot_num
+        follower = follows(number, previous)
+        previous = number
+        bound = [job for job in queued if job.slot_num == number]
+
+        # a dropped start that follows its predecessor by one and is newer
+        # than the newest number closes the gap
         if not bound:
             result.dropped_slots += 1
+            if follower and newer(number, state["newest"]):
+                advance(number)
+                intake()
             continue
 
         # both buffers taken by newer slots
         holders = buffer_holders(queued)
-        if slot.slot_num not in holders and len(holders) == 2 and \
-                all(records.older(slot.slot_num, number) for number in holders):
+        if number not in holders and len(holders) == 2 and \
+                all(records.older(number, holder) for holder in holders):
             result.dropped_slots += 1
             for desc in bound:
                 queued.remove(desc)
                 fail_job(desc, records.SLOT_MISSING, error=True)
+            intake()
             continue
 
-        # only an accepted slot start advances the newest number
-        if newest is None or records.older(newest, slot.slot_num):
-            newest = slot.slot_num
-            for desc in [job for job in queued if records.older(job.slot_num, newest)]:
-                queued.remove(desc)
-                fail_job(desc, records.SLOT_MISSING, error=True)
+        if newer(number, state["newest"]):
+            advance(number)
 
         if slot.corrupt:
             result.input_errors += 1
@@ -336,15 +393,19 @@ def run(settings, memory, beats):
             for desc in list(queued):
                 queued.remove(desc)
                 fail_job(desc, records.ABORTED, error=False)
+        intake()
     if settings.flush_slot is not None and not flushed:
         raise ValueError("the flush falls in no accepted slot")
 
     # descriptors posted after the last slot
-    waiting = len(queued)
-    fetch_due(len(slots), newest)
+    held = len(queued)
+    post_due(len(slots))
     for low, high, before in posts:
         if before is None or before > len(slots):
-            fetch(low, high, newest)
-    if len(queued) > waiting:
+            waiting.extend(range(low, high))
+    intake()
+    if waiting:
+        raise ValueError("descriptors are left in the ring at the end of the stream")
+    if len(queued) > held:
         raise ValueError("a descriptor posted after the last slot must be rejected")
     return result
