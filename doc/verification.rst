@@ -255,9 +255,14 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
    ``saturated_antennas``  Antennas whose samples are all at full scale with exponent 0
    ``identical_layers``    Pairs of layers that share one channel
    ``error_table``         Index of the descriptor whose second channel granule reads SLVERR
+   ``error_noise``         Index of the descriptor whose noise table reads SLVERR
+   ``error_descriptor``    Index of the descriptor whose ring entry reads SLVERR until the
+                           testbench resumes the ring
    ``cpl_error_entry``     Completion ring entry whose record write returns SLVERR
    ``flush_slot``          Index in stream order of the slot during which ``CTRL.FLUSH`` is
                            written
+   ``abort_slot``          Index in stream order of the slot ahead of whose start the abort of
+                           ``abort_tag`` reaches a queued job
    ``config``              Extra settings copied into ``config.txt``
    ======================  ========================================================================
 
@@ -265,22 +270,25 @@ The files are listed below. All hexadecimal is lower case without a prefix.
 
 .. table:: Case files
 
-   ==================  ====================  ==================================================
-   File                One line per          Content
-   ==================  ====================  ==================================================
-   ``config.txt``      Setting               ``key value`` in decimal, and
-                                             ``error_range LO HI`` in hexadecimal
-   ``memory.txt``      64-byte beat          ``ADDR DATA``, 16 and 128 digits, byte 0 in the
-                                             two rightmost digits. Unlisted beats are zero
-   ``ul_stream.txt``   Antenna beat          ``USER LAST DATA``, 20 digits, 0 or 1, 128 digits
-   ``expect_llr.txt``  LLR block             ``tag symbol layer pass erasure error nbytes HEX``,
-                                             byte 0 leftmost, nbytes = N x Qm
-   ``expect_cpl.txt``  Completion record     48 words of 8 digits, word 0 first
-   ==================  ====================  ==================================================
+   ===================  ====================  ==================================================
+   File                 One line per          Content
+   ===================  ====================  ==================================================
+   ``config.txt``       Setting               ``key value`` in decimal, and
+                                              ``error_range LO HI`` in hexadecimal
+   ``memory.txt``       64-byte beat          ``ADDR DATA``, 16 and 128 digits, byte 0 in the
+                                              two rightmost digits. Unlisted beats are zero
+   ``ul_stream.txt``    Antenna beat          ``USER LAST DATA``, 20 digits, 0 or 1, 128 digits
+   ``expect_llr.txt``   LLR block             ``tag symbol layer pass erasure error nbytes HEX``,
+                                              byte 0 leftmost, nbytes = N x Qm
+   ``expect_cpl.txt``   Completion record     48 words of 8 digits, word 0 first
+   ``memory_late.txt``  64-byte beat          Ring entries that wrap onto entries of the first
+                                              batch, written when the ``mid`` batch is posted
+   ===================  ====================  ==================================================
 
 The keys of ``config.txt`` are given below. The ring sizes are powers of two that hold every
-descriptor and record of the case, so the rings never wrap, except the completion ring of
-``record_order``, which is kept full on purpose.
+descriptor and record of the case, so the rings never wrap, except in ``ul_ring_wrap`` and
+``cpl_ring_wrap``, whose rings wrap on purpose, and the completion ring of ``record_order``,
+which is kept full on purpose.
 
 .. table:: Case settings
 
@@ -316,13 +324,19 @@ descriptor and record of the case, so the rings never wrap, except the completio
    ``cpl_hold``            ``CPL_RING_TAIL`` stays at zero until this many records have arrived,
                            the late descriptors have been taken and 2,000 more cycles have passed
    ``cpl_first_tag``       Tag of the record that must be read first after the ring is freed
+   ``ul_ring_error``       1 when one descriptor read returns SLVERR and halts the uplink ring
+   ``expect_err_detail``   Bits 8:0 of ``ERR_DETAIL`` at the end of the test
+   ``expect_err_addr``     ``ERR_ADDR_LO`` at the end of the test
    ======================  ========================================================================
 
 A slot start with no queued job is dropped, so the descriptors of a slot must be in the engine's
 queue before its slot start. The testbench writes ``UL_RING_TAIL`` for the descriptors posted
 first, waits until ``UL_RING_HEAD`` has reached it and only then starts ``s_axis_ul``. The model
 fetches each later batch just before the first slot start that follows its posting point, and the
-generator refuses a ``desc_after_beats`` closer than 1,000 beats to that slot start.
+generator refuses a ``desc_after_beats`` closer than 1,000 beats to that slot start. The model
+takes posted descriptors in ring order while the queue has room. A descriptor that would be
+queued waits in the ring, with every descriptor behind it, while the queue holds 96 jobs or
+while its slot would be a fifth queued slot, and it is validated when it is taken.
 
 4.3 Cases
 ---------
@@ -384,8 +398,37 @@ samples within int16.
                              with them runs
    ``buffers_taken``         Descriptors of slots 6 and 7 posted ahead of slot 5, stream 5, 6,   30 dB
                              7. Slot 5 is dropped and its job completes as ``SLOT_MISSING``
-   ``corrupt_slot_number``   A slot start numbered 84 with no job ahead of the queued slots 20   30 dB
-                             and 21. Only slot 84 is dropped
+   ``corrupt_slot_number``   A slot start numbered 84 with no job between the queued slots 20    30 dB
+                             and 21. Only slot 84 is dropped, and slot 21 runs
+   ``stream_gap``            Slot 9 runs with slots 10 to 12 queued, and slot 13 and then 16     30 dB
+                             and 17 are posted during slot 9, so slot 16 waits in the ring
+                             behind four queued slots. The stream goes on 14, 15, 16, 17. Slot
+                             14 is dropped and changes nothing. Slot 15 is dropped, becomes the
+                             newest number and retires the jobs of slots 10 to 13 as
+                             ``SLOT_MISSING`` with erasures, and slots 16 and 17 are taken and
+                             run
+   ``idle_slots``            Slot 40 runs, slots 41 and 42 have no job and advance the newest    30 dB
+                             number. Descriptors of slots 41, 42 and 43 posted during slot 42
+                             give ``REJ_SLOT_DONE`` twice, and slot 43 runs
+   ``cpl_ring_wrap``         Four rejected descriptors and three jobs of one slot in a           30 dB
+                             completion ring of four entries whose base lies 256 bytes below a
+                             4 KB boundary. Records wrap past the ring end, and entry 1 crosses
+                             the boundary
+   ``ul_ring_wrap``          Six descriptors of three slots in an uplink ring of four entries.   30 dB
+                             Three are taken before the stream, and the last two, posted in the
+                             first slot, wrap onto taken entries
+   ``descriptor_error``      SLVERR on the read of uplink descriptor 0. The ring halts, is       30 dB
+                             resumed and reads the descriptor again, and the slot runs
+   ``noise_error``           SLVERR on one job's noise table. That job fails as ``AXI_ERROR``    30 dB
+                             and the other job of the slot runs
+   ``abort_queued``          ``CTRL.ABORT_TAG`` of a job queued for the second slot, written     30 dB
+                             after 10 blocks of the first slot. All its blocks are erasures
+                             with ``error`` clear, it completes as ``ABORTED``, and the other
+                             job of its slot runs
+   ``abort_empties_slot``    ``CTRL.ABORT_TAG`` of the only job of the second slot, written      30 dB
+                             after 10 blocks of the first slot. The job completes as
+                             ``ABORTED`` with erasures before its slot, the slot start is
+                             dropped, and the third slot runs
    ``record_order``          The completion ring of two entries is kept full while the second    30 dB
                              slot's job ends and a rejected descriptor is posted. The rejection
                              record must be written first once the ring is freed
@@ -406,7 +449,8 @@ For the tag named by ``abort_tag``, and for every job of the flushed slot, the m
 blocks of a normal run. The received blocks of such a tag must be a leading part of this list
 (possibly empty) followed, for every remaining block, by an erasure block of the same symbol,
 layer and length with ``erasure`` set, ``error`` clear and all bytes zero. Jobs of later slots
-that a flush removes from the queue are listed as erasures only.
+that a flush removes from the queue, and a job that the abort reaches while it is queued, are
+listed as erasures only.
 
 Completion records are matched by tag and slot number, and their order is free. Word 0 is
 compared in every record. The other words are compared as given below.
@@ -456,8 +500,21 @@ Where the specifications leave a point open, the model takes the reading below.
    LLR block length                One byte per LLR, so a block has N x Qm bytes
    ``inv_mode`` of a single pass   Has no effect, because the first pass inverts in exact mode
                                    (zm_dfe specification, section 2.5)
-   Newest slot number              Only an accepted slot start advances it. A dropped slot start
-                                   changes nothing but the drop counter and ``SlotDrop``
+   Newest slot number              An accepted slot start advances it. A slot start dropped for
+                                   want of a queued job advances it as well when its number is the
+                                   number of the slot start before it plus one (modulo 256) and is
+                                   newer than the newest number, and then retires every queued job of
+                                   an older slot as ``SLOT_MISSING`` with erasures. Any other dropped
+                                   slot start changes nothing but the drop counter and ``SlotDrop``
+   Newest number after reset       Until a slot start has been accepted or has advanced it, every
+                                   number counts as newer. No case depends on this, because in every
+                                   case that drops a following slot start an accepted slot comes
+                                   first
+   Full queue                      A descriptor that would be queued waits in the ring while the
+                                   queue holds 96 jobs or four slots and its slot is not among them.
+                                   A queued slot counts until its slot start is handled, which is
+                                   earlier than the engine retires its slot entry, so cases leave a
+                                   slot period for the entry to retire
    Descriptor of a started slot    A slot number equal to the newest accepted number, or older, is
                                    rejected with ``REJ_SLOT_DONE``
    Buffers held by newer slots     The two slot buffers go to the first two slot numbers of the queue
@@ -602,14 +659,19 @@ The test runs the steps below in order.
    or a flush is written once the configured number of LLR blocks has left. When
    ``INT_STATUS.CplRingErr`` is set, the collector checks ``STATUS.CPL_HALTED``, ``ERR_DETAIL``,
    ``ERR_ADDR_LO`` and ``CPL_RING_HEAD``, lifts the write error and clears the bit to resume the
-   ring.
+   ring. When ``INT_STATUS.UlRingErr`` is set, it checks ``irq``, ``STATUS.UL_HALTED``,
+   ``ERR_DETAIL`` (0x80000002), ``ERR_ADDR_LO`` and ``UL_RING_HEAD`` in the same way, lifts the
+   read error and clears the bit. Ring entries of ``memory_late.txt`` are written into memory
+   just before the ``mid`` batch is posted.
 #. Wait until every expected block and record has arrived, then 4,000 cycles more for any extra
    output. The test fails when no LLR beat and no record has arrived for 200,000 cycles.
 #. Check that no block or record is missing, that ``UL_RING_HEAD`` equals the descriptor count,
    that ``CPL_RING_HEAD`` equals the records read, ``CNT_DROP_SLOTS`` and ``INT_STATUS`` where
    the case gives them, and that ``irq`` equals the OR of the enabled status bits. A case with a
-   write error must have halted the completion ring exactly once, and a case with a flush must
-   end with ``FlushDone`` set.
+   write error must have halted the completion ring exactly once, a case with a descriptor read
+   error the uplink ring exactly once, and a case with a flush must end with ``FlushDone`` set.
+   ``ERR_DETAIL`` and ``ERR_ADDR_LO`` are compared where the case gives them, with the ``VALID``
+   bit left out, because the collector's writes to ``INT_STATUS`` release the capture.
 
 A hand-made case can give ``ul_slots.txt`` (one decimal slot number a line) instead of
 ``ul_stream.txt``. The testbench then sends one well-framed slot of random samples and exponents
@@ -644,6 +706,9 @@ given.
    ``cpl_first_tag``       none         Tag of the first record read after that write
    ``ul_desc_late``        0            The last this many descriptors are posted after the stream
                                         has been sent and every other record has arrived
+   ``ul_ring_error``       0            1 expects one halt of the uplink ring, which is resumed
+   ``expect_err_detail``   none         Expected bits 8:0 of ``ERR_DETAIL`` at the end, decimal
+   ``expect_err_addr``     none         Expected ``ERR_ADDR_LO`` at the end, decimal
    ``abort_after_blocks``  none         Abort written once this many LLR blocks have left
    ``abort_tag``           256          Tag of ``CTRL.ABORT_TAG``, or 256 for ``CTRL.ABORT_ALL``
    ``flush_after_blocks``  none         ``CTRL.FLUSH`` written once this many LLR blocks have left
@@ -683,6 +748,10 @@ which is bound to ``zm_top`` and so runs in every top-level test.
                                 is halted, ``CPL_HALTED`` is set, ``ERR_DETAIL`` is 0x8000011e,
                                 ``ERR_ADDR_LO`` is the failing entry and ``CPL_RING_HEAD`` stays
                                 on it
+   Uplink ring halt             Only a case with a descriptor read error may halt the ring, once.
+                                While it is halted, ``irq`` is high, ``UL_HALTED`` is set,
+                                ``ERR_DETAIL`` is 0x80000002, ``ERR_ADDR_LO`` is the failing
+                                descriptor and ``UL_RING_HEAD`` stays on it
    Completion records           Matched by type, tag and slot number in any order. Word 0 is
                                 compared in every record. For a job that ends ``OK``, words 1 to 3
                                 and 12 to 47 are compared bit for bit and ``delta`` (words 4 to
@@ -786,6 +855,11 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``flush``                                       Small       R8, flush in traffic
    ``late_descriptor``, ``buffers_taken``,         Small       R25, R24, R29
    ``corrupt_slot_number``
+   ``stream_gap``, ``idle_slots``                  Small       R16, the stream gap rule
+   ``cpl_ring_wrap``, ``ul_ring_wrap``             Small       Ring wrap, a record across 4 KB
+   ``descriptor_error``, ``noise_error``           Small       AXI read errors on a descriptor and
+                                                               on a noise table
+   ``abort_queued``, ``abort_empties_slot``        Small       Abort by tag of a queued job
    ``mixed``                                       Both        Every modulation on both waveforms
    ``record_order``                                Small       R30, order of pending records
    ==============================================  ==========  ====================================
@@ -809,11 +883,125 @@ The tests below need features that neither the case test nor the bit-true model 
    Downlink ahead                  Downlink posted three slots ahead while the uplink runs         R9
    Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
                                    with long write latency
-   Slot gap at full queue          A gap of two slots at 32 jobs per slot                          R16
+   Slot gap at full job count      A gap of three slots of 32 jobs each, 96 queued jobs            R16
    rho near one                    A layer with rho near 1 in pass 2                               Corner case
    Residual flag                   Residual below its bound up to the stated condition number,     Invariant
                                    flag raised above it
    ==============================  ==============================================================  ==================
+
+6.6 Coverage of the control rules
+---------------------------------
+
+The rules of sections 4, 9, 12, 13 and 14 of the Interface Specification are listed below with
+the top-level test that checks each one. A test name without ``_small`` stands for that test on
+the small build. A rule is covered only where the test's expected values or checks would fail if
+the engine broke it, and "not covered" means that no top-level test does so, even where a unit
+test of zm_sched does.
+
+.. table:: Control rules and their top-level tests
+
+   =======  ==========================================================  ========================================
+   Section  Rule                                                        Top-level test
+   =======  ==========================================================  ========================================
+   4.1      Symbol, group and subcarrier order, lane layout             Every case test, e.g. ``top_ofdm_qpsk``
+   4.1      Exponent taken from the first beat of each PRB, the other   Not covered, the generator repeats the
+            11 ignored, reserved ``tuser`` bits ignored                 exponent and leaves the bits zero
+   4.2      A slot start binds the queued jobs of its number            Every case test
+   4.2      An accepted slot retires queued jobs of older slots as      ``top_job_no_slot``
+            ``SLOT_MISSING`` with erasures
+   4.2      No job is taken for a slot that has started                 ``top_late_descriptor``,
+                                                                        ``top_slot_done``
+   4.2      Drop of a slot start with no queued job, counted, with      ``top_slot_no_job``,
+            ``SlotDrop``                                                ``top_slot_drop``
+   4.2      Drop of a repeated slot number                              ``top_duplicate_slot``
+   4.2      Drop for want of a buffer, its jobs ``SLOT_MISSING``        ``top_buffers_taken``
+   4.2      A dropped slot start that does not follow its predecessor   ``top_corrupt_slot_number``,
+            changes nothing else                                        ``top_stream_gap``
+   4.2      A dropped slot start that follows its predecessor by one    ``top_stream_gap``, ``top_idle_slots``
+            and is newer advances the newest number and retires older
+            queued jobs
+   4.2      The first slot start after reset has no predecessor         Not covered
+   4.2      Queue full at four queued slots, a descriptor of a later    ``top_stream_gap``
+            slot waits in the ring and is taken once the queue frees
+   4.2      Queue full at 96 jobs                                       Not covered
+   4.2      Buffers handed to queued slots in descriptor order          ``top_buffers_taken``
+   4.2      A slot whose queued jobs have all been aborted completes    ``top_abort_empties_slot``
+            them without waiting, and its slot start is dropped
+   4.2      A descriptor of such a slot posted before its slot start    Not covered
+            is accepted
+   4.3      ``s_axis_ul_tready`` low while the next region is held      Not covered as a check,
+                                                                        ``top_full_load`` counts the stalls
+   4.4      ``tlast`` on a wrong beat marks the slot corrupt, jobs      ``top_framing_error``
+            ``INPUT_ERROR`` with erasures, the next slot runs
+   4.4      Missing ``tlast``, slot start inside a slot, beats before   Not covered
+            any slot start, ``InputErr``
+   9.1      Ring entry layout, 64-byte descriptors, 192-byte records    Every case test
+   9.2      Every uplink descriptor field of a single-pass job          The OFDM, DFT-spread, ``symbol_mask``
+                                                                        and ``mixed`` case tests
+   9.2      ``passes`` above 1, ``inv_mode``, ``neumann_factors``       Not covered by a control test
+   9.2      Empty-slot descriptor: slot accepted without drop, ``OK``   ``top_empty_slot``
+   9.3      Each check from ``REJ_TYPE`` to ``REJ_JOB_COUNT``, one      ``top_rejects``, ``top_reject_mod``,
+            record and no LLR per rejected descriptor                   ``top_duplicate_descriptor``,
+                                                                        ``top_overlap``, ``top_cpl_ring_wrap``
+   9.3      ``REJ_SLOT_DONE`` for an equal or older number              ``top_slot_done``,
+                                                                        ``top_late_descriptor``,
+                                                                        ``top_idle_slots``
+   9.3      The order of the checks when a descriptor fails several     Not covered
+   9.3      A descriptor that meets the decision on its slot start      Not covered
+            waits for it
+   9.3      A tag is free again once its record is written              Not covered
+   9.3      At most 98 descriptors taken, all of them abortable         Not covered
+   9.4      Downlink job descriptor                                     Not covered
+   9.5      One record for every taken descriptor                       Every case test
+   9.5      A pending rejection record is written ahead of pending      ``top_record_order`` (known failure)
+            job records
+   9.5      Status codes ``OK``, ``ABORTED``, ``SLOT_MISSING``,         ``top_ofdm_qpsk``, ``top_abort``,
+            ``INPUT_ERROR``, ``AXI_ERROR``                              ``top_job_no_slot``,
+                                                                        ``top_framing_error``,
+                                                                        ``top_table_error``
+   9.5      Counts, ``passes_done``, ``kappa``, ``gamma``,              Every case test with an ``OK`` job
+            ``sinr_log2`` of an ``OK`` record
+   9.5      ``delta`` and ``fallback_count``                            Not covered
+   9.6      Channel and noise table layout, ``chan_exp``, noise         Every case test
+            mantissa and exponent
+   9.7      Gram spill region                                           Not covered
+   10.7     Job ring wrap past the ring end                             ``top_ul_ring_wrap``
+   10.7     Completion ring wrap, a record across a 4 KB boundary,      ``top_cpl_ring_wrap``,
+            writes held while the ring is full                          ``top_record_order``
+   12       Descriptor read error halts the ring with ``UlRingErr``,    ``top_descriptor_error``
+            ``ERR_DETAIL`` and ``irq``, and the descriptor is read
+            again after the resume
+   12       Downlink descriptor read error                              Not covered
+   12       Completion write error halts the ring and loses no record   ``top_completion_error``
+   12       Channel table read error, job ``AXI_ERROR`` with erasures   ``top_table_error``
+   12       Noise table read error, job ``AXI_ERROR``, ``ERR_DETAIL``   ``top_noise_error``
+            source 3
+   12       Spill transfer error                                        Not covered
+   12       Singular pivots and residuals above the bound counted in    ``top_identical_users`` (3 and 3,
+            the record                                                  compared with the model)
+   13.1     Abort by tag of a running job, blocks in flight finish,     ``top_abort``
+            the rest are erasures, ``ABORTED``
+   13.1     Abort by tag of a queued job                                ``top_abort_queued``,
+                                                                        ``top_abort_empties_slot``
+   13.1     ``ABORT_ALL``, abort of descriptors in validation, of an    Not covered
+            ended job, of a tag with no job
+   13.2     Flush in traffic, queued jobs flushed, records written,     ``top_flush``
+            ``FlushDone``, stream input dropped
+   13.2     Flush of the idle engine keeps the registers                ``top_registers``
+   13.3     Reset                                                       ``top_reset``, ``top_apb_reset``,
+                                                                        ``top_reset_stream``
+   14       Inverter and Gram priorities, downlink share                Not covered
+   14       Order within a job across the two demapper lanes            ``top_multi_job``, ``top_mixed``
+   14       Uplink and downlink records in end order                    Not covered
+   14       ``CTRL`` writes during a flush                              Not covered
+   14       ``TAIL`` written while the ring is fetched                  Not covered as a timed case
+   14       W1C write and event on one bit in one cycle                 Not covered
+   14       Two aborts of one job, abort in the cycle of completion,    Not covered
+            abort between a slot start and its binding
+   14       Every job of a slot aborted before its slot start           ``top_abort_empties_slot``
+   14       Framing error while blocks of the slot are in flight        Not covered, ``top_framing_error``
+                                                                        puts the error before any block
+   =======  ==========================================================  ========================================
 
 7. Measurements
 ===============

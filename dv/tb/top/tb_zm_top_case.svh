@@ -16,6 +16,10 @@ localparam logic [ApbDataWidth-1:0] CompletionMask = 32'h0000_0001;
 localparam logic [ApbDataWidth-1:0] SlotDropMask = 32'h0000_0010;
 localparam logic [ApbDataWidth-1:0] CplRingErrMask = 32'h0000_0008;
 localparam logic [ApbDataWidth-1:0] CplHalted = 32'h0000_0004;
+localparam logic [ApbDataWidth-1:0] UlRingErrMask = 32'h0000_0002;
+localparam logic [ApbDataWidth-1:0] UlHalted = 32'h0000_0001;
+localparam logic [ApbDataWidth-1:0] ErrDetailUlRing = 32'h8000_0002;
+localparam logic [ApbDataWidth-1:0] ErrDetailFields = 32'h0000_01ff;
 localparam logic [ApbDataWidth-1:0] FlushDoneMask = 32'h0000_0080;
 localparam logic [ApbDataWidth-1:0] ErrDetailWrite = 32'h8000_011e;
 localparam logic [ApbDataWidth-1:0] CtrlAbortAll = 32'h0000_0004;
@@ -56,6 +60,9 @@ initial begin
   settings["stall_cycles"]       = 200_000;
   settings["expect_drop_slots"]  = -1;
   settings["expect_int_status"]  = -1;
+  settings["ul_ring_error"]      = 0;
+  settings["expect_err_detail"]  = -1;
+  settings["expect_err_addr"]    = -1;
 end
 
 function automatic longint setting(input string key);
@@ -664,6 +671,35 @@ task automatic resume_completion_ring();
   reg_write(RegIntStatus, CplRingErrMask);
 endtask
 
+// The read error covers one descriptor. It is lifted before the ring is
+// resumed, so the descriptor is read again from the same HEAD.
+int unsigned ul_halts = 0;
+
+task automatic resume_job_ring();
+  logic [ApbDataWidth-1:0] data;
+  longint entry;
+  ul_halts++;
+  $display("case: uplink job ring halted at cycle %0d", cycle);
+  if (setting("ul_ring_error") <= 0 || !error_range_given || ul_halts > 1)
+    fail("uplink job ring halted without a planned read error");
+  if ((setting("int_enable") & UlRingErrMask) != 0 && irq !== 1'b1)
+    fail("irq low while UlRingErr is set and enabled");
+  reg_read(RegStatus, data);
+  if ((data & UlHalted) == '0) fail($sformatf("STATUS 0x%08h without UL_HALTED", data));
+  reg_read(RegErrDetail, data);
+  if (data != ErrDetailUlRing)
+    fail($sformatf("ERR_DETAIL 0x%08h, expected 0x%08h", data, ErrDetailUlRing));
+  reg_read(RegErrAddrLo, data);
+  if (data != 32'(error_low))
+    fail($sformatf("ERR_ADDR_LO 0x%08h, expected 0x%08h", data, 32'(error_low)));
+  entry = (longint'(error_low) - setting("ul_ring_base")) / DescBytes;
+  reg_read(RegUlRingHead, data);
+  if (longint'(data[15:0]) != entry)
+    fail($sformatf("UL_RING_HEAD %0d while halted, expected %0d", data[15:0], entry));
+  memory.set_read_error('1, '0);
+  reg_write(RegIntStatus, UlRingErrMask);
+endtask
+
 task automatic collect_records();
   logic tail_held = 1'b0;
   logic [ApbDataWidth-1:0] head;
@@ -682,6 +718,7 @@ task automatic collect_records();
     // the two reads sets the bit again and is not lost to the W1C write
     reg_read(RegIntStatus, status);
     if ((status & CplRingErrMask) != '0) resume_completion_ring();
+    if ((status & UlRingErrMask) != '0) resume_job_ring();
     if ((status & CompletionMask) == '0) begin
       reg_read(RegCplRingHead, head);
       if (head[15:0] == cpl_tail) continue;
@@ -742,11 +779,21 @@ task automatic flush_at_block();
   end
 endtask
 
-// The last ul_desc_late descriptors are held back until the end of the stream
-task automatic post_descriptors();
+// The last ul_desc_late descriptors are held back until the end of the stream.
+// Ring entries that wrap onto taken ones are written just before they are
+// posted.
+task automatic post_descriptors(input string folder = "");
   longint after = setting("desc_after_beats");
+  logic ok;
+  int file;
   if (after >= 0) begin
     while (ul_source.beats_sent < after) @(posedge clk);
+    file = folder != "" ? $fopen({folder, "/memory_late.txt"}, "r") : 0;
+    if (file != 0) begin
+      $fclose(file);
+      load_memory({folder, "/memory_late.txt"}, ok);
+      read_descriptors();
+    end
     $display("case: descriptors posted after %0d antenna beats", ul_source.beats_sent);
   end
   reg_write(RegUlRingTail, 32'(setting("ul_desc_count") - setting("ul_desc_late")));
@@ -895,6 +942,18 @@ task automatic check_final_state();
 
   if (setting("write_error_low") >= 0 && cpl_halts != 1)
     fail($sformatf("%0d completion ring halts, expected one", cpl_halts));
+  if (setting("ul_ring_error") > 0 && ul_halts != 1)
+    fail($sformatf("%0d uplink job ring halts, expected one", ul_halts));
+
+  // Error capture, released by the collector's INT_STATUS writes
+  expected = setting("expect_err_detail");
+  reg_read(RegErrDetail, data);
+  if (expected >= 0 && (data & ErrDetailFields) != 32'(expected))
+    fail($sformatf("ERR_DETAIL 0x%08h, expected fields 0x%03h", data, expected));
+  expected = setting("expect_err_addr");
+  reg_read(RegErrAddrLo, data);
+  if (expected >= 0 && data != 32'(expected))
+    fail($sformatf("ERR_ADDR_LO 0x%08h, expected 0x%08h", data, 32'(expected)));
   if (setting("flush_after_blocks") >= 0) begin
     reg_read(RegIntStatus, data);
     if ((data & FlushDoneMask) == '0) fail($sformatf("INT_STATUS 0x%08h without FlushDone", data));
@@ -925,7 +984,7 @@ task automatic send_antenna_stream(input string folder, output logic ok);
   end else begin
     load_ul_stream({folder, "/ul_stream.txt"}, ok);
   end
-  if (setting("desc_after_beats") >= 0) post_descriptors();
+  if (setting("desc_after_beats") >= 0) post_descriptors(folder);
   ul_source.wait_done();
   $display("case: %0d antenna beats sent by cycle %0d", ul_source.beats_sent, cycle);
 endtask
