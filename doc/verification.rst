@@ -410,6 +410,9 @@ samples within int16.
    ``idle_slots``            Slot 40 runs, slots 41 and 42 have no job and advance the newest    30 dB
                              number. Descriptors of slots 41, 42 and 43 posted during slot 42
                              give ``REJ_SLOT_DONE`` twice, and slot 43 runs
+   ``skipped_slots``         Slots 61 and 62 are queued ahead of slot 63 and hold both buffers.  30 dB
+                             The stream sends slot 63 alone, which is accepted and retires them
+                             as ``SLOT_MISSING``
    ``cpl_ring_wrap``         Four rejected descriptors and three jobs of one slot in a           30 dB
                              completion ring of four entries whose base lies 256 bytes below a
                              4 KB boundary. Records wrap past the ring end, and entry 1 crosses
@@ -856,6 +859,7 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``late_descriptor``, ``buffers_taken``,         Small       R25, R24, R29
    ``corrupt_slot_number``
    ``stream_gap``, ``idle_slots``                  Small       R16, the stream gap rule
+   ``skipped_slots``                               Small       Buffers held by older skipped slots
    ``cpl_ring_wrap``, ``ul_ring_wrap``             Small       Ring wrap, a record across 4 KB
    ``descriptor_error``, ``noise_error``           Small       AXI read errors on a descriptor and
                                                                on a noise table
@@ -909,6 +913,8 @@ test of zm_sched does.
    4.2      A slot start binds the queued jobs of its number            Every case test
    4.2      An accepted slot retires queued jobs of older slots as      ``top_job_no_slot``
             ``SLOT_MISSING`` with erasures
+   4.2      A slot is accepted while older skipped slots hold both      ``top_skipped_slots`` (known failure)
+            buffers, and retires them
    4.2      No job is taken for a slot that has started                 ``top_late_descriptor``,
                                                                         ``top_slot_done``
    4.2      Drop of a slot start with no queued job, counted, with      ``top_slot_no_job``,

@@ -415,6 +415,11 @@ def test_gap_and_idle_slot_cases():
                                 124: records.SLOT_MISSING, 125: records.OK, 126: records.OK}
     check_block_set(result, [job.desc for job in jobs.values()])
 
+    config, result, jobs = run_case("skipped_slots")
+    assert result.dropped_slots == 0
+    assert statuses(result) == {136: records.SLOT_MISSING, 137: records.SLOT_MISSING,
+                                138: records.OK}
+
     config, result, jobs = run_case("idle_slots")
     assert result.dropped_slots == 2
     assert statuses(result) == {130: records.OK, 131: records.REJ_SLOT_DONE,
