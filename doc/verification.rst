@@ -924,10 +924,10 @@ test of zm_sched does.
    4.2      A dropped slot start that does not follow its predecessor   ``top_corrupt_slot_number``,
             changes nothing else                                        ``top_stream_gap``
    4.2      A dropped slot start that follows its predecessor by one    ``top_stream_gap``, ``top_idle_slots``
-            and is newer advances the newest number and retires older
+            and is newer advances the newest number and retires older   (known failures)
             queued jobs
    4.2      The first slot start after reset has no predecessor         Not covered
-   4.2      Queue full at four queued slots, a descriptor of a later    ``top_stream_gap``
+   4.2      Queue full at four queued slots, a descriptor of a later    ``top_stream_gap`` (known failure)
             slot waits in the ring and is taken once the queue frees
    4.2      Queue full at 96 jobs                                       Not covered
    4.2      Buffers handed to queued slots in descriptor order          ``top_buffers_taken``
