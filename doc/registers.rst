@@ -246,8 +246,11 @@ The settings below are passed to the other units as they are written.
    ==================  =======  ================================================================
    ``SPILL_BASE_LO``   31:6     Gram spill region base bits 31:6 (section 9.7). Bits 5:0 read 0
    ``SPILL_BASE_HI``   31:0     Gram spill region base bits 63:32
-   ``RESID_BOUND``     15:0     Residual bound of the inverter (section 3 of the algorithm)
-   ``PIVOT_MIN``       15:0     Minimum pivot of the inverter
+   ``RESID_BOUND``     15:0     Residual bound of the inverter, unsigned with 16 fraction bits
+                                (0x0100 is 2^-8). An inverse whose largest residual entry is above
+                                it counts in ``residual_count``, and a Neumann result above it is
+                                replaced by the exact inverse
+   ``PIVOT_MIN``       15:0     Minimum pivot of the inverter, unsigned with 16 fraction bits
    ``DL_SHARE``        3:0      N of the guaranteed downlink share (section 14)
    ==================  =======  ================================================================
 

@@ -478,8 +478,6 @@ Where the specifications leave a point open, the model takes the reading below.
    ==============================  ===================================================================
    Point                           Reading
    ==============================  ===================================================================
-   ``RESID_BOUND`` format          The register value has 16 fraction bits (as ``PIVOT_MIN`` has), so
-                                   the reset value 0x100 is 2^-8. No case comes near the bound
    ``delta`` after a single pass   0xffff (1.0 clamped to Q0.16) for each layer of the job, the Delta
                                    with which the first pass equalizes, and zero for other layers
    Fields of failed records        The model writes zero into words 1 to 47 of records other than

@@ -339,6 +339,7 @@ module zm_sched
   logic                            query_newer;
   logic                            consecutive;
   logic                            gap_advance;
+  logic                            wait_advance;
   logic                            newest_moves;
   logic         [SlotNumWidth-1:0] newest_age;
   logic         [    NumEntry-1:0] lost_now;
@@ -374,22 +375,28 @@ module zm_sched
     end
   end
 
-  assign stuck         = match_found && !entry_owns[match_entry] && (&owned) && !(|older_owner);
+  assign stuck = match_found && !entry_owns[match_entry] && (&owned) && !(|older_owner);
 
   // Decision
-  assign deciding      = query_state == QS_DECIDE;
+  assign deciding = query_state == QS_DECIDE;
   assign deciding_slot = query_slot;
-  assign take_slot     = deciding && !flush_active && match_found && entry_owns[match_entry];
-  assign drop_stuck    = deciding && !flush_active && stuck;
+  assign take_slot = deciding && !flush_active && match_found && entry_owns[match_entry];
+  assign drop_stuck = deciding && !flush_active && stuck;
 
   // A job-less slot start that follows its predecessor by one and is newer
   // than the newest slot advances the newest slot, so a stream that skips
   // every queued slot retires them at its second consecutive start
-  assign newest_age    = newest_slot - query_slot;
-  assign query_newer   = !newest_valid || newest_age[7];
-  assign consecutive   = previous_valid && query_slot == previous_slot + 1'b1;
-  assign gap_advance   = deciding && !match_found && consecutive && query_newer;
-  assign newest_moves  = take_slot || gap_advance;
+  assign newest_age = newest_slot - query_slot;
+  assign query_newer = !newest_valid || newest_age[7];
+  assign consecutive = previous_valid && query_slot == previous_slot + 1'b1;
+  assign gap_advance = deciding && !match_found && consecutive && query_newer;
+
+  // A matched slot becomes the newest slot while it still waits for a
+  // buffer. Older queued slots that hold the buffers then retire and free
+  // them, where waiting for them would deadlock the stream.
+  assign wait_advance  = deciding && !flush_active && match_found && !entry_owns[match_entry] &&
+                         !stuck && query_newer;
+  assign newest_moves = take_slot || gap_advance || wait_advance;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
