@@ -1,5 +1,5 @@
 ==========================================
-zm_inv exact-mode matrix inverter
+zm_inv matrix inverter
 ==========================================
 
 1. Design
@@ -32,8 +32,13 @@ latency are hidden by the granules that follow. The stages are:
    compared with the programmed bound (section 9).
 
 The product engine computes C = A diag(2^-t_k) B for two 16x16 complex
-operands held in registers, one row of C per cycle. It is the engine that the
-Neumann mode will use, with all t_k equal.
+operands held in registers, one row of C per cycle.
+
+A request in Neumann mode runs through all of these stages and, in
+parallel, through the Neumann unit, which evaluates the truncated series on a
+third product engine with all t_k equal (section 10). Both results of such a
+request pass the output format and the residual, and the Neumann result is
+delivered unless its residual is above the bound.
 
 The storage of the large build is listed below. The two row queues are
 zm_fifo instances, which place them in RAM macros. The other stores are
@@ -50,6 +55,9 @@ Tag and layer shifts             2,384          zm_fifo, 16 x 149, flops
 LDL^H row pipeline, per stage    about 22,000   Flops, 21 rows of 16 slots
 Pivot banks, per stage           3,132          Flops, two matrices
 Product engine operands          16,384         Flops, per engine
+Neumann results waiting          65,536         zm_fifo, 128 x 512, RAM
+Neumann matrix stores            16,384         Two zm_ram_1r1w, 16 x 512, RAM
+Neumann row scales               2,632          zm_fifo, 8 x 329, flops
 ===============================  =============  ================================
 
 Parameters are given in the table below.
@@ -99,23 +107,34 @@ from beat 0 and must be repeated unchanged on every beat.
 
 The request fields are given in the following table.
 
-=============  ======  ========================================================
-Field          Bits    Meaning
-=============  ======  ========================================================
-tag            21      client (2), job tag (8), granule index (10), slot buffer (1)
-num_layers     5       1 to NUM_LAYER. 0 is taken as 1, larger values as NUM_LAYER
-gram_exp       8       Signed shared exponent e_G, G_pq = g_pq 2^(e_G - 15)
-diag_load      24      ufloat_t beta. 1.0 on the uplink, alpha on the downlink
-layer_scale    16x16   s_p, unsigned Q1.15 (16'h8000 is 1.0). Values above
-                       16'h8000 are taken as 16'h8000. All 16'h8000 on the
-                       downlink and in pass 1
-gram_row       16x32   cplx16_t g_pq, lane q
-=============  ======  ========================================================
+===============  ======  ========================================================
+Field            Bits    Meaning
+===============  ======  ========================================================
+tag              21      client (2), job tag (8), granule index (10), slot buffer (1)
+inv_mode         1       0 exact inverse, 1 Neumann series
+neumann_factors  3       Number of factors P, 1 to 4. 0 is taken as 1, larger
+                         values as 4. Ignored in exact mode
+num_layers       5       1 to NUM_LAYER. 0 is taken as 1, larger values as NUM_LAYER
+gram_exp         8       Signed shared exponent e_G, G_pq = g_pq 2^(e_G - 15)
+diag_load        24      ufloat_t beta. 1.0 on the uplink, alpha on the downlink
+layer_scale      16x16   s_p, unsigned Q1.15 (16'h8000 is 1.0). Values above
+                         16'h8000 are taken as 16'h8000. All 16'h8000 on the
+                         downlink and in pass 1
+gram_row         16x32   cplx16_t g_pq, lane q
+===============  ======  ========================================================
 
-A new request is accepted when no request is being received, NUM_LAYER
-idle cycles have followed the last beat of the previous one, and fewer than
-CREDITS matrices are in flight (admitted and not yet fully delivered). The arbiter then grants one client, and zm_inv takes all beats of
-that request before it grants again. ``advance`` of zm_wrr_arb is the
+A new request is accepted when no request is being received, the idle
+cycles that follow the last beat of the previous request have passed, the
+Neumann unit is free, and the request finds room in CREDITS. An exact request
+is followed by NUM_LAYER idle cycles and counts as one matrix in flight, a
+Neumann request is followed by 3 NUM_LAYER idle cycles and counts as two,
+because both of its results take room in the queues. A matrix is in flight
+from its acceptance until its last result beat is delivered or dropped. The
+Neumann unit becomes busy when a Neumann request is accepted and free when
+its result has been written to the queue of waiting Neumann results
+(section 10.6), so every request waits while it is busy. The arbiter then
+grants one client, and zm_inv takes all beats of that request before it
+grants again. ``advance`` of zm_wrr_arb is the
 acceptance of beat 0. The arbiter sees the ``valid`` of every client in every
 cycle, so a waiting downlink keeps its count of passed grants while other
 requests are received and during the idle cycles between them. No ``ready`` is asserted while ``rst_n`` is low, and a
@@ -138,6 +157,8 @@ row_exp          8       Signed e_p
 diag             24      ufloat_t X_pp
 singular_count   5       Pivots clamped to pivot_min (same on every beat)
 ill_conditioned  1       Residual above resid_bound (same on every beat)
+fallback         1       Neumann result replaced by the exact inverse (same
+                         on every beat). Always 0 in exact mode
 residual         24      ufloat_t largest residual entry (same on every beat)
 x_row            16x32   cplx16_t x_pq in lane q for q >= p, zero elsewhere
 ===============  ======  ======================================================
@@ -309,7 +330,142 @@ largest entry of R' equals that of I - X' M'.
 4. ill_conditioned is set when the residual is larger than resid_bound,
    compared as ufloat_t values (a zero bound flags every nonzero residual).
 
-10. Accuracy
+10. Neumann mode
+================
+
+10.1 Method
+-----------
+
+The Neumann unit approximates M'^-1 by the first 2^P - 1 terms of the
+series sum over k of E^k D, with D = diag(1/M'_pp) and E = I - D M', in the
+product form (I + E)(I + E^2)...(I + E^(2^(P-1))) D. It evaluates the series
+in the symmetric form H T H, with H = diag(h_p), h_p close to
+M'_pp^(-1/2), E_s = I - H M' H and T = (I + E_s)(I + E_s^2)...
+(I + E_s^(2^(P-1))). Because H^2 = D and E^k D = H E_s^k H, this is the same
+series, and every matrix of the evaluation is Hermitian. Each matrix is
+therefore held as its upper triangle, row p in lanes q >= p, and is filled
+into a product engine with its conjugate below the diagonal. The diagonal of
+E_s is taken as zero, as that of E is.
+
+A product of two held matrices A and B is formed on the Neumann engine as
+C_pq = sum over k of scale(A_pk B_kq, -4, 32), each part of the exact complex
+product scaled on its own, with the sum formed in the tree of section 7.
+Here A_pk is the held entry a_pk for k >= p and conj(a_kp) for k < p, and
+B_kq is formed from the held b in the same way.
+
+10.2 Diagonal scales
+--------------------
+
+The unit works on m_pq = scale16(M'_pq, -2), the Q2.14 upper triangle that
+is also the residual operand of section 9. Rows at or above num_layers hold
+2^13 on the diagonal and zero elsewhere (section 4). For every row p,
+
+  h_p = rsqrt(ufl(max(Re m_pp, 1), 14)), with mantissa hm_p and exponent he_p,
+
+so that h_p = hm_p 2^(he_p - 15) approximates (m_pp 2^-14)^(-1/2).
+
+10.3 Matrix E and the first factor
+----------------------------------
+
+For row p and lane q > p, each part is formed in two rounded steps:
+
+  u_pq = scale16(m_pq hm_q, he_q - 15)
+
+  e_pq = scale16(-(u_pq hm_p), he_p - 15)
+
+where the product u_pq hm_p is negated exactly before it is scaled. e_pp is
+zero, and lanes q < p are zero. The held E, called S_0, is in Q1.14
+(LSB 2^-14). The first factor T_0 = I + E holds e_pq for q > p and 2^14 on
+the diagonal, also in Q1.14.
+
+10.4 Products
+-------------
+
+For n = 1 to P - 1 the unit forms two products, in this order.
+
+1. Square. C = S_(n-1) S_(n-1), and the held S_n is
+   s_pq = scale16(C_pq, -10) for each part, in Q1.14.
+2. Factor. C = T_(n-1) B, where the held B = I + S_n has b_pq = s_pq for
+   q > p and b_pp = min(Re s_pp + 2^14, 32767). The held T_n is
+   t_pq = scale16(C_pq, -c_n) for each part, with c_1 = 12 and c_n = 10 for
+   n >= 2, so T_n is in Q3.12 (LSB 2^-12).
+
+Every held result keeps lanes q >= p of row p. Lanes q < p are zero and the
+imaginary part of the diagonal is set to zero. The result of the unit is
+T = T_(P-1), in Q1.14 (F = 14) when P = 1 and in Q3.12 (F = 12) otherwise.
+P = 1 uses no product, P = 4 uses six.
+
+10.5 Result scaling and format
+------------------------------
+
+Let he_max be the largest he_p of the active layers and
+d_q = max(0, he_max - he_q) for every q. For row p and lane q >= p, each
+part is scaled in two rounded steps:
+
+  w_pq = scale16(t_pq hm_q, -(16 + d_q))
+
+  C_pq = scale(w_pq hm_p, -(d_p + F - 10), 32)
+
+Lanes q < p are zero. The rows are passed to the output format of section 8
+from p = NUM_LAYER - 1 down to 0, with g = he_max + 1 in place of g_max. The
+result then has the format of the exact result, because
+X'_pq = C_pq 2^(2 g - 26) approximates (H T H)_pq.
+
+The residual of the Neumann result is formed as in section 9 from the same
+M' operand, the delivered Neumann x_pq, their v_p and g.
+
+10.6 Fallback and flags
+-----------------------
+
+A request in Neumann mode has two results, the exact one of sections 4 to 9
+and the Neumann one. Both enter the output queue and the residual, the exact
+one first. The Neumann residual alone decides which result is delivered, and
+the other is dropped from the queue. The fields of the delivered result are
+given in the following table.
+
+========================  =================  ==================================
+Neumann residual          Delivered rows     Flags
+========================  =================  ==================================
+At most resid_bound       Neumann result     residual of the Neumann result,
+                                             ill_conditioned 0, fallback 0
+Above resid_bound         Exact result       residual and ill_conditioned of the
+                                             exact result, fallback 1
+========================  =================  ==================================
+
+In both cases singular_count is the clamp count of the LDL^H of the same
+matrix (section 5). The comparison with resid_bound is that of section 9.
+
+10.7 Schedule
+-------------
+
+The unit holds one matrix at a time. It writes the rows of m into one of its
+two matrix stores as they leave the forming stage and passes their diagonals
+through zm_inv_ufloat and one zm_rsqrt. Once every h_p is known it forms the
+rows of E from p = NUM_LAYER - 1 down to 0 into the stores. Each product then
+loads its two operands from the stores in NUM_LAYER cycles and runs on the
+engine for NUM_LAYER cycles. The next load starts when the engine has taken
+its operands for the last time, so the products follow each other every
+2 NUM_LAYER + 4 cycles. The rows of T go to the queue of waiting Neumann
+results, and hm_p, d_p, F and g to the queue of row scales, and the unit is
+then free.
+
+The Neumann result is scaled as it leaves its queue and enters the output
+format 2 NUM_LAYER cycles after the first exact row of the same request, or
+later if it is not ready then. The admission rules of section 2.2 keep it
+2 NUM_LAYER cycles ahead of the exact rows of the next request, which is the
+spacing the residual engine needs between two results.
+
+10.8 Cost
+---------
+
+The mode adds one product engine of the design of section 7, that is 1,024
+16x16 multipliers and 16,384 operand flops, 128 multipliers for E and the
+result scaling, one zm_rsqrt and one zm_inv_ufloat, and the stores listed in
+section 1. The exact path is unchanged, so exact results are the same with
+or without Neumann requests in the traffic, and exact requests keep the
+interval of section 12 while no Neumann request is in the unit.
+
+11. Accuracy
 ============
 
 The error measure of an entry is abs(X_pq - X_ref_pq) / sqrt(X_ref_pp X_ref_qq),
@@ -362,6 +518,10 @@ for 6 of the 16 matrices. The error and the residual grow roughly as 2 to
 16 bits. Between 10^3 and 3 10^4 the flag depends on the matrix and follows
 the reported residual.
 
+A delivered Neumann result has a residual of at most resid_bound by the
+rule of section 10.6. No other accuracy bound is given for it, because the
+truncated series converges only when the spectral radius of E is below 1.
+
 The residual is held in Q8.24 and saturates near 2^7. Pivots were clamped
 in 10 of the 16 matrices at 10^5 and in every matrix at 10^6, and the
 recomputed residual can then be far larger than the reported one. The
@@ -378,7 +538,7 @@ small g_k. The residual that the unit reports includes the rounding of M' to
 Q2.14 for the residual product, at most 2^-15 per entry, which sets its
 floor for well-conditioned matrices.
 
-11. Throughput and latency
+12. Throughput and latency
 ==========================
 
 A matrix occupies the input for NUM_LAYER beats and the input then waits
@@ -400,10 +560,26 @@ Latency, first beat in to first     466 cycles
 result beat out
 ==================================  ===========================================
 
+A Neumann request is followed by 3 NUM_LAYER idle cycles, and the next
+request of any mode waits until the Neumann unit is free. The interval from
+one Neumann request to the next is therefore the larger of 4 NUM_LAYER and
+NUM_LAYER plus the busy time of the unit after the last beat. The busy time
+is set by the schedule of section 10.7. The intervals of the large build are
+given below.
+
+==========  =================================
+P           Interval between Neumann requests
+==========  =================================
+1           64 cycles
+2           132 cycles
+3           204 cycles
+4           276 cycles
+==========  =================================
+
 Each LDL^H stage takes 22 cycles, because the rows wait 12 cycles for the
 pivot reciprocal, so the array is 352 cycles of the latency.
 
-12. Testbench files
+13. Testbench files
 ===================
 
 The testbench reads ``requests.hex`` and writes ``results.hex`` and
@@ -417,8 +593,12 @@ num_layers, gram_exp (8 bits), diag_load mantissa, diag_load exponent
 triangle in row-major order (p <= q), each as real and imaginary part
 (16 bits each). In the small build only entries with p, q < 8 are sent.
 
+``modes.hex`` is optional. When it exists it holds one line per request line
+of ``requests.hex``, with inv_mode and neumann_factors. Without it every
+request is in exact mode.
+
 A result line is one beat: client, job tag, granule index, slot buffer, row,
-row_exp, diag mantissa, diag exponent, a reserved 0, singular_count,
+row_exp, diag mantissa, diag exponent, fallback, singular_count,
 ill_conditioned, residual mantissa, residual exponent, then 16 entries x_pq
 of lanes 0 to 15, each as real and imaginary part. A result is
 NUM_LAYER consecutive lines ending with row 0.
@@ -433,8 +613,8 @@ every request whose last beat was accepted, one per line, and the word
 ``reset`` after every reset in the middle of a test. Every request listed
 after the last ``reset`` line must have a result.
 
-13. Tests
-=========
+14. Tests
+==========
 
 The unit tests are listed in ``dv/tb/inv/tests.list`` and run with
 ``python3 dv/scripts/run_tests.py -k inv_`` (the pattern also selects the
@@ -446,13 +626,13 @@ testbench has a cycle watchdog, checks the beat order and ``last`` of every
 result, holds request ``valid`` through reset and requires a beat to be
 accepted in the first cycle after every reset.
 
-For X the tests apply limits tighter than section 10, because their
+For X the tests apply limits tighter than section 11, because their
 matrices are Grams of drawn channels. Every entry error must stay within
 2^-9 and every X_pp error within 2^-10, in inv_cond up to a condition number
 of 100 and in the other tests for every matrix. In inv_cond the residual
 must stay below 2^-3 with the flag clear up to a condition number of 10^3,
 and the flag must be set from 3 10^4. The residual and the flag are checked
-as in section 10 in every test.
+as in section 11 in every test.
 
 The tests are described in the following table.
 
@@ -479,7 +659,7 @@ inv_small_layers   8      9 cases with 1, 4 and 8 layers
 All eleven tests pass, and so do the eleven bit-exact tests that rerun
 them with the checker of the bit-true model. The worst errors that the unit
 tests measured are given below,
-in the error measure of section 10.
+in the error measure of section 11.
 
 =================  ====================  ===========  ====================
 Test               Entry error           X_pp error   Other layers (twins)
