@@ -443,9 +443,10 @@ two matrix stores as they leave the forming stage and passes their diagonals
 through zm_inv_ufloat and one zm_rsqrt. Once every h_p is known it forms the
 rows of E from p = NUM_LAYER - 1 down to 0 into the stores. Each product then
 loads its two operands from the stores in NUM_LAYER cycles and runs on the
-engine for NUM_LAYER cycles. The next load starts when the engine has taken
-its operands for the last time, so the products follow each other every
-2 NUM_LAYER + 4 cycles. The rows of T go to the queue of waiting Neumann
+engine for NUM_LAYER cycles. The next load starts once the engine has taken
+its operands for the last time and the first result row of the product is
+in its store, so the products follow each other every 32 cycles in the large
+build and every 19 cycles in the small build. The rows of T go to the queue of waiting Neumann
 results, and hm_p, d_p, F and g to the queue of row scales, and the unit is
 then free.
 
@@ -563,18 +564,25 @@ result beat out
 A Neumann request is followed by 3 NUM_LAYER idle cycles, and the next
 request of any mode waits until the Neumann unit is free. The interval from
 one Neumann request to the next is therefore the larger of 4 NUM_LAYER and
-NUM_LAYER plus the busy time of the unit after the last beat. The busy time
-is set by the schedule of section 10.7. The intervals of the large build are
-given below.
+the time from its acceptance until the unit is free, which the schedule of
+section 10.7 sets. The intervals below were measured in simulation with 40
+Neumann requests back to back and no output backpressure, averaged as for
+inv_rate. From P = 2 on, each further pair of products adds 64 cycles in
+the large build and 38 in the small build.
 
-==========  =================================
-P           Interval between Neumann requests
-==========  =================================
-1           64 cycles
-2           132 cycles
-3           204 cycles
-4           276 cycles
-==========  =================================
+======  ============  ============
+P       Large build   Small build
+======  ============  ============
+1       68 cycles     52 cycles
+2       143 cycles    97 cycles
+3       207 cycles    135 cycles
+4       271 cycles    173 cycles
+======  ============  ============
+
+The first result of a Neumann request leaves 499 cycles after its first
+beat in the large build, 33 cycles after the exact result would, because the
+Neumann result enters the output format 2 NUM_LAYER cycles after the exact
+one and the flags wait for both.
 
 Each LDL^H stage takes 22 cycles, because the rows wait 12 cycles for the
 pivot reciprocal, so the array is 352 cycles of the latency.

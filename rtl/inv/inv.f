@@ -5,5 +5,7 @@ rtl/inv/zm_inv_ldl_stage.sv
 rtl/inv/zm_inv_yscale.sv
 rtl/inv/zm_inv_product.sv
 rtl/inv/zm_inv_xformat.sv
+rtl/inv/zm_inv_neumann.sv
+rtl/inv/zm_inv_nscale.sv
 rtl/inv/zm_inv_resid.sv
 rtl/inv/zm_inv.sv

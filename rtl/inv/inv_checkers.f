@@ -1,3 +1,5 @@
 rtl/inv/zm_inv_checker.sv
 rtl/inv/zm_inv_stage_checker.sv
 rtl/inv/zm_inv_product_checker.sv
+rtl/inv/zm_inv_neumann_checker.sv
+rtl/inv/zm_inv_nscale_checker.sv

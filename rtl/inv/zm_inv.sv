@@ -1,5 +1,5 @@
 // ============================================================================
-// zm_inv.sv : exact-mode matrix inverter with residual check
+// zm_inv.sv : exact and Neumann matrix inverter with residual check
 // ============================================================================
 
 module zm_inv
@@ -23,8 +23,11 @@ module zm_inv
 
   localparam int unsigned NumClient = 3;
   localparam int unsigned Cooldown = NUM_LAYER;
+  localparam int unsigned NeumannCooldown = 3 * NUM_LAYER;
+  localparam int unsigned NeumannMatrices = CREDITS / 2;
+  localparam int unsigned IssueDelay = 2 * NUM_LAYER - NeumannIssueLatency;
   localparam int unsigned CreditWidth = $clog2(CREDITS + 1);
-  localparam int unsigned CoolWidth = $clog2(Cooldown + 1);
+  localparam int unsigned CoolWidth = $clog2(NeumannCooldown + 1);
   localparam int unsigned RowDepth = CREDITS * NUM_LAYER;
   localparam int unsigned GuardBits = GuardShift;
   localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
@@ -34,8 +37,15 @@ module zm_inv
 
   typedef struct packed {
     inv_tag_t   tag;
+    logic       neumann;
     layer_exp_t shift;
   } meta_t;
+
+  // Kind of a result in the output queue and the residual
+  typedef struct packed {
+    logic neumann;
+    logic series;
+  } kind_t;
 
   typedef struct packed {
     inv_tag_t                 tag;
@@ -46,10 +56,17 @@ module zm_inv
   } resid_info_t;
 
   typedef struct packed {
-    inv_tag_t                 tag;
     logic [LayerCntWidth-1:0] singular;
     logic                     ill_conditioned;
     ufloat_t                  residual;
+  } exact_flags_t;
+
+  typedef struct packed {
+    inv_tag_t     tag;
+    logic         neumann;
+    logic         fallback;
+    exact_flags_t exact;
+    ufloat_t      series_residual;
   } flags_t;
 
   typedef struct packed {
@@ -64,7 +81,7 @@ module zm_inv
   // ==========================================================================
   logic     [  NumClient-1:0] client_valid;
   logic     [  NumClient-1:0] client_ready;
-  inv_req_t                   client_data   [NumClient];
+  inv_req_t                   client_data       [NumClient];
   logic     [  NumClient-1:0] request;
   logic     [  NumClient-1:0] grant;
   logic     [  NumClient-1:0] select;
@@ -79,8 +96,15 @@ module zm_inv
   logic                       beat_last;
   logic                       parity_q;
   logic                       matrix_done;
+  logic                       result_done;
   inv_req_t                   beat_req;
   inv_tag_t                   request_tag_q;
+  logic                       request_neumann_q;
+  logic                       granted_neumann;
+  logic     [  CreditWidth:0] credit_need;
+  logic                       neumann_busy;
+  logic                       neumann_start;
+  logic     [FactorWidth-1:0] beat_factors;
 
   assign client_valid = {downlink_req.valid, firstpass_req.valid, feedback_req.valid};
   assign client_data[0] = feedback_req.data;
@@ -91,8 +115,20 @@ module zm_inv
   assign firstpass_req.ready = client_ready[1];
   assign downlink_req.ready = client_ready[2];
 
-  assign can_start = rst_n && !in_request_q && (cool_q == '0)
-                   && (in_flight_q < CreditWidth'(CREDITS));
+  // The mode of the granted client sets the credits it needs before it is selected
+  always_comb begin
+    granted_neumann = 1'b0;
+    for (int c = 0; c < NumClient; c++) begin
+      if (grant[c] && (client_data[c].inv_mode == INV_NEUMANN)) begin
+        granted_neumann = 1'b1;
+      end
+    end
+  end
+
+  assign credit_need = granted_neumann ? (CreditWidth + 1)'(2) : (CreditWidth + 1)'(1);
+  assign can_start = rst_n && !in_request_q && (cool_q == '0) && !neumann_busy
+                   && ((CreditWidth + 1)'(in_flight_q) + credit_need
+                       <= (CreditWidth + 1)'(CREDITS));
   // The arbiter sees the raw requests, so that a waiting downlink keeps its
   // count across the beats and idle cycles of other requests
   assign request = client_valid;
@@ -115,6 +151,17 @@ module zm_inv
                                                         : LayerCntWidth'(NUM_LAYER);
     end
   end
+
+  always_comb begin
+    beat_factors = beat_req.neumann_factors;
+    if (beat_factors == '0) begin
+      beat_factors = FactorWidth'(1);
+    end else if (beat_factors > FactorWidth'(MaxFactors)) begin
+      beat_factors = FactorWidth'(MaxFactors);
+    end
+  end
+
+  assign neumann_start = advance && (beat_req.inv_mode == INV_NEUMANN);
 
   zm_wrr_arb #(
       .NUM_REQ    (NumClient),
@@ -144,7 +191,7 @@ module zm_inv
       if (beat_last) begin
         in_request_q <= 1'b0;
         beat_q       <= '0;
-        cool_q       <= CoolWidth'(Cooldown);
+        cool_q       <= request_neumann_q ? CoolWidth'(NeumannCooldown) : CoolWidth'(Cooldown);
       end else begin
         if (beat_valid) begin
           in_request_q <= 1'b1;
@@ -157,11 +204,21 @@ module zm_inv
     end
   end
 
+  // A Neumann request holds two places, one for each of its results
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight_q <= '0;
-    end else if (advance != matrix_done) begin
-      in_flight_q <= advance ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
+    end else begin
+      in_flight_q <= in_flight_q + (advance ? CreditWidth'(credit_need) : '0)
+                   - CreditWidth'(result_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_neumann_q <= 1'b0;
+    end else if (advance) begin
+      request_neumann_q <= (beat_req.inv_mode == INV_NEUMANN);
     end
   end
 
@@ -211,7 +268,7 @@ module zm_inv
   logic  meta_out_valid;
   logic  meta_pop;
 
-  assign meta_in = '{tag: request_tag_q, shift: form_param_shift};
+  assign meta_in = '{tag: request_tag_q, neumann: request_neumann_q, shift: form_param_shift};
 
   zm_fifo #(
       .WIDTH($bits(meta_t)),
@@ -271,6 +328,69 @@ module zm_inv
       kept_lower[q].im = -kept_row[q].im + 16'(kept_carry[q]);
     end
   end
+
+  // ==========================================================================
+  // Neumann series
+  // ==========================================================================
+  logic                               series_valid;
+  cplx16_t     [ NUM_LAYER-1:0]       series_data;
+  logic                               series_scale_valid;
+  logic        [ NUM_LAYER-1:0][15:0] series_scale_mant;
+  logic        [ NUM_LAYER-1:0][ 3:0] series_scale_gap;
+  logic                               series_scale_single;
+  logic signed [           7:0]       series_scale_exp;
+  logic                               series_waiting;
+  logic                               series_issue;
+  logic                               issue_valid;
+  logic        [LayerWidth-1:0]       issue_row;
+  slot_t       [ NUM_LAYER-1:0]       issue_data;
+  logic signed [           7:0]       issue_exp;
+
+  zm_inv_neumann #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_neumann (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (neumann_start),
+      .start_factors(beat_factors),
+      .start_layers (beat_req.num_layers),
+      .start_parity (!parity_q),
+      .in_valid     (form_valid),
+      .in_row       (form_row),
+      .in_parity    (form_parity),
+      .in_data      (formed_row),
+      .busy         (neumann_busy),
+      .out_valid    (series_valid),
+      .out_data     (series_data),
+      .scale_valid  (series_scale_valid),
+      .scale_mant   (series_scale_mant),
+      .scale_gap    (series_scale_gap),
+      .scale_single (series_scale_single),
+      .scale_exp    (series_scale_exp)
+  );
+
+  zm_inv_nscale #(
+      .NUM_LAYER(NUM_LAYER),
+      .MATRICES (NeumannMatrices)
+  ) u_nscale (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (series_valid),
+      .in_data     (series_data),
+      .in_ready    (),
+      .scale_valid (series_scale_valid),
+      .scale_mant  (series_scale_mant),
+      .scale_gap   (series_scale_gap),
+      .scale_single(series_scale_single),
+      .scale_exp   (series_scale_exp),
+      .scale_ready (),
+      .waiting     (series_waiting),
+      .issue       (series_issue),
+      .out_valid   (issue_valid),
+      .out_row     (issue_row),
+      .out_data    (issue_data),
+      .out_exp     (issue_exp)
+  );
 
   // ==========================================================================
   // LDL^H array
@@ -437,8 +557,46 @@ module zm_inv
   );
 
   // ==========================================================================
+  // Neumann result issue
+  // ==========================================================================
+  // The Neumann result follows the exact rows of its request by 2 NUM_LAYER
+  // cycles, the spacing that the residual engine needs between two results
+  localparam int unsigned TimerWidth = $clog2(IssueDelay + 1);
+
+  logic                  exact_first;
+  logic                  issue_pending_q;
+  logic [TimerWidth-1:0] issue_timer_q;
+
+  assign exact_first  = x_valid && (x_row == LayerWidth'(NUM_LAYER - 1));
+  assign series_issue = issue_pending_q && (issue_timer_q == '0) && series_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_pending_q <= 1'b0;
+      issue_timer_q   <= '0;
+    end else begin
+      if (exact_first && meta_out.neumann) begin
+        issue_pending_q <= 1'b1;
+        issue_timer_q   <= TimerWidth'(IssueDelay);
+      end else begin
+        if (series_issue) begin
+          issue_pending_q <= 1'b0;
+        end
+        if (issue_timer_q != '0) begin
+          issue_timer_q <= issue_timer_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Output format
   // ==========================================================================
+  logic                            format_valid;
+  logic        [   LayerWidth-1:0] format_row;
+  slot_t       [    NUM_LAYER-1:0] format_data;
+  logic signed [              7:0] format_exp;
+  kind_t                           fmt_kind_q;
   logic                            fmt_first;
   logic                            fmt_valid;
   logic        [   LayerWidth-1:0] fmt_row;
@@ -452,15 +610,20 @@ module zm_inv
   logic signed [              7:0] fmt_exp_q;
   logic        [LayerCntWidth-1:0] fmt_layers_q;
 
+  assign format_valid = x_valid || issue_valid;
+  assign format_row   = issue_valid ? issue_row : x_row;
+  assign format_data  = issue_valid ? issue_data : x_data;
+  assign format_exp   = issue_valid ? issue_exp : x_exp_q;
+
   zm_inv_xformat #(
       .NUM_LAYER(NUM_LAYER)
   ) u_xformat (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (x_valid),
-      .in_row       (x_row),
-      .in_data      (x_data),
-      .matrix_exp   (x_exp_q),
+      .in_valid     (format_valid),
+      .in_row       (format_row),
+      .in_data      (format_data),
+      .matrix_exp   (format_exp),
       .matrix_layers(x_layers_q),
       .matrix_shift (meta_out.shift),
       .first        (fmt_first),
@@ -473,14 +636,16 @@ module zm_inv
       .out_norm_all (fmt_norm_all)
   );
 
-  assign meta_pop = fmt_first;
+  // The shifts of a Neumann request stay at the head for its second result
+  assign meta_pop = fmt_first && (issue_valid || !meta_out.neumann);
 
   always_ff @(posedge clk) begin
     if (fmt_first) begin
       fmt_tag_q      <= meta_out.tag;
       fmt_singular_q <= x_singular_q;
-      fmt_exp_q      <= x_exp_q;
+      fmt_exp_q      <= format_exp;
       fmt_layers_q   <= x_layers_q;
+      fmt_kind_q     <= '{neumann: meta_out.neumann, series: issue_valid};
     end
   end
 
@@ -489,6 +654,7 @@ module zm_inv
   out_row_t out_head;
   logic     out_in_ready;
   logic     out_head_valid;
+  logic     out_queue_valid;
   logic     out_pop;
 
   assign out_in = '{row: fmt_row, row_exp: fmt_exp, diag: fmt_diag, x_row: fmt_x};
@@ -502,7 +668,7 @@ module zm_inv
       .in_valid (fmt_valid),
       .in_ready (out_in_ready),
       .in_data  (out_in),
-      .out_valid(out_head_valid),
+      .out_valid(out_queue_valid),
       .out_ready(out_pop),
       .out_data (out_head),
       .count    ()
@@ -517,8 +683,9 @@ module zm_inv
   logic        [ NUM_LAYER-1:0][5:0] resid_shift;
   logic signed [           5:0]      norm_max;
 
+  // The residual engine keeps M' from the exact result for the Neumann one
   assign fmt_last = fmt_valid && (fmt_row == '0);
-  assign kept_pop = fmt_valid;
+  assign kept_pop = fmt_valid && !fmt_kind_q.series;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -645,20 +812,63 @@ module zm_inv
       .residual       (resid_value)
   );
 
-  // ==========================================================================
-  // Result stream
-  // ==========================================================================
-  flags_t flags_in;
-  flags_t flags_head;
-  logic   flags_in_ready;
-  logic   flags_valid;
+  // Kind of every result in the residual, in order
+  kind_t kind_head;
+  logic  kind_in_ready;
+  logic  kind_valid;
 
-  assign flags_in = '{
-          tag: resid_tag,
+  zm_fifo #(
+      .WIDTH($bits(kind_t)),
+      .DEPTH(4)
+  ) u_kind_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fmt_last),
+      .in_ready (kind_in_ready),
+      .in_data  (fmt_kind_q),
+      .out_valid(kind_valid),
+      .out_ready(resid_done),
+      .out_data (kind_head),
+      .count    ()
+  );
+
+  // ==========================================================================
+  // Result choice
+  // ==========================================================================
+  // The flags of the exact result of a Neumann request wait for the residual
+  // of its Neumann result, which decides the result to deliver
+  exact_flags_t resid_exact;
+  exact_flags_t held_exact_q;
+  flags_t       flags_in;
+  flags_t       flags_head;
+  logic         flags_push;
+  logic         flags_in_ready;
+  logic         flags_valid;
+
+  assign resid_exact = '{
           singular: resid_singular,
           ill_conditioned: resid_ill,
           residual: resid_value
       };
+  assign flags_push = resid_done && !(kind_head.neumann && !kind_head.series);
+
+  always_ff @(posedge clk) begin
+    if (resid_done && kind_head.neumann && !kind_head.series) begin
+      held_exact_q <= resid_exact;
+    end
+  end
+
+  always_comb begin
+    flags_in                 = '0;
+    flags_in.tag             = resid_tag;
+    flags_in.neumann         = kind_head.neumann;
+    flags_in.exact           = resid_exact;
+    flags_in.series_residual = resid_value;
+    if (kind_head.neumann) begin
+      flags_in.fallback = resid_ill;
+      flags_in.exact    = held_exact_q;
+    end
+  end
 
   zm_fifo #(
       .WIDTH($bits(flags_t)),
@@ -666,7 +876,7 @@ module zm_inv
   ) u_flags_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (resid_done),
+      .in_valid (flags_push),
       .in_ready (flags_in_ready),
       .in_data  (flags_in),
       .out_valid(flags_valid),
@@ -675,21 +885,48 @@ module zm_inv
       .count    ()
   );
 
+  // ==========================================================================
+  // Result stream
+  // ==========================================================================
+  // A Neumann request has its exact rows first in the queue and its Neumann
+  // rows second, and the rows not chosen are dropped
+  logic second_q;
+  logic deliver;
+  logic drop;
+
+  assign deliver = !flags_head.neumann || (second_q != flags_head.fallback);
+  assign out_head_valid = out_queue_valid && deliver;
+  assign drop = out_queue_valid && flags_valid && !deliver;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_q <= 1'b0;
+    end else if (result_done && flags_head.neumann) begin
+      second_q <= !second_q;
+    end
+  end
+
   always_comb begin
     result.data                      = '0;
     result.data.tag                  = flags_head.tag;
     result.data.row                  = out_head.row;
     result.data.row_exp              = out_head.row_exp;
     result.data.diag                 = out_head.diag;
-    result.data.singular_count       = flags_head.singular;
-    result.data.ill_conditioned      = flags_head.ill_conditioned;
-    result.data.residual             = flags_head.residual;
+    result.data.singular_count       = flags_head.exact.singular;
+    result.data.ill_conditioned      = flags_head.exact.ill_conditioned;
+    result.data.fallback             = flags_head.fallback;
+    result.data.residual             = flags_head.exact.residual;
     result.data.x_row[NUM_LAYER-1:0] = out_head.x_row;
+    if (flags_head.neumann && !flags_head.fallback) begin
+      result.data.ill_conditioned = 1'b0;
+      result.data.residual        = flags_head.series_residual;
+    end
   end
 
   assign result.valid = rst_n && out_head_valid && flags_valid;
   assign result.last  = (out_head.row == '0);
-  assign out_pop      = result.valid && result.ready;
-  assign matrix_done  = out_pop && result.last;
+  assign out_pop      = (result.valid && result.ready) || drop;
+  assign result_done  = out_pop && (out_head.row == '0);
+  assign matrix_done  = result_done && (!flags_head.neumann || second_q);
 
 endmodule

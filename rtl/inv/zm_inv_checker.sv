@@ -33,6 +33,10 @@ module zm_inv_checker
     input logic                              info_out_valid,
     input logic                              resid_done,
     input logic                              flags_in_ready,
+    input logic                              kind_in_ready,
+    input logic                              kind_valid,
+    input logic                              exact_valid,
+    input logic                              series_valid,
     input logic                              result_valid,
     input logic                              result_ready,
     input inv_resp_t                         result_data
@@ -72,6 +76,14 @@ module zm_inv_checker
   assert property (@(posedge clk) disable iff (!rst_n) resid_first |-> info_out_valid);
   a_flags_push :
   assert property (@(posedge clk) disable iff (!rst_n) resid_done |-> flags_in_ready);
+  a_kind_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_last |-> kind_in_ready);
+  a_kind_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) resid_done |-> kind_valid);
+
+  // Exact and Neumann rows never meet at the output format
+  a_format_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(exact_valid && series_valid));
 
   // Result stream holds its beat until taken
   a_result_hold :
@@ -113,6 +125,10 @@ bind zm_inv zm_inv_checker #(
     .info_out_valid(info_out_valid),
     .resid_done(resid_done),
     .flags_in_ready(flags_in_ready),
+    .kind_in_ready(kind_in_ready),
+    .kind_valid(kind_valid),
+    .exact_valid(x_valid),
+    .series_valid(issue_valid),
     .result_valid(result.valid),
     .result_ready(result.ready),
     .result_data(result.data)

@@ -17,6 +17,9 @@ package zm_inv_pkg;
   localparam int unsigned GuardShift = 4;
   localparam int unsigned ResidFrac = 24;
   localparam int unsigned SlotFrac = 16;
+  localparam int unsigned FactorWidth = 3;
+  localparam int unsigned MaxFactors = 4;
+  localparam int unsigned NeumannIssueLatency = 7;
 
   // --------------------------------------------------------------------------
   // Payloads
@@ -31,6 +34,8 @@ package zm_inv_pkg;
   // One beat is one row p of the upper triangle, entry (p, q) in lane q
   typedef struct packed {
     inv_tag_t                  tag;
+    inv_mode_e                 inv_mode;
+    logic [FactorWidth-1:0]    neumann_factors;
     logic [LayerCntWidth-1:0]  num_layers;
     logic signed [7:0]         gram_exp;
     ufloat_t                   diag_load;
@@ -46,6 +51,7 @@ package zm_inv_pkg;
     ufloat_t                  diag;
     logic [LayerCntWidth-1:0] singular_count;
     logic                     ill_conditioned;
+    logic                     fallback;
     ufloat_t                  residual;
     cplx16_t [MaxLayer-1:0]   x_row;
   } inv_resp_t;

@@ -53,12 +53,14 @@ module tb_inv;
   // Requests from requests.hex
   // ==========================================================================
   int unsigned        request_count;
-  inv_tag_t           request_tag   [MaxRequests];
-  logic        [ 4:0] request_layers[MaxRequests];
-  logic        [ 7:0] request_exp   [MaxRequests];
-  ufloat_t            request_load  [MaxRequests];
-  logic        [15:0] request_scale [MaxRequests] [MaxLayer];
-  cplx16_t            request_gram  [MaxRequests] [ Entries];
+  inv_tag_t           request_tag    [MaxRequests];
+  logic        [ 4:0] request_layers [MaxRequests];
+  logic        [ 7:0] request_exp    [MaxRequests];
+  ufloat_t            request_load   [MaxRequests];
+  logic        [15:0] request_scale  [MaxRequests] [MaxLayer];
+  cplx16_t            request_gram   [MaxRequests] [ Entries];
+  inv_mode_e          request_mode   [MaxRequests];
+  logic        [ 2:0] request_factors[MaxRequests];
 
   task automatic load_requests();
     int fd;
@@ -99,18 +101,43 @@ module tb_inv;
         request_gram[r][e].re = 16'(value);
         request_gram[r][e].im = 16'(other);
       end
+      request_mode[r]    = INV_EXACT;
+      request_factors[r] = 3'd1;
       request_count++;
+    end
+    $fclose(fd);
+    load_modes();
+  endtask
+
+  // Without modes.hex every request is exact
+  task automatic load_modes();
+    int fd;
+    int code;
+    int mode;
+    int factors;
+    fd = $fopen("modes.hex", "r");
+    if (fd == 0) return;
+    for (int unsigned r = 0; r < request_count; r++) begin
+      code = $fscanf(fd, "%h %h", mode, factors);
+      if (code != 2) begin
+        $display("TEST FAILED modes.hex has no line for request %0d", r);
+        $finish;
+      end
+      request_mode[r]    = inv_mode_e'(mode[0]);
+      request_factors[r] = 3'(factors);
     end
     $fclose(fd);
   endtask
 
   function automatic inv_req_t beat(int unsigned r, int unsigned p);
     int unsigned e;
-    beat            = '0;
-    beat.tag        = request_tag[r];
-    beat.num_layers = request_layers[r];
-    beat.gram_exp   = request_exp[r];
-    beat.diag_load  = request_load[r];
+    beat                 = '0;
+    beat.tag             = request_tag[r];
+    beat.num_layers      = request_layers[r];
+    beat.inv_mode        = request_mode[r];
+    beat.neumann_factors = request_factors[r];
+    beat.gram_exp        = request_exp[r];
+    beat.diag_load       = request_load[r];
     for (int q = 0; q < MaxLayer; q++) begin
       beat.layer_scale[q] = request_scale[r][q];
     end
@@ -236,7 +263,7 @@ module tb_inv;
         errors++;
       end
       $fwrite(result_fd, "%x %x %x %x %x %x %x %x %x %x %x %x", d.tag.client, d.tag.job,
-              d.tag.granule, d.tag.slot_buf, d.row, d.row_exp, d.diag.mant, d.diag.exp, 1'b0,
+              d.tag.granule, d.tag.slot_buf, d.row, d.row_exp, d.diag.mant, d.diag.exp, d.fallback,
               d.singular_count, d.ill_conditioned, d.residual.mant);
       $fwrite(result_fd, " %x", d.residual.exp);
       for (int q = 0; q < MaxLayer; q++) begin

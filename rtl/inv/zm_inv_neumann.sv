@@ -1,0 +1,517 @@
+// ============================================================================
+// zm_inv_neumann.sv : truncated Neumann series in product form
+// ============================================================================
+
+module zm_inv_neumann
+  import zm_pkg::*;
+  import zm_inv_pkg::*;
+#(
+    parameter int unsigned NUM_LAYER = 16
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  start,
+    input  logic        [  FactorWidth-1:0]       start_factors,
+    input  logic        [LayerCntWidth-1:0]       start_layers,
+    input  logic                                  start_parity,
+    input  logic                                  in_valid,
+    input  logic        [   LayerWidth-1:0]       in_row,
+    input  logic                                  in_parity,
+    input  cplx16_t     [    NUM_LAYER-1:0]       in_data,
+    output logic                                  busy,
+    output logic                                  out_valid,
+    output cplx16_t     [    NUM_LAYER-1:0]       out_data,
+    output logic                                  scale_valid,
+    output logic        [    NUM_LAYER-1:0][15:0] scale_mant,
+    output logic        [    NUM_LAYER-1:0][ 3:0] scale_gap,
+    output logic                                  scale_single,
+    output logic signed [              7:0]       scale_exp
+);
+
+  localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
+  localparam int unsigned Levels = $clog2(NUM_LAYER);
+  localparam int unsigned RowBits = NUM_LAYER * CplxWidth;
+  localparam int unsigned EngineLatency = 6 + Levels;
+  localparam int unsigned LoadGap = (NUM_LAYER > EngineLatency + 2) ? NUM_LAYER : EngineLatency + 2;
+  localparam int unsigned FormWrite = 6;
+  localparam int unsigned CycleWidth = 7;
+  localparam logic signed [15:0] One = 16'sh4000;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    INGEST,
+    FORM,
+    PRODUCT
+  } state_e;
+
+  typedef cplx16_t [NUM_LAYER-1:0] row_t;
+  typedef logic signed [WideWidth-1:0] prod_t;
+  typedef logic signed [WideWidth:0] half_t;
+
+  function automatic row_t conj_row(row_t value);
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      conj_row[q].re = value[q].re;
+      conj_row[q].im = -value[q].im;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  state_e                     state_q;
+  logic   [  FactorWidth-1:0] factors_q;
+  logic   [LayerCntWidth-1:0] layers_q;
+  logic                       parity_q;
+  logic   [LayerCntWidth-1:0] rows_in_q;
+  logic   [LayerCntWidth-1:0] scales_in_q;
+  logic   [   CycleWidth-1:0] cycle_q;
+  logic   [              2:0] step_q;
+  logic   [              2:0] last_step;
+  logic                       take;
+  logic                       form_done;
+  logic                       next_product;
+  logic                       finish;
+
+  assign busy = (state_q != IDLE);
+  // Rows of the request before may still leave the forming stage after the
+  // start, so rows are matched by the parity of their request
+  assign take = in_valid && (in_parity == parity_q) && (state_q == INGEST)
+              && (rows_in_q != LayerCntWidth'(NUM_LAYER));
+  assign last_step = 3'((factors_q - 1'b1) << 1) - 3'd1;
+  assign form_done = (state_q == FORM) && (cycle_q == CycleWidth'(NUM_LAYER - 1 + FormWrite));
+  assign next_product = (state_q == PRODUCT) && (step_q != last_step)
+                      && (cycle_q == CycleWidth'(NUM_LAYER + LoadGap - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q     <= IDLE;
+      factors_q   <= FactorWidth'(1);
+      layers_q    <= LayerCntWidth'(1);
+      parity_q    <= 1'b0;
+      rows_in_q   <= '0;
+      scales_in_q <= '0;
+      cycle_q     <= '0;
+      step_q      <= '0;
+    end else begin
+      unique case (state_q)
+        IDLE: begin
+          if (start) begin
+            state_q     <= INGEST;
+            factors_q   <= start_factors;
+            layers_q    <= start_layers;
+            parity_q    <= start_parity;
+            rows_in_q   <= '0;
+            scales_in_q <= '0;
+          end
+        end
+        INGEST: begin
+          if (take) begin
+            rows_in_q <= rows_in_q + 1'b1;
+          end
+          if (scale_out_valid) begin
+            scales_in_q <= scales_in_q + 1'b1;
+          end
+          if (scales_in_q == LayerCntWidth'(NUM_LAYER)) begin
+            state_q <= FORM;
+            cycle_q <= '0;
+          end
+        end
+        FORM: begin
+          cycle_q <= cycle_q + 1'b1;
+          if (form_done) begin
+            state_q <= (factors_q == FactorWidth'(1)) ? IDLE : PRODUCT;
+            cycle_q <= '0;
+            step_q  <= '0;
+          end
+        end
+        PRODUCT: begin
+          cycle_q <= cycle_q + 1'b1;
+          if (next_product) begin
+            cycle_q <= '0;
+            step_q  <= step_q + 1'b1;
+          end
+          if (finish) begin
+            state_q <= IDLE;
+          end
+        end
+        default: state_q <= IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Diagonal scales h_p = rsqrt(m_pp)
+  // ==========================================================================
+  logic signed [          15:0]      diag;
+  logic        [          31:0]      diag_value;
+  logic                              ufl_valid;
+  logic        [IndexWidth-1:0]      ufl_row;
+  ufloat_t                           ufl_value;
+  logic                              scale_out_valid;
+  logic        [IndexWidth-1:0]      scale_out_row;
+  ufloat_t                           scale_out_value;
+  logic        [          15:0]      mant_q          [NUM_LAYER];
+  logic signed [          17:0]      neg_mant_q      [NUM_LAYER];
+  logic signed [           7:0]      exp_q           [NUM_LAYER];
+  logic signed [ NUM_LAYER-1:0][7:0] exp_active;
+  logic signed [           7:0]      exp_max;
+  logic        [ NUM_LAYER-1:0][3:0] gap;
+
+  assign diag = in_data[in_row[IndexWidth-1:0]].re;
+  assign diag_value = (diag > 16'sd0) ? 32'(diag) : 32'd1;
+
+  zm_inv_ufloat #(
+      .FRAC     (14),
+      .TAG_WIDTH(IndexWidth)
+  ) u_diag_ufloat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take),
+      .in_tag   (in_row[IndexWidth-1:0]),
+      .in_value (diag_value),
+      .out_valid(ufl_valid),
+      .out_tag  (ufl_row),
+      .out_value(ufl_value)
+  );
+
+  zm_rsqrt #(
+      .TAG_WIDTH(IndexWidth)
+  ) u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ufl_valid),
+      .in_tag   (ufl_row),
+      .in_value (ufl_value),
+      .out_valid(scale_out_valid),
+      .out_tag  (scale_out_row),
+      .out_value(scale_out_value),
+      .out_zero ()
+  );
+
+  always_ff @(posedge clk) begin
+    if (scale_out_valid) begin
+      mant_q[scale_out_row]     <= scale_out_value.mant;
+      neg_mant_q[scale_out_row] <= -$signed({2'b0, scale_out_value.mant});
+      exp_q[scale_out_row]      <= scale_out_value.exp;
+    end
+  end
+
+  for (genvar q = 0; q < NUM_LAYER; q++) begin : g_exp_active
+    assign exp_active[q] = (LayerCntWidth'(q) < layers_q) ? exp_q[q] : -8'sd128;
+  end
+
+  zm_max_tree #(
+      .COUNT (NUM_LAYER),
+      .WIDTH (8),
+      .SIGNED(1'b1)
+  ) u_exp_max (
+      .values (exp_active),
+      .maximum(exp_max)
+  );
+
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      logic signed [8:0] difference;
+      difference = 9'(exp_max) - 9'(exp_q[q]);
+      if (difference < 0) begin
+        gap[q] = '0;
+      end else if (difference > 9'sd15) begin
+        gap[q] = 4'd15;
+      end else begin
+        gap[q] = difference[3:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Matrix stores
+  // ==========================================================================
+  logic                  s_write;
+  logic [IndexWidth-1:0] s_write_row;
+  row_t                  s_write_data;
+  logic                  s_read;
+  logic [IndexWidth-1:0] s_read_row;
+  row_t                  s_read_data;
+  logic                  t_write;
+  logic [IndexWidth-1:0] t_write_row;
+  row_t                  t_write_data;
+  logic                  t_read;
+  row_t                  t_read_data;
+
+  zm_ram_1r1w #(
+      .DEPTH(NUM_LAYER),
+      .WIDTH(RowBits)
+  ) u_power_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (s_write),
+      .wr_addr(s_write_row),
+      .wr_data(s_write_data),
+      .rd_en  (s_read),
+      .rd_addr(s_read_row),
+      .rd_data(s_read_data)
+  );
+
+  zm_ram_1r1w #(
+      .DEPTH(NUM_LAYER),
+      .WIDTH(RowBits)
+  ) u_factor_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (t_write),
+      .wr_addr(t_write_row),
+      .wr_data(t_write_data),
+      .rd_en  (t_read),
+      .rd_addr(s_read_row),
+      .rd_data(t_read_data)
+  );
+
+  logic read_window;
+  logic factor_step;
+
+  assign read_window = ((state_q == FORM) || (state_q == PRODUCT))
+                     && (cycle_q < CycleWidth'(NUM_LAYER));
+  assign factor_step = step_q[0];
+  assign s_read = read_window;
+  assign t_read = read_window && (state_q == PRODUCT) && factor_step;
+  assign s_read_row = IndexWidth'(NUM_LAYER - 1) - cycle_q[IndexWidth-1:0];
+
+  // ==========================================================================
+  // Matrix E, two rounded products per entry
+  // ==========================================================================
+  logic    [  FormWrite:1]                 form_valid_q;
+  logic    [  FormWrite:1][IndexWidth-1:0] form_row_q;
+  prod_t   [NUM_LAYER-1:0][           1:0] form_prod2_q;
+  half_t   [NUM_LAYER-1:0][           1:0] form_half3_q;
+  cplx16_t [NUM_LAYER-1:0]                 form_u4_q;
+  prod_t   [NUM_LAYER-1:0][           1:0] form_prod5_q;
+  half_t   [NUM_LAYER-1:0][           1:0] form_half6_q;
+  row_t                                    form_e;
+  row_t                                    form_t;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      form_valid_q <= '0;
+    end else begin
+      form_valid_q <= {form_valid_q[FormWrite-1:1], read_window && (state_q == FORM)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    form_row_q[1] <= s_read_row;
+    for (int s = 2; s <= FormWrite; s++) begin
+      form_row_q[s] <= form_row_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      shift_t lane_shift;
+      shift_t row_shift;
+      lane_shift = shift_t'(exp_q[q]) - shift_t'(15);
+      row_shift  = shift_t'(exp_q[form_row_q[5]]) - shift_t'(15);
+
+      form_prod2_q[q][0] <= s_read_data[q].re * $signed({1'b0, mant_q[q]});
+      form_prod2_q[q][1] <= s_read_data[q].im * $signed({1'b0, mant_q[q]});
+
+      form_half3_q[q][0] <= scale_step(form_prod2_q[q][0], lane_shift);
+      form_half3_q[q][1] <= scale_step(form_prod2_q[q][1], lane_shift);
+
+      form_u4_q[q].re <= round_sat16(form_half3_q[q][0]);
+      form_u4_q[q].im <= round_sat16(form_half3_q[q][1]);
+
+      form_prod5_q[q][0] <= form_u4_q[q].re * neg_mant_q[form_row_q[4]];
+      form_prod5_q[q][1] <= form_u4_q[q].im * neg_mant_q[form_row_q[4]];
+
+      form_half6_q[q][0] <= scale_step(form_prod5_q[q][0], row_shift);
+      form_half6_q[q][1] <= scale_step(form_prod5_q[q][1], row_shift);
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      form_e[q] = '0;
+      if (IndexWidth'(q) > form_row_q[FormWrite]) begin
+        form_e[q].re = round_sat16(form_half6_q[q][0]);
+        form_e[q].im = round_sat16(form_half6_q[q][1]);
+      end
+      form_t[q] = form_e[q];
+      if (IndexWidth'(q) == form_row_q[FormWrite]) begin
+        form_t[q].re = One;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Product engine and its operand loads
+  // ==========================================================================
+  logic                   load_valid_q;
+  logic                   load_factor_q;
+  logic  [IndexWidth-1:0] load_row_q;
+  row_t                   load_a;
+  row_t                   load_b;
+  logic                   engine_start;
+  logic                   engine_valid;
+  logic  [LayerWidth-1:0] engine_row;
+  slot_t [ NUM_LAYER-1:0] engine_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= read_window && (state_q == PRODUCT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_factor_q <= factor_step;
+    load_row_q    <= s_read_row;
+  end
+
+  logic signed [16:0] raised;
+
+  assign raised = 17'(s_read_data[load_row_q].re) + 17'(One);
+
+  always_comb begin
+    load_a = load_factor_q ? t_read_data : s_read_data;
+    load_b = s_read_data;
+    if (load_factor_q) begin
+      load_b[load_row_q].re = (raised > 17'sd32767) ? 16'sh7fff : raised[15:0];
+    end
+  end
+
+  assign engine_start = (state_q == PRODUCT) && (cycle_q == CycleWidth'(NUM_LAYER));
+
+  zm_inv_product #(
+      .NUM_LAYER (NUM_LAYER),
+      .A_MODE    (2),
+      .B_MODE    (2),
+      .DESCENDING(1'b1)
+  ) u_series (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .a_write    (load_valid_q),
+      .a_row      (LayerWidth'(load_row_q)),
+      .a_data     (load_a),
+      .a_lower    (conj_row(load_a)),
+      .b_write    (load_valid_q),
+      .b_row      (LayerWidth'(load_row_q)),
+      .b_data     (load_b),
+      .start      (engine_start),
+      .start_shift({NUM_LAYER{6'(GuardShift)}}),
+      .busy       (),
+      .out_valid  (engine_valid),
+      .out_row    (engine_row),
+      .out_data   (engine_data)
+  );
+
+  // ==========================================================================
+  // Product results into the stores
+  // ==========================================================================
+  logic                        result_factor_q;
+  logic                        result_first_q;
+  logic                        result_last_q;
+  logic                        half_valid_q;
+  logic  [IndexWidth-1:0]      half_row_q;
+  half_t [ NUM_LAYER-1:0][1:0] half_q;
+  row_t                        result;
+
+  always_ff @(posedge clk) begin
+    if (engine_start) begin
+      result_factor_q <= factor_step;
+      result_first_q  <= (step_q == 3'd1);
+      result_last_q   <= (step_q == last_step);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_valid_q <= 1'b0;
+    end else begin
+      half_valid_q <= engine_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shift_t result_shift;
+    result_shift = (result_factor_q && result_first_q) ? -shift_t'(12) : -shift_t'(10);
+    half_row_q <= engine_row[IndexWidth-1:0];
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      half_q[q][0] <= scale_step(wide_t'(engine_data[q].re), result_shift);
+      half_q[q][1] <= scale_step(wide_t'(engine_data[q].im), result_shift);
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      result[q] = '0;
+      if (IndexWidth'(q) >= half_row_q) begin
+        result[q].re = round_sat16(half_q[q][0]);
+        result[q].im = (IndexWidth'(q) == half_row_q) ? '0 : round_sat16(half_q[q][1]);
+      end
+    end
+  end
+
+  assign finish = (state_q == PRODUCT) && half_valid_q && result_last_q && (half_row_q == '0);
+
+  // Store writes
+  logic form_write;
+
+  assign form_write = form_valid_q[FormWrite];
+
+  always_comb begin
+    s_write      = take;
+    s_write_row  = in_row[IndexWidth-1:0];
+    s_write_data = in_data;
+    if (form_write) begin
+      s_write      = 1'b1;
+      s_write_row  = form_row_q[FormWrite];
+      s_write_data = form_e;
+    end else if (half_valid_q && !result_factor_q) begin
+      s_write      = 1'b1;
+      s_write_row  = half_row_q;
+      s_write_data = result;
+    end
+  end
+
+  always_comb begin
+    t_write      = 1'b0;
+    t_write_row  = form_row_q[FormWrite];
+    t_write_data = form_t;
+    if (form_write) begin
+      t_write = (factors_q != FactorWidth'(1));
+    end else if (half_valid_q && result_factor_q) begin
+      t_write      = !result_last_q;
+      t_write_row  = half_row_q;
+      t_write_data = result;
+    end
+  end
+
+  // ==========================================================================
+  // Result rows and row scales
+  // ==========================================================================
+  logic single;
+
+  assign single = (factors_q == FactorWidth'(1));
+
+  always_comb begin
+    out_valid = 1'b0;
+    out_data  = form_t;
+    if (form_write && single) begin
+      out_valid = 1'b1;
+    end else if (half_valid_q && result_factor_q && result_last_q) begin
+      out_valid = 1'b1;
+      out_data  = result;
+    end
+  end
+
+  assign scale_valid  = (form_done && single) || finish;
+  assign scale_single = single;
+  assign scale_exp    = exp_max + 8'sd1;
+  assign scale_gap    = gap;
+
+  for (genvar q = 0; q < NUM_LAYER; q++) begin : g_scale_mant
+    assign scale_mant[q] = mant_q[q];
+  end
+
+endmodule
