@@ -342,6 +342,8 @@ package zm_pkg;
   // --------------------------------------------------------------------------
   // Inverses of one job's granules, announced before its Gram request
   typedef struct packed {
+    inv_mode_e                inv_mode;
+    logic [2:0]               neumann_factors;
     logic [TagWidth-1:0]      tag;
     logic                     buffer;
     logic [1:0]               pass;

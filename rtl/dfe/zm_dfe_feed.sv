@@ -49,6 +49,8 @@ module zm_dfe_feed
   gram_tag_t                tag_q;
   logic signed [7:0]        exp_q;
   logic [MaxLayer-1:0][15:0] scale_q;
+  inv_mode_e                mode_q;
+  logic [2:0]               factors_q;
   cplx16_t                  upper [NUM_LAYER][NUM_LAYER];
   inv_req_t                 request;
 
@@ -98,9 +100,11 @@ module zm_dfe_feed
 
   always_ff @(posedge clk) begin
     if (granule_done) begin
-      tag_q   <= beat.tag;
-      exp_q   <= beat.exp;
-      scale_q <= job.layer_scale;
+      tag_q     <= beat.tag;
+      exp_q     <= beat.exp;
+      scale_q   <= job.layer_scale;
+      mode_q    <= job.inv_mode;
+      factors_q <= job.neumann_factors;
     end
   end
 
@@ -135,16 +139,18 @@ module zm_dfe_feed
   // Request rows
   // --------------------------------------------------------------------------
   always_comb begin
-    request                = '0;
-    request.tag.client     = CLIENT_FIRSTPASS;
-    request.tag.job        = tag_q.job_tag;
-    request.tag.granule    = tag_q.granule;
-    request.tag.slot_buf   = tag_q.buffer;
-    request.num_layers     = tag_q.num_layers;
-    request.gram_exp       = exp_q;
-    request.diag_load.mant = 16'h8000;
-    request.diag_load.exp  = 8'sd0;
-    request.layer_scale    = scale_q;
+    request                 = '0;
+    request.tag.client      = CLIENT_FIRSTPASS;
+    request.tag.job         = tag_q.job_tag;
+    request.tag.granule     = tag_q.granule;
+    request.tag.slot_buf    = tag_q.buffer;
+    request.inv_mode        = mode_q;
+    request.neumann_factors = factors_q;
+    request.num_layers      = tag_q.num_layers;
+    request.gram_exp        = exp_q;
+    request.diag_load.mant  = 16'h8000;
+    request.diag_load.exp   = 8'sd0;
+    request.layer_scale     = scale_q;
     for (int q = 0; q < NUM_LAYER; q++) begin
       request.gram_row[q] = upper[row_q][q];
     end

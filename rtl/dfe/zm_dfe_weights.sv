@@ -43,6 +43,7 @@ module zm_dfe_weights
     logic [PrbWidth-1:0]      prb_start;
     logic [15:0]              singular_count;
     logic [15:0]              residual_count;
+    logic [15:0]              fallback_count;
   } job_info_t;
 
   typedef struct packed {
@@ -88,8 +89,10 @@ module zm_dfe_weights
   logic [GranuleWidth-1:0]  granule_q;
   logic [15:0]              singular_q;
   logic [15:0]              residual_q;
+  logic [15:0]              fallback_q;
   logic [15:0]              singular_next;
   logic [15:0]              residual_next;
+  logic [15:0]              fallback_next;
   logic [1:0]               credits_q;
   logic                     stats_push;
   logic                     stats_pop;
@@ -117,6 +120,8 @@ module zm_dfe_weights
       singular_q + 16'(resp.singular_count));
   assign residual_next = (granule_q == '0) ? 16'(resp.ill_conditioned) :
       ((residual_q == 16'hffff) ? residual_q : residual_q + 16'(resp.ill_conditioned));
+  assign fallback_next = (granule_q == '0) ? 16'(resp.fallback) :
+      ((fallback_q == 16'hffff) ? fallback_q : fallback_q + 16'(resp.fallback));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,6 +143,7 @@ module zm_dfe_weights
     if (take && final_row) begin
       singular_q <= singular_next;
       residual_q <= residual_next;
+      fallback_q <= fallback_next;
     end
   end
 
@@ -160,6 +166,7 @@ module zm_dfe_weights
     info_in.prb_start      = job.prb_start;
     info_in.singular_count = singular_next;
     info_in.residual_count = residual_next;
+    info_in.fallback_count = fallback_next;
   end
 
   zm_fifo #(
@@ -782,7 +789,7 @@ module zm_dfe_weights
     record.pass           = info_head.pass;
     record.singular_count = info_head.singular_count;
     record.residual_count = info_head.residual_count;
-    record.fallback_count = '0;
+    record.fallback_count = info_head.fallback_count;
     record.kappa          = (16 * MaxLayer)'(kappa_all);
     record.gamma          = (16 * MaxLayer)'(gamma_all);
     record.sinr_log2      = (16 * MaxLayer)'(sinr_all);
@@ -814,6 +821,7 @@ module zm_dfe_weights
 
   // Fields that this part of the unit does not read
   logic unused_fields;
-  assign unused_fields = ^{job.layer_scale, resp.residual, side8_q.ofdm, side8_q.scalar_addr};
+  assign unused_fields = ^{job.layer_scale, job.inv_mode, job.neumann_factors, resp.residual,
+                           side8_q.ofdm, side8_q.scalar_addr};
 
 endmodule

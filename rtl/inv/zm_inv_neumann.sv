@@ -71,6 +71,7 @@ module zm_inv_neumann
   logic                       form_done;
   logic                       next_product;
   logic                       finish;
+  logic                       scale_out_valid;
 
   assign busy = (state_q != IDLE);
   // Rows of the request before may still leave the forming stage after the
@@ -147,7 +148,6 @@ module zm_inv_neumann
   logic                              ufl_valid;
   logic        [IndexWidth-1:0]      ufl_row;
   ufloat_t                           ufl_value;
-  logic                              scale_out_valid;
   logic        [IndexWidth-1:0]      scale_out_row;
   ufloat_t                           scale_out_value;
   logic        [          15:0]      mant_q          [NUM_LAYER];

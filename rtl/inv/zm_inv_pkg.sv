@@ -32,10 +32,11 @@ package zm_inv_pkg;
   } inv_tag_t;
 
   // One beat is one row p of the upper triangle, entry (p, q) in lane q
+  // The mode fields lead so that the exact-mode fields keep their bit positions
   typedef struct packed {
-    inv_tag_t                  tag;
     inv_mode_e                 inv_mode;
     logic [FactorWidth-1:0]    neumann_factors;
+    inv_tag_t                  tag;
     logic [LayerCntWidth-1:0]  num_layers;
     logic signed [7:0]         gram_exp;
     ufloat_t                   diag_load;
@@ -45,13 +46,13 @@ package zm_inv_pkg;
 
   // One beat is one row p of X, rows leave from the last layer down to 0
   typedef struct packed {
+    logic                     fallback;
     inv_tag_t                 tag;
     logic [LayerWidth-1:0]    row;
     logic signed [7:0]        row_exp;
     ufloat_t                  diag;
     logic [LayerCntWidth-1:0] singular_count;
     logic                     ill_conditioned;
-    logic                     fallback;
     ufloat_t                  residual;
     cplx16_t [MaxLayer-1:0]   x_row;
   } inv_resp_t;

@@ -183,15 +183,17 @@ module zm_sched_tables
   // Request payloads
   // --------------------------------------------------------------------------
   always_comb begin
-    weight_job.data.tag         = rec.tag;
-    weight_job.data.buffer      = buffer_q;
-    weight_job.data.pass        = 2'd0;
-    weight_job.data.waveform    = rec.waveform;
-    weight_job.data.num_layers  = rec.num_layers;
-    weight_job.data.granule     = rec.granule;
-    weight_job.data.prb_start   = rec.prb_start;
-    weight_job.data.prb_count   = rec.prb_count;
-    weight_job.data.layer_scale = '{default: UnitScale};
+    weight_job.data.tag             = rec.tag;
+    weight_job.data.buffer          = buffer_q;
+    weight_job.data.pass            = 2'd0;
+    weight_job.data.waveform        = rec.waveform;
+    weight_job.data.num_layers      = rec.num_layers;
+    weight_job.data.granule         = rec.granule;
+    weight_job.data.prb_start       = rec.prb_start;
+    weight_job.data.prb_count       = rec.prb_count;
+    weight_job.data.layer_scale     = '{default: UnitScale};
+    weight_job.data.inv_mode        = rec.inv_mode;
+    weight_job.data.neumann_factors = rec.neumann_factors;
   end
 
   assign weight_job.valid            = state == ST_ANNOUNCE && fwd_room;
@@ -282,8 +284,7 @@ module zm_sched_tables
   assign busy        = state != ST_IDLE || fwd_valid;
 
   logic unused_fields;
-  assign unused_fields = ^{rec.empty, rec.slot_num, rec.inv_mode, rec.passes, rec.neumann_factors,
-                           rec.symbol_mask, rec.modulation, noise_data.last, chan_data.last,
+  assign unused_fields = ^{rec.empty, rec.slot_num, rec.passes, rec.symbol_mask, rec.modulation, noise_data.last, chan_data.last,
                            NUM_LAYER[0]};
 
 endmodule
