@@ -110,19 +110,21 @@ A ``weight_job_t`` record announces the inverses of one job. zm_dfe keeps up
 to four records ahead of the Grams and four ahead of the results. The fields
 are used as follows.
 
-===============  ======  ============================================================
-Field            Bits    Use
-===============  ======  ============================================================
-``tag``          8       Job tag, copied into the request tag and the stats record
-``buffer``       1       Slot buffer, selects the half of the X and scalar stores
-``pass``         2       Copied into the stats record
-``waveform``     1       WAVE_DFTS or WAVE_OFDM, selects the normalization
-``num_layers``   5       Layers of the job, 0 taken as 1 and above L taken as L
-``granule``      4       12 for granules of 12 subcarriers, any other value means 4
-``prb_start``    9       First PRB of the job
-``prb_count``    9       PRBs of the job, 1 to 273
-``layer_scale``  16x16   s_p as unsigned Q1.15, 16'h8000 is 1.0, copied to the request
-===============  ======  ============================================================
+===================  ======  ============================================================
+Field                Bits    Use
+===================  ======  ============================================================
+``tag``              8       Job tag, copied into the request tag and the stats record
+``buffer``           1       Slot buffer, selects the half of the X and scalar stores
+``pass``             2       Copied into the stats record
+``waveform``         1       WAVE_DFTS or WAVE_OFDM, selects the normalization
+``num_layers``       5       Layers of the job, 0 taken as 1 and above L taken as L
+``granule``          4       12 for granules of 12 subcarriers, any other value means 4
+``prb_start``        9       First PRB of the job
+``prb_count``        9       PRBs of the job, 1 to 273
+``layer_scale``      16x16   s_p as unsigned Q1.15, 16'h8000 is 1.0, copied to the request
+``inv_mode``         1       0 exact, 1 Neumann, copied to the request
+``neumann_factors``  3       Number of Neumann factors, copied to the request
+===================  ======  ============================================================
 
 The number of granules of the job is K = 3 prb_count for granule 4 and
 K = prb_count for granule 12. The granule unit u counts groups of four
@@ -145,18 +147,20 @@ such a job.
 Once the last beat of a granule is in, the unit sends NUM_LAYER request beats,
 row p in beat p, with these fields.
 
-===============  ==============================================================
-Field            Value
-===============  ==============================================================
-``tag``          client CLIENT_FIRSTPASS, job ``tag.job_tag``, granule
-                 ``tag.granule``, slot buffer ``tag.buffer`` of the Gram beats
-``num_layers``   ``tag.num_layers`` of the Gram beats
-``gram_exp``     ``exp`` of the Gram beats
-``diag_load``    1.0 (mantissa 16'h8000, exponent 0)
-``layer_scale``  ``layer_scale`` of the job record
-``gram_row``     g_pq in lane q for q >= p and zero for q < p. The imaginary
-                 part of g_pp is sent as zero
-===============  ==============================================================
+===================  ==============================================================
+Field                Value
+===================  ==============================================================
+``tag``              client CLIENT_FIRSTPASS, job ``tag.job_tag``, granule
+                     ``tag.granule``, slot buffer ``tag.buffer`` of the Gram beats
+``inv_mode``         ``inv_mode`` of the job record
+``neumann_factors``  ``neumann_factors`` of the job record
+``num_layers``       ``tag.num_layers`` of the Gram beats
+``gram_exp``         ``exp`` of the Gram beats
+``diag_load``        1.0 (mantissa 16'h8000, exponent 0)
+``layer_scale``      ``layer_scale`` of the job record
+``gram_row``         g_pq in lane q for q >= p and zero for q < p. The imaginary
+                     part of g_pp is sent as zero
+===================  ==============================================================
 
 ``tag.granule`` is copied and not interpreted. The results are stored at the
 granule unit u of section 2.2, counted from the job record, so either way of
@@ -191,7 +195,8 @@ Field               Bits     Value
                              saturated at 65,535
 ``residual_count``  16       Number of the job's results with ``ill_conditioned`` set,
                              saturated at 65,535
-``fallback_count``  16       Zero, because the first pass inverts in exact mode
+``fallback_count``  16       Number of the job's results with ``fallback`` set,
+                             saturated at 65,535
 ``kappa``           16x16    kappa_p, unsigned Q4.12, at most 32,767
 ``gamma``           16x16    gamma_p, unsigned Q2.14, at most 32,767
 ``sinr_log2``       16x16    256 log2(1 / nu_p), signed
