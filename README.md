@@ -129,7 +129,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Item | Reason |
 |---|---|
 | Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The buffer hand-over that two passes need at full load is open (R23) |
-| Neumann mode tests wait for the Neumann model | The ten Neumann unit tests of zm_inv take their requests and checks from the Neumann case of `inv_vectors.py` and the bit-true Neumann model, which are not yet in the repository beside the RTL, so they are marked known. Run with that generator and model, all ten passed and every result was bit exact. Every inverter request of a job carries its `inv_mode` and `neumann_factors`, and zm_dfe counts the results with `fallback` set into `fallback_count`. The top-level Neumann case `top_neumann_small` is not yet in the repository beside the RTL either. Run with it, its four jobs with P = 1 to 4 were bit exact, and the job whose inversions should fall back did not fall back (`fallback_count` 0 where 3 was expected, and its LLRs differ). zm_top hands the `RESID_BOUND` register to zm_inv as the mantissa with exponent -1, while the `resid_bound` port of zm_inv must be normalized because zm_inv compares exponents first, so residuals between the bound and the next power of two above it are not flagged |
+| Neumann mode tests wait for the Neumann model | The ten Neumann unit tests of zm_inv take their requests and checks from the Neumann case of `inv_vectors.py` and the bit-true Neumann model, which are not yet in the repository beside the RTL, so they are marked known. Run with that generator and model, all ten passed and every result was bit exact. Every inverter request of a job carries its `inv_mode` and `neumann_factors`, and zm_dfe counts the results with `fallback` set into `fallback_count`. The top-level Neumann case `top_neumann_small` is not yet in the repository beside the RTL either. Run with it, its four jobs with P = 1 to 4 were bit exact, and the job whose inversions should fall back did not fall back (`fallback_count` 0 where 3 was expected, and its LLRs differ). zm_top hands the `RESID_BOUND` register to zm_inv as the mantissa with exponent -1, while the `resid_bound` port of zm_inv must be normalized because zm_inv compares exponents first. Every programmed bound below 0.5 therefore acts as 0.5, and residuals between the bound and 0.5 are neither flagged nor fall back |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
