@@ -17,6 +17,9 @@ package zm_inv_pkg;
   localparam int unsigned GuardShift = 4;
   localparam int unsigned ResidFrac = 24;
   localparam int unsigned SlotFrac = 16;
+  localparam int unsigned FactorWidth = 3;
+  localparam int unsigned MaxFactors = 4;
+  localparam int unsigned NeumannIssueLatency = 7;
 
   // --------------------------------------------------------------------------
   // Payloads
@@ -29,7 +32,10 @@ package zm_inv_pkg;
   } inv_tag_t;
 
   // One beat is one row p of the upper triangle, entry (p, q) in lane q
+  // The mode fields lead so that the exact-mode fields keep their bit positions
   typedef struct packed {
+    inv_mode_e                 inv_mode;
+    logic [FactorWidth-1:0]    neumann_factors;
     inv_tag_t                  tag;
     logic [LayerCntWidth-1:0]  num_layers;
     logic signed [7:0]         gram_exp;
@@ -40,6 +46,7 @@ package zm_inv_pkg;
 
   // One beat is one row p of X, rows leave from the last layer down to 0
   typedef struct packed {
+    logic                     fallback;
     inv_tag_t                 tag;
     logic [LayerWidth-1:0]    row;
     logic signed [7:0]        row_exp;
