@@ -6,6 +6,7 @@ import numpy as np
 import pytest
 import scipy.linalg
 
+from zm_ideal import precoder
 from zm_model import inv
 
 ENTRY_BOUND = 2.0**-9
@@ -199,3 +200,61 @@ def test_helpers():
     assert inv.scale16(-70000, 0) == -32767
     assert inv.ufloat_greater((0x8000, -4), (0xFFFF, -5))
     assert not inv.ufloat_greater((0, 0), (0, 0))
+
+
+# ----------------------------------------------------------------------------
+# Neumann series in double precision
+# ----------------------------------------------------------------------------
+NEUMANN_BOUND = 2.0**-3
+
+
+def largest_residual(matrix, inverse):
+    residual = np.eye(matrix.shape[0]) - matrix @ inverse
+    return float(np.max(np.maximum(np.abs(residual.real), np.abs(residual.imag))))
+
+
+def uplink_gram(seed, antennas, layers, snr_db=20.0, twins=None):
+    """Weighted Gram H^H D^-1 H with a per-antenna noise variance around the SNR."""
+    h = channel(seed, antennas, layers)
+    if twins:
+        h[:, twins[1]] = h[:, twins[0]]
+    rng = np.random.default_rng(seed + 1000)
+    noise = 10.0 ** (-snr_db / 10.0) * rng.uniform(0.5, 2.0, antennas)
+    return h.conj().T @ (h / noise[:, None])
+
+
+@pytest.mark.parametrize("antennas,layers", [(64, 2), (64, 4), (32, 2), (256, 16)])
+def test_series_approaches_inverse(antennas, layers):
+    for seed in range(8):
+        matrix = uplink_gram(seed, antennas, layers) + np.eye(layers)
+        exact = np.linalg.inv(matrix)
+        scale = np.sqrt(np.outer(np.diag(exact).real, np.diag(exact).real))
+        entry = []
+        for factors in (1, 2, 3, 4):
+            series, _ = precoder.neumann_product(matrix, factors)
+            entry.append(float(np.max(np.abs(series - exact) / scale)))
+
+            # I - M X_P is (I - M D)^(2^P), so the residual falls as a power of two
+            preconditioner = np.diag(1.0 / np.diag(matrix).real)
+            power = np.linalg.matrix_power(np.eye(layers) - matrix @ preconditioner, 2**factors)
+            assert np.allclose(np.eye(layers) - matrix @ series, power, atol=1e-12)
+        assert all(later < earlier for earlier, later in zip(entry, entry[1:]))
+        assert largest_residual(matrix, precoder.neumann_product(matrix, 4)[0]) < NEUMANN_BOUND
+
+
+@pytest.mark.parametrize("downlink", [False, True])
+def test_series_diverges_for_identical_users(downlink):
+    for seed in range(4):
+        gram = uplink_gram(seed, 64, 16, twins=(2, 5))
+        matrix = gram + (1e-3 * np.max(np.diag(gram).real) if downlink else 1.0) * np.eye(16)
+        for factors in (1, 2, 3, 4):
+            series, _ = precoder.neumann_product(matrix, factors)
+            assert largest_residual(matrix, series) > NEUMANN_BOUND
+
+
+def test_series_too_slow_for_few_antennas_per_layer():
+    for seed in range(8):
+        matrix = uplink_gram(seed, 64, 16) + np.eye(16)
+        for factors in (1, 2):
+            series, _ = precoder.neumann_product(matrix, factors)
+            assert largest_residual(matrix, series) > NEUMANN_BOUND
