@@ -50,6 +50,17 @@ def read_requests(path):
     return requests
 
 
+def read_modes(path, requests):
+    """inv_mode and neumann_factors of every request, exact mode without the file."""
+    if not pathlib.Path(path).is_file():
+        return
+    lines = list(report.read_lines(path))
+    if len(lines) != len(requests):
+        raise CheckError(f"{path}: {len(lines)} lines for {len(requests)} requests")
+    for request, (number, line) in zip(requests, lines):
+        request["inv_mode"], request["neumann_factors"] = hex_values(line, 2, path, number)
+
+
 def read_settings(path):
     """pivot_min and resid_bound as the testbench programmed them."""
     settings = {}
@@ -92,7 +103,7 @@ def read_results(path, size, resets):
         values = hex_values(line, 13 + 2 * ROW_LAYERS, path, number)
         beat = {"line": number, "tag": tuple(values[0:4]), "row": values[4],
                 "row_exp": signed(values[5], 8), "diag": (values[6], signed(values[7], 8)),
-                "reserved": values[8], "singular_count": values[9],
+                "fallback": values[8], "singular_count": values[9],
                 "ill_conditioned": values[10], "residual": (values[11], signed(values[12], 8)),
                 "x": [(signed(values[13 + 2 * q], 16), signed(values[14 + 2 * q], 16))
                       for q in range(ROW_LAYERS)]}
@@ -123,11 +134,11 @@ def compare_result(result, request, beats, options, settings):
         p = beat["row"]
         where = f"results.hex:{beat['line']} {source} row {p}"
         result.compare(request["tag"], beat["tag"], f"{where} tag")
-        result.compare((model["row_exp"][p], model["diag"][p], 0, model["singular_count"],
-                        model["ill_conditioned"], model["residual"]),
-                       (beat["row_exp"], beat["diag"], beat["reserved"], beat["singular_count"],
+        result.compare((model["row_exp"][p], model["diag"][p], model["fallback"],
+                        model["singular_count"], model["ill_conditioned"], model["residual"]),
+                       (beat["row_exp"], beat["diag"], beat["fallback"], beat["singular_count"],
                         beat["ill_conditioned"], beat["residual"]),
-                       f"{where} (row_exp, diag, reserved, singular_count, ill_conditioned, "
+                       f"{where} (row_exp, diag, fallback, singular_count, ill_conditioned, "
                        f"residual)")
         for q in range(ROW_LAYERS):
             want = model["x"][p][q] if p <= q < size else (0, 0)
@@ -136,6 +147,7 @@ def compare_result(result, request, beats, options, settings):
 
 def check(result, options):
     requests = read_requests("requests.hex")
+    read_modes("modes.hex", requests)
     settings = read_settings("settings.txt")
     epochs = read_accepted("accepted.txt")
     resets = len(epochs) - 1

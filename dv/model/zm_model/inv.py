@@ -217,21 +217,11 @@ def engine(left, right, shifts):
 
 
 # ----------------------------------------------------------------------------
-# Whole inversion
+# Output format and residual
 # ----------------------------------------------------------------------------
-def invert(request, size=16, pivot_min=0x0100, resid_bound=(0x8000, -5)):
-    rows, params, num_layers = form(request, size)
-    slots, pivots, clamped = ldl(rows, pivot_min)
-    y_rows, y_exp = row_scaling(slots, pivots)
-
-    # inverse product X' = Y^H Y
-    g_max = max(y_exp[:num_layers])
-    shifts = [min(63, 4 + 2 * max(0, g_max - y_exp[k])) if k < num_layers else 4
-              for k in range(size)]
-    left = [[conj(y_rows[k][p]) for k in range(size)] for p in range(size)]
-    product = engine(left, y_rows, shifts)
-
-    # output format, rows from the last up
+def output_format(product, params, g, num_layers):
+    """x_pq, e_p, X_pp and v_p from a product C with X' = C 2^(2 g - 26)."""
+    size = len(product)
     v = [0] * size
     x = [[(0, 0)] * size for _ in range(size)]
     for p in range(size - 1, -1, -1):
@@ -240,7 +230,7 @@ def invert(request, size=16, pivot_min=0x0100, resid_bound=(0x8000, -5)):
         for q in range(p, size):
             x[p][q] = cscale16(product[p][q], -(11 + v[p] + v[q]))
         x[p][p] = (x[p][p][0], 0) if diagonal > 0 else (0, 0)
-    exponents = [wrap8(v[p] - params[p]["f"] + g_max) for p in range(size)]
+    exponents = [wrap8(v[p] - params[p]["f"] + g) for p in range(size)]
     for p in range(num_layers, size):
         exponents[p] = 0
         for q in range(size):
@@ -255,29 +245,145 @@ def invert(request, size=16, pivot_min=0x0100, resid_bound=(0x8000, -5)):
             diag.append((2 * value, wrap8(2 * exponents[p] - 1)))
         else:
             diag.append((4 * value, wrap8(2 * exponents[p] - 2)))
+    return x, exponents, diag, v
 
-    # residual on the equilibrated matrices
-    v_max = max(v[:num_layers])
+
+def residual_operand(rows):
+    """M' in Q2.14, both triangles rounded as they stand."""
+    size = len(rows)
     m_full = [[rows[p][k] if k >= p else conj(rows[k][p]) for k in range(size)]
               for p in range(size)]
-    a_operand = [[cscale16(m_full[p][k], -2) for k in range(size)] for p in range(size)]
+    return [[cscale16(m_full[p][k], -2) for k in range(size)] for p in range(size)]
+
+
+def residual(operand, x, v, g, num_layers):
+    """Largest entry of I - M' X' as ufloat_t."""
+    size = len(x)
+    v_max = max(v[:num_layers])
     b_operand = [[x[k][q] if q >= k else conj(x[q][k]) for q in range(size)]
                  for k in range(size)]
     shifts = [4 + v_max - v[k] if k < num_layers else 4 for k in range(size)]
-    check = engine(a_operand, b_operand, shifts)
+    check = engine(operand, b_operand, shifts)
     largest = 0
     for p in range(num_layers):
         for q in range(num_layers):
             identity = 1 << 24 if p == q else 0
-            term = cscale(check[p][q], v_max + v[q] + 2 * g_max - 1, 32)
+            term = cscale(check[p][q], v_max + v[q] + 2 * g - 1, 32)
             entry = (sat32(identity - term[0]), sat32(-term[1]))
             largest = max(largest, abs(entry[0]), abs(entry[1]))
-    residual = ufl(largest, 24)
-    ill = ufloat_greater(residual, resid_bound)
+    return ufl(largest, 24)
 
-    return {"x": x, "row_exp": exponents, "diag": diag, "singular_count": clamped,
-            "ill_conditioned": int(ill), "residual": residual, "num_layers": num_layers,
-            "f": [param["f"] for param in params], "v": v, "g_max": g_max, "m_rows": rows}
+
+# ----------------------------------------------------------------------------
+# Neumann unit
+# ----------------------------------------------------------------------------
+NEUMANN_SHIFT = 4
+SQUARE_SHIFT = 10
+
+
+def hermitian_fill(held):
+    """Engine operand from a held upper triangle."""
+    size = len(held)
+    return [[held[p][k] if k >= p else conj(held[k][p]) for k in range(size)]
+            for p in range(size)]
+
+
+def held_product(left, right, shift):
+    """Upper triangle of the product of two held matrices, scaled into 16 bits."""
+    size = len(left)
+    product = engine(hermitian_fill(left), hermitian_fill(right), [NEUMANN_SHIFT] * size)
+    held = [[(0, 0)] * size for _ in range(size)]
+    for p in range(size):
+        for q in range(p, size):
+            held[p][q] = cscale16(product[p][q], -shift)
+        held[p][p] = (held[p][p][0], 0)
+    return held
+
+
+def effective_factors(factors):
+    return max(1, min(4, factors))
+
+
+def neumann_series(operand, num_layers, factors):
+    """Product C of the truncated series with its exponent g, X' = C 2^(2 g - 26)."""
+    size = len(operand)
+
+    # diagonal scales
+    scales = [common.rsqrt(*ufl(max(operand[p][p][0], 1), 14))[:2] for p in range(size)]
+    hm = [mant for mant, _ in scales]
+    he = [exp for _, exp in scales]
+
+    # matrix E and the first factor
+    square = [[(0, 0)] * size for _ in range(size)]
+    for p in range(size):
+        for q in range(p + 1, size):
+            u = cscale16((operand[p][q][0] * hm[q], operand[p][q][1] * hm[q]), he[q] - 15)
+            square[p][q] = cscale16((-(u[0] * hm[p]), -(u[1] * hm[p])), he[p] - 15)
+    factor = [list(row) for row in square]
+    for p in range(size):
+        factor[p][p] = (1 << 14, 0)
+    fraction = 14
+
+    # squares and factors
+    for n in range(1, factors):
+        square = held_product(square, square, SQUARE_SHIFT)
+        plus_identity = [list(row) for row in square]
+        for p in range(size):
+            plus_identity[p][p] = (min(square[p][p][0] + (1 << 14), 32767), 0)
+        factor = held_product(factor, plus_identity, 12 if n == 1 else 10)
+        fraction = 12
+
+    # result scaling
+    he_max = max(he[:num_layers])
+    d = [max(0, he_max - he[q]) for q in range(size)]
+    product = [[(0, 0)] * size for _ in range(size)]
+    for p in range(size):
+        for q in range(p, size):
+            t = factor[p][q]
+            w = cscale16((t[0] * hm[q], t[1] * hm[q]), -(16 + d[q]))
+            product[p][q] = cscale((w[0] * hm[p], w[1] * hm[p]), -(d[p] + fraction - 10), 32)
+    return product, he_max + 1
+
+
+# ----------------------------------------------------------------------------
+# Whole inversion
+# ----------------------------------------------------------------------------
+def invert(request, size=16, pivot_min=0x0100, resid_bound=(0x8000, -5)):
+    """Delivered result of one request, exact or Neumann by its inv_mode."""
+    rows, params, num_layers = form(request, size)
+    slots, pivots, clamped = ldl(rows, pivot_min)
+    y_rows, y_exp = row_scaling(slots, pivots)
+
+    # inverse product X' = Y^H Y
+    g_max = max(y_exp[:num_layers])
+    shifts = [min(63, 4 + 2 * max(0, g_max - y_exp[k])) if k < num_layers else 4
+              for k in range(size)]
+    left = [[conj(y_rows[k][p]) for k in range(size)] for p in range(size)]
+    product = engine(left, y_rows, shifts)
+    x, exponents, diag, v = output_format(product, params, g_max, num_layers)
+
+    # residual on the equilibrated matrices
+    operand = residual_operand(rows)
+    resid = residual(operand, x, v, g_max, num_layers)
+    result = {"x": x, "row_exp": exponents, "diag": diag, "singular_count": clamped,
+              "ill_conditioned": int(ufloat_greater(resid, resid_bound)), "residual": resid,
+              "fallback": 0, "num_layers": num_layers,
+              "f": [param["f"] for param in params], "v": v, "g_max": g_max, "m_rows": rows}
+    if not request.get("inv_mode", 0):
+        return result
+
+    # Neumann result, delivered unless its residual is above the bound
+    factors = effective_factors(request.get("neumann_factors", 1))
+    product, g = neumann_series(operand, num_layers, factors)
+    x, exponents, diag, v = output_format(product, params, g, num_layers)
+    resid = residual(operand, x, v, g, num_layers)
+    if ufloat_greater(resid, resid_bound):
+        result["fallback"] = 1
+        result["neumann_residual"] = resid
+        return result
+    result.update({"x": x, "row_exp": exponents, "diag": diag, "ill_conditioned": 0,
+                   "residual": resid, "v": v, "g_max": g, "neumann_residual": resid})
+    return result
 
 
 def delivered_value(result, p, q):

@@ -4,9 +4,10 @@
 # ----------------------------------------------------------------------------
 """Request generator and double-precision checker of the zm_inv testbench.
 
-gen   writes requests.hex and case.json into the current folder
+gen   writes requests.hex, modes.hex and case.json into the current folder
 check reads requests.hex, results.hex and case.json and compares every
-      result against numpy.linalg / scipy.linalg in double precision
+      result against numpy.linalg / scipy.linalg in double precision, and
+      every Neumann result against the truncated series
 """
 
 import argparse
@@ -31,6 +32,7 @@ RESID_BOUND = 2.0 ** -3    # programmed residual bound used by the tests
 KAPPA_GOOD = 1.0e3         # residual below the bound up to this condition number
 KAPPA_BAD = 3.0e4          # flag raised from this condition number on
 KAPPA_X = 1.0e2            # entry and X_pp bounds hold up to this condition number
+SERIES_MARGIN = 2.0 ** -4  # relative band around the bound where either result may be delivered
 
 
 # ----------------------------------------------------------------------------
@@ -100,7 +102,7 @@ def weighted_gram(rng, h, snr_db):
 # ----------------------------------------------------------------------------
 # Cases
 # ----------------------------------------------------------------------------
-def request(client, job, granule, layers, gram, scale=None, load=1.0):
+def request(client, job, granule, layers, gram, scale=None, load=1.0, factors=0):
     g, exponent = quantize_gram(gram, layers)
     if scale is None:
         scale = [0x8000] * layers
@@ -109,18 +111,19 @@ def request(client, job, granule, layers, gram, scale=None, load=1.0):
     return {"client": client, "job": job & 0xff, "granule": granule & 0x3ff,
             "slot": granule & 1, "layers": layers, "gram_exp": exponent,
             "load_mant": mant, "load_exp": exp, "scale": scale,
+            "mode": int(factors > 0), "factors": factors,
             "gram": [[int(g[p, q].real), int(g[p, q].imag)] for p in range(MAX_LAYER)
                      for q in range(p, MAX_LAYER)]}
 
 
-def make_case(name, seed, count, max_layer):
+def make_case(name, seed, count, max_layer, factors=1):
     rng = np.random.default_rng(seed)
     reqs = []
     info = {"name": name, "num_layer": max_layer, "resid_bound": RESID_BOUND,
             "kinds": []}
 
-    def add(kind, client, layers, gram, scale=None, load=1.0):
-        reqs.append(request(client, len(reqs), len(reqs), layers, gram, scale, load))
+    def add(kind, client, layers, gram, scale=None, load=1.0, factors=0):
+        reqs.append(request(client, len(reqs), len(reqs), layers, gram, scale, load, factors))
         info["kinds"].append(kind)
 
     if name == "cond":
@@ -172,9 +175,49 @@ def make_case(name, seed, count, max_layer):
                     scale = None
                 add("mix", client, layers, weighted_gram(rng, h, rng.uniform(10, 30)),
                     scale=scale)
+    elif name == "neumann":
+        neumann_case(rng, count, max_layer, factors, add)
     else:
         sys.exit(f"unknown case {name}")
     return reqs, info
+
+
+def neumann_case(rng, count, max_layer, factors, add):
+    """Neumann requests on many and on few antennas per layer, with some exact ones.
+
+    Many antennas per layer means at least 16, few means 4, the ratio of both
+    builds at full layer count.
+    """
+    kinds = ["many", "many", "downlink", "few", "many", "twins"]
+    for index in range(count):
+        kind = "exact" if index % 7 == 6 else kinds[index % len(kinds)]
+        client = int(rng.integers(0, 2))
+        layers = max_layer
+        antennas = 4 * max_layer
+        if kind in ("many", "exact", "downlink"):
+            layers = int(rng.integers(1, max_layer // 4 + 1))
+            if rng.uniform() < 0.5:
+                layers = int(rng.integers(max_layer // 4, max_layer + 1))
+                antennas = 16 * max_layer
+        h = rayleigh(rng, layers, antennas)
+        label = f"neumann:{kind}"
+        if kind == "twins":
+            first, second = sorted(rng.choice(layers, 2, replace=False))
+            h[:, second] = h[:, first]
+            label = f"neumann:twins:{first}:{second}"
+        scale = None
+        if client == 0 and kind != "twins":
+            scale = [int(round(math.sqrt(rng.uniform(2.0 ** -12, 1.0)) * 32768))
+                     for _ in range(layers)]
+        if kind == "twins":
+            add(label, 1, layers, weighted_gram(rng, h, 20.0), factors=factors)
+        elif kind == "downlink":
+            alpha = 16.0 * 10.0 ** (-rng.uniform(15, 30) / 10.0)
+            add(label, 2, layers, h.conj().T @ h, load=alpha, factors=factors)
+        else:
+            gram = weighted_gram(rng, h, rng.uniform(10, 30))
+            add(label, client, layers, gram, scale=scale,
+                factors=0 if kind == "exact" else factors)
 
 
 def write_requests(reqs, path):
@@ -186,6 +229,12 @@ def write_requests(reqs, path):
             for re, im in req["gram"]:
                 words += [re & 0xffff, im & 0xffff]
             handle.write(" ".join(f"{w:x}" for w in words) + "\n")
+
+
+def write_modes(reqs, path):
+    with open(path, "w") as handle:
+        for req in reqs:
+            handle.write(f"{req.get('mode', 0):x} {req.get('factors', 0) & 7:x}\n")
 
 
 # ----------------------------------------------------------------------------
@@ -230,7 +279,7 @@ def read_results(path, num_layer):
     for rows in matrices:
         head = rows[0]
         result = {"client": head[0], "job": head[1], "granule": head[2], "slot": head[3],
-                  "singular": head[9], "ill": head[10],
+                  "fallback": head[8], "singular": head[9], "ill": head[10],
                   "residual": ufloat_value(head[11], signed(head[12], 8)),
                   "exp": [0] * MAX_LAYER, "diag": [0.0] * MAX_LAYER,
                   "x": np.zeros((MAX_LAYER, MAX_LAYER), dtype=complex)}
@@ -262,6 +311,22 @@ def layer_shift(req):
     return np.array(shifts)
 
 
+def truncated_series(m, factors):
+    """(I + E)(I + E^2)...(I + E^(2^(P-1))) D with D = diag(1/m_pp) and E = I - D M."""
+    precondition = 1.0 / np.diag(m).real
+    error = np.eye(m.shape[0]) - precondition[:, None] * m
+    product = np.eye(m.shape[0]) + error
+    power = error
+    for _ in range(1, factors):
+        power = power @ power
+        product = product @ (np.eye(m.shape[0]) + power)
+    return product * precondition[None, :]
+
+
+def largest_entry(matrix):
+    return float(max(np.max(np.abs(matrix.real)), np.max(np.abs(matrix.imag))))
+
+
 def check(options):
     info = json.loads(pathlib.Path("case.json").read_text())
     reqs = [json.loads(line) for line in pathlib.Path("requests.json").read_text().split("\n")
@@ -290,8 +355,9 @@ def check(options):
     if missing:
         print(f"FAIL no result for requests {missing[:10]}")
         failures += 1
-    worst = {"x": 0.0, "diag": 0.0, "twin": 0.0}
+    worst = {"x": 0.0, "diag": 0.0, "twin": 0.0, "series": 0.0}
     resid_table = []
+    counts = {"neumann": 0, "fallback": 0}
     for index, res in sorted(by_job.items()):
         req = reqs[index]
         kind = info["kinds"][index]
@@ -311,14 +377,47 @@ def check(options):
         resid = np.eye(layers) - mp @ xp
         resid_max = max(np.max(np.abs(resid.real)), np.max(np.abs(resid.imag)))
         kappa = np.linalg.cond(m)
-        if kind != "singular":
+        bad = False
+
+        # Neumann requests: which result was delivered
+        neumann = req.get("mode", 0) == 1
+        delivered_series = neumann and not res["fallback"]
+        if not neumann and res["fallback"]:
+            print(f"FAIL request {index}: fallback set on an exact request")
+            bad = True
+        if neumann:
+            counts["neumann"] += 1
+            counts["fallback"] += res["fallback"]
+            factors = max(1, min(4, req["factors"]))
+            series = truncated_series(m, factors)
+            series_resid = largest_entry(np.eye(layers) - mp @ (
+                series * 2.0 ** (f[:, None] + f[None, :])))
+            floor = 2.0 ** -14 * layers * float(np.max(np.abs(series))
+                                                * 2.0 ** (2 * f.max()))
+            band = info["resid_bound"] * SERIES_MARGIN + floor
+            if delivered_series and series_resid > info["resid_bound"] + band:
+                print(f"FAIL request {index}: Neumann result delivered, series residual "
+                      f"{series_resid:.3e}")
+                bad = True
+            if res["fallback"] and series_resid < info["resid_bound"] - band:
+                print(f"FAIL request {index}: fallback with series residual {series_resid:.3e}")
+                bad = True
+            if delivered_series and (res["ill"] or res["residual"] > info["resid_bound"]):
+                print(f"FAIL request {index}: Neumann result with flag {res['ill']}, residual "
+                      f"{res['residual']:.3e}")
+                bad = True
+            kind = kind.split(":", 1)[1]
+
+        if delivered_series:
+            x_ref = series
+        elif kind != "singular":
             x_ref = scipy.linalg.inv(m)
+        if kind != "singular":
             scale = np.sqrt(np.outer(np.abs(np.diag(x_ref)), np.abs(np.diag(x_ref))))
             err = np.abs(x - x_ref) / scale
             diag_err = np.abs(np.array(res["diag"][:layers]) - np.diag(x_ref).real) \
                 / np.diag(x_ref).real
         resid_table.append((kappa, resid_max, res["residual"], res["ill"], res["singular"]))
-        bad = False
         if res["ill"] != (res["residual"] > info["resid_bound"]):
             print(f"FAIL request {index}: flag {res['ill']} against residual {res['residual']:.3e}")
             bad = True
@@ -339,7 +438,13 @@ def check(options):
         elif res["singular"] != 0 and kappa <= KAPPA_GOOD:
             print(f"FAIL request {index}: singular count {res['singular']} at cond {kappa:.2e}")
             bad = True
-        if kind.startswith("kappa"):
+        if delivered_series:
+            worst["series"] = max(worst["series"], float(err.max()))
+            if err.max() > X_BOUND or diag_err.max() > DIAG_BOUND:
+                print(f"FAIL request {index} (Neumann, {kind}): error against the series "
+                      f"{err.max():.3e}, X_pp {diag_err.max():.3e}")
+                bad = True
+        elif kind.startswith("kappa"):
             if kappa <= KAPPA_GOOD and res["ill"]:
                 print(f"FAIL request {index}: flag raised at cond {kappa:.2e}")
                 bad = True
@@ -354,7 +459,7 @@ def check(options):
         elif kind.startswith("twins"):
             _, a, b = kind.split(":")
             keep = [i for i in range(layers) if i not in (int(a), int(b))]
-            twin_err = float(err[np.ix_(keep, keep)].max())
+            twin_err = float(err[np.ix_(keep, keep)].max()) if keep else 0.0
             worst["twin"] = max(worst["twin"], twin_err)
             if twin_err > TWIN_BOUND:
                 print(f"FAIL request {index}: other layers' error {twin_err:.3e}")
@@ -375,6 +480,9 @@ def check(options):
                   f"flag {ill}  singular {sing}")
     print(f"checked {len(by_job)} results, worst X error {worst['x']:.3e}, "
           f"worst X_pp error {worst['diag']:.3e}, worst twin-case error {worst['twin']:.3e}")
+    if counts["neumann"]:
+        print(f"{counts['neumann']} Neumann requests, {counts['fallback']} fallbacks, worst "
+              f"error against the truncated series {worst['series']:.3e}")
     if failures:
         print(f"CHECK FAILED {failures}")
         return 1
@@ -389,10 +497,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--layers", type=int, default=MAX_LAYER)
+    parser.add_argument("--factors", type=int, default=1, choices=(1, 2, 3, 4),
+                        help="Neumann factors P of the neumann case")
     options = parser.parse_args()
     if options.command == "gen":
-        reqs, info = make_case(options.case, options.seed, options.count, options.layers)
+        reqs, info = make_case(options.case, options.seed, options.count, options.layers,
+                               options.factors)
         write_requests(reqs, "requests.hex")
+        if options.case == "neumann":
+            write_modes(reqs, "modes.hex")
         pathlib.Path("requests.json").write_text("\n".join(json.dumps(r) for r in reqs) + "\n")
         pathlib.Path("case.json").write_text(json.dumps(info))
         return 0
