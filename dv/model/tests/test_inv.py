@@ -258,3 +258,170 @@ def test_series_too_slow_for_few_antennas_per_layer():
         for factors in (1, 2):
             series, _ = precoder.neumann_product(matrix, factors)
             assert largest_residual(matrix, series) > NEUMANN_BOUND
+
+
+# ----------------------------------------------------------------------------
+# Bit-true Neumann mode
+# ----------------------------------------------------------------------------
+def neumann_request(gram, beta, factors, num_layers=16, scales=None, size=16):
+    padded = np.zeros((16, 16), dtype=complex)
+    padded[:gram.shape[0], :gram.shape[0]] = gram
+    request = make_request(padded, beta, num_layers=num_layers, scales=scales, size=size)
+    request.update({"inv_mode": 1, "neumann_factors": factors})
+    return request
+
+
+def recomputed_residual(request, result, size=16):
+    """Largest entry of I - M' X' in double precision, with the tolerance of the unit."""
+    matrix = exact_matrix(request, size)
+    layers = matrix.shape[0]
+    shift = np.diag(2.0 ** -np.array(result["f"][:layers], dtype=float))
+    scaled_x = np.linalg.inv(shift) @ delivered(result, layers) @ np.linalg.inv(shift)
+    largest = largest_residual(shift @ matrix @ shift, scaled_x)
+    peak = float(np.max(np.maximum(np.abs(scaled_x.real), np.abs(scaled_x.imag))))
+    return largest, largest * 2.0**-4 + 2.0**-14 * layers * peak
+
+
+def reported(result):
+    return result["residual"][0] * 2.0 ** (result["residual"][1] - 15)
+
+
+NEUMANN_CASES = [
+    # antennas, layers, build, downlink, layer scales
+    (64, 2, 16, False, False),
+    (64, 4, 16, False, True),
+    (256, 16, 16, False, False),
+    (64, 4, 16, True, False),
+    (32, 2, 8, False, True),
+    (128, 8, 8, True, False),
+]
+
+
+@pytest.mark.parametrize("factors", [1, 2, 3, 4])
+@pytest.mark.parametrize("antennas,layers,size,downlink,scaled", NEUMANN_CASES)
+def test_neumann_against_truncated_series(factors, antennas, layers, size, downlink, scaled):
+    delivered_count = 0
+    for seed in range(3):
+        rng = np.random.default_rng(seed + 50)
+        scales = None
+        if scaled:
+            scales = [int(round(np.sqrt(rng.uniform(2.0**-12, 1.0)) * 32768))
+                      for _ in range(16)]
+        if downlink:
+            h = channel(seed, antennas, layers)
+            gram, beta = h.conj().T @ h, 16.0 * 10.0 ** -rng.uniform(1.5, 3.0)
+        else:
+            gram, beta = uplink_gram(seed, antennas, layers), 1.0
+        request = neumann_request(gram, beta, factors, layers, scales, size)
+        result = inv.invert(request, size, PIVOT_MIN, RESID_BOUND)
+
+        largest, allowed = recomputed_residual(request, result, size)
+        assert abs(reported(result) - largest) <= allowed
+        if result["fallback"]:
+            continue
+        delivered_count += 1
+        assert result["ill_conditioned"] == 0 and reported(result) <= 2.0**-3
+        matrix = exact_matrix(request, size)
+        series, _ = precoder.neumann_product(matrix, factors)
+        model = delivered(result, layers)
+        norm = np.sqrt(np.outer(np.diag(series).real, np.diag(series).real))
+        assert np.max(np.abs(model - series) / norm) <= ENTRY_BOUND
+        assert np.max(np.abs(np.diag(model).real / np.diag(series).real - 1)) <= DIAG_BOUND
+        for p in range(layers):
+            assert 1 << 13 <= result["x"][p][p][0] < 1 << 15
+        for p in range(layers, size):
+            assert result["row_exp"][p] == 0 and result["diag"][p] == (0, 0)
+    assert delivered_count >= (1 if factors == 1 else 3)
+
+
+def exact_fields(result):
+    return {key: result[key] for key in ("x", "row_exp", "diag", "singular_count",
+                                          "ill_conditioned", "residual")}
+
+
+@pytest.mark.parametrize("factors", [1, 2, 3, 4])
+def test_fallback_delivers_exact_result(factors):
+    for seed in range(3):
+        gram = uplink_gram(seed, 64, 16, twins=(2, 5))
+        request = neumann_request(gram, 1.0, factors)
+        result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+        exact = inv.invert(dict(request, inv_mode=0), 16, PIVOT_MIN, RESID_BOUND)
+        assert result["fallback"] == 1 and exact["fallback"] == 0
+        assert exact_fields(result) == exact_fields(exact)
+        assert inv.ufloat_greater(result["neumann_residual"], RESID_BOUND)
+
+
+def test_fallback_for_few_antennas_per_layer():
+    for seed in range(4):
+        request = neumann_request(uplink_gram(seed, 64, 16), 1.0, 1)
+        assert inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)["fallback"] == 1
+        request = neumann_request(uplink_gram(seed, 32, 8), 1.0, 1, 8, size=8)
+        assert inv.invert(request, 8, PIVOT_MIN, RESID_BOUND)["fallback"] == 1
+
+
+def test_fallback_threshold_is_inclusive():
+    request = neumann_request(uplink_gram(3, 64, 4), 1.0, 2, 4)
+    neumann = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+    bound = neumann["residual"]
+    assert neumann["fallback"] == 0 and bound[0] > 0x8000
+    at_bound = inv.invert(request, 16, PIVOT_MIN, bound)
+    assert at_bound["fallback"] == 0 and at_bound["residual"] == bound
+    below = inv.invert(request, 16, PIVOT_MIN, (bound[0] - 1, bound[1]))
+    assert below["fallback"] == 1 and below["ill_conditioned"] == 0
+
+
+def test_one_factor_is_first_order_series():
+    for seed in range(4):
+        gram = uplink_gram(seed, 64, 2)
+        request = neumann_request(gram, 1.0, 1, 2)
+        result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+        assert result["fallback"] == 0
+        matrix = exact_matrix(request)
+        scale = np.diag(1.0 / np.diag(matrix).real)
+        first_order = 2.0 * scale - scale @ matrix @ scale
+        norm = np.sqrt(np.outer(np.diag(first_order).real, np.diag(first_order).real))
+        assert np.max(np.abs(delivered(result, 2) - first_order) / norm) <= ENTRY_BOUND
+
+
+@pytest.mark.parametrize("factors", [1, 2, 3, 4])
+def test_diagonal_matrix_gives_preconditioner(factors):
+    rng = np.random.default_rng(factors)
+    gram = np.diag(rng.uniform(100.0, 300.0, 16)).astype(complex)
+    request = neumann_request(gram, 1.0, factors)
+    result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
+    assert result["fallback"] == 0
+    matrix = exact_matrix(request)
+    model = delivered(result, 16)
+    assert np.all(model[~np.eye(16, dtype=bool)] == 0)
+    assert np.max(np.abs(np.diag(model).real * np.diag(matrix).real - 1)) <= DIAG_BOUND
+
+
+def test_single_layer_is_exact_for_every_factor():
+    results = []
+    for factors in (1, 2, 3, 4):
+        request = neumann_request(uplink_gram(30, 64, 1), 1.0, factors, 1)
+        results.append(inv.invert(request, 16, PIVOT_MIN, RESID_BOUND))
+    assert all(result["fallback"] == 0 for result in results)
+    assert all(result["x"] == results[0]["x"] for result in results)
+    matrix = exact_matrix(request)
+    assert abs(delivered(results[0], 1)[0, 0].real * matrix[0, 0].real - 1) <= DIAG_BOUND
+
+
+def test_factor_count_is_clamped():
+    gram = uplink_gram(31, 64, 4)
+    results = {factors: inv.invert(neumann_request(gram, 1.0, factors, 4), 16, PIVOT_MIN,
+                                   RESID_BOUND) for factors in range(8)}
+    assert exact_fields(results[0]) == exact_fields(results[1])
+    for factors in (5, 6, 7):
+        assert exact_fields(results[factors]) == exact_fields(results[4])
+    assert exact_fields(results[2]) != exact_fields(results[4])
+
+
+def test_exact_mode_ignores_factors():
+    gram = uplink_gram(32, 64, 16)
+    plain = make_request(np.asarray(gram), 1.0)
+    base = inv.invert(plain, 16, PIVOT_MIN, RESID_BOUND)
+    assert base["fallback"] == 0
+    for factors in (0, 1, 4, 7):
+        moded = dict(plain, inv_mode=0, neumann_factors=factors)
+        assert inv.invert(moded, 16, PIVOT_MIN, RESID_BOUND) == base
