@@ -149,6 +149,8 @@ def job_weights(memory, desc, settings):
             "layer_scale": [SCALE_ONE] * num_layer,
             "gram": [[(int(g_re[p, q]), int(g_im[p, q])) for q in range(num_layer)]
                      for p in range(num_layer)],
+            "inv_mode": desc.inv_mode,
+            "neumann_factors": desc.neumann_factors,
         }
         inverses.append(inv.invert(request, num_layer, settings.pivot_min,
                                    settings.resid_bound_ufloat()))
@@ -192,6 +194,7 @@ def equalized_symbol(desc, weights, statistics, slot, symbol):
 def first_pass(desc, settings, weights, slot):
     """LLR blocks and figures of a single-pass job on one received slot."""
     statistics = dfe.job_statistics(desc, weights[3], settings.num_layer)
+    statistics["fallback_count"] = min(sum(result["fallback"] for result in weights[3]), 0xFFFF)
     blocks = []
     for symbol in desc.active_symbols():
         equalized = equalized_symbol(desc, weights, statistics, slot, symbol)
@@ -210,6 +213,7 @@ def completion(desc, status, statistics=None, num_layer=16):
         record.passes_done = desc.passes
         record.singular_count = statistics["singular_count"]
         record.residual_count = statistics["residual_count"]
+        record.fallback_count = statistics["fallback_count"]
         record.delta = [DELTA_FIRST_PASS] * statistics["layers"] + \
             [0] * (num_layer - statistics["layers"])
         record.kappa = statistics["kappa"]
