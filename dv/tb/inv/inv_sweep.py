@@ -17,6 +17,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from zm_model import inv  # noqa: E402
 
 CONDITIONS = (1.5, 10, 30, 100, 300, 1e3, 3e3, 1e4, 2e4, 3e4, 1e5, 1e6)
+ANTENNAS_PER_LAYER = (4, 8, 16, 32)
 PIVOT_MIN = 0x0004
 RESID_BOUND = (0x8000, -3)
 LOAD = 5.7
@@ -84,10 +85,67 @@ def measure(condition, seed):
             "singular": result["singular_count"]}
 
 
+def neumann_request(antennas_per_layer, factors, seed):
+    """Uplink M = G + I of a 16-layer Rayleigh channel at 20 dB in Neumann mode."""
+    rng = np.random.default_rng(seed)
+    antennas = 16 * antennas_per_layer
+    channel = (rng.normal(size=(antennas, 16)) + 1j * rng.normal(size=(antennas, 16))) / np.sqrt(2)
+    gram = 100.0 * channel.conj().T @ channel
+    peak = np.max(np.abs(np.concatenate([gram.real.ravel(), gram.imag.ravel()])))
+    exponent = int(np.floor(np.log2(peak))) + 1
+    quantized = np.round(gram / 2.0 ** (exponent - 15))
+    rows = [[(int(np.clip(quantized[p, q].real, -32768, 32767)),
+              0 if p == q else int(np.clip(quantized[p, q].imag, -32768, 32767)))
+             for q in range(16)] for p in range(16)]
+    mant, load_exp = ufloat(1.0)
+    return {"num_layers": 16, "gram_exp": exponent, "diag_mant": mant, "diag_exp": load_exp,
+            "layer_scale": [0x8000] * 16, "gram": rows, "inv_mode": 1,
+            "neumann_factors": factors}
+
+
+def neumann_series(matrix, factors):
+    precondition = 1.0 / np.diag(matrix).real
+    error = np.eye(16) - precondition[:, None] * matrix
+    product = np.eye(16) + error
+    power = error
+    for _ in range(1, factors):
+        power = power @ power
+        product = product @ (np.eye(16) + power)
+    return product * precondition[None, :]
+
+
+def neumann_sweep(draws):
+    print("antennas/layer  P  fallbacks  worst error against the series  largest delivered "
+          "residual")
+    for ratio in ANTENNAS_PER_LAYER:
+        for factors in (1, 2, 3, 4):
+            fallbacks, error, largest = 0, 0.0, 0.0
+            for seed in range(draws):
+                req = neumann_request(ratio, factors, seed)
+                result = inv.invert(req, 16, PIVOT_MIN, RESID_BOUND)
+                if result["fallback"]:
+                    fallbacks += 1
+                    continue
+                series = neumann_series(exact(req), factors)
+                delivered = np.array([[inv.delivered_value(result, p, q) for q in range(16)]
+                                      for p in range(16)])
+                norm = np.sqrt(np.outer(np.diag(series).real, np.diag(series).real))
+                error = max(error, float(np.max(np.abs(delivered - series) / norm)))
+                largest = max(largest, result["residual"][0] * 2.0 ** (result["residual"][1] - 15))
+            figures = f"{error:31.3e}  {largest:.3e}" if fallbacks < draws else \
+                f"{'none delivered':>31s}"
+            print(f"{ratio:14d}  {factors}  {fallbacks:4d}/{draws:<4d}  {figures}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--draws", type=int, default=16)
+    parser.add_argument("--neumann", action="store_true",
+                        help="Neumann mode against antennas per layer instead")
     options = parser.parse_args()
+    if options.neumann:
+        neumann_sweep(options.draws)
+        return 0
     print("condition  entry      X_pp       reported residual    flags  singular  "
           "tolerance used  large residuals")
     for condition in CONDITIONS:
