@@ -180,8 +180,8 @@ powers P of the descriptor, and precodes x = F s per RE with output saturation.
 
 In Neumann mode the inverse of A (or of M on the uplink) is approximated as
 (prod_{n<P} (I + E^(2^n))) D with D = diag(1/a_ii), E = I - D A and P = 1 to 4 factors, which
-costs 2(P - 1) matrix products and gives the 2^P - 1 first terms of the series. A residual
-R = I - A X is computed after every inversion. When its largest entry exceeds ``RESID_BOUND``, a
+costs 2(P - 1) matrix products and gives the series up to E^(2^P - 1), its first 2^P terms.
+A residual R = I - A X is computed after every inversion. When its largest entry exceeds ``RESID_BOUND``, a
 Neumann result falls back to the exact inverse and the fallback is counted, and an exact result is
 counted as ill-conditioned. A pivot below ``PIVOT_MIN`` is clamped to it and counted as singular.
 

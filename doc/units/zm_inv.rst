@@ -336,8 +336,8 @@ largest entry of R' equals that of I - X' M'.
 10.1 Method
 -----------
 
-The Neumann unit approximates M'^-1 by the first 2^P - 1 terms of the
-series sum over k of E^k D, with D = diag(1/M'_pp) and E = I - D M', in the
+The Neumann unit approximates M'^-1 by the first 2^P terms, k = 0 to
+2^P - 1, of the series sum over k of E^k D, with D = diag(1/M'_pp) and E = I - D M', in the
 product form (I + E)(I + E^2)...(I + E^(2^(P-1))) D. It evaluates the series
 in the symmetric form H T H, with H = diag(h_p), h_p close to
 M'_pp^(-1/2), E_s = I - H M' H and T = (I + E_s)(I + E_s^2)...

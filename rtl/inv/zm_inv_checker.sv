@@ -10,6 +10,7 @@ module zm_inv_checker
 ) (
     input logic                              clk,
     input logic                              rst_n,
+    input ufloat_t                           resid_bound,
     input logic      [                  2:0] client_valid,
     input logic      [                  2:0] client_ready,
     input logic      [                  2:0] select,
@@ -41,6 +42,12 @@ module zm_inv_checker
     input logic                              result_ready,
     input inv_resp_t                         result_data
 );
+
+  // The residual compare takes the exponent first, so the bound must be
+  // normalized
+  a_bound_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) resid_bound.mant[15] || resid_bound.mant == '0)
+  else $error("zm_inv: resid_bound mantissa 0x%04h is not normalized", resid_bound.mant);
 
   // Request side
   a_no_ready_in_reset :
@@ -101,6 +108,7 @@ bind zm_inv zm_inv_checker #(
 ) u_zm_inv_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .resid_bound(resid_bound),
     .client_valid(client_valid),
     .client_ready(client_ready),
     .select(select),
