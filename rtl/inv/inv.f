@@ -3,6 +3,7 @@ rtl/inv/zm_inv_ufloat.sv
 rtl/inv/zm_inv_form.sv
 rtl/inv/zm_inv_ldl_stage.sv
 rtl/inv/zm_inv_yscale.sv
+rtl/inv/zm_inv_product_lane.sv
 rtl/inv/zm_inv_product.sv
 rtl/inv/zm_inv_xformat.sv
 rtl/inv/zm_inv_resid.sv

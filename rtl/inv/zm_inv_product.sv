@@ -155,7 +155,7 @@ module zm_inv_product
   end
 
   // --------------------------------------------------------------------------
-  // Terms a_pk b_kq 2^-shift_k
+  // Term stages, valid and row
   // --------------------------------------------------------------------------
   localparam int unsigned Lead = 4;
 
@@ -177,50 +177,11 @@ module zm_inv_product
     end
   end
 
-  // Pipeline arrays are packed so that synthesis keeps them as flops. Unpacked
-  // arrays of this size are inferred as memories and refused.
-  typedef logic signed [31:0] term_t;
-  typedef logic signed [WideWidth:0] half_t;
-
-  term_t [NUM_LAYER-1:0][NUM_LAYER-1:0][3:0] product2_q;
-  wide_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] sum3_q;
-  half_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] half4_q;
-  term_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] term;
-
-  term_t [NUM_LAYER-1:0][NUM_LAYER-1:0][3:0] product2_d;
-  wide_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] sum3_d;
-  half_t [NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] half4_d;
-
-  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_term_row
-    for (genvar q = 0; q < NUM_LAYER; q++) begin : g_term_col
-      assign product2_d[k][q][0] = row_a1_q[k].re * operand_b_q[k][q].re;
-      assign product2_d[k][q][1] = row_a1_q[k].im * operand_b_q[k][q].im;
-      assign product2_d[k][q][2] = row_a1_q[k].re * operand_b_q[k][q].im;
-      assign product2_d[k][q][3] = row_a1_q[k].im * operand_b_q[k][q].re;
-
-      assign sum3_d[k][q][0] = wide_t'(product2_q[k][q][0]) - wide_t'(product2_q[k][q][1]);
-      assign sum3_d[k][q][1] = wide_t'(product2_q[k][q][2]) + wide_t'(product2_q[k][q][3]);
-
-      assign half4_d[k][q][0] = scale_step(sum3_q[k][q][0], -shift_t'(shift_q[k]));
-      assign half4_d[k][q][1] = scale_step(sum3_q[k][q][1], -shift_t'(shift_q[k]));
-
-      assign term[k][q][0] = round_sat32(half4_q[k][q][0]);
-      assign term[k][q][1] = round_sat32(half4_q[k][q][1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    product2_q <= product2_d;
-    sum3_q     <= sum3_d;
-    half4_q    <= half4_d;
-  end
-
   // --------------------------------------------------------------------------
-  // Adder tree over k, one level per stage
+  // Adder tree stages, valid and row
   // --------------------------------------------------------------------------
   logic [Levels:0] tree_valid_q;
   logic [Levels:0][LayerWidth-1:0] tree_row_q;
-  term_t [Levels:0][NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] tree_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,39 +203,30 @@ module zm_inv_product
     end
   end
 
-  term_t [Levels:0][NUM_LAYER-1:0][NUM_LAYER-1:0][1:0] tree_d;
+  // --------------------------------------------------------------------------
+  // Column lanes
+  // --------------------------------------------------------------------------
+  // Each column is its own module so that synthesis maps one lane and reuses
+  // it, instead of mapping all multipliers of the engine as one netlist.
+  for (genvar q = 0; q < NUM_LAYER; q++) begin : g_lane
+    cplx16_t [NUM_LAYER-1:0] b_column;
 
-  assign tree_d[0] = term;
-
-  for (genvar l = 1; l <= Levels; l++) begin : g_tree_level
-    for (genvar k = 0; k < NUM_LAYER; k++) begin : g_tree_node
-      for (genvar q = 0; q < NUM_LAYER; q++) begin : g_tree_col
-        if (k < (NUM_LAYER >> l)) begin : g_sum
-          assign tree_d[l][k][q][0] = sat32(
-              wide_t'(tree_q[l-1][2*k][q][0]) + wide_t'(tree_q[l-1][2*k+1][q][0])
-          );
-          assign tree_d[l][k][q][1] = sat32(
-              wide_t'(tree_q[l-1][2*k][q][1]) + wide_t'(tree_q[l-1][2*k+1][q][1])
-          );
-        end else begin : g_unused
-          assign tree_d[l][k][q] = '0;
-        end
-      end
+    for (genvar k = 0; k < NUM_LAYER; k++) begin : g_column
+      assign b_column[k] = operand_b_q[k][q];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    tree_q <= tree_d;
+    zm_inv_product_lane #(
+        .NUM_LAYER(NUM_LAYER)
+    ) u_lane (
+        .clk     (clk),
+        .a_row   (row_a1_q),
+        .b_column(b_column),
+        .shift   (shift_q),
+        .sum     (out_data[q])
+    );
   end
 
   assign out_valid = tree_valid_q[Levels];
   assign out_row   = tree_row_q[Levels];
-
-  always_comb begin
-    for (int q = 0; q < NUM_LAYER; q++) begin
-      out_data[q].re = tree_q[Levels][0][q][0];
-      out_data[q].im = tree_q[Levels][0][q][1];
-    end
-  end
 
 endmodule
