@@ -1,6 +1,7 @@
 rtl/inv/zm_inv_pkg.sv
 rtl/inv/zm_inv_ufloat.sv
 rtl/inv/zm_inv_form.sv
+rtl/inv/zm_inv_ldl_lane.sv
 rtl/inv/zm_inv_ldl_stage.sv
 rtl/inv/zm_inv_yscale.sv
 rtl/inv/zm_inv_product_lane.sv

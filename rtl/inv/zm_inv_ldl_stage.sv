@@ -332,54 +332,36 @@ module zm_inv_ldl_stage
 
   assign parity5 = info_q[R0+5].parity;
 
-  // Step 6: partial products
-  logic signed [31:0] product6_q     [NUM_LAYER][4];
-  shift_t             product_exp6_q;
-  shift_t             unit_exp6_q;
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NUM_LAYER; j++) begin
-      product6_q[j][0] <= multiplier5_q.re * pivot_mant_q[parity5][j].re;
-      product6_q[j][1] <= multiplier5_q.im * pivot_mant_q[parity5][j].im;
-      product6_q[j][2] <= multiplier5_q.re * pivot_mant_q[parity5][j].im;
-      product6_q[j][3] <= multiplier5_q.im * pivot_mant_q[parity5][j].re;
-    end
-    product_exp6_q <= multiplier_exp5_q + shift_t'(pivot_shift_q[parity5]) - shift_t'(15);
-    unit_exp6_q    <= multiplier_exp5_q - shift_t'(13);
-  end
-
-  // Step 7: complex sums
-  wide_t sum7_q[NUM_LAYER][2];
+  // Steps 6 and 7: exponents of the products
+  shift_t product_exp6_q;
+  shift_t unit_exp6_q;
   shift_t product_exp7_q;
   shift_t unit_exp7_q;
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < NUM_LAYER; j++) begin
-      sum7_q[j][0] <= wide_t'(product6_q[j][0]) - wide_t'(product6_q[j][1]);
-      sum7_q[j][1] <= wide_t'(product6_q[j][2]) + wide_t'(product6_q[j][3]);
-    end
+    product_exp6_q <= multiplier_exp5_q + shift_t'(pivot_shift_q[parity5]) - shift_t'(15);
+    unit_exp6_q    <= multiplier_exp5_q - shift_t'(13);
     product_exp7_q <= product_exp6_q;
     unit_exp7_q    <= unit_exp6_q;
   end
 
-  // Step 8: alignment to the slot format
-  logic signed [WideWidth:0] half8_q[NUM_LAYER][2];
+  // Steps 6 to 9: products, sums, alignment and rounding in each lane. The
+  // lanes are modules of their own so that synthesis maps one lane and
+  // reuses it for every lane of every stage.
+  slot_t [NUM_LAYER-1:0] delta9;
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NUM_LAYER; j++) begin
-      half8_q[j][0] <= scale_step(sum7_q[j][0], (j == STAGE) ? unit_exp7_q : product_exp7_q);
-      half8_q[j][1] <= scale_step(sum7_q[j][1], (j == STAGE) ? unit_exp7_q : product_exp7_q);
-    end
-  end
+  for (genvar j = 0; j < NUM_LAYER; j++) begin : g_lane
+    shift_t exponent7;
 
-  // Step 9: rounding
-  logic signed [31:0] delta9_q[NUM_LAYER][2];
+    assign exponent7 = (j == STAGE) ? unit_exp7_q : product_exp7_q;
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NUM_LAYER; j++) begin
-      delta9_q[j][0] <= round_sat32(half8_q[j][0]);
-      delta9_q[j][1] <= round_sat32(half8_q[j][1]);
-    end
+    zm_inv_ldl_lane u_lane (
+        .clk       (clk),
+        .multiplier(multiplier5_q),
+        .pivot     (pivot_mant_q[parity5][j]),
+        .exponent  (exponent7),
+        .delta     (delta9[j])
+    );
   end
 
   // Step 10: subtract in lanes left of the pivot and from the diagonal on
@@ -406,8 +388,8 @@ module zm_inv_ldl_stage
     out_layers   <= row9.layers;
     for (int j = 0; j < NUM_LAYER; j++) begin
       if (update9 && (LeftLanes[j] || (LayerWidth'(j) >= row9.row))) begin
-        out_slot[j].re <= sat32(wide_t'(slot9[j].re) - wide_t'(delta9_q[j][0]));
-        out_slot[j].im <= sat32(wide_t'(slot9[j].im) - wide_t'(delta9_q[j][1]));
+        out_slot[j].re <= sat32(wide_t'(slot9[j].re) - wide_t'(delta9[j].re));
+        out_slot[j].im <= sat32(wide_t'(slot9[j].im) - wide_t'(delta9[j].im));
       end else begin
         out_slot[j] <= slot9[j];
       end
