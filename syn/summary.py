@@ -37,6 +37,14 @@ def read_time(path):
     return peak_kb
 
 
+def read_counts(path):
+    counts = {}
+    for line in Path(path).read_text().splitlines():
+        name, count = line.split()
+        counts[name] = int(count)
+    return counts
+
+
 def read_timing(path):
     text = Path(path).read_text()
     slack = float(find(r"^worst slack max\s+(-?[\d.]+)", text, "worst slack").group(1))
@@ -54,6 +62,9 @@ def main():
     parser.add_argument("--stat", required=True)
     parser.add_argument("--time", required=True)
     parser.add_argument("--timing", required=True)
+    parser.add_argument("--leaf", nargs=3, action="append", default=[], metavar=("NAME", "STAT", "TIME"),
+                        help="leaf block synthesized once, with its reports")
+    parser.add_argument("--leaf-counts", help="instances of each leaf in the unit")
     parser.add_argument("--seconds", type=int, required=True)
     parser.add_argument("--sampled-peak-kb", type=int, required=True)
     args = parser.parse_args()
@@ -61,6 +72,14 @@ def main():
     try:
         cells, area = read_stat(args.stat)
         peak_kb = read_time(args.time)
+        counts = read_counts(args.leaf_counts) if args.leaf else {}
+        for name, stat, time in args.leaf:
+            if name not in counts:
+                raise ReportError(f"no instance count of {name}")
+            leaf_cells, leaf_area = read_stat(stat)
+            cells += counts[name] * (leaf_cells - 1)
+            area += counts[name] * leaf_area
+            peak_kb = max(peak_kb, read_time(time))
         slack, tns, start, end, arrival = read_timing(args.timing)
     except (OSError, ReportError) as error:
         print(f"summary: {args.unit}-{args.build}: {error}", file=sys.stderr)

@@ -4,118 +4,171 @@
 # ============================================================================
 set -euo pipefail
 
-unit=${1:?unit name, e.g. zm_inv}
-build=${2:-large}
-memory_limit_kb=${ZM_MEMORY_LIMIT_KB:-12000000}
+# The whole script is one function, so that bash has read all of it before
+# the first run starts. An edit to the file during a long run cannot change it.
+main() {
+  unit=${1:?unit name, e.g. zm_inv}
+  build=${2:-large}
+  memory_limit_kb=${ZM_MEMORY_LIMIT_KB:-12000000}
 
-repo=$(pwd)
-top=${unit}_flat
-shell_file=$repo/syn/$top.sv
-filelist=$repo/rtl/zm_$build.f
-work=$repo/build/synth/$unit-$build
+  repo=$(pwd)
+  top=${unit}_flat
+  shell_file=$repo/syn/$top.sv
+  filelist=$repo/rtl/zm_$build.f
+  work=$repo/build/synth/$unit-$build
 
-[[ -f $shell_file ]] || { echo "synth: no flat-port shell $shell_file" >&2; exit 1; }
-[[ -f $filelist ]] || { echo "synth: no file list $filelist" >&2; exit 1; }
-[[ -d ${FLOW_HOME:?} ]] || { echo "synth: FLOW_HOME $FLOW_HOME missing" >&2; exit 1; }
+  [[ -f $shell_file ]] || { echo "synth: no flat-port shell $shell_file" >&2; exit 1; }
+  [[ -f $filelist ]] || { echo "synth: no file list $filelist" >&2; exit 1; }
+  [[ -d ${FLOW_HOME:?} ]] || { echo "synth: FLOW_HOME $FLOW_HOME missing" >&2; exit 1; }
 
-# ----------------------------------------------------------------------------
-# Sources and top parameters
-# ----------------------------------------------------------------------------
-expand_list() {
-  local line
-  while read -r line || [[ -n $line ]]; do
-    case $line in
-      '' | '#'* | '//'*) ;;
-      -f\ *) expand_list "$repo/${line#-f }" ;;
-      -G*) echo "param ${line#-G}" ;;
-      *) echo "file $repo/$line" ;;
-    esac
-  done < "$1"
+  # ----------------------------------------------------------------------------
+  # Sources and top parameters
+  # ----------------------------------------------------------------------------
+  expand_list() {
+    local line
+    while read -r line || [[ -n $line ]]; do
+      case $line in
+        '' | '#'* | '//'*) ;;
+        -f\ *) expand_list "$repo/${line#-f }" ;;
+        -G*) echo "param ${line#-G}" ;;
+        *) echo "file $repo/$line" ;;
+      esac
+    done < "$1"
+  }
+
+  entries=$(expand_list "$filelist")
+  files=$(awk '$1 == "file" && $2 !~ /\/rtl\/top\// { printf "%s ", $2 }' <<< "$entries")
+  files+=$(awk '{ printf "'"$repo"'/%s ", $1 }' "$repo/rtl/common/macros.f")
+  files+=$shell_file
+
+  # Only the build parameters that a module declares are passed on to it
+  build_params() {
+    local assignment name list=""
+    for assignment in $(awk '$1 == "param" { print $2 }' <<< "$entries"); do
+      name=${assignment%%=*}
+      if grep -Eq "parameter[^;]*\\b$name\\b" "$1"; then
+        list+="$name ${assignment#*=} "
+      fi
+    done
+    echo "$list"
+  }
+  params=$(build_params "$shell_file")
+
+  macros=$(awk '{ n = split($1, part, "/"); sub(/\.sv$/, "", part[n]); print part[n] }' \
+    "$repo/rtl/common/macros.f")
+  macro_lefs=""
+  macro_libs=""
+  for macro in $macros; do
+    macro_lefs+="\$(PLATFORM_DIR)/lef/$macro.lef "
+    macro_libs+="\$(PLATFORM_DIR)/lib/NLDM/$macro.lib "
+  done
+
+  # ----------------------------------------------------------------------------
+  # Leaf blocks, synthesized once and black boxes in the unit
+  # ----------------------------------------------------------------------------
+  # A leaf used with several parameter sets is run once for each of them
+  variants=()
+  declare -A leaf_module leaf_params
+  while read -r leaf_unit leaf_build leaf rest; do
+    [[ $leaf_unit == "$unit" && ($leaf_build == all || $leaf_build == "$build") ]] || continue
+    leaf_file=$(grep -l -E "^module $leaf\b" $files) \
+      || { echo "synth: no source of leaf $leaf" >&2; exit 1; }
+    variant=$leaf
+    for assignment in $rest; do
+      variant+="-${assignment/=/}"
+    done
+    variants+=("$variant")
+    leaf_module[$variant]=$leaf
+    leaf_params[$variant]="$(build_params "$leaf_file")$(tr '=' ' ' <<< "$rest")"
+  done < <(grep -v '^#' "$repo/syn/leaves.txt")
+  blackboxes=$(printf '%s\n' "${leaf_module[@]}" | sort -u | tr '\n' ' ')
+
+  # ----------------------------------------------------------------------------
+  # One flow run under a memory guard
+  # ----------------------------------------------------------------------------
+  run_flow() {
+    local name=$1 design=$2 design_params=$3 blackboxes=$4
+    local run=$work/$name
+    rm -rf "$run"
+    mkdir -p "$run"
+    sed -e "s|@TOP@|$design|" \
+        -e "s|@NICKNAME@|$name|" \
+        -e "s|@FILES@|$files|" \
+        -e "s|@INCLUDE_DIRS@|$repo/syn|" \
+        -e "s|@PARAMS@|$design_params|" \
+        -e "s|@BLACKBOXES@|$blackboxes|" \
+        -e "s|@SDC@|$repo/syn/constraints.sdc|" \
+        -e "s|@MACRO_LEFS@|$macro_lefs|" \
+        -e "s|@MACRO_LIBS@|$macro_libs|" \
+        "$repo/syn/config.mk.in" > "$run/config.mk"
+    flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
+          DESIGN_CONFIG="$run/config.mk" WORK_HOME="$run")
+
+    local start leader rss_kb stopped=0 status=0
+    start=$(date +%s)
+    # The flow is asked for the netlist alone. Its database step cannot read
+    # the parameters of a black-box instance, and the database is a layout input.
+    local netlist=$run/results/asap7/$name/base/1_2_yosys.v
+    setsid env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL /usr/bin/time -v -o "$run/time.txt" \
+      "${flow[@]}" "$netlist" > "$run/flow.log" 2>&1 &
+    leader=$!
+    while kill -0 "$leader" 2> /dev/null; do
+      rss_kb=$(ps -o rss= -g "$leader" 2> /dev/null | awk '{ sum += $1 } END { print sum + 0 }')
+      (( rss_kb > peak_kb )) && peak_kb=$rss_kb
+      if (( rss_kb > memory_limit_kb )); then
+        echo "synth: $name stopped at $((rss_kb / 1024)) MB resident" >&2
+        kill -- "-$leader" 2> /dev/null || true
+        stopped=1
+      fi
+      sleep 2
+    done
+    wait "$leader" || status=$?
+    seconds=$(( seconds + $(date +%s) - start ))
+    (( stopped == 0 )) || exit 1
+    if (( status != 0 )); then
+      tail -n 30 "$run/flow.log" >&2
+      echo "synth: flow failed for $name, see $run/flow.log" >&2
+      exit 1
+    fi
+    echo "synth: $name done after $(( $(date +%s) - start )) s" >&2
+  }
+
+  mkdir -p "$work"
+  rm -f "$work"/*.txt "$work"/*.rpt "$work"/*.log "$work"/*.v
+  peak_kb=0
+  seconds=0
+  leaf_args=()
+  join_args=()
+  for variant in "${variants[@]}"; do
+    leaf=${leaf_module[$variant]}
+    run_flow "$variant" "$leaf" "${leaf_params[$variant]}" ""
+    leaf_args+=(--leaf "$variant" "$work/$variant/reports/asap7/$variant/base/synth_stat.txt"
+      "$work/$variant/time.txt")
+    join_args+=(--leaf "$variant" "$leaf" "$work/$variant/results/asap7/$variant/base/1_2_yosys.v"
+      "$(awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' <<< "${leaf_params[$variant]}")")
+  done
+  run_flow "$unit-$build" "$top" "$params" "$blackboxes"
+  results=$work/$unit-$build/results/asap7/$unit-$build/base
+
+  # ----------------------------------------------------------------------------
+  # Slow-corner timing of the joined netlist
+  # ----------------------------------------------------------------------------
+  python3 "$repo/syn/join_netlist.py" --out "$work/netlist.v" --counts "$work/leaf_counts.txt" \
+    "${join_args[@]}" "$results/1_2_yosys.v"
+  lib_files=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "${flow[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+  ZM_TOP=$top ZM_NETLIST=$work/netlist.v ZM_SDC=$repo/syn/constraints.sdc \
+    ZM_LIBS=$lib_files ZM_REPORT=$work/timing.rpt \
+    sta -no_init -no_splash -exit "$repo/syn/sta.tcl" > "$work/sta.log" 2>&1 \
+    || { tail -n 30 "$work/sta.log" >&2; echo "synth: timing failed" >&2; exit 1; }
+
+  # ----------------------------------------------------------------------------
+  # Summary
+  # ----------------------------------------------------------------------------
+  stat=$work/$unit-$build/reports/asap7/$unit-$build/base/synth_stat.txt
+  python3 "$repo/syn/summary.py" --unit "$unit" --build "$build" --stat "$stat" \
+    --time "$work/$unit-$build/time.txt" "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" \
+    --timing "$work/timing.rpt" --seconds "$seconds" \
+    --sampled-peak-kb "$peak_kb" | tee "$work/summary.txt"
 }
 
-entries=$(expand_list "$filelist")
-files=$(awk '$1 == "file" && $2 !~ /\/rtl\/top\// { printf "%s ", $2 }' <<< "$entries")
-files+=$(awk '{ printf "'"$repo"'/%s ", $1 }' "$repo/rtl/common/macros.f")
-files+=$shell_file
-
-# Only the parameters that the shell declares are passed on
-params=""
-for assignment in $(awk '$1 == "param" { print $2 }' <<< "$entries"); do
-  name=${assignment%%=*}
-  if grep -Eq "parameter[^;]*\\b$name\\b" "$shell_file"; then
-    params+="$name ${assignment#*=} "
-  fi
-done
-
-macros=$(awk '{ n = split($1, part, "/"); sub(/\.sv$/, "", part[n]); print part[n] }' \
-  "$repo/rtl/common/macros.f")
-macro_lefs=""
-macro_libs=""
-for macro in $macros; do
-  macro_lefs+="\$(PLATFORM_DIR)/lef/$macro.lef "
-  macro_libs+="\$(PLATFORM_DIR)/lib/NLDM/$macro.lib "
-done
-
-# ----------------------------------------------------------------------------
-# Flow configuration
-# ----------------------------------------------------------------------------
-mkdir -p "$work"
-sed -e "s|@TOP@|$top|" \
-    -e "s|@NICKNAME@|$unit-$build|" \
-    -e "s|@FILES@|$files|" \
-    -e "s|@INCLUDE_DIRS@|$repo/syn|" \
-    -e "s|@PARAMS@|$params|" \
-    -e "s|@SDC@|$repo/syn/constraints.sdc|" \
-    -e "s|@MACRO_LEFS@|$macro_lefs|" \
-    -e "s|@MACRO_LIBS@|$macro_libs|" \
-    "$repo/syn/config.mk.in" > "$work/config.mk"
-
-flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-      DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work")
-
-# ----------------------------------------------------------------------------
-# Synthesis under a memory guard
-# ----------------------------------------------------------------------------
-rm -rf "$work/logs" "$work/objects" "$work/reports" "$work/results"
-start=$(date +%s)
-setsid env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" synth > "$work/flow.log" 2>&1 &
-leader=$!
-peak_kb=0
-stopped=0
-while kill -0 "$leader" 2> /dev/null; do
-  rss_kb=$(ps -o rss= -g "$leader" 2> /dev/null | awk '{ sum += $1 } END { print sum + 0 }')
-  (( rss_kb > peak_kb )) && peak_kb=$rss_kb
-  if (( rss_kb > memory_limit_kb )); then
-    echo "synth: $unit-$build stopped at $((rss_kb / 1024)) MB resident" >&2
-    kill -- "-$leader" 2> /dev/null || true
-    stopped=1
-  fi
-  sleep 2
-done
-status=0
-wait "$leader" || status=$?
-seconds=$(( $(date +%s) - start ))
-(( stopped == 0 )) || exit 1
-if (( status != 0 )); then
-  tail -n 30 "$work/flow.log" >&2
-  echo "synth: flow failed for $unit-$build, see $work/flow.log" >&2
-  exit 1
-fi
-
-# ----------------------------------------------------------------------------
-# Slow-corner timing of the netlist
-# ----------------------------------------------------------------------------
-lib_files=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "${flow[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-results=$work/results/asap7/$unit-$build/base
-ZM_TOP=$top ZM_NETLIST=$results/1_2_yosys.v ZM_SDC=$repo/syn/constraints.sdc \
-  ZM_LIBS=$lib_files ZM_REPORT=$work/timing.rpt \
-  sta -no_init -no_splash -exit "$repo/syn/sta.tcl" > "$work/sta.log" 2>&1 \
-  || { tail -n 30 "$work/sta.log" >&2; echo "synth: timing failed" >&2; exit 1; }
-
-# ----------------------------------------------------------------------------
-# Summary
-# ----------------------------------------------------------------------------
-stat=$work/reports/asap7/$unit-$build/base/synth_stat.txt
-python3 "$repo/syn/summary.py" --unit "$unit" --build "$build" --stat "$stat" \
-  --time "$work/time.txt" --timing "$work/timing.rpt" --seconds "$seconds" \
-  --sampled-peak-kb "$peak_kb" | tee "$work/summary.txt"
+main "$@"
