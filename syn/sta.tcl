@@ -1,9 +1,13 @@
 # ============================================================================
-# sta.tcl : slow-corner setup timing of a synthesized netlist
+# sta.tcl : slow-corner setup timing of a synthesized unit
 # ============================================================================
 
 foreach lib $::env(ZM_LIBS) {
   read_liberty $lib
+}
+# Each leaf block enters as the timing model of its own run
+foreach model $::env(ZM_MODELS) {
+  read_liberty $model
 }
 read_verilog $::env(ZM_NETLIST)
 link_design $::env(ZM_TOP)

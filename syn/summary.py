@@ -2,7 +2,7 @@
 # ============================================================================
 # summary.py : synthesis figures of one unit from the flow reports
 # ============================================================================
-"""Collect cells, area, memory, run time and worst setup path of one run."""
+"""Collect cells, area, memory, run time and worst setup path of one unit."""
 
 import argparse
 import re
@@ -29,12 +29,17 @@ def read_stat(path):
 
 
 def read_time(path):
+    """Peak memory in kB and wall-clock time in seconds of one measured command."""
     text = Path(path).read_text()
     peak_kb = int(find(r"Maximum resident set size \(kbytes\):\s*(\d+)", text, "peak memory").group(1))
     status = int(find(r"Exit status:\s*(\d+)", text, "exit status").group(1))
     if status != 0:
-        raise ReportError(f"the flow exited with status {status}")
-    return peak_kb
+        raise ReportError(f"{path}: the command exited with status {status}")
+    clock = find(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\):\s*([\d:.]+)", text, "run time")
+    seconds = 0.0
+    for part in clock.group(1).split(":"):
+        seconds = 60 * seconds + float(part)
+    return peak_kb, seconds
 
 
 def read_counts(path):
@@ -62,26 +67,39 @@ def main():
     parser.add_argument("--stat", required=True)
     parser.add_argument("--time", required=True)
     parser.add_argument("--timing", required=True)
-    parser.add_argument("--leaf", nargs=3, action="append", default=[], metavar=("NAME", "STAT", "TIME"),
+    parser.add_argument("--timing-time", required=True)
+    parser.add_argument("--leaf", nargs=5, action="append", default=[],
+                        metavar=("CELL", "STAT", "TIME", "TIMING", "TIMING_TIME"),
                         help="leaf block synthesized once, with its reports")
     parser.add_argument("--leaf-counts", help="instances of each leaf in the unit")
-    parser.add_argument("--seconds", type=int, required=True)
-    parser.add_argument("--sampled-peak-kb", type=int, required=True)
     args = parser.parse_args()
 
     try:
         cells, area = read_stat(args.stat)
-        peak_kb = read_time(args.time)
+        peak_kb, seconds = read_time(args.time)
+        timing_kb, timing_seconds = read_time(args.timing_time)
+        slack, tns, start, end, arrival = read_timing(args.timing)
         counts = read_counts(args.leaf_counts) if args.leaf else {}
-        for name, stat, time in args.leaf:
+
+        # A leaf's own paths repeat in each of its instances
+        for name, stat, time, timing, timing_time in args.leaf:
             if name not in counts:
                 raise ReportError(f"no instance count of {name}")
             leaf_cells, leaf_area = read_stat(stat)
             cells += counts[name] * (leaf_cells - 1)
             area += counts[name] * leaf_area
-            peak_kb = max(peak_kb, read_time(time))
-        slack, tns, start, end, arrival = read_timing(args.timing)
-    except (OSError, ReportError) as error:
+            leaf_kb, leaf_seconds = read_time(time)
+            peak_kb = max(peak_kb, leaf_kb)
+            seconds += leaf_seconds
+            leaf_timing_kb, leaf_timing_seconds = read_time(timing_time)
+            timing_kb = max(timing_kb, leaf_timing_kb)
+            timing_seconds += leaf_timing_seconds
+            leaf_slack, leaf_tns, leaf_start, leaf_end, leaf_arrival = read_timing(timing)
+            tns += counts[name] * leaf_tns
+            if leaf_slack < slack:
+                slack, arrival = leaf_slack, leaf_arrival
+                start, end = f"{name}/{leaf_start}", f"{name}/{leaf_end}"
+    except (OSError, ValueError, ReportError) as error:
         print(f"summary: {args.unit}-{args.build}: {error}", file=sys.stderr)
         return 1
 
@@ -91,8 +109,9 @@ def main():
         ("cells", f"{cells}"),
         ("area_um2", f"{area:.1f}"),
         ("peak_memory_mb", f"{peak_kb / 1024:.0f}"),
-        ("group_memory_mb", f"{args.sampled_peak_kb / 1024:.0f}"),
-        ("run_time_s", f"{args.seconds}"),
+        ("run_time_s", f"{seconds:.0f}"),
+        ("timing_memory_mb", f"{timing_kb / 1024:.0f}"),
+        ("timing_time_s", f"{timing_seconds:.0f}"),
         ("worst_setup_slack_ps", f"{slack:.1f}"),
         ("total_negative_slack_ps", f"{tns:.1f}"),
         ("worst_path_arrival_ps", f"{arrival:.1f}"),

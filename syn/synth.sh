@@ -104,8 +104,7 @@ main() {
     flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
           DESIGN_CONFIG="$run/config.mk" WORK_HOME="$run")
 
-    local start leader rss_kb stopped=0 status=0
-    start=$(date +%s)
+    local leader rss_kb peak_kb=0 stopped=0 status=0
     # The flow is asked for the netlist alone. Its database step cannot read
     # the parameters of a black-box instance, and the database is a layout input.
     local netlist=$run/results/asap7/$name/base/1_2_yosys.v
@@ -123,52 +122,76 @@ main() {
       sleep 2
     done
     wait "$leader" || status=$?
-    seconds=$(( seconds + $(date +%s) - start ))
     (( stopped == 0 )) || exit 1
     if (( status != 0 )); then
       tail -n 30 "$run/flow.log" >&2
       echo "synth: flow failed for $name, see $run/flow.log" >&2
       exit 1
     fi
-    echo "synth: $name done after $(( $(date +%s) - start )) s" >&2
+    echo "synth: $name done, $((peak_kb / 1024)) MB resident at most" >&2
   }
 
+  # With ZM_TIMING_ONLY=1 the netlists of the last runs are timed again
+  timing_only=${ZM_TIMING_ONLY:-0}
   mkdir -p "$work"
-  rm -f "$work"/*.txt "$work"/*.rpt "$work"/*.log "$work"/*.v
-  peak_kb=0
-  seconds=0
-  leaf_args=()
-  join_args=()
+  rm -f "$work"/*.txt "$work"/*.rpt "$work"/*.log "$work"/*.v "$work"/*.lib
   for variant in "${variants[@]}"; do
-    leaf=${leaf_module[$variant]}
-    run_flow "$variant" "$leaf" "${leaf_params[$variant]}" ""
-    leaf_args+=(--leaf "$variant" "$work/$variant/reports/asap7/$variant/base/synth_stat.txt"
-      "$work/$variant/time.txt")
-    join_args+=(--leaf "$variant" "$leaf" "$work/$variant/results/asap7/$variant/base/1_2_yosys.v"
-      "$(awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' <<< "${leaf_params[$variant]}")")
+    (( timing_only )) || run_flow "$variant" "${leaf_module[$variant]}" "${leaf_params[$variant]}" ""
   done
-  run_flow "$unit-$build" "$top" "$params" "$blackboxes"
-  results=$work/$unit-$build/results/asap7/$unit-$build/base
+  (( timing_only )) || run_flow "$unit-$build" "$top" "$params" "$blackboxes"
 
   # ----------------------------------------------------------------------------
-  # Slow-corner timing of the joined netlist
+  # Slow-corner timing
   # ----------------------------------------------------------------------------
-  python3 "$repo/syn/join_netlist.py" --out "$work/netlist.v" --counts "$work/leaf_counts.txt" \
-    "${join_args[@]}" "$results/1_2_yosys.v"
-  lib_files=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "${flow[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-  ZM_TOP=$top ZM_NETLIST=$work/netlist.v ZM_SDC=$repo/syn/constraints.sdc \
-    ZM_LIBS=$lib_files ZM_REPORT=$work/timing.rpt \
-    sta -no_init -no_splash -exit "$repo/syn/sta.tcl" > "$work/sta.log" 2>&1 \
-    || { tail -n 30 "$work/sta.log" >&2; echo "synth: timing failed" >&2; exit 1; }
+  # Each leaf is timed on its own for its internal paths, and the unit is timed
+  # with a model of each leaf for every other path. Timing the joined netlist
+  # of several million cells at once does not fit the machine.
+  flow_of() {
+    echo make --no-print-directory -f "$FLOW_HOME/Makefile" \
+      DESIGN_CONFIG="$work/$1/config.mk" WORK_HOME="$work/$1"
+  }
+  lib_files=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(flow_of "$unit-$build") print-LIB_FILES \
+    | sed -n 's/^LIB_FILES: //p')
+  run_sta() {
+    local name=$1 script=$2
+    shift 2
+    env "$@" ZM_LIBS="$lib_files" ZM_SDC="$repo/syn/constraints.sdc" \
+      /usr/bin/time -v -o "$work/$name.sta_time.txt" \
+      sta -no_init -no_splash -exit "$repo/syn/$script" > "$work/$name.sta.log" 2>&1 \
+      || { tail -n 30 "$work/$name.sta.log" >&2; echo "synth: timing of $name failed" >&2; exit 1; }
+  }
+
+  leaf_args=()
+  bind_args=()
+  models=""
+  for variant in "${variants[@]}"; do
+    leaf=${leaf_module[$variant]}
+    cell=${variant//[^A-Za-z0-9_]/_}
+    netlist=$work/$variant/results/asap7/$variant/base/1_2_yosys.v
+    [[ -f $netlist ]] || { echo "synth: no netlist $netlist" >&2; exit 1; }
+    run_sta "$cell" leaf_sta.tcl ZM_TOP="$leaf" ZM_NETLIST="$netlist" ZM_CELL="$cell" \
+      ZM_MODEL="$work/$cell.lib" ZM_REPORT="$work/$cell.rpt"
+    models+="$work/$cell.lib "
+    leaf_args+=(--leaf "$cell" "$work/$variant/reports/asap7/$variant/base/synth_stat.txt"
+      "$work/$variant/time.txt" "$work/$cell.rpt" "$work/$cell.sta_time.txt")
+    bind_args+=(--leaf "$variant" "$leaf"
+      "$(awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' <<< "${leaf_params[$variant]}")")
+  done
+
+  results=$work/$unit-$build/results/asap7/$unit-$build/base
+  python3 "$repo/syn/bind_leaves.py" --out "$work/netlist.v" --counts "$work/leaf_counts.txt" \
+    "${bind_args[@]}" "$results/1_2_yosys.v"
+  run_sta "$unit-$build" sta.tcl ZM_TOP="$top" ZM_NETLIST="$work/netlist.v" ZM_MODELS="$models" \
+    ZM_REPORT="$work/timing.rpt"
 
   # ----------------------------------------------------------------------------
   # Summary
   # ----------------------------------------------------------------------------
   stat=$work/$unit-$build/reports/asap7/$unit-$build/base/synth_stat.txt
   python3 "$repo/syn/summary.py" --unit "$unit" --build "$build" --stat "$stat" \
-    --time "$work/$unit-$build/time.txt" "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" \
-    --timing "$work/timing.rpt" --seconds "$seconds" \
-    --sampled-peak-kb "$peak_kb" | tee "$work/summary.txt"
+    --time "$work/$unit-$build/time.txt" --timing "$work/timing.rpt" \
+    --timing-time "$work/$unit-$build.sta_time.txt" \
+    "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" | tee "$work/summary.txt"
 }
 
 main "$@"
