@@ -24,17 +24,50 @@ The files of the synthesis are listed below.
 ======================  ============================================================
 File                    Content
 ======================  ============================================================
-syn/config.mk.in        Flow settings, shared by every unit
-syn/constraints.sdc     Clock and port delays, shared by every unit
-syn/synth.sh            Configuration, flow run, memory guard and timing
-syn/sta.tcl             Setup timing of the netlist at the slow corner
-syn/summary.py          Figures of one run
+syn/config.mk.in        Flow settings, shared by every run
+syn/constraints.sdc     Clock and port delays, shared by every run
+syn/leaves.txt          Leaf blocks of each unit and their parameter sets
+syn/synth.sh            Configuration, flow runs, memory guard and timing
+syn/leaf_sta.tcl        Internal paths and timing model of one leaf block
+syn/bind_leaves.py      Leaf instances of the unit bound to their runs
+syn/sta.tcl             Setup timing of the unit at the slow corner
+syn/summary.py          Figures of one unit
 syn/zm_flat_ports.svh   Interfaces tied to flat ports, shared by the shells
 syn/zm_inv_flat.sv      Flat-port shell of ``zm_inv``
 syn/zm_mf_flat.sv       Flat-port shell of ``zm_mf``
 ======================  ============================================================
 
-2. Running
+2. Leaf Blocks
+==============
+
+The flow flattens a unit before technology mapping, so the cell mapper gets the
+whole unit as one netlist. For ``zm_mf`` and ``zm_inv`` that netlist holds more than
+a thousand 16x16 multipliers, and no flattened run of either unit reached a netlist
+(section 6.4). The slang front end gives every instance a module of its own, so
+keeping the hierarchy would map each copy again and save no work.
+
+The repeated blocks of a unit are therefore synthesized once for each parameter set
+they are used with, and the unit is synthesized with them as black boxes
+(``SYNTH_BLACKBOXES``). Every run uses the flow settings of section 4 and maps its
+design flat. The leaf blocks are listed below.
+
+======  =======================  ==========  =============================================
+Unit    Leaf block               Instances   Parameter sets
+======  =======================  ==========  =============================================
+zm_mf   ``zm_cmul``              256         One, conjugated first operand
+zm_inv  ``zm_inv_product_lane``  32          One, an output column of a product engine
+zm_inv  ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
+======  =======================  ==========  =============================================
+
+The cell count and area of the unit add the figures of one leaf netlist for each of
+its instances. The timing of section 5 covers the paths inside each leaf, between
+leaf instances and through the rest of the unit.
+
+A leaf is mapped without the constants and unused outputs that its instances have in
+the unit, and no logic moves across its ports. The figures are therefore an upper
+bound of what the flattened unit would give.
+
+3. Running
 ==========
 
 One unit is synthesized with the command below. ``BUILD`` is ``large`` (the default)
@@ -44,35 +77,49 @@ or ``small``.
 
    make synth UNIT=zm_inv BUILD=large
 
-The configuration is generated into ``build/synth/<unit>-<build>/config.mk``. It takes
-the sources of ``rtl/zm_<build>.f`` without the top level, the macro models of
-``rtl/common/macros.f`` and the shell, which is the top module. The build's
-``NUM_ANT`` and ``NUM_LAYER`` are passed to the shell where it declares them. The flow's
-work folders, the netlist, the timing report and the summary are written to the same
-folder.
+The work is done in ``build/synth/<unit>-<build>``, with one folder for each leaf
+parameter set and one for the unit, each holding its generated ``config.mk``, the
+flow's folders and the netlist. With ``ZM_TIMING_ONLY=1`` the command times the
+netlists of the last runs again, without running the flow. Every run takes the sources of ``rtl/zm_<build>.f``
+without the top level and the macro models of ``rtl/common/macros.f``. The unit run
+adds its shell, which is the top module. The build's ``NUM_ANT`` and ``NUM_LAYER``
+are passed to each top module that declares them, and a leaf also gets the parameters
+listed for it in ``syn/leaves.txt``. The timing models, the timing reports and the
+summary are written to the unit's folder.
 
-The run fails when the flow, the timing or the summary fails. It is stopped, and
-fails, when the resident memory of the flow's processes exceeds 12 GB
-(``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB.
+The flow is asked for the netlist (``1_2_yosys.v``) and not for its database, which
+is a layout input and whose reader takes no parameters on a black-box instance. The
+command fails when a flow run, a timing run or the summary fails. A flow run
+is stopped, and the command fails, when the resident memory of its processes exceeds
+12 GB (``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB.
 
 The summary holds the fields below.
 
 ========================  ==========================================================
 Field                     Meaning
 ========================  ==========================================================
-cells                     Standard cells and macros in the netlist
+cells                     Standard cells and macros of the unit
 area_um2                  Cell and macro area from the Liberty views
 peak_memory_mb            Largest resident memory of one flow process
-group_memory_mb           Largest sampled resident memory of all flow processes
-run_time_s                Wall-clock time of the synthesis
+run_time_s                Wall-clock time of the flow runs
+timing_memory_mb          Largest resident memory of one timing run
+timing_time_s             Wall-clock time of the timing runs
 worst_setup_slack_ps      Worst setup slack at the slow corner
 total_negative_slack_ps   Sum of the negative setup slacks
+worst_path_arrival_ps     Arrival time of the worst path
 worst_path_start          Start point of the worst path
 worst_path_end            End point of the worst path
 ========================  ==========================================================
 
-3. Constraints
-==============
+4. Flow Settings and Constraints
+================================
+
+Every run reads the RTL with slang and leaves cell mapping to the flow's own mapping
+step (``SYNTH_ARGS = -noabc -noshare``). Resource sharing is off because Yosys's share
+pass tests every pair of variable shifters with a SAT query. On ``zm_inv_product`` of
+the small build alone it took 2.3 minutes for 16,256 pairs and merged none, and the
+number of pairs grows with the square of the number of shifters. Full adders go
+through the general cell mapper, as the adder map is left empty.
 
 The SDC defines one clock on ``clk`` and gives every other port a minimum and a
 maximum delay. A neighbouring unit is granted a quarter of the cycle on its side of a
@@ -89,104 +136,153 @@ Output delay, maximum  508.5        Every output
 Output delay, minimum  50           Every output
 =====================  ===========  ==================================================
 
-4. Timing
+5. Timing
 =========
 
-The netlist is timed with OpenSTA before placement, with the slow-corner libraries of
-the platform (SS, 0.63 V, 100 C) and the macro views. Wires carry no parasitics at this
-point, so a path's delay reflects its logic depth and the pin load of its fanout.
+Timing uses OpenSTA before placement, with the slow-corner libraries of the platform
+(SS, 0.63 V, 100 C) and the macro views. Wires carry no parasitics at this point, so
+a path's delay reflects its logic depth and the pin load of its fanout. Nets are not
+yet buffered, so a register that drives a whole pipeline stage, such as a valid bit
+used as an enable, charges its full fanout to one path.
+
+A unit is timed in two parts, because its netlist with every leaf instance spelled
+out holds several million cells, too many for one timing run on the build machine.
+
+1. Each leaf netlist is timed alone with the SDC of section 4, for its paths from
+   register to register. The same run writes a Liberty timing model of the leaf, which
+   gives each input port a setup and hold time and each output port a delay from the
+   clock.
+2. The unit netlist is timed with each leaf instance bound to the model of its
+   parameter set, for every path that starts or ends outside a leaf, or crosses a leaf
+   port.
+
+The worst setup slack of the unit is the lower of the two, and the total negative
+slack counts the slack of a leaf's own paths once for each instance. A model holds
+one value per port, taken at the input slew of the leaf run, so it does not follow a
+slow input edge. In the unit this matters only for an unbuffered net of large
+fanout. For ``zm_mf`` the netlist with every leaf spelled out was also timed once,
+and it gives 71 ps less slack on its worst path (section 6.2).
 
 Paths that start at ``rst_n`` are excluded, which is the only timing exception.
 Synthesis leaves the reset net unbuffered across every register of the unit, so its
 delay before placement says nothing about the placed design, where the net is
-buffered and timed. Every other path ends at a register data pin, a macro pin or an
-output, and is reported.
+buffered and timed. Every other path ends at a register data pin, a macro pin, a leaf
+port or an output, and is reported.
 
-5. Results
+6. Results
 ==========
 
-Every run below was started with ``make synth UNIT=<unit> BUILD=<build>``, one at a
-time. The tables give the peak resident memory of the largest flow process and the
-wall-clock time up to the end of the run. No run has produced a netlist, so no cell
-count, area or setup slack is given.
+6.1 Full-size units
+-------------------
 
-5.1 Runs with unpacked pipeline arrays
---------------------------------------
+The figures of ``zm_mf`` below were measured with ``make synth UNIT=zm_mf
+BUILD=large``, in the background while other builds shared the machine. Cells and
+area count every leaf instance. The memory is the largest resident set of one
+process, and the run time is the wall-clock time of the flow runs, without the
+timing. ``zm_inv`` did not reach a netlist (section 6.3).
 
-The first runs used the RTL with unpacked pipeline arrays. The table also lists the
-limit on plain arrays that each run used.
+=======  ===========  ==========  ===========  ========  ===================
+Unit     Cells        Area (mm2)  Peak memory  Run time  Worst setup slack
+=======  ===========  ==========  ===========  ========  ===================
+zm_mf    2,513,275    0.319       1.9 GB       24 min    +394 ps
+=======  ===========  ==========  ===========  ========  ===================
 
-=======  =====  ===========  ===========  ========  ================================
-Unit     Build  Array limit  Peak memory  Run time  Outcome
-=======  =====  ===========  ===========  ========  ================================
-zm_inv   large  4,096 bits   5.2 GB       49 min    Stopped in the check pass
-zm_mf    large  4,096 bits   1.0 GB       6 min     Refused, arrays over the limit
-zm_mf    large  8,192 bits   9.0 GB       17 min    Killed, build machine out of
-                                                    memory
-zm_mf    small  4,096 bits   0.4 GB       1 min     Refused, arrays over the limit
-zm_mf    small  8,192 bits   4.3 GB       40 min    Stopped in cell mapping
-=======  =====  ===========  ===========  ========  ================================
+The leaf blocks of both units were synthesized and timed on their own. Their figures
+are listed below, for one instance.
 
-In ``zm_inv`` the read step took 14.5 minutes. Synthesis then spent 35 minutes in
-Yosys's check pass, which was still collecting the signal edges of cells when the
-run was stopped. The two product engines (``zm_inv_product``) hold the largest
-cells of the unit. Yosys infers memories from their unpacked pipeline arrays, with
-3,059 write ports and 4,093 read ports in each engine. The largest of these
-memories (``tree_q``, 81,920 bits) is also above the flow's limit of 4,096 bits for
-a plain array.
+=====================  ========  ==========  =========  =========  ===================
+Leaf block             Cells     Area (um2)  Instances  Run time   Own worst slack
+=====================  ========  ==========  =========  =========  ===================
+zm_cmul                8,019     976.0       256        1.6 min    +765 ps
+zm_inv_product_lane    144,549   18,072.2    32         20 min     +240 ps
+zm_inv_ldl_lane        9,828     1,179.4     256        1.8 min    +703 ps
+=====================  ========  ==========  =========  =========  ===================
 
-In ``zm_mf`` the flow stops at its limit of 4,096 bits for a plain array. The
-operand, truncation and term arrays of ``zm_mf_array`` and the result banks of
-``zm_mf_out`` are unpacked arrays of 6,144 to 8,192 bits, which Yosys infers as
-memories. With the limit raised to 8,192 bits through the environment
-(``SYNTH_MEMORY_MAX_BITS=8192``), which is not part of the committed settings, the
-large build reached 9.0 GB during the fine optimization and was killed when the
-build machine ran out of memory. The small build fails on the result banks alone
-(three banks of 2,048 bits). With the raised limit, the small build passed the
-coarse and fine steps and was stopped after 24 minutes in ABC's cell mapping,
-before any netlist was written.
+``zm_mf`` was synthesized with a load average of 7 to 17 on the eight cores and 12 to
+19 GB of memory available. Its netlist was written by the flow, whose database step
+then failed on the parameters of the black-box instances, so the command failed
+before timing. The flow has since been asked for the netlist alone (section 3), and
+the same netlists were timed with ``ZM_TIMING_ONLY=1``. The run time above is that
+of the flow runs. The timing runs took 1.4 GB and 1.6 minutes.
 
-5.2 Runs with packed pipeline arrays
-------------------------------------
+6.2 Worst paths
+---------------
 
-The pipeline arrays of ``zm_mf_array``, ``zm_mf_out`` and ``zm_inv_product`` were
-then rewritten as packed arrays, so that Yosys keeps them as registers. The runs
-below used that RTL and the limit of 4,096 bits. Other builds shared the machine
-during them, with a load average of 11 to 19 on its eight cores and 5 to 19 GB of
-memory available.
+The worst setup path of ``zm_mf`` starts at a register that synthesis left unnamed
+and ends at side data register 2038 of the channel RAM in ``zm_mf_fetch``
+(``u_mf.u_fetch.u_chan_data``). It arrives at 1,621 ps and spends 770 ps in one
+buffer that drives 54 loads, which placement will split. The worst path inside a
+complex multiplier is the sum of its two products, with 765 ps of slack.
 
-=======  =====  =======  ===========  ========  ====================================
-Unit     Build  Sharing  Peak memory  Run time  Outcome
-=======  =====  =======  ===========  ========  ====================================
-zm_inv   large  On       4.3 GB       22 min    Stopped in the share pass
-zm_inv   large  Off      4.6 GB       15 min    Refused, arrays over the limit
-zm_inv   large  Off      3.7 GB       19 min    Stopped in the fine optimization
-zm_mf    small  Off      4.9 GB       53 min    Stopped in the cell mapping
-=======  =====  =======  ===========  ========  ====================================
+The netlist of ``zm_mf`` with all 256 multipliers spelled out was also timed once,
+with the same SDC and libraries (6.2 GB and 4 minutes of timing). Its worst path runs
+from the first valid bit of the token pipeline in ``zm_mf_array`` (``token_valid[0]``)
+to a product register of the first multiplier, with a slack of +323 ps. That valid
+bit enables the product registers of all 256 multipliers, 1,281 pins on one
+unbuffered net, and its edge takes 2.3 ns to settle. The timing model of
+``zm_cmul`` takes the setup of ``in_valid`` at a sharp edge, which is why the timing
+with models finds 394 ps on another path instead.
 
-The first run of ``zm_inv`` spent its last 11 minutes in Yosys's share pass, which
-looks for arithmetic cells that can be merged. It tests every pair of variable
-shifters with a SAT query, and the product engines hold two for each of their
-terms. On ``zm_inv_product`` of the small build alone, the pass took 2.3 minutes
-for 16,256 pairs and merged none, and the number of pairs grows with the square of
-the number of shifters. Resource sharing is therefore off in the flow settings
-(``SYNTH_ARGS = -noabc -noshare``), for every unit.
+6.3 zm_inv
+----------
 
-The second run stopped at the limit on plain arrays. The row delay of every LDL^H
-stage (``slot_q`` in ``zm_inv_ldl_stage``, 32,768 bits), the Gram row delay of
-``zm_inv_form`` (8,192 bits) and the tag delay of the reciprocal square root in
-``zm_inv_yscale`` (``tag_q`` in ``zm_ufloat_front``, 8,448 bits) were still unpacked
-arrays. They are now packed as well.
+``zm_inv`` was run with ``make synth UNIT=zm_inv BUILD=large`` with a load average of
+11 to 19 on the eight cores and 10 to 22 GB of memory available. Both of its leaf
+blocks were synthesized (section 6.1), and their own paths meet the clock. The worst
+path of a product-engine lane is one level of its adder tree, a 34-bit add and the
+saturation to 32 bits, which arrives at 1,787 ps.
 
-The third run passed the memory check and reached the fine optimization after 14
-minutes. It was stopped there after 19 minutes, before technology mapping, so that
-``zm_mf`` could be run. Its multipliers had not yet been mapped to gates, so the run
-gives no estimate of the final cell count or memory.
+The unit run, with its 288 leaf instances as black boxes, was stopped by the memory
+guard at 11.8 GB after 20 minutes, in the fine optimization that follows the mapping
+of the arithmetic to gates, before cell mapping. No netlist was written, so the unit
+has no cell count, area or slack. Beside its leaves the unit still holds the 16
+LDL^H stages with their reciprocals and row delays, the operand registers of the two
+product engines, ``zm_inv_form`` and ``zm_inv_yscale``, about 180 multipliers in all.
+Each LDL^H stage has a parameter set of its own, so it cannot be mapped once and
+reused.
 
-The run of ``zm_mf`` in the small build passed the memory check, the coarse and
-fine steps and flip-flop mapping in 40 minutes. It was stopped after 13 minutes in
-ABC's cell mapping of the flattened unit, before any netlist was written.
+6.4 Earlier runs of the flattened units
+---------------------------------------
 
-The large build of ``zm_mf`` was not run again with the packed arrays, and no other
-unit was synthesized. The fast corner, hold timing and a gate-level
-simulation of a netlist were not run.
+Before the leaf blocks, each unit was synthesized as one flattened netlist. None of
+these runs wrote a netlist, and they are listed below with the peak resident memory of
+the largest flow process and the wall-clock time up to the end of the run. Other
+builds shared the machine during the later runs, with a load average of 11 to 19 on
+its eight cores.
+
+=======  =====  ===========================  ===========  ========  =====================
+Unit     Build  RTL and settings             Peak memory  Run time  Outcome
+=======  =====  ===========================  ===========  ========  =====================
+zm_inv   large  Unpacked pipeline arrays     5.2 GB       49 min    Stopped in the check
+                                                                    pass
+zm_mf    large  Unpacked, 8,192-bit limit    9.0 GB       17 min    Killed, machine out
+                                                                    of memory
+zm_mf    small  Unpacked, 8,192-bit limit    4.3 GB       40 min    Stopped in cell
+                                                                    mapping
+zm_inv   large  Packed, sharing on           4.3 GB       22 min    Stopped in the share
+                                                                    pass
+zm_inv   large  Packed, sharing off          4.6 GB       15 min    Refused, arrays over
+                                                                    4,096 bits
+zm_inv   large  Packed, sharing off          3.7 GB       19 min    Stopped in fine
+                                                                    optimization
+zm_mf    small  Packed, sharing off          4.9 GB       53 min    Stopped in cell
+                                                                    mapping
+=======  =====  ===========================  ===========  ========  =====================
+
+With unpacked pipeline arrays, Yosys inferred memories with thousands of ports in
+the product engines of ``zm_inv`` and in ``zm_mf_array`` and ``zm_mf_out``, and several
+were above the flow's limit of 4,096 bits for a plain array. The 8,192-bit limit was
+set through the environment (``SYNTH_MEMORY_MAX_BITS``) and is not part of the
+settings. The arrays were then packed, so that Yosys keeps them as registers. The
+share pass stalled on the variable shifters of the product engines, which is why
+sharing is off (section 4), and the row delays of the LDL^H stages, the Gram row delay
+of ``zm_inv_form`` and the tag delay of ``zm_ufloat_front`` were packed after the
+second of those runs. The two last runs were stopped, before any netlist was written,
+to give the machine to the next run.
+
+6.5 Not run
+-----------
+
+No other unit was synthesized, and the small build was not synthesized with the leaf
+blocks. A path of ``zm_inv`` outside its two leaf blocks has not been timed. The fast corner, hold timing, placement and a gate-level simulation of a
+netlist were not run.

@@ -105,8 +105,10 @@ the long top-level runs. None of these is part of `make ci`.
 ## Measured results
 
 The unit figures below were measured in simulation by the named tests, which `make test-rtl` runs
-(the zm_ingest line rate by `make test-long`). The target figures were measured by the make
-targets named in the table, outside the per-landing run. Nothing has been synthesized.
+(the zm_ingest line rate by `make test-long`). The target figures and the synthesis figures were
+measured by the make targets named in the table, outside the per-landing run. The synthesis
+figures are those of the netlist before placement, timed at the slow corner against the
+2,034 ps clock (`doc/synthesis.rst`). Only zm_mf has been synthesized in full.
 
 | Figure | Build | Measured | Test or target |
 |---|---|---|---|
@@ -123,6 +125,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Loaded single-pass slots at the full input rate, LLR output period | small | 114,660 cycles over 2 slots | `top_full_load_small` (`make test-long`) |
 | Last LLR after the slot's last input beat | small | 70,140 and 93,068 cycles | `top_full_load_small` |
 | First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB | `make measure-sinr` |
+| zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps | `make synth UNIT=zm_mf BUILD=large` |
 
 ## Known issues
 
@@ -136,7 +139,7 @@ targets named in the table, outside the per-landing run. Nothing has been synthe
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
 | A stream gap that skips every queued slot stops the uplink until the host aborts | Only an accepted slot start advances the newest slot number (Interface Specification section 4.2, review row R29), so a corrupted slot number loses one slot only. This reopens review row R16: when the stream skips all queued slots while the queue is full, no later descriptor can be taken and every later slot start is dropped until the host aborts the stale jobs, as section 4.2 states and `sched_stream_gap` shows. Letting a dropped start advance the newest number within a short window would serve both cases and is not built |
 | Order of pending records | Pending rejection records are handed to the record writer ahead of pending job records, but a job record that the writer has already taken waits there while the completion ring is full. `top_record_order_small` (known) fills a two-entry ring, lets the job of slot 51 end and then has a descriptor for slot 49 rejected: the job's record is written first, while section 9.5 of the Interface Specification writes a pending rejection first |
-| No synthesis figures | `make synth` has produced no netlist. zm_inv (large) ran three times: sharing on, stopped after 11 minutes in the share pass; sharing off, refused for three plain arrays over 4,096 bits, which are now packed; then stopped after 19 minutes in fine optimization, before mapping. zm_mf (small) was stopped after 53 minutes in cell mapping. Peak memory stayed below 5 GB. No timing figure is claimed, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant finds three in the large build. One is the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read, and two are in zm_dfe_array and not yet traced. The search is not part of `make elab` until these are resolved |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
