@@ -184,7 +184,7 @@ timing. ``zm_inv`` did not reach a netlist (section 6.3).
 =======  ===========  ==========  ===========  ========  ===================
 Unit     Cells        Area (mm2)  Peak memory  Run time  Worst setup slack
 =======  ===========  ==========  ===========  ========  ===================
-zm_mf    2,513,275    0.319       1.9 GB       24 min    +394 ps
+zm_mf    2,513,275    0.319       1.9 GB       32 min    +394 ps
 =======  ===========  ==========  ===========  ========  ===================
 
 The leaf blocks of both units were synthesized and timed on their own. Their figures
@@ -198,12 +198,11 @@ zm_inv_product_lane    144,549   18,072.2    32         20 min     +240 ps
 zm_inv_ldl_lane        9,828     1,179.4     256        1.8 min    +703 ps
 =====================  ========  ==========  =========  =========  ===================
 
-``zm_mf`` was synthesized with a load average of 7 to 17 on the eight cores and 12 to
-19 GB of memory available. Its netlist was written by the flow, whose database step
-then failed on the parameters of the black-box instances, so the command failed
-before timing. The flow has since been asked for the netlist alone (section 3), and
-the same netlists were timed with ``ZM_TIMING_ONLY=1``. The run time above is that
-of the flow runs. The timing runs took 1.4 GB and 1.6 minutes.
+``zm_mf`` was synthesized with a load average of 8 to 15 on the eight cores and 18 to
+21 GB of memory available. The whole command took 33 minutes, of which the timing runs
+took 1.5 minutes at a peak of 1.4 GB. An earlier run of the same RTL, made with a
+version of the script that asked the flow for its database as well, wrote the same
+cell count, area and worst slack.
 
 6.2 Worst paths
 ---------------
