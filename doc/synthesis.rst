@@ -238,7 +238,8 @@ has no cell count, area or slack. Beside its leaves the unit still holds the 16
 LDL^H stages with their reciprocals and row delays, the operand registers of the two
 product engines, ``zm_inv_form`` and ``zm_inv_yscale``, about 180 multipliers in all.
 Each LDL^H stage has a parameter set of its own, so it cannot be mapped once and
-reused.
+reused. These runs were made before the Neumann unit, with its third product engine,
+was added to ``zm_inv``, and were not repeated since.
 
 6.4 Earlier runs of the flattened units
 ---------------------------------------
