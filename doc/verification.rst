@@ -1147,5 +1147,5 @@ ones marked planned are not counted yet.
    Every status code in a completion       Uplink and downlink tests     Planned
    Erasure block with and without error    ``abort``, ``job_no_slot``    Planned
    Every DFT size class and modulation     ``ofdm_*`` and ``dfts_*``     Planned
-   Neumann fallback to exact               Two-pass slots                Planned
+   Neumann fallback to exact               ``neumann``                   Planned
    ======================================  ============================  ==========

@@ -10,7 +10,7 @@ module zm_inv_checker
 ) (
     input logic                              clk,
     input logic                              rst_n,
-    input ufloat_t                           resid_bound,
+    input logic      [                 15:0] resid_bound_mant,
     input logic      [                  2:0] client_valid,
     input logic      [                  2:0] client_ready,
     input logic      [                  2:0] select,
@@ -46,8 +46,8 @@ module zm_inv_checker
   // The residual compare takes the exponent first, so the bound must be
   // normalized
   a_bound_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n) resid_bound.mant[15] || resid_bound.mant == '0)
-  else $error("zm_inv: resid_bound mantissa 0x%04h is not normalized", resid_bound.mant);
+  assert property (@(posedge clk) disable iff (!rst_n) resid_bound_mant[15] || resid_bound_mant == '0)
+  else $error("zm_inv: resid_bound mantissa 0x%04h is not normalized", resid_bound_mant);
 
   // Request side
   a_no_ready_in_reset :
@@ -108,7 +108,7 @@ bind zm_inv zm_inv_checker #(
 ) u_zm_inv_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .resid_bound(resid_bound),
+    .resid_bound_mant(resid_bound.mant),
     .client_valid(client_valid),
     .client_ready(client_ready),
     .select(select),
