@@ -137,8 +137,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
-| Stream gap rule not in the reference model | zm_sched frees the queue at the second consecutive job-less slot start of a stream gap and still loses only one slot to a corrupted slot number (Interface Specification section 4.2, review rows R16 and R29, `sched_stream_gap`, `sched_idle_stream`, `sched_corrupt_number`). The top-level reference model still moves the newest slot number only on an accepted slot start, so no top-level case checks the rule, and a case with two consecutive job-less slot starts newer than the newest number would not match the RTL |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
+| Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
 | zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant (`$buf` cells whose input is all `x` after `read_slang`) finds one in each build, the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read. The two that it found in zm_dfe_array were the unused upper entries of each level of the adder trees `tree_re_q` and `tree_im_q`, also never read, and are gone since those trees are packed level after level. The search is not part of `make elab` until the last one is resolved |
