@@ -9,8 +9,9 @@ with the same ports.
 
 The uplink first pass runs end to end at the top level: descriptors from the ring, channel and
 noise tables over AXI, antenna samples on `s_axis_ul`, LLR blocks on `m_axis_llr` and completion
-records in the completion ring, bit exact against the reference model in both builds. Feedback
-passes and the downlink weights are not built yet, so the engine is not complete (see Known
+records in the completion ring, bit exact against the reference model in both builds. Each job
+inverts exactly or with a Neumann series of 1 to 4 factors that falls back to the exact inverse
+when its residual is above the bound. Feedback passes and the downlink weights are not built yet, so the engine is not complete (see Known
 issues).
 
 ## Block diagram
@@ -143,12 +144,12 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant (`$buf` cells whose input is all `x` after `read_slang`) finds one in each build, the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read. The two that it found in zm_dfe_array were the unused upper entries of each level of the adder trees `tree_re_q` and `tree_im_q`, also never read, and are gone since those trees are packed level after level. The search is not part of `make elab` until the last one is resolved |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` above the ten-minute aim | A clean-clone `.ci/run` of this version, with an empty HOME on the 8-core, 24 GB machine, took 49 minutes 21 seconds (314 processor-minutes) with one other simulation running beside it for its first 38 minutes. `make elab` ended 14 minutes into the run (the large build 560 s of Yosys at a 2.7 GB peak) and `make mutants` 26 minutes into it. `make test` ran to the end, and its last 8 minutes were the large-build `top_reset_stream`, which the runner started late because it had the default time limit. It now has a limit of 3,600 s, so that it starts with the other large-build cases. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 6 to 15 minutes each. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
+| `make ci` above the ten-minute aim | A clean-clone `.ci/run` of commit 476ced4, with an empty HOME on the 8-core, 24 GB machine and nothing else running, took 59 minutes 23 seconds: 386 model self-tests, 271 RTL tests passed with one known failure, and 28 mutants killed with 2 waived. `make mutants` ended about 32 minutes into the run and `make test` ran to the end. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 8 to 19 minutes each (`top_abort_large` 1,158 s). Ten small-build top-level cases were added since the previous measurement of 49 minutes 21 seconds. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
-| Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only |
+| Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
 | Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
