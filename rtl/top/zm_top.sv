@@ -607,23 +607,11 @@ module zm_top
 
   // RESID_BOUND is unsigned Q0.16 and zm_inv compares normalized ufloat_t
   // values, so its leading one is moved to bit 15 of the mantissa
-  function automatic ufloat_t bound_to_ufloat(input logic [15:0] bound);
-    ufloat_t value;
-    value = '0;
-    for (int b = 0; b < 16; b++) begin
-      if (bound[b]) begin
-        value.mant = bound << (15 - b);
-        value.exp  = 8'(b - 16);
-      end
-    end
-    return value;
-  endfunction
-
   ufloat_t resid_bound_value;
 
   always_ff @(posedge clk) begin
     if (!rst_n) resid_bound_value <= '0;
-    else resid_bound_value <= bound_to_ufloat(resid_bound);
+    else resid_bound_value <= zm_dfe_pkg::to_ufloat(64'(resid_bound), 7'd16);
   end
 
   zm_inv #(
