@@ -35,3 +35,27 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
 # No combinational loop, undriven or multiply driven net
 yosys check -assert -noinit
+
+# No variable that is read but never assigned. The frontend drives such a
+# variable through a buffer from an all-x constant, which the check pass above
+# counts as a driver, so those buffers are searched for here.
+set buffer_dump build/elab/[file rootname [file tail $filelist]].buffers
+yosys tee -q -o $buffer_dump dump t:\$buf
+set handle [open $buffer_dump r]
+set undriven 0
+set module ""
+set cell ""
+while {[gets $handle line] >= 0} {
+  if {[regexp {^module (\S+)} $line -> name]} {
+    set module $name
+  } elseif {[regexp {^\s*cell \S+ (\S+)} $line -> name]} {
+    set cell $name
+  } elseif {[regexp {^\s*connect \\A [0-9]+'x+$} $line]} {
+    puts "undriven: buffer $cell of $module is fed by an undefined constant"
+    incr undriven
+  }
+}
+close $handle
+if {$undriven > 0} {
+  error "elab: $undriven variables are read but never assigned"
+}

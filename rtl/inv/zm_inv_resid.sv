@@ -174,19 +174,32 @@ module zm_inv_resid
   end
 
   // Steps 7 on: maximum over the row
-  logic [31:0] tree_q[Levels+1][NUM_LAYER];
+  // Levels 1 to Levels packed one after the other, root last
+  localparam int unsigned Nodes = NUM_LAYER - 1;
 
-  always_comb begin
-    for (int q = 0; q < NUM_LAYER; q++) begin
-      tree_q[0][q] = magnitude6_q[q];
+  function automatic int unsigned level_base(int unsigned level);
+    level_base = NUM_LAYER - ((2 * NUM_LAYER) >> level);
+  endfunction
+
+  function automatic logic [31:0] larger(logic [31:0] a, logic [31:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  logic [31:0] tree_q[Nodes];
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_LAYER / 2; q++) begin
+      tree_q[q] <= larger(magnitude6_q[2*q], magnitude6_q[2*q+1]);
     end
   end
 
-  for (genvar l = 1; l <= Levels; l++) begin : g_level
+  for (genvar l = 2; l <= Levels; l++) begin : g_level
+    localparam int unsigned Base = level_base(l);
+    localparam int unsigned Below = level_base(l - 1);
+
     always_ff @(posedge clk) begin
       for (int q = 0; q < (NUM_LAYER >> l); q++) begin
-        tree_q[l][q] <= (tree_q[l-1][2*q] > tree_q[l-1][2*q+1]) ? tree_q[l-1][2*q]
-                                                                 : tree_q[l-1][2*q+1];
+        tree_q[Base+q] <= larger(tree_q[Below+2*q], tree_q[Below+2*q+1]);
       end
     end
   end
@@ -197,8 +210,7 @@ module zm_inv_resid
   row_info_t row_end;
 
   assign row_end = info_q[Depth];
-  assign largest = (row_end.row == '0) ? tree_q[Levels][0]
-                 : ((tree_q[Levels][0] > largest_q) ? tree_q[Levels][0] : largest_q);
+  assign largest = (row_end.row == '0) ? tree_q[Nodes-1] : larger(tree_q[Nodes-1], largest_q);
 
   always_ff @(posedge clk) begin
     if (valid_q[Depth]) begin

@@ -83,12 +83,12 @@ full-size zm_ingest tests, which are too slow for every landing.
 `make elab` elaborates the small build and then the large build with Yosys `read_slang`, with
 unpacked arrays read as registers, which is what the RAM wrappers leave to synthesis. Read as
 memories, the arrays written in loops became memory cells with thousands of ports, and the check
-pass did not finish on them. Each build gets the same three checks. No process is left unlowered,
+pass did not finish on them. Each build gets the same four checks. No process is left unlowered,
 there is no latch cell, and Yosys `check -assert` finds no combinational loop, no undriven net that
 is read and no net with more than one driver. A latch that the frontend builds as a feedback
 multiplexer is reported as a loop. The frontend drives a variable that is never assigned through
-a buffer from an undefined constant, and the check pass counts that buffer as a driver, so such a
-variable is not found by `make elab`.
+a buffer from an undefined constant, which the check pass counts as a driver, so the last check
+fails on any buffer whose input is an all-x constant.
 
 The small build is checked flat, so loops that pass through module ports are found as well, and
 every instance is checked in place. The large build keeps its hierarchy, because the check pass
@@ -142,7 +142,6 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
 | zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
-| Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant (`$buf` cells whose input is all `x` after `read_slang`) finds one in each build, the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read. The two that it found in zm_dfe_array were the unused upper entries of each level of the adder trees `tree_re_q` and `tree_im_q`, also never read, and are gone since those trees are packed level after level. The search is not part of `make elab` until the last one is resolved |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` above the ten-minute aim | A clean-clone `.ci/run` of commit 476ced4, with an empty HOME on the 8-core, 24 GB machine and nothing else running, took 59 minutes 23 seconds: 386 model self-tests, 271 RTL tests passed with one known failure, and 28 mutants killed with 2 waived. `make mutants` ended about 32 minutes into the run and `make test` ran to the end. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 8 to 19 minutes each (`top_abort_large` 1,158 s). Ten small-build top-level cases were added since the previous measurement of 49 minutes 21 seconds. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
