@@ -13,7 +13,7 @@ export FLOW_HOME
 
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-long mutants clean
+.PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-full test-rtl-full test-long mutants clean
 
 all: ci
 
@@ -63,9 +63,15 @@ test-model:
 test-rtl:
 	$(PYTHON) dv/scripts/run_tests.py --recipe -j $(JOBS)
 
-# Long measurements, outside the per-landing run
+# Every group, outside the per-landing run
+test-full: test-model test-rtl-full
+
+test-rtl-full:
+	$(PYTHON) dv/scripts/run_tests.py --recipe --all -j $(JOBS)
+
+# Long measurements alone
 test-long:
-	$(PYTHON) dv/scripts/run_tests.py --recipe --long -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --recipe --group long -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate one-line faults, applied to copies only)
@@ -95,7 +101,7 @@ synth:
 MEASURE_RUN := $(BUILD_DIR)/test/run/top_full_load_large
 
 measure-throughput:
-	$(PYTHON) dv/scripts/run_tests.py --long -j 2 -k '^top_full_load_large$$'; \
+	$(PYTHON) dv/scripts/run_tests.py --group long -j 2 -k '^top_full_load_large$$'; \
 	status=$$?; grep -h '^measure:' $(MEASURE_RUN)/sim.log; exit $$status
 
 measure-sinr:

@@ -12,9 +12,15 @@ draw UNIT COUNT TEST [--files PATTERN]
 run [ID ...]     applies each row to a copy of the repository, runs the row's
                  test there, and expects it to fail. A row whose old text is
                  gone or whose copy does not build is an error, never a kill.
+
+The first row of each testbench runs before its other rows, so that
+their compiles find the unchanged objects in the shared ccache folder
+build/ccache. Each row's output goes to build/mutants/ID.log, and its wall
+and processor times to build/mutants/times.txt.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -23,10 +29,12 @@ import shutil
 import subprocess
 import sys
 import tempfile
-import concurrent.futures
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+LOGS = ROOT / "build" / "mutants"
+STAGES = ("verilate", "compile", "pre", "simulate", "post")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver", "known"]
 
 # Fixed operator list, tried in order on a drawn line
@@ -129,6 +137,9 @@ def draw(unit, count, test, pattern, start):
 
 
 def run_one(row):
+    """Return the row, its state, the reason and its times in seconds."""
+    times = {"wall": 0.0, "cpu": 0.0}
+    started = time.monotonic()
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=ROOT / "build"))
     try:
         for folder in ("rtl", "dv", "sw"):
@@ -137,24 +148,57 @@ def run_one(row):
         lines = path.read_text().splitlines(keepends=True)
         number = int(row["line"]) - 1
         if number >= len(lines) or lines[number].strip() != row["old"]:
-            return row, "error", "old text not found at its line"
+            return row, "error", "old text not found at its line", times
         indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
         lines[number] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
-        result = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "-k", f"^{row['test']}$",
-                                 "-j", "1"], cwd=work, capture_output=True, text=True)
-        output = result.stdout + result.stderr
+
+        # The copies lie inside this repository, so one base folder serves them all
+        environment = dict(os.environ,
+                           CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
+                           CCACHE_BASEDIR=os.environ.get("CCACHE_BASEDIR", str(ROOT)))
+        log = LOGS / f"{row['id']}.log"
+        with open(log, "w") as handle:
+            process = subprocess.Popen([sys.executable, "dv/scripts/run_tests.py", "--all",
+                                        "-k", f"^{row['test']}$", "-j", "1"],
+                                       cwd=work, env=environment, stdout=handle, stderr=subprocess.STDOUT)
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+        times["cpu"] = usage.ru_utime + usage.ru_stime
+        stages = work / "build" / "test" / "times.tsv"
+        if stages.exists():
+            for line in stages.read_text().splitlines()[1:]:
+                stage, wall, cpu = line.split("\t")[2:5]
+                times[stage] = times.get(stage, 0.0) + float(cpu)
+        output = log.read_text(errors="replace")
         if "BUILD FAILED" in output:
-            return row, "error", "mutant does not build"
-        if "wall-clock limit" in output or "post check over" in output:
-            return row, "error", "wall-clock time-out is no kill"
+            return row, "error", "mutant does not build", times
+        if re.search(r"wall-clock limit|(pre command|post check) over", output):
+            return row, "error", "wall-clock time-out is no kill", times
         if re.search(r"^test: 0 passed, 1 failed", output, re.M):
-            return row, "killed", ""
+            return row, "killed", "", times
         if re.search(r"^test: 1 passed, 0 failed", output, re.M):
-            return row, "survived", ""
-        return row, "error", "no result line from the test run"
+            return row, "survived", "", times
+        return row, "error", "no result line from the test run", times
     finally:
         shutil.rmtree(work, ignore_errors=True)
+        times["wall"] = time.monotonic() - started
+
+
+def write_times(rows, times):
+    lines = ["processor seconds per stage, and wall and processor seconds of each row", "",
+             f"{'row':5} {'test':32} " + " ".join(f"{stage:>9}" for stage in STAGES)
+             + f" {'wall':>9} {'processor':>9}"]
+    for row in rows:
+        spent = times[row["id"]]
+        lines.append(f"{row['id']:5} {row['test']:32} "
+                     + " ".join(f"{spent.get(stage, 0.0):9.0f}" for stage in STAGES)
+                     + f" {spent['wall']:9.0f} {spent['cpu']:9.0f}")
+    lines.append(f"{'sum':5} {'':32} "
+                 + " ".join(f"{sum(times[row['id']].get(stage, 0.0) for row in rows):9.0f}" for stage in STAGES)
+                 + f" {'':>9} {sum(times[row['id']]['cpu'] for row in rows):9.0f}")
+    (LOGS / "times.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines), flush=True)
 
 
 def run(ids, jobs):
@@ -162,12 +206,30 @@ def run(ids, jobs):
     if not rows:
         print("mutants: the table has no row to run")
         return 1
-    (ROOT / "build").mkdir(exist_ok=True)
+    LOGS.mkdir(parents=True, exist_ok=True)
     outcome = {}
+    times = {}
+
+    # Later rows of a testbench wait for its first row, whose objects they reuse
+    sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+    import run_tests
+    keys = {test["name"]: run_tests.build_key(test) for test in run_tests.parse_lists(None, "all")}
+    waiting = {}
+    for row in rows:
+        waiting.setdefault(keys.get(row["test"], row["test"]), []).append(row)
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for row, state, reason in pool.map(run_one, rows):
-            outcome[row["id"]] = (state, reason)
-            print(f"{row['id']} {state:8} {row['file']}:{row['line']} {row['test']} {reason}", flush=True)
+        running = {pool.submit(run_one, later.pop(0)) for later in waiting.values()}
+        while running:
+            done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row, state, reason, spent = future.result()
+                outcome[row["id"]] = (state, reason)
+                times[row["id"]] = spent
+                print(f"{row['id']} {state:8} {row['file']}:{row['line']} {row['test']} {reason}", flush=True)
+                key = keys.get(row["test"], row["test"])
+                running |= {pool.submit(run_one, later) for later in waiting[key]}
+                waiting[key] = []
+    write_times(rows, times)
     killed = sum(1 for state, _ in outcome.values() if state == "killed")
     waived = [row for row in rows if outcome[row["id"]][0] == "survived" and row["waiver"]]
     known = [row for row in rows if outcome[row["id"]][0] == "survived" and row.get("known")

@@ -14,7 +14,11 @@ A list line is ``name key=value ...`` with the keys
   post    command run last in the run folder, a check that must exit 0 (quoted)
   timeout wall-clock limit in seconds (default 900)
   known   reason, when the test is a listed known issue
-  group   "long" for a measurement run only with --long (make test-long)
+  group   "long" for a long measurement (make test-long), "full" for a
+          large-build case outside the per-landing run (make test-full)
+
+Without a group option the tests without a group key run. --group NAME runs
+one group and --all runs every test of every group.
 
 Tests with the same top, f and args share one Verilator model, built once.
 Tests that also share pre, plus and timeout share one simulation, since the
@@ -24,6 +28,12 @@ Verilation, C++ compiles and simulations share job slots through a make
 jobserver, the calling make's when it runs with -j and otherwise one of -j
 slots, so a large model compiles on every slot the small tests leave free.
 Work with the longest time limit starts first.
+
+Each verilation, compile, pre command, simulation and post command is timed
+in wall and processor seconds, and the times go to build/test/times.tsv and,
+summed per build key and per simulation, to build/test/times.txt. The C++
+compiles go through ccache when it is on the path, with its cache in
+build/ccache unless CCACHE_DIR is set.
 
 A test passes when its simulation exits 0, prints TEST PASSED and prints
 no TEST FAILED and no Verilator error, and its post command exits 0. A
@@ -41,6 +51,8 @@ import pathlib
 import queue
 import re
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -66,7 +78,10 @@ VERILATOR_FLAGS = [
 ]
 
 
-def parse_lists(pattern, long_group):
+GROUPS = ("long", "full")
+
+
+def parse_lists(pattern, group):
     tests = []
     for path in sorted(ROOT.glob("dv/tb/*/tests.list")):
         for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -85,7 +100,9 @@ def parse_lists(pattern, long_group):
             for key in ("top", "f"):
                 if key not in test:
                     sys.exit(f"{test['list']}: missing '{key}'")
-            if (test.get("group") == "long") != long_group:
+            if test.get("group", "") not in ("", *GROUPS):
+                sys.exit(f"{test['list']}: unknown group '{test['group']}'")
+            if group != "all" and test.get("group", "") != group:
                 continue
             if pattern is None or re.search(pattern, test["name"]):
                 tests.append(test)
@@ -140,6 +157,41 @@ class JobSlots:
             self.path.unlink()
 
 
+TIMES = []
+TIMES_LOCK = threading.Lock()
+
+
+def record(key, simulation, stage, run):
+    with TIMES_LOCK:
+        TIMES.append((key, simulation, stage, run["wall"], run["cpu"]))
+
+
+def measured(command, log, timeout=None, **options):
+    """Run a command into an open log and take its wall and processor time."""
+    started = time.monotonic()
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, **options)
+    expired = threading.Event()
+
+    # The process is signalled directly, because Popen.kill would reap it
+    # before wait4 collects its resource use
+    def expire():
+        expired.set()
+        try:
+            os.kill(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return {"code": process.returncode, "expired": expired.is_set(),
+            "wall": time.monotonic() - started, "cpu": usage.ru_utime + usage.ru_stime}
+
+
 def verilate(key, test):
     folder = BUILD / "obj" / key
     folder.mkdir(parents=True, exist_ok=True)
@@ -148,49 +200,65 @@ def verilate(key, test):
                *shlex.split(test.get("args", "")),
                "-Mdir", str(folder), "-o", "sim"]
     with open(folder / "build.log", "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, folder / "build.log"
+        run = measured(command, handle, cwd=ROOT)
+    record(key, "", "verilate", run)
+    return run["code"] == 0, folder / "build.log"
+
+
+def compiler_cache():
+    """Make arguments and environment for ccache, when it is installed."""
+    if shutil.which("ccache") is None:
+        return [], {}
+    environment = {
+        "CCACHE_DIR": os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
+        "CCACHE_BASEDIR": os.environ.get("CCACHE_BASEDIR", str(ROOT)),
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros",
+        "CCACHE_NOHASHDIR": "1",
+    }
+    return ["OBJCACHE=ccache"], environment
 
 
 def compile_model(key, test, slots):
     folder = BUILD / "obj" / key
-    command = ["make", "-C", str(folder), "-f", f"V{test['top']}.mk", "sim"]
+    arguments, cache_environment = compiler_cache()
+    command = ["make", "-C", str(folder), "-f", f"V{test['top']}.mk", *arguments, "sim"]
     with open(folder / "build.log", "a") as handle:
-        result = subprocess.run(command, cwd=ROOT, env=slots.make_environment(),
-                                stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, folder / "build.log"
+        run = measured(command, handle, cwd=ROOT, env=dict(slots.make_environment(), **cache_environment))
+    record(key, "", "compile", run)
+    return run["code"] == 0, folder / "build.log"
 
 
 def simulate(group, key, seed):
     """Run one simulation and then the post check of every test in the group."""
-    folder = BUILD / "run" / group[0]["name"]
+    name = group[0]["name"]
+    folder = BUILD / "run" / name
     folder.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, ZM_ROOT=str(ROOT), ZM_RUN=str(folder))
     timeout = int(group[0].get("timeout", "900"))
     log = folder / "sim.log"
     started = time.time()
     with open(log, "w") as handle:
-        try:
-            if "pre" in group[0]:
-                pre = subprocess.run(group[0]["pre"], shell=True, cwd=folder, env=env,
-                                     stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-                if pre.returncode != 0:
-                    return {t["name"]: (False, "pre-command failed", log, time.time() - started) for t in group}
-            command = [str(BUILD / "obj" / key / "sim"), "+verilator+rand+reset+2",
-                       f"+verilator+seed+{seed}", *shlex.split(group[0].get("plus", ""))]
-            result = subprocess.run(command, cwd=folder, env=env, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            text = log.read_text(errors="replace")
-            if result.returncode != 0:
-                reason = f"exit code {result.returncode}"
-            elif "TEST FAILED" in text or "%Error" in text:
-                reason = "failure reported"
-            elif "TEST PASSED" not in text:
-                reason = "no TEST PASSED line"
-            else:
-                reason = ""
-        except subprocess.TimeoutExpired:
-            reason = f"wall-clock limit of {timeout} s"
+        if "pre" in group[0]:
+            pre = measured(group[0]["pre"], handle, timeout, shell=True, cwd=folder, env=env)
+            record(key, name, "pre", pre)
+            if pre["code"] != 0:
+                reason = f"pre command over {timeout} s" if pre["expired"] else "pre-command failed"
+                return {t["name"]: (False, reason, log, time.time() - started) for t in group}
+        command = [str(BUILD / "obj" / key / "sim"), "+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed}", *shlex.split(group[0].get("plus", ""))]
+        result = measured(command, handle, timeout, cwd=folder, env=env)
+        record(key, name, "simulate", result)
+    text = log.read_text(errors="replace")
+    if result["expired"]:
+        reason = f"wall-clock limit of {timeout} s"
+    elif result["code"] != 0:
+        reason = f"exit code {result['code']}"
+    elif "TEST FAILED" in text or "%Error" in text:
+        reason = "failure reported"
+    elif "TEST PASSED" not in text:
+        reason = "no TEST PASSED line"
+    else:
+        reason = ""
     if reason:
         return {t["name"]: (False, reason, log, time.time() - started) for t in group}
 
@@ -201,14 +269,50 @@ def simulate(group, key, seed):
             continue
         post_log = folder / f"{test['name']}.post.log"
         with open(post_log, "w") as handle:
-            try:
-                post = subprocess.run(test["post"], shell=True, cwd=folder, env=env,
-                                      stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-                ok, reason = post.returncode == 0, "" if post.returncode == 0 else "post check failed"
-            except subprocess.TimeoutExpired:
-                ok, reason = False, f"post check over {timeout} s"
+            post = measured(test["post"], handle, timeout, shell=True, cwd=folder, env=env)
+        record(key, name, "post", post)
+        if post["expired"]:
+            ok, reason = False, f"post check over {timeout} s"
+        else:
+            ok, reason = post["code"] == 0, "" if post["code"] == 0 else "post check failed"
         results[test["name"]] = (ok, reason, post_log, time.time() - started)
     return results
+
+
+def write_times(groups):
+    """Write every timed step and print the sums per build key and simulation."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "times.tsv", "w") as handle:
+        handle.write("key\tsimulation\tstage\twall\tcpu\n")
+        for key, simulation, stage, wall, cpu in TIMES:
+            handle.write(f"{key}\t{simulation}\t{stage}\t{wall:.1f}\t{cpu:.1f}\n")
+
+    def total(rows, stage):
+        chosen = [row for row in rows if row[2] == stage]
+        if not chosen:
+            return "-"
+        return f"{sum(row[3] for row in chosen):.0f}/{sum(row[4] for row in chosen):.0f}"
+
+    lines = ["times in seconds, wall/processor", "",
+             f"{'build key':34} {'first test':34} {'sims':>4} {'verilate':>11} {'compile':>11} {'simulate':>11}"]
+    for key in groups:
+        rows = [row for row in TIMES if row[0] == key]
+        first = next(iter(groups[key].values()))[0]["name"]
+        lines.append(f"{key:34} {first:34} {len(groups[key]):4} {total(rows, 'verilate'):>11} "
+                     f"{total(rows, 'compile'):>11} {total(rows, 'simulate'):>11}")
+    lines += ["", f"{'simulation over 60 s of processor time':52} {'pre':>11} {'simulate':>11} {'post':>11}"]
+    simulations = sorted({row[1] for row in TIMES if row[1]})
+    for simulation in simulations:
+        rows = [row for row in TIMES if row[1] == simulation]
+        if sum(row[4] for row in rows) < 60:
+            continue
+        lines.append(f"{simulation:52} {total(rows, 'pre'):>11} {total(rows, 'simulate'):>11} "
+                     f"{total(rows, 'post'):>11}")
+    lines += ["", f"{'stage':52} {'sum':>11}"]
+    for stage in ("verilate", "compile", "pre", "simulate", "post"):
+        lines.append(f"{stage:52} {total(TIMES, stage):>11}")
+    (BUILD / "times.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines), flush=True)
 
 
 def main():
@@ -217,11 +321,12 @@ def main():
     parser.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true")
-    parser.add_argument("--long", action="store_true", help="run the long measurements instead")
+    parser.add_argument("--group", choices=GROUPS, default="", help="run this group instead")
+    parser.add_argument("--all", action="store_true", help="run every group")
     parser.add_argument("--recipe", action="store_true", help="lend the make recipe's own job slot")
     options = parser.parse_args()
 
-    tests = parse_lists(options.pattern, options.long)
+    tests = parse_lists(options.pattern, "all" if options.all else options.group)
     if options.list:
         for test in tests:
             print(test["name"], "(known issue)" if "known" in test else "")
@@ -322,6 +427,7 @@ def main():
     finally:
         slots.close()
 
+    write_times(groups)
     passed = sum(1 for t in tests if "known" not in t and results[t["name"]][0])
     failed = sum(1 for t in tests if "known" not in t and not results[t["name"]][0])
     for test in tests:
