@@ -23,6 +23,28 @@ Tests are run with the test runner.
    python3 dv/scripts/run_tests.py -k top
    python3 -m pytest -q -p no:cacheprovider dv/model/tests_ideal
 
+A line of a test list may name a group. The runner runs the tests without a group unless it is
+given ``--group full``, ``--group long`` or ``--all``, and the make targets select the groups as
+listed below.
+
+.. table:: Test groups and make targets
+
+   ==================  ==================================================================
+   Target              Tests
+   ==================  ==================================================================
+   ``make test``       Model self-tests and every test without a group. These are the
+                       unit tests, every small-build top-level case and
+                       ``top_multi_job_large``. ``make ci`` runs this target
+   ``make test-full``  Model self-tests and every test of every group
+   ``make test-long``  The ``long`` group alone, the full-size zm_ingest tests and the
+                       full-load runs of section 7.1
+   ==================  ==================================================================
+
+The ``full`` group holds every large-build top-level test of section 6.4 except
+``top_multi_job_large``, which stays in ``make test`` because it carries a loaded slot with
+several jobs through the large build. The small-build twin of each moved case runs in
+``make test``.
+
 2. Double-precision model
 =========================
 
@@ -766,6 +788,7 @@ which is bound to ``zm_top`` and so runs in every top-level test.
 
 The tests below are in ``dv/tb/top/tests.list`` and run with seed 1 from random initial state.
 A test name that ends in ``_small`` uses the small build, and any other name the large build.
+The large-build tests other than ``top_multi_job_large`` belong to the ``full`` group (section 1).
 On a machine loaded by other jobs, the small build took 14 minutes to compile with two processes
 and the large build 29 minutes with one. The small build simulates about 2,600 cycles per CPU
 second, against about 270 with ``-O0``, and the large build about 840. One slot therefore takes
@@ -819,7 +842,8 @@ in 2.3 s and ``top_registers`` in 3.2 s.
                              strobes and PSLVERR
    ========================  ==========================================================  =====================
 
-``top_slot_drop_large`` sends two slots of the large build and runs with ``make test-long``.
+``top_slot_drop_large`` sends two slots of the large build and runs with ``make test-long`` and
+``make test-full``.
 
 The case tests run the case generator of the bit-true model in ``pre`` and then the case test.
 They are listed below with the case that each one runs. The tests that fail are marked as known

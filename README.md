@@ -69,16 +69,31 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and slang on both builds,
 waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab`, `make test` and `make mutants`
 side by side on one make jobserver with as many slots as the machine has cores (`JOBS`). A failing
-check lets the others finish, and then fails the run. `make test` runs the model self-tests with
-pytest, then every testbench in `dv/tb/*/tests.list` with Verilator, random initial state and
-assertions on. Each testbench is built once for each set of Verilator arguments, and tests with
-the same stimulus share one simulation and run their own checks on it. The test runner verilates,
-compiles and simulates in separate steps that take their slots from the jobserver, and it starts
-the work with the longest time limit first, so the large top-level testbench is verilated at once
-and its C++ compiles on every slot that the shorter tests leave free. `make mutants` applies each
-deliberate one-line fault of `dv/mutants/table.tsv` to a copy and runs its test there. `.ci/run`
-installs the Debian and Python packages these use and runs `make ci`. `make test-long` runs the
-full-size zm_ingest tests, which are too slow for every landing.
+check lets the others finish, and then fails the run. `.ci/run` installs the Debian and Python
+packages these use and runs `make ci`.
+
+`make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
+belong to no group with Verilator, random initial state and assertions on. These are every unit
+test, every small-build top-level case and one large-build top-level case, `top_multi_job_large`,
+which carries a loaded multi-job slot. `make test-full` runs the model self-tests and every test
+of every list. It adds the `full` group, which holds the other large-build top-level cases, and
+the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
+`make test-long` runs the `long` group alone. A test keeps its `known` flag in either group.
+
+Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
+share one simulation and run their own checks on it. The test runner verilates, compiles and
+simulates in separate steps that take their slots from the jobserver, and it starts the work with
+the longest time limit first, so the large top-level testbench is verilated at once and its C++
+compiles on every slot that the shorter tests leave free. The C++ compiles go through ccache when
+it is installed, with the cache in `build/ccache`. The runner takes the wall and processor time of
+every verilation, compile and simulation, writes them to `build/test/times.tsv`, and prints their
+sums per build key and per simulation (`build/test/times.txt`) before its last line.
+
+`make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy inside
+`build` and runs its test there. The first fault of each testbench runs before the others of that
+testbench, so that their copies take every object that the fault does not change from the cache.
+Each fault's output is kept in `build/mutants`, with the processor time of every step in
+`build/mutants/times.txt`.
 
 `make elab` elaborates the small build and then the large build with Yosys `read_slang`, with
 unpacked arrays read as registers, which is what the RAM wrappers leave to synthesis. Read as
@@ -100,8 +115,8 @@ peak of 2.8 GB, both measured on a shared machine with the two targets running s
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
-(`doc/verification.rst`, section 7), and `make test-long` runs the full-size zm_ingest tests and
-the long top-level runs. None of these is part of `make ci`.
+(`doc/verification.rst`, section 7), and `make test-full` runs every test of every group. None of
+these is part of `make ci`.
 
 ## Measured results
 
@@ -144,8 +159,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Unassigned variables not found by `make elab` | The frontend drives them from an undefined constant, which the Yosys check pass takes as a driver. A search for buffers fed by an undefined constant (`$buf` cells whose input is all `x` after `read_slang`) finds one in each build, the upper entries of each level of the maximum tree `tree_q` in zm_inv_resid, which are never assigned and never read. The two that it found in zm_dfe_array were the unused upper entries of each level of the adder trees `tree_re_q` and `tree_im_q`, also never read, and are gone since those trees are packed level after level. The search is not part of `make elab` until the last one is resolved |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` above the ten-minute aim | A clean-clone `.ci/run` of commit 476ced4, with an empty HOME on the 8-core, 24 GB machine and nothing else running, took 59 minutes 23 seconds: 386 model self-tests, 271 RTL tests passed with one known failure, and 28 mutants killed with 2 waived. `make mutants` ended about 32 minutes into the run and `make test` ran to the end. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 8 to 19 minutes each (`top_abort_large` 1,158 s). Ten small-build top-level cases were added since the previous measurement of 49 minutes 21 seconds. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
-| `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
+| `make ci` above the ten-minute aim | A clean-clone `.ci/run` of commit 476ced4, with an empty HOME on the 8-core, 24 GB machine and nothing else running, took 59 minutes 23 seconds: 386 model self-tests, 271 RTL tests passed with one known failure, and 28 mutants killed with 2 waived. `make mutants` ended about 32 minutes into the run and `make test` ran to the end. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 8 to 19 minutes each (`top_abort_large` 1,158 s). Ten small-build top-level cases were added since the previous measurement of 49 minutes 21 seconds. The figure is above the 20 minutes asked for the present checks and the ten-minute aim. Since that run, the large-build top-level cases other than `top_multi_job_large` (`top_reset`, `top_registers`, `top_apb_reset`, `top_reset_stream`, `top_ofdm_256qam_large`, `top_dfts_3240_large`, `top_abort_large` and `top_mixed_large`) have moved from `make test` to the `full` group of `make test-full`, and the C++ compiles go through ccache, which the later mutants of each testbench reuse. No clean-clone run has been made since |
+| `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
