@@ -5,4 +5,5 @@ rtl/dfe/zm_dfe_weights.sv
 rtl/dfe/zm_dfe_fetch.sv
 rtl/dfe/zm_dfe_array.sv
 rtl/dfe/zm_dfe_turn.sv
+rtl/dfe/zm_dfe_soft.sv
 rtl/dfe/zm_dfe.sv
