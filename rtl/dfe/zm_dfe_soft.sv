@@ -33,6 +33,7 @@ module zm_dfe_soft
   localparam int unsigned EntryDepth = 8;
   localparam int unsigned EntryPtrWidth = $clog2(EntryDepth);
   localparam int unsigned EntryCountWidth = $clog2(EntryDepth + 1);
+  localparam int unsigned BlockCountWidth = $clog2(EntryDepth * NUM_LAYER + 1);
 
   typedef struct packed {
     eq_done_t                 done;
@@ -140,7 +141,7 @@ module zm_dfe_soft
   logic   [  RingAddrWidth-1:0] claim_base_q  [Lanes];
   logic   [  EntryPtrWidth-1:0] claim_ptr_q   [Lanes];
   logic   [EntryCountWidth-1:0] inflight_q    [Lanes];
-  logic   [EntryCountWidth-1:0] outstanding_q [Lanes];
+  logic   [BlockCountWidth-1:0] outstanding_q [Lanes];
   logic                         started_q     [Lanes];
   logic   [      BeatWidth-1:0] in_beat_q     [Lanes];
   logic   [      LayerBits-1:0] in_layer_q    [Lanes];
@@ -251,8 +252,8 @@ module zm_dfe_soft
             (release_words[lane] ? RingCountWidth'(release_count[lane]) : '0);
         inflight_q[lane] <= inflight_q[lane] + EntryCountWidth'(claim[lane]) -
             EntryCountWidth'(retire[lane]);
-        outstanding_q[lane] <= outstanding_q[lane] + EntryCountWidth'(dft_first[lane]) -
-            EntryCountWidth'(ring_block_end[lane] && ring_from_dft[lane]);
+        outstanding_q[lane] <= outstanding_q[lane] + BlockCountWidth'(dft_first[lane]) -
+            BlockCountWidth'(ring_block_end[lane] && ring_from_dft[lane]);
       end
     end
   end
