@@ -28,6 +28,7 @@ module zm_ingest
     zm_mem_if.responder exp_rd,
     zm_mem_if.responder mf_wr,
     zm_mem_if.responder mf_rd,
+    zm_mem_if.responder fb_mf_rd,
     zm_mem_if.responder soft_wr,
     zm_mem_if.responder soft_rd
 );
@@ -83,6 +84,7 @@ module zm_ingest
       .exp_rd         (exp_rd),
       .mf_wr          (mf_wr),
       .mf_rd          (mf_rd),
+      .fb_mf_rd       (fb_mf_rd),
       .soft_wr        (soft_wr),
       .soft_rd        (soft_rd)
   );

@@ -22,6 +22,7 @@ module zm_ingest_store
     zm_mem_if.responder exp_rd,
     zm_mem_if.responder mf_wr,
     zm_mem_if.responder mf_rd,
+    zm_mem_if.responder fb_mf_rd,
     zm_mem_if.responder soft_wr,
     zm_mem_if.responder soft_rd
 );
@@ -50,12 +51,14 @@ module zm_ingest_store
   slot_exp_addr_t                    exp_addr;
   slot_row_addr_t                    mf_wr_addr;
   slot_row_addr_t                    mf_rd_addr;
+  slot_row_addr_t                    fb_mf_rd_addr;
   slot_row_addr_t                    soft_wr_addr;
   slot_row_addr_t                    soft_rd_addr;
   logic            [RegionWidth-1:0] ant_region;
   logic            [RegionWidth-1:0] exp_region;
   logic            [RegionWidth-1:0] mf_wr_region;
   logic            [RegionWidth-1:0] mf_rd_region;
+  logic            [RegionWidth-1:0] fb_mf_rd_region;
   logic            [RegionWidth-1:0] soft_wr_region;
   logic            [RegionWidth-1:0] soft_rd_region;
 
@@ -63,6 +66,7 @@ module zm_ingest_store
   assign exp_addr = slot_exp_addr_t'(exp_rd.addr);
   assign mf_wr_addr = slot_row_addr_t'(mf_wr.addr);
   assign mf_rd_addr = slot_row_addr_t'(mf_rd.addr);
+  assign fb_mf_rd_addr = slot_row_addr_t'(fb_mf_rd.addr);
   assign soft_wr_addr = slot_row_addr_t'(soft_wr.addr);
   assign soft_rd_addr = slot_row_addr_t'(soft_rd.addr);
 
@@ -70,6 +74,7 @@ module zm_ingest_store
   assign exp_region = region_of(exp_addr.buffer, exp_addr.symbol);
   assign mf_wr_region = region_of(mf_wr_addr.buffer, mf_wr_addr.symbol);
   assign mf_rd_region = region_of(mf_rd_addr.buffer, mf_rd_addr.symbol);
+  assign fb_mf_rd_region = region_of(fb_mf_rd_addr.buffer, fb_mf_rd_addr.symbol);
   assign soft_wr_region = region_of(soft_wr_addr.buffer, soft_wr_addr.symbol);
   assign soft_rd_region = region_of(soft_rd_addr.buffer, soft_rd_addr.symbol);
 
@@ -82,6 +87,11 @@ module zm_ingest_store
   assign mf_wr.gnt = rst_n && mf_wr.req && mf_wr.write;
   assign mf_rd.gnt = rst_n && mf_rd.req && !mf_rd.write &&
       !(mf_wr.gnt && mf_wr_region == mf_rd_region);
+  // The feedback context reads another buffer in normal operation, so its
+  // port simply yields to both first-pass ports
+  assign fb_mf_rd.gnt = rst_n && fb_mf_rd.req && !fb_mf_rd.write &&
+      !(mf_wr.gnt && mf_wr_region == fb_mf_rd_region) &&
+      !(mf_rd.gnt && mf_rd_region == fb_mf_rd_region);
   assign soft_wr.gnt = rst_n && soft_wr.req && soft_wr.write;
   assign soft_rd.gnt = rst_n && soft_rd.req && !soft_rd.write &&
       !(soft_wr.gnt && soft_wr_region == soft_rd_region);
@@ -103,6 +113,9 @@ module zm_ingest_store
   logic                              mf_rd_valid1;
   logic       [     RegionWidth-1:0] mf_rd_region1;
   logic       [        RowWidth-1:0] mf_rd_row1;
+  logic                              fb_mf_rd_valid1;
+  logic       [     RegionWidth-1:0] fb_mf_rd_region1;
+  logic       [        RowWidth-1:0] fb_mf_rd_row1;
   logic                              soft_wr_valid1;
   logic       [     RegionWidth-1:0] soft_wr_region1;
   logic       [        RowWidth-1:0] soft_wr_row1;
@@ -113,38 +126,42 @@ module zm_ingest_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ant_valid1     <= 1'b0;
-      exp_valid1     <= 1'b0;
-      mf_wr_valid1   <= 1'b0;
-      mf_rd_valid1   <= 1'b0;
-      soft_wr_valid1 <= 1'b0;
-      soft_rd_valid1 <= 1'b0;
+      ant_valid1      <= 1'b0;
+      exp_valid1      <= 1'b0;
+      mf_wr_valid1    <= 1'b0;
+      mf_rd_valid1    <= 1'b0;
+      fb_mf_rd_valid1 <= 1'b0;
+      soft_wr_valid1  <= 1'b0;
+      soft_rd_valid1  <= 1'b0;
     end else begin
-      ant_valid1     <= ant_rd.gnt;
-      exp_valid1     <= exp_rd.gnt;
-      mf_wr_valid1   <= mf_wr.gnt;
-      mf_rd_valid1   <= mf_rd.gnt;
-      soft_wr_valid1 <= soft_wr.gnt;
-      soft_rd_valid1 <= soft_rd.gnt;
+      ant_valid1      <= ant_rd.gnt;
+      exp_valid1      <= exp_rd.gnt;
+      mf_wr_valid1    <= mf_wr.gnt;
+      mf_rd_valid1    <= mf_rd.gnt;
+      fb_mf_rd_valid1 <= fb_mf_rd.gnt;
+      soft_wr_valid1  <= soft_wr.gnt;
+      soft_rd_valid1  <= soft_rd.gnt;
     end
   end
 
   always_ff @(posedge clk) begin
-    ant_region1     <= ant_region;
-    ant_group1      <= ant_addr.group;
-    ant_row1        <= RowWidth'(ant_addr.subcarrier);
-    exp_region1     <= exp_region;
-    exp_prb1        <= exp_addr.prb;
-    mf_wr_region1   <= mf_wr_region;
-    mf_wr_row1      <= RowWidth'(mf_wr_addr.subcarrier);
-    mf_wr_data1     <= mf_wr.wdata;
-    mf_rd_region1   <= mf_rd_region;
-    mf_rd_row1      <= RowWidth'(mf_rd_addr.subcarrier);
-    soft_wr_region1 <= soft_wr_region;
-    soft_wr_row1    <= RowWidth'(soft_wr_addr.subcarrier);
-    soft_wr_data1   <= soft_wr.wdata;
-    soft_rd_region1 <= soft_rd_region;
-    soft_rd_row1    <= RowWidth'(soft_rd_addr.subcarrier);
+    ant_region1      <= ant_region;
+    ant_group1       <= ant_addr.group;
+    ant_row1         <= RowWidth'(ant_addr.subcarrier);
+    exp_region1      <= exp_region;
+    exp_prb1         <= exp_addr.prb;
+    mf_wr_region1    <= mf_wr_region;
+    mf_wr_row1       <= RowWidth'(mf_wr_addr.subcarrier);
+    mf_wr_data1      <= mf_wr.wdata;
+    mf_rd_region1    <= mf_rd_region;
+    mf_rd_row1       <= RowWidth'(mf_rd_addr.subcarrier);
+    fb_mf_rd_region1 <= fb_mf_rd_region;
+    fb_mf_rd_row1    <= RowWidth'(fb_mf_rd_addr.subcarrier);
+    soft_wr_region1  <= soft_wr_region;
+    soft_wr_row1     <= RowWidth'(soft_wr_addr.subcarrier);
+    soft_wr_data1    <= soft_wr.wdata;
+    soft_rd_region1  <= soft_rd_region;
+    soft_rd_row1     <= RowWidth'(soft_rd_addr.subcarrier);
   end
 
   // --------------------------------------------------------------------------
@@ -192,9 +209,13 @@ module zm_ingest_store
     // Matched-filter bank
     logic mf_write_hit;
     logic mf_read_hit;
+    logic fb_mf_read_hit;
+    logic [RowWidth-1:0] mf_row;
 
     assign mf_write_hit = mf_wr_valid1 && mf_wr_region1 == RegionWidth'(r);
-    assign mf_read_hit  = mf_rd_valid1 && mf_rd_region1 == RegionWidth'(r);
+    assign mf_read_hit = mf_rd_valid1 && mf_rd_region1 == RegionWidth'(r);
+    assign fb_mf_read_hit = fb_mf_rd_valid1 && fb_mf_rd_region1 == RegionWidth'(r);
+    assign mf_row = mf_write_hit ? mf_wr_row1 : (mf_read_hit ? mf_rd_row1 : fb_mf_rd_row1);
 
     zm_ram_sp #(
         .DEPTH(NUM_SUBCARRIER),
@@ -202,9 +223,9 @@ module zm_ingest_store
     ) u_mf (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (mf_write_hit || mf_read_hit),
+        .en   (mf_write_hit || mf_read_hit || fb_mf_read_hit),
         .we   (mf_write_hit),
-        .addr (mf_write_hit ? mf_wr_row1 : mf_rd_row1),
+        .addr (mf_row),
         .wdata(mf_wr_data1),
         .rdata(mf_rdata[r])
     );
@@ -310,6 +331,8 @@ module zm_ingest_store
   logic [RegionWidth-1:0] ant_region2;
   logic                   mf_rd_valid2;
   logic [RegionWidth-1:0] mf_rd_region2;
+  logic                   fb_mf_rd_valid2;
+  logic [RegionWidth-1:0] fb_mf_rd_region2;
   logic                   soft_rd_valid2;
   logic [RegionWidth-1:0] soft_rd_region2;
   logic                   ant_valid4;
@@ -317,20 +340,23 @@ module zm_ingest_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ant_valid2     <= 1'b0;
-      mf_rd_valid2   <= 1'b0;
-      soft_rd_valid2 <= 1'b0;
+      ant_valid2      <= 1'b0;
+      mf_rd_valid2    <= 1'b0;
+      fb_mf_rd_valid2 <= 1'b0;
+      soft_rd_valid2  <= 1'b0;
     end else begin
-      ant_valid2     <= ant_valid1;
-      mf_rd_valid2   <= mf_rd_valid1;
-      soft_rd_valid2 <= soft_rd_valid1;
+      ant_valid2      <= ant_valid1;
+      mf_rd_valid2    <= mf_rd_valid1;
+      fb_mf_rd_valid2 <= fb_mf_rd_valid1;
+      soft_rd_valid2  <= soft_rd_valid1;
     end
   end
 
   always_ff @(posedge clk) begin
-    ant_region2     <= ant_region1;
-    mf_rd_region2   <= mf_rd_region1;
-    soft_rd_region2 <= soft_rd_region1;
+    ant_region2      <= ant_region1;
+    mf_rd_region2    <= mf_rd_region1;
+    fb_mf_rd_region2 <= fb_mf_rd_region1;
+    soft_rd_region2  <= soft_rd_region1;
   end
 
   zm_ingest_read_mux #(
@@ -360,6 +386,20 @@ module zm_ingest_store
       .out_data (mf_rd.rdata)
   );
 
+  // Each bank serves one reader per cycle, so both mf readers share the
+  // bank outputs and each selects its own region
+  zm_ingest_read_mux #(
+      .WIDTH(MfWordWidth)
+  ) u_fb_mf_mux (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fb_mf_rd_valid2),
+      .in_region(fb_mf_rd_region2),
+      .in_data  (mf_rdata),
+      .out_valid(fb_mf_rd.rvalid),
+      .out_data (fb_mf_rd.rdata)
+  );
+
   zm_ingest_read_mux #(
       .WIDTH(SoftWordWidth)
   ) u_soft_mux (
@@ -381,6 +421,6 @@ module zm_ingest_store
   assign soft_wr.rdata  = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ant_rd.wdata, exp_rd.wdata, mf_rd.wdata, soft_rd.wdata};
+  assign unused_inputs = ^{ant_rd.wdata, exp_rd.wdata, mf_rd.wdata, fb_mf_rd.wdata, soft_rd.wdata};
 
 endmodule

@@ -342,6 +342,14 @@ module zm_top
 
   zm_mem_if #(
     .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(MfWordWidth)
+  ) fb_mf_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
     .DATA_WIDTH(SoftWordWidth)
   ) soft_write (
     .clk  (clk),
@@ -381,6 +389,7 @@ module zm_top
     .exp_rd           (exponent_read),
     .mf_wr            (mf_write),
     .mf_rd            (mf_read),
+    .fb_mf_rd         (fb_mf_read),
     .soft_wr          (soft_write),
     .soft_rd          (soft_read)
   );
@@ -391,7 +400,11 @@ module zm_top
   assign s_axis_ul_tready = ul_samples.ready;
 
 
-  // Soft symbols are written and read by the feedback context
+  // Soft symbols and the second mf port serve the feedback context
+  assign fb_mf_read.req       = 1'b0;
+  assign fb_mf_read.write     = 1'b0;
+  assign fb_mf_read.addr      = '0;
+  assign fb_mf_read.wdata     = '0;
   assign soft_write.req       = 1'b0;
   assign soft_write.write     = 1'b1;
   assign soft_write.addr      = '0;
@@ -739,6 +752,9 @@ module zm_top
     mf_read.gnt,
     mf_read.rvalid,
     mf_read.rdata,
+    fb_mf_read.gnt,
+    fb_mf_read.rvalid,
+    fb_mf_read.rdata,
     soft_write.gnt,
     soft_write.rvalid,
     soft_write.rdata,

@@ -57,6 +57,10 @@ def build_case(case, rng, groups):
     elif case == "reset":
         slots = [Slot(70, buffer=0), Slot(71, buffer=1, reset_at=(5, top, 9)), Slot(72, buffer=1),
                  Slot(73, buffer=0)]
+    elif case == "feedback":
+        slots = [Slot(90, buffer=0), Slot(91, buffer=1)]
+        config["mem_ops"] = 4000
+        config["mem_regions"] = 2
     elif case == "full":
         slots = [Slot(80, buffer=0, line_rate=True), Slot(81, buffer=1, line_rate=True),
                  Slot(82, buffer=0, line_rate=True)]

@@ -195,6 +195,13 @@ module tb_ingest
   );
   zm_mem_if #(
       .ADDR_WIDTH($bits(slot_row_addr_t)),
+      .DATA_WIDTH(MfWordWidth)
+  ) fb_mf_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_mem_if #(
+      .ADDR_WIDTH($bits(slot_row_addr_t)),
       .DATA_WIDTH(SoftWordWidth)
   ) soft_wr (
       .clk  (clk),
@@ -234,6 +241,7 @@ module tb_ingest
       .exp_rd           (exp_rd),
       .mf_wr            (mf_wr),
       .mf_rd            (mf_rd),
+      .fb_mf_rd         (fb_mf_rd),
       .soft_wr          (soft_wr),
       .soft_rd          (soft_rd)
   );
@@ -393,18 +401,28 @@ module tb_ingest
   // --------------------------------------------------------------------------
   // Matched-filter and soft-symbol ports with their own scoreboard
   // --------------------------------------------------------------------------
-  bit          [  MfWordWidth-1:0] mf_image             [int];
-  bit          [SoftWordWidth-1:0] soft_image           [int];
-  bit          [  MfWordWidth-1:0] mf_expect            [$];
-  bit          [SoftWordWidth-1:0] soft_expect          [$];
-  int unsigned                     mf_keys              [$];
-  int unsigned                     soft_keys            [$];
-  int unsigned                     ops_done = 0;
-  int unsigned                     mem_checks = 0;
-  bit                              mem_running = 1'b0;
-  bit                              mem_final = 1'b0;
-  int unsigned                     mf_final_index = 0;
-  int unsigned                     soft_final_index = 0;
+  bit             [  MfWordWidth-1:0] mf_image             [int];
+  bit             [SoftWordWidth-1:0] soft_image           [int];
+  bit             [  MfWordWidth-1:0] mf_expect            [$];
+  bit             [SoftWordWidth-1:0] soft_expect          [$];
+  int unsigned                        mf_keys              [$];
+  int unsigned                        soft_keys            [$];
+  int unsigned                        ops_done = 0;
+  int unsigned                        mem_checks = 0;
+  bit                                 mem_running = 1'b0;
+  bit                                 mem_final = 1'b0;
+  int unsigned                        mf_final_index = 0;
+  int unsigned                        soft_final_index = 0;
+  int unsigned                        fb_final_index = 0;
+  int unsigned                        fb_checks = 0;
+  int unsigned                        fb_waits = 0;
+  int unsigned                        fb_follows = 0;
+  int unsigned                        soft_follows = 0;
+  bit             [  MfWordWidth-1:0] fb_expect            [$];
+  bit                                 mf_written = 1'b0;
+  bit                                 soft_written = 1'b0;
+  slot_row_addr_t                     mf_written_addr;
+  slot_row_addr_t                     soft_written_addr;
 
   function automatic slot_row_addr_t random_row();
     slot_row_addr_t addr;
@@ -423,22 +441,26 @@ module tb_ingest
   endfunction
 
   initial begin
-    mf_wr.req     = 1'b0;
-    mf_wr.write   = 1'b1;
-    mf_wr.addr    = '0;
-    mf_wr.wdata   = '0;
-    mf_rd.req     = 1'b0;
-    mf_rd.write   = 1'b0;
-    mf_rd.addr    = '0;
-    mf_rd.wdata   = '0;
-    soft_wr.req   = 1'b0;
-    soft_wr.write = 1'b1;
-    soft_wr.addr  = '0;
-    soft_wr.wdata = '0;
-    soft_rd.req   = 1'b0;
-    soft_rd.write = 1'b0;
-    soft_rd.addr  = '0;
-    soft_rd.wdata = '0;
+    mf_wr.req      = 1'b0;
+    mf_wr.write    = 1'b1;
+    mf_wr.addr     = '0;
+    mf_wr.wdata    = '0;
+    mf_rd.req      = 1'b0;
+    mf_rd.write    = 1'b0;
+    mf_rd.addr     = '0;
+    mf_rd.wdata    = '0;
+    soft_wr.req    = 1'b0;
+    soft_wr.write  = 1'b1;
+    soft_wr.addr   = '0;
+    soft_wr.wdata  = '0;
+    soft_rd.req    = 1'b0;
+    soft_rd.write  = 1'b0;
+    soft_rd.addr   = '0;
+    soft_rd.wdata  = '0;
+    fb_mf_rd.req   = 1'b0;
+    fb_mf_rd.write = 1'b0;
+    fb_mf_rd.addr  = '0;
+    fb_mf_rd.wdata = '0;
   end
 
   always @(posedge clk) begin
@@ -453,6 +475,18 @@ module tb_ingest
       end
       if (mf_rd.req && mf_rd.gnt) mf_expect.push_back(mf_image[int'(mf_rd.addr)]);
       if (soft_rd.req && soft_rd.gnt) soft_expect.push_back(soft_image[int'(soft_rd.addr)]);
+      if (fb_mf_rd.req && fb_mf_rd.gnt) fb_expect.push_back(mf_image[int'(fb_mf_rd.addr)]);
+      if (fb_mf_rd.req && !fb_mf_rd.gnt) fb_waits = fb_waits + 1;
+      if (fb_mf_rd.req && fb_mf_rd.gnt && mf_written && fb_mf_rd.addr == mf_written_addr) begin
+        fb_follows = fb_follows + 1;
+      end
+      if (soft_rd.req && soft_rd.gnt && soft_written && soft_rd.addr == soft_written_addr) begin
+        soft_follows = soft_follows + 1;
+      end
+      mf_written        = mf_wr.req && mf_wr.gnt;
+      mf_written_addr   = mf_wr.addr;
+      soft_written      = soft_wr.req && soft_wr.gnt;
+      soft_written_addr = soft_wr.addr;
 
       if (mf_rd.rvalid) begin
         if (mf_expect.size() == 0 || mf_rd.rdata !== mf_expect[0]) begin
@@ -469,6 +503,15 @@ module tb_ingest
         end
         if (soft_expect.size() != 0) void'(soft_expect.pop_front());
         mem_checks = mem_checks + 1;
+      end
+      if (fb_mf_rd.rvalid) begin
+        if (fb_expect.size() == 0 || fb_mf_rd.rdata !== fb_expect[0]) begin
+          $display("TEST FAILED: feedback mf read data differs at cycle %0d", cycle);
+          tb_failed = 1'b1;
+        end
+        if (fb_expect.size() != 0) void'(fb_expect.pop_front());
+        mem_checks = mem_checks + 1;
+        fb_checks  = fb_checks + 1;
       end
 
       // New requests where the last one was granted or none was made
@@ -507,6 +550,22 @@ module tb_ingest
           mf_rd.addr <= $bits(slot_row_addr_t)'(mf_keys[$urandom_range(mf_keys.size()-1, 0)]);
         end
       end
+      if (!fb_mf_rd.req || fb_mf_rd.gnt) begin
+        fb_mf_rd.req <= 1'b0;
+        if (mem_final) begin
+          if (fb_final_index < mf_keys.size()) begin
+            fb_mf_rd.req  <= 1'b1;
+            fb_mf_rd.addr <= $bits(slot_row_addr_t)'(mf_keys[fb_final_index]);
+            fb_final_index = fb_final_index + 1;
+          end
+        end else if (mf_written && $urandom_range(1, 0) == 0) begin
+          fb_mf_rd.req  <= 1'b1;
+          fb_mf_rd.addr <= mf_written_addr;
+        end else if (mf_keys.size() != 0 && $urandom_range(99, 0) < 50) begin
+          fb_mf_rd.req  <= 1'b1;
+          fb_mf_rd.addr <= $bits(slot_row_addr_t)'(mf_keys[$urandom_range(mf_keys.size()-1, 0)]);
+        end
+      end
       if (!soft_rd.req || soft_rd.gnt) begin
         soft_rd.req <= 1'b0;
         if (mem_final) begin
@@ -515,6 +574,10 @@ module tb_ingest
             soft_rd.addr <= $bits(slot_row_addr_t)'(soft_keys[soft_final_index]);
             soft_final_index = soft_final_index + 1;
           end
+        end else if (soft_written && $urandom_range(1, 0) == 0) begin
+          // Row written in this cycle, read in the next
+          soft_rd.req  <= 1'b1;
+          soft_rd.addr <= soft_written_addr;
         end else if (soft_keys.size() != 0 && $urandom_range(99, 0) < 50) begin
           soft_rd.req <= 1'b1;
           soft_rd.addr <= $bits(slot_row_addr_t)'(soft_keys[$urandom_range(soft_keys.size()-1, 0)]);
@@ -617,7 +680,8 @@ module tb_ingest
     repeat (20) @(posedge clk);
 
     mem_final = 1'b1;
-    wait (mf_final_index >= mf_keys.size() && soft_final_index >= soft_keys.size());
+    wait (mf_final_index >= mf_keys.size() && soft_final_index >= soft_keys.size() &&
+          fb_final_index >= mf_keys.size());
     repeat (10) @(posedge clk);
     mem_running = 1'b0;
 
@@ -640,7 +704,7 @@ module tb_ingest
       $display("TEST FAILED: %0d answers used of %0d", answer_count, answer_accept.size());
       tb_failed = 1'b1;
     end
-    if (mf_expect.size() != 0 || soft_expect.size() != 0) begin
+    if (mf_expect.size() != 0 || soft_expect.size() != 0 || fb_expect.size() != 0) begin
       $display("TEST FAILED: reads without data");
       tb_failed = 1'b1;
     end
@@ -648,6 +712,18 @@ module tb_ingest
       $display("TEST FAILED: no mf or soft-symbol read was checked");
       tb_failed = 1'b1;
     end
+    if (mem_ops != 0 && (fb_checks == 0 || fb_follows == 0 || soft_follows == 0)) begin
+      $display("TEST FAILED: %0d feedback mf reads, %0d mf and %0d soft reads right after a write",
+               fb_checks, fb_follows, soft_follows);
+      tb_failed = 1'b1;
+    end
+    if (mem_ops != 0 && mem_regions <= 3 && fb_waits == 0) begin
+      $display("TEST FAILED: no feedback mf read waited for a first-pass access");
+      tb_failed = 1'b1;
+    end
+    $display(
+        "tb_ingest: %0d feedback mf reads checked, %0d waits, %0d mf and %0d soft reads of the row written the cycle before",
+        fb_checks, fb_waits, fb_follows, soft_follows);
     $fwrite(event_file, "F %0d %0d\n", cycle, mem_checks);
     $fclose(event_file);
     $fclose(read_file);
