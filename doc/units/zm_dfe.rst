@@ -731,6 +731,52 @@ The soft return writes one row per cycle while ``soft_wr`` grants and accepts
 one soft beat per cycle, so a lane is never held by it for more than the
 rows of one command.
 
+The soft return is built as the module ``zm_dfe_soft`` with its checker
+``zm_dfe_soft_checker`` and is tested on its own (section 9.4). It is not yet
+instantiated in zm_dfe. Its ports are listed below, with ``soft_in``,
+``soft_dft_in``, ``soft_dft_out``, ``soft_wr`` and ``soft_done`` as in section
+8.2.
+
+================  =========  ===============================  ==============================================
+Port              Direction  Payload                          Use
+================  =========  ===============================  ==============================================
+``cmd_lane0``     sink       ``eq_cmd_t``                     Every non-final command of lane 0, in order
+``cmd_lane1``     sink       ``eq_cmd_t``                     Every non-final command of lane 1, in order
+================  =========  ===============================  ==============================================
+
+zm_dfe forwards every non-final command of a lane, erasures included, to its
+``cmd_lane`` port, where a queue holds four. A soft beat waits on ``soft_in``
+until the command of its lane is present, so a lane's command must be sent
+before its blocks, or the blocks of the other lane behind it wait as well.
+
+The first beat of a command claims its N / 4 ring words, or none for an
+erasure, and an entry in a queue of eight commands per lane. Because the
+words are claimed before a block enters zm_dft #1, ``soft_dft_out`` is never
+held, and the blocks of one lane never stop those of the other inside the
+shared transform. A beat of layer p is written into bank p of the ring in the cycle
+after it is taken from ``soft_in`` (OFDM and erasure blocks) or in the cycle
+it returns from zm_dft, and the command becomes ready for the writer with its
+last block. An erasure block is taken and counted but not written.
+The writer takes the ready commands of the two lanes in turn, one whole
+command at a time, reads word t from all banks of the lane and writes its four
+rows from a registered request. It reads the first word of the next command
+in the cycle that loads the last row of the current one, so rows follow each
+other without a gap.
+
+``soft_done`` is offered in the cycle in which the last row is granted. When
+it is not ready in that cycle, the record is held and offered until taken,
+and the last row of the next command waits meanwhile, so no record leaves
+before its rows. The record of an erasure is offered once every row of the
+previous command is written and no record is held. ``soft_done.valid``
+therefore follows ``soft_wr.gnt`` within the cycle.
+
+The claim that a lane is never held for more than the rows of one command is
+met when one lane sends soft blocks. With both lanes sending short blocks of
+one or two layers, the single write port is the bottleneck, and a lane can
+wait for one command of the other lane and then for its own. The test
+``dfe_soft_hold_small`` measures 4,707 cycles against 3,264 rows for the
+largest command and is listed as a known failure.
+
 8.7 Flow control and reset
 --------------------------
 
@@ -850,3 +896,71 @@ pass are not exercised, because the feedback context is not part of this
 version. The expected values come from the bit-true model of this
 specification, so a misreading shared by the model and the RTL would not be
 found by these tests.
+
+9.4 Soft return tests
+---------------------
+
+The soft return testbench (``dv/tb/dfe_soft``) drives ``zm_dfe_soft`` with the
+real zm_dft in place of zm_dft #1, random gaps on ``soft_in`` and both command
+ports, random stalls on both sides of zm_dft and on ``soft_done``, and random
+grant stalls on ``soft_wr``. ``dv/tb/dfe_soft/soft_gen.py`` draws the commands
+of both lanes, with OFDM and DFT-spread commands, erasures and layer counts
+from 0 to above NUM_LAYER, and random means for every block, and interleaves
+whole blocks of the two lanes. The expected rows apply the layout of section
+8.6 to those means, with each DFT-spread block first transformed by the
+bit-true model of zm_dft (``dv/model/zm_model/dft.py``).
+``dv/tb/dfe_soft/soft_check.py`` takes each ``soft_done`` record in turn,
+requires it to be the next record of its lane, compares the oldest N rows
+written before it with the command's expected rows in address and data, and
+requires that no record leaves before the last of its rows. The stream and
+RAM port checkers and ``zm_dfe_soft_checker`` are bound, and a reset in
+mid-traffic restarts every input, after which only the later outputs are
+compared.
+
+The tests are listed in ``dv/tb/dfe_soft/tests.list`` and run with
+``python3 dv/scripts/run_tests.py -k dfe_soft_``. All passed except
+``dfe_soft_hold_small``, a known failure (section 8.6).
+
+===========================  =====  ==============================================================
+Test                         Build  Contents
+===========================  =====  ==============================================================
+dfe_soft_random_large        16     Twelve commands per lane of 1 to 12 PRBs, half DFT-spread, 15%
+                                    erasures, 20% gaps, 30% stalls and grant stalls
+dfe_soft_random_small        8      As above
+dfe_soft_backpressure_large  16     40% gaps, 70% stalls, 60% grant stalls
+dfe_soft_backpressure_small  8      As above
+dfe_soft_erasure_small       8      Sixteen commands per lane, 60% erasures
+dfe_soft_full_dfts_large     16     A 270-PRB DFT-spread command (3,240 samples) on lane 1 among
+                                    commands of up to 30 PRBs
+dfe_soft_full_dfts_small     8      As above
+dfe_soft_reset_large         16     Reset in mid-traffic, then the whole sequence again
+dfe_soft_reset_small         8      As above
+dfe_soft_rate_large          16     Four OFDM commands per lane of 20 to 50 PRBs and 16 layers, no
+                                    gaps or stalls, intake rate and record timing
+dfe_soft_rate_small          8      As above with 8 layers
+dfe_soft_hold_lane_small     8      Ten OFDM commands of 100 to 273 PRBs and 1 or 2 layers on
+                                    lane 0 only, no stalls, longest hold of a lane
+dfe_soft_hold_small          8      As above on both lanes (known failure)
+===========================  =====  ==============================================================
+
+The figures below were measured by the named tests. The intake rate counts the
+soft beats taken and the cycles from the first to the last of them. The hold
+is the longest run of cycles in which a beat of the lane is offered on
+``soft_in`` and not taken, against the rows of the largest command of the
+test.
+
+==============================  =====  ===========================  ==================================
+Figure                          Build  Target                       Measured
+==============================  =====  ===========================  ==================================
+Soft beats per cycle            16     1                            1.000, 12,576 beats
+                                                                    (``-k dfe_soft_rate_large``)
+Soft beats per cycle            8      1                            1.000, 6,792 beats
+                                                                    (``-k dfe_soft_rate_small``)
+Longest hold, one lane          8      Rows of one command (3,204)  3,021 cycles
+                                                                    (``-k dfe_soft_hold_lane_small``)
+Longest hold, two lanes         8      Rows of one command (3,264)  4,707 cycles
+                                                                    (``-k dfe_soft_hold_small``)
+==============================  =====  ===========================  ==================================
+
+In the rate tests every ``soft_done`` record left in the cycle of its last row
+write. The soft return has not been run inside zm_dfe or at the top level.

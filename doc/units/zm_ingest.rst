@@ -53,6 +53,7 @@ Port                   Direction    Type                                 Use
 ``exp_rd``             responder    14-bit address, 256-bit data         Exponents of all antennas of one PRB
 ``mf_wr``              responder    17-bit address, 520-bit data         mf write
 ``mf_rd``              responder    17-bit address, 520-bit data         mf read
+``fb_mf_rd``           responder    17-bit address, 520-bit data         mf read of the feedback context
 ``soft_wr``            responder    17-bit address, 512-bit data         Soft-symbol write
 ``soft_rd``            responder    17-bit address, 512-bit data         Soft-symbol read
 =====================  ===========  ===================================  ===============================================
@@ -112,8 +113,9 @@ In the antenna field, lane a (bits 32a+31:32a) is antenna 16g+a with I in the
 low half. The store keeps the mf and soft-symbol words as written and does not
 interpret them.
 
-The use of the soft-symbol field by the feedback passes is specified here and
-is not built in this version. Row k of region (b, s) holds the frequency-domain
+The soft-symbol ports and ``fb_mf_rd`` are built and tested in the unit
+testbench, but the feedback context that uses them is not built in this
+version, so zm_top holds their requests low. Row k of region (b, s) holds the frequency-domain
 soft-symbol means of subcarrier k for every layer of the job that covers k,
 written in one access by zm_dfe's soft return after a non-final pass of that
 job on symbol s (the zm_dfe specification, section 8.6), and read by the
@@ -251,17 +253,18 @@ All addresses are the packed records of section 2 with b the buffer, s the
 symbol (0 to 13), k the subcarrier (0 to N-1), g the group (0 to A-1) and p the
 PRB (0 to N/12-1). The data of each port is given below.
 
-===========  ======================  ===========================================================
-Port         Address                 Data
-===========  ======================  ===========================================================
-``ant_rd``   ``slot_beat_addr_t``    Antenna word of group g in row k of region (b, s)
-``exp_rd``   ``slot_exp_addr_t``     Exponent word of group g and PRB p in bits 64g+63:64g,
-                                     zero for g >= A
-``mf_wr``    ``slot_row_addr_t``     ``mf_word_t`` written to row k of region (b, s)
-``mf_rd``    ``slot_row_addr_t``     ``mf_word_t`` of row k of region (b, s)
-``soft_wr``  ``slot_row_addr_t``     ``soft_word_t`` written to row k of region (b, s)
-``soft_rd``  ``slot_row_addr_t``     ``soft_word_t`` of row k of region (b, s)
-===========  ======================  ===========================================================
+============  ======================  ===========================================================
+Port          Address                 Data
+============  ======================  ===========================================================
+``ant_rd``    ``slot_beat_addr_t``    Antenna word of group g in row k of region (b, s)
+``exp_rd``    ``slot_exp_addr_t``     Exponent word of group g and PRB p in bits 64g+63:64g,
+                                      zero for g >= A
+``mf_wr``     ``slot_row_addr_t``     ``mf_word_t`` written to row k of region (b, s)
+``mf_rd``     ``slot_row_addr_t``     ``mf_word_t`` of row k of region (b, s)
+``fb_mf_rd``  ``slot_row_addr_t``     ``mf_word_t`` of row k of region (b, s)
+``soft_wr``   ``slot_row_addr_t``     ``soft_word_t`` written to row k of region (b, s)
+``soft_rd``   ``slot_row_addr_t``     ``soft_word_t`` of row k of region (b, s)
+============  ======================  ===========================================================
 
 zm_mf reads the sample beats of an RE through ``ant_rd`` and the exponents of
 its PRB once through ``exp_rd``, so the antenna port carries no exponents. In
@@ -283,6 +286,8 @@ region                         the region is open for writing (its first beat wr
                                ``symbol_done`` not yet raised)
 ``mf_wr`` and ``mf_rd`` on     ``mf_wr`` is granted and ``mf_rd`` waits
 one region
+``fb_mf_rd`` and ``mf_wr`` or  ``fb_mf_rd`` waits
+``mf_rd`` on one region
 ``soft_wr`` and ``soft_rd``    ``soft_wr`` is granted and ``soft_rd`` waits
 on one region
 =============================  ==============================================================
@@ -354,14 +359,21 @@ regions were released early, a beat waiting for a region is taken in the cycle
 after its release reaches the unit, and the slot start after a reset is taken
 in the first cycle after it.
 
-In some tests the mf and soft-symbol ports carry random writes and reads on
-few regions during the stream, so that writes and reads meet on one bank. The
-testbench checks every read against its own record of the writes. The bound
+In some tests the mf, feedback mf and soft-symbol ports carry random writes
+and reads on few regions during the stream, so that writes and reads meet on
+one bank. Half of the time ``fb_mf_rd`` and ``soft_rd`` read the row whose
+write was granted in the cycle before. The testbench checks every read
+against its own record of the writes, and in these tests it requires at least
+one feedback mf read, one such read right after an mf write and one right
+after a soft-symbol write. With three regions or fewer it also requires that
+``fb_mf_rd`` waited at least once for a first-pass access of its region. The bound
 checkers assert that a region is opened only while released, that every write
 follows the previous one in group and subcarrier order, that ``symbol_done``
 follows exactly the last beat of the symbol, that a free region takes one beat
 per cycle, that no bank sees two accesses in one cycle and that every request
-address is legal. The testbench has a cycle watchdog.
+address is legal. They also assert that ``fb_mf_rd`` never shares an mf bank
+with another port in one cycle and is granted whenever no first-pass mf access
+of its region is granted. The testbench has a cycle watchdog.
 
 7.2 Tests
 ---------
@@ -371,7 +383,8 @@ The tests below are in ``dv/tb/ingest/tests.list`` and are run with
 ``NUM_SUBCARRIER`` = 48, and the full tests send real groups of 3,276 beats.
 The full large build instantiates about 5,000 macro models, and it is built
 with ``--output-split-cfuncs 2000`` because its C++ otherwise compiled for
-more than 30 minutes. All eleven tests passed.
+more than 30 minutes. The eleven tests with N = 48 passed after
+``fb_mf_rd`` was added. The two full tests were not run again since then.
 
 =====================  ========  =====  ==================================================================
 Test                   Antennas  N      Contents
@@ -387,9 +400,12 @@ ingest_backpressure    64        48     Regions released 150 and 90 cycles late,
 ingest_gaps            64        48     Source gaps on half the beats, slow answers, mf and soft-symbol
                                         traffic on all regions
 ingest_reset           64        48     Reset in symbol 5, slot start in the first cycle after reset
+ingest_feedback        64        48     Two slots, 4,000 mf and soft-symbol operations on two regions,
+                                        so that ``fb_mf_rd`` meets the first-pass mf ports
 ingest_small_basic     32        48     As ingest_basic
 ingest_small_framing   32        48     As ingest_framing
 ingest_small_reset     32        48     As ingest_reset
+ingest_small_feedback  32        48     As ingest_feedback
 ingest_full_large      64        3276   Three full slots, line rate checked on each
 ingest_full_small      32        3276   As ingest_full_large
 =====================  ========  =====  ==================================================================
