@@ -1,5 +1,5 @@
 // ============================================================================
-// zm_dfe.sv : uplink weight store, equalizer and corner turn
+// zm_dfe.sv : uplink weight stores, equalizers and corner turns
 // ============================================================================
 
 module zm_dfe #(
@@ -21,7 +21,27 @@ module zm_dfe #(
 
     zm_stream_if.source dft_in,
     zm_stream_if.sink   dft_out,
-    zm_stream_if.source demap_out
+    zm_stream_if.source demap_out,
+
+    zm_stream_if.sink   fb_weight_job,
+    zm_stream_if.sink   fb_gram_in,
+    zm_stream_if.source fb_inv_req,
+    zm_stream_if.source fb_weight_stats,
+
+    zm_stream_if.sink   fb_cmd,
+    zm_stream_if.source fb_done,
+    zm_mem_if.requester fb_mf_rd,
+    zm_mem_if.requester soft_rd,
+
+    zm_stream_if.source fb_dft_in,
+    zm_stream_if.sink   fb_dft_out,
+    zm_stream_if.source fb_demap_out,
+
+    zm_stream_if.sink   soft_in,
+    zm_stream_if.source soft_dft_in,
+    zm_stream_if.sink   soft_dft_out,
+    zm_mem_if.requester soft_wr,
+    zm_stream_if.source soft_done
 );
 
   import zm_pkg::*;
@@ -34,6 +54,7 @@ module zm_dfe #(
   localparam int unsigned PairWords  = NUM_LAYER / 2;
   localparam int unsigned JobDepth   = 4;
   localparam int unsigned CmdDepth   = 4;
+  localparam int unsigned OpDelay    = $clog2(NUM_LAYER) + 13;
 
   if (!(NUM_ANT == 64 && NUM_LAYER == 16) && !(NUM_ANT == 32 && NUM_LAYER == 8)) begin : g_build_check
     $error("zm_dfe: only the 64/16 and 32/8 builds are supported");
@@ -55,7 +76,8 @@ module zm_dfe #(
   logic        unused_job_last;
 
   assign weight_job.ready = feed_job_ready && result_job_ready;
-  assign unused_job_last  = weight_job.last ^ gram_in.last ^ inv_resp.last;
+  assign unused_job_last  = weight_job.last ^ gram_in.last ^ inv_resp.last ^ fb_weight_job.last ^
+      fb_gram_in.last ^ fb_cmd.last;
 
   zm_fifo #(
       .WIDTH($bits(weight_job_t)),
@@ -86,6 +108,30 @@ module zm_dfe #(
       .out_data (result_job),
       .count    (unused_result_count)
   );
+
+  // --------------------------------------------------------------------------
+  // Inverter results of both contexts
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) fp_resp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) fb_resp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic resp_feedback;
+
+  assign resp_feedback  = (inv_resp.data.tag.client == CLIENT_FEEDBACK);
+  assign fp_resp.valid  = inv_resp.valid && !resp_feedback;
+  assign fp_resp.last   = inv_resp.last;
+  assign fp_resp.data   = inv_resp.data;
+  assign fb_resp.valid  = inv_resp.valid && resp_feedback;
+  assign fb_resp.last   = inv_resp.last;
+  assign fb_resp.data   = inv_resp.data;
+  assign inv_resp.ready = resp_feedback ? fb_resp.ready : fp_resp.ready;
 
   // --------------------------------------------------------------------------
   // Inverter feed and weight writer
@@ -123,7 +169,7 @@ module zm_dfe #(
       .job_valid   (result_job_valid),
       .job         (result_job),
       .job_pop     (result_job_pop),
-      .inv_resp    (inv_resp),
+      .inv_resp    (fp_resp),
       .weight_stats(weight_stats),
       .x_wr_en     (x_wr_en),
       .x_wr_addr   (x_wr_addr),
@@ -179,8 +225,19 @@ module zm_dfe #(
   logic [$clog2(CmdDepth+1)-1:0] unused_load_count;
   logic [$clog2(CmdDepth+1)-1:0] unused_block_count;
 
-  assign eq_cmd.ready    = read_ready && load_ready && block_ready;
-  assign cmd_take        = eq_cmd.valid && eq_cmd.ready;
+  zm_stream_if #(.payload_t(eq_cmd_t)) soft_cmd_first (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Non-final commands also go to the soft return, in command order
+  assign eq_cmd.ready = read_ready && load_ready && block_ready &&
+      (eq_cmd.data.final_pass || soft_cmd_first.ready);
+  assign cmd_take = eq_cmd.valid && eq_cmd.ready;
+  assign soft_cmd_first.valid = eq_cmd.valid && !eq_cmd.data.final_pass && read_ready &&
+      load_ready && block_ready;
+  assign soft_cmd_first.last = 1'b1;
+  assign soft_cmd_first.data = eq_cmd.data;
   assign unused_cmd_last = eq_cmd.last;
 
   zm_fifo #(
@@ -231,6 +288,8 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Equalizer
   // --------------------------------------------------------------------------
+  logic                                      issue_want;
+  logic                                      fp_allow;
   logic                                      issue;
   logic                                      issue_entry;
   mf_word_t                                  issue_mf;
@@ -245,6 +304,20 @@ module zm_dfe #(
   cplx16_t [NUM_LAYER-1:0]                   row_sample;
   ufloat_t [NUM_LAYER-1:0]                   row_weight;
   logic                                      row_last;
+  logic                                      out_valid;
+  logic                                      out_feedback;
+  logic                                      fb_issue;
+  logic                                      fb_plain;
+  cplx16_t [NUM_LAYER-1:0]                   fb_vector;
+  exp_t                                      fb_exp;
+  logic [PairWords-1:0][XWordWidth-1:0]      fb_words;
+  logic [SWordWidth-1:0]                     fb_scalars;
+  logic [LayerCntWidth-1:0]                  fb_layers;
+  logic                                      fb_last;
+  logic                                      sum_valid;
+  logic signed [31:0]                        sum_re   [NUM_LAYER];
+  logic signed [31:0]                        sum_im   [NUM_LAYER];
+  logic [4:0]                                sum_shift[NUM_LAYER];
 
   zm_dfe_fetch #(
       .NUM_LAYER(NUM_LAYER)
@@ -268,6 +341,8 @@ module zm_dfe #(
       .free_rows     (free_rows),
       .claim         (claim),
       .claim_rows    (claim_rows),
+      .issue_want    (issue_want),
+      .array_free    (fp_allow),
       .issue         (issue),
       .issue_entry   (issue_entry),
       .issue_mf      (issue_mf),
@@ -289,11 +364,26 @@ module zm_dfe #(
       .entry_words  (entry_words),
       .entry_scalars(entry_scalars),
       .entry_layers (entry_layers),
-      .out_valid    (row_valid),
+      .fb_issue     (fb_issue),
+      .fb_plain     (fb_plain),
+      .fb_vector    (fb_vector),
+      .fb_exp       (fb_exp),
+      .fb_words     (fb_words),
+      .fb_scalars   (fb_scalars),
+      .fb_layers    (fb_layers),
+      .fb_last      (fb_last),
+      .sum_valid    (sum_valid),
+      .sum_re       (sum_re),
+      .sum_im       (sum_im),
+      .sum_shift    (sum_shift),
+      .out_valid    (out_valid),
+      .out_feedback (out_feedback),
       .out_sample   (row_sample),
       .out_weight   (row_weight),
       .out_last     (row_last)
   );
+
+  assign row_valid = out_valid && !out_feedback;
 
   // --------------------------------------------------------------------------
   // Corner turn and block routing
@@ -317,5 +407,80 @@ module zm_dfe #(
       .dft_out   (dft_out),
       .demap_out (demap_out)
   );
+
+  // --------------------------------------------------------------------------
+  // Feedback context
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(eq_cmd_t)) soft_cmd_feedback (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  zm_dfe_fb #(
+      .NUM_LAYER(NUM_LAYER),
+      .OP_DELAY (OpDelay)
+  ) u_fb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .weight_job  (fb_weight_job),
+      .gram_in     (fb_gram_in),
+      .inv_req     (fb_inv_req),
+      .inv_resp    (fb_resp),
+      .weight_stats(fb_weight_stats),
+      .cmd         (fb_cmd),
+      .done        (fb_done),
+      .soft_cmd    (soft_cmd_feedback),
+      .mf_rd       (fb_mf_rd),
+      .soft_rd     (soft_rd),
+      .dft_in      (fb_dft_in),
+      .dft_out     (fb_dft_out),
+      .demap_out   (fb_demap_out),
+      .fp_want     (issue_want),
+      .fp_allow    (fp_allow),
+      .fb_issue    (fb_issue),
+      .fb_plain    (fb_plain),
+      .fb_vector   (fb_vector),
+      .fb_exp      (fb_exp),
+      .fb_words    (fb_words),
+      .fb_scalars  (fb_scalars),
+      .fb_layers   (fb_layers),
+      .fb_last     (fb_last),
+      .sum_valid   (sum_valid),
+      .sum_re      (sum_re),
+      .sum_im      (sum_im),
+      .sum_shift   (sum_shift),
+      .out_valid   (out_valid && out_feedback),
+      .out_sample  (row_sample),
+      .out_weight  (row_weight),
+      .out_last    (row_last)
+  );
+
+  // --------------------------------------------------------------------------
+  // Soft return slot
+  // --------------------------------------------------------------------------
+  // The soft return takes soft_in, soft_dft_in, soft_dft_out, soft_wr,
+  // soft_done and the non-final commands of both lanes. Until it is placed,
+  // its ports stay idle and its command streams are drained.
+  assign soft_in.ready           = 1'b0;
+  assign soft_dft_in.valid       = 1'b0;
+  assign soft_dft_in.last        = 1'b0;
+  assign soft_dft_in.data        = '0;
+  assign soft_dft_out.ready      = 1'b0;
+  assign soft_wr.req             = 1'b0;
+  assign soft_wr.write           = 1'b1;
+  assign soft_wr.addr            = '0;
+  assign soft_wr.wdata           = '0;
+  assign soft_done.valid         = 1'b0;
+  assign soft_done.last          = 1'b1;
+  assign soft_done.data          = '0;
+  assign soft_cmd_first.ready    = 1'b1;
+  assign soft_cmd_feedback.ready = 1'b1;
+
+  logic unused_soft;
+  assign unused_soft = ^{soft_in.valid, soft_in.last, soft_in.data, soft_dft_out.valid,
+                         soft_dft_out.last, soft_dft_out.data, soft_dft_in.ready, soft_wr.gnt,
+                         soft_wr.rvalid, soft_wr.rdata, soft_done.ready, soft_cmd_first.valid,
+                         soft_cmd_first.last, soft_cmd_first.data, soft_cmd_feedback.valid,
+                         soft_cmd_feedback.last, soft_cmd_feedback.data};
 
 endmodule

@@ -22,7 +22,22 @@ module zm_dfe_array
     input logic     [1:0][   SWordWidth-1:0]                 entry_scalars,
     input logic     [1:0][LayerCntWidth-1:0]                 entry_layers,
 
+    input logic                                        fb_issue,
+    input logic                                        fb_plain,
+    input cplx16_t  [NUM_LAYER-1:0]                    fb_vector,
+    input exp_t                                        fb_exp,
+    input logic     [PairWords-1:0][XWordWidth-1:0]    fb_words,
+    input logic     [SWordWidth-1:0]                   fb_scalars,
+    input logic     [LayerCntWidth-1:0]                fb_layers,
+    input logic                                        fb_last,
+
+    output logic                    sum_valid,
+    output logic signed [31:0]      sum_re   [NUM_LAYER],
+    output logic signed [31:0]      sum_im   [NUM_LAYER],
+    output logic [4:0]              sum_shift[NUM_LAYER],
+
     output logic                    out_valid,
+    output logic                    out_feedback,
     output cplx16_t [NUM_LAYER-1:0] out_sample,
     output ufloat_t [NUM_LAYER-1:0] out_weight,
     output logic                    out_last
@@ -48,8 +63,10 @@ module zm_dfe_array
   endfunction
 
   typedef struct packed {
+    logic                      feedback;
+    logic                      plain;
     logic                      last;
-    logic signed [7:0]         mf_exp;
+    exp_t                      mf_exp;
     exp_t                      emax;
     logic [NUM_LAYER-1:0][7:0] exps;
     scalar_t [NUM_LAYER-1:0]   scalars;
@@ -62,31 +79,56 @@ module zm_dfe_array
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Latency-2:0], issue};
+      valid_q <= {valid_q[Latency-2:0], issue || fb_issue};
     end
   end
 
   // --------------------------------------------------------------------------
   // Stage 0: RE and granule operands
   // --------------------------------------------------------------------------
-  logic                        sel0_q;
-  cplx16_t [    NUM_LAYER-1:0] mf0_q;
-  logic    [    NUM_LAYER-1:0] active0_q;
-  logic    [LayerCntWidth-1:0] layers;
+  // A feedback operation brings its own operand words, held here, so the
+  // first-pass entries stay where they are
+  logic                                        sel0_q;
+  logic                                        own0_q;
+  logic    [    PairWords-1:0][XWordWidth-1:0] own_words0_q;
+  cplx16_t [    NUM_LAYER-1:0]                 mf0_q;
+  logic    [    NUM_LAYER-1:0]                 active0_q;
+  logic    [LayerCntWidth-1:0]                 layers;
+  logic    [LayerCntWidth-1:0]                 fb_count;
 
   assign layers = (entry_layers[issue_entry] == '0) ? LayerCntWidth'(1) : entry_layers[issue_entry];
+  assign fb_count = (fb_layers == '0) ? LayerCntWidth'(1) :
+      ((32'(fb_layers) > NUM_LAYER) ? LayerCntWidth'(NUM_LAYER) : fb_layers);
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      sel0_q            <= issue_entry;
-      side_q[0].last    <= issue_last;
-      side_q[0].mf_exp  <= issue_mf.exp;
-      side_q[0].emax    <= '0;
-      side_q[0].scalars <= entry_scalars[issue_entry];
+      sel0_q             <= issue_entry;
+      own0_q             <= 1'b0;
+      side_q[0].feedback <= 1'b0;
+      side_q[0].plain    <= 1'b0;
+      side_q[0].last     <= issue_last;
+      side_q[0].mf_exp   <= exp_t'(issue_mf.exp);
+      side_q[0].emax     <= '0;
+      side_q[0].scalars  <= entry_scalars[issue_entry];
       for (int p = 0; p < NUM_LAYER; p++) begin
         side_q[0].exps[p] <= entry_words[issue_entry][word_of(p)][exp_bit(p)+:8];
         active0_q[p]      <= (32'(p) < 32'(layers));
         mf0_q[p]          <= (32'(p) < 32'(layers)) ? issue_mf.layer[p] : '0;
+      end
+    end else if (fb_issue) begin
+      own0_q             <= 1'b1;
+      own_words0_q       <= fb_words;
+      side_q[0].feedback <= !fb_plain;
+      side_q[0].plain    <= fb_plain;
+      side_q[0].last     <= fb_last;
+      side_q[0].mf_exp   <= fb_exp;
+      side_q[0].emax     <= '0;
+      side_q[0].scalars  <= fb_scalars;
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        // A plain product shifts every term by EqShift alone
+        side_q[0].exps[p] <= fb_plain ? 8'd0 : fb_words[word_of(p)][exp_bit(p)+:8];
+        active0_q[p]      <= (32'(p) < 32'(fb_count));
+        mf0_q[p]          <= (32'(p) < 32'(fb_count)) ? fb_vector[p] : '0;
       end
     end
   end
@@ -142,7 +184,8 @@ module zm_dfe_array
       localparam int unsigned Low = (q >= p) ? p : q;
       localparam int unsigned High = (q >= p) ? q : p;
       cplx16_t operand;
-      assign operand = entry_words[sel0_q][word_of(Low)][32*lane_of(Low, High)+:32];
+      assign operand = own0_q ? own_words0_q[word_of(Low)][32*lane_of(Low, High)+:32] :
+          entry_words[sel0_q][word_of(Low)][32*lane_of(Low, High)+:32];
       always_ff @(posedge clk) begin
         if (valid_q[0]) begin
           re_re_q[p][q] <= operand.re * mf0_q[q].re;
@@ -298,7 +341,7 @@ module zm_dfe_array
         norm_q[p].im <= round_sat16(sum_im_q[p], sum_shift_q[p]);
         out_shift_q[p] <= exp_t'(sum_shift_q[p]) + side_q[SumStage].emax + exp_t'($signed(
             side_q[SumStage].exps[p]
-        )) + exp_t'(side_q[SumStage].mf_exp) + exp_t'(side_q[SumStage].scalars[p].gain.exp) -
+        )) + side_q[SumStage].mf_exp + exp_t'(side_q[SumStage].scalars[p].gain.exp) -
             exp_t'(28);
       end
     end
@@ -346,10 +389,17 @@ module zm_dfe_array
         out_sample[p].im <= place(gain_im_q[p], gain_shift_q[p]);
         out_weight[p]    <= side_q[SumStage+2].scalars[p].weight;
       end
-      out_last <= side_q[SumStage+2].last;
+      out_last     <= side_q[SumStage+2].last;
+      out_feedback <= side_q[SumStage+2].feedback;
     end
   end
 
   assign out_valid = valid_q[Latency-1];
+
+  // Sums of a plain product leave before normalization
+  assign sum_valid = valid_q[SumStage] && side_q[SumStage].plain;
+  assign sum_re    = sum_re_q;
+  assign sum_im    = sum_im_q;
+  assign sum_shift = sum_shift_q;
 
 endmodule

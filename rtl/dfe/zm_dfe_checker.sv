@@ -1,5 +1,5 @@
 // ============================================================================
-// zm_dfe_checker.sv : equalizer queue, order and ownership assertions
+// zm_dfe_checker.sv : equalizer queue, order and slot assertions
 // ============================================================================
 
 module zm_dfe_checker (
@@ -19,7 +19,41 @@ module zm_dfe_checker (
     input logic claim_room,
     input logic rows_bounded,
     input logic dft_return,
-    input logic dft_weight
+    input logic dft_weight,
+    input logic fp_issue,
+    input logic fb_issue,
+    input logic second_valid,
+    input logic second_slot,
+    input logic fb_mf_return,
+    input logic fb_mf_room,
+    input logic fb_soft_return,
+    input logic fb_soft_room,
+    input logic fb_result_take,
+    input logic fb_result_match,
+    input logic fb_stats_push,
+    input logic fb_stats_room,
+    input logic fb_info_push,
+    input logic fb_info_room,
+    input logic fb_block_push,
+    input logic fb_block_room,
+    input logic fb_claim,
+    input logic fb_claim_room,
+    input logic fb_rows_bounded,
+    input logic fb_dft_return,
+    input logic fb_dft_weight,
+    input logic first_op,
+    input logic front_room,
+    input logic soft_room,
+    input logic sum_valid,
+    input logic front_valid,
+    input logic fb_out,
+    input logic soft_valid,
+    input logic feed_read,
+    input logic load_read,
+    input logic fb_job_valid,
+    input logic fb_job_pass_ok,
+    input logic fb_cmd_valid,
+    input logic fb_cmd_pass_ok
 );
 
   // Reads and results are issued against credits, so no queue is ever full
@@ -50,6 +84,62 @@ module zm_dfe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) dft_return |-> dft_weight)
   else $error("zm_dfe: transform block returned without a weight");
 
+  // One array operation per cycle, and every second operation in its slot
+  assert property (@(posedge clk) disable iff (!rst_n) !(fp_issue && fb_issue))
+  else $error("zm_dfe: both contexts issued into the array in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) second_valid == second_slot)
+  else $error("zm_dfe: feedback second operation outside its reserved slot");
+
+  // Feedback queues, results and turn buffer
+  assert property (@(posedge clk) disable iff (!rst_n) fb_mf_return |-> fb_mf_room)
+  else $error("zm_dfe: feedback mf data returned into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_soft_return |-> fb_soft_room)
+  else $error("zm_dfe: soft-symbol data returned into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_result_take |-> fb_result_match)
+  else $error("zm_dfe: feedback result does not belong to the oldest job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_stats_push |-> fb_stats_room)
+  else $error("zm_dfe: feedback stats record pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_info_push |-> fb_info_room)
+  else $error("zm_dfe: feedback job information pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_block_push |-> fb_block_room)
+  else $error("zm_dfe: feedback block beat pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_claim |-> fb_claim_room)
+  else $error("zm_dfe: feedback turn buffer rows claimed beyond the free rows");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_rows_bounded)
+  else $error("zm_dfe: more feedback turn buffer rows free than the buffer holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_dft_return |-> fb_dft_weight)
+  else $error("zm_dfe: feedback transform block returned without a weight");
+
+  // Operands held between the two operations of an RE
+  assert property (@(posedge clk) disable iff (!rst_n) first_op |-> front_room && soft_room)
+  else $error("zm_dfe: feedback operands pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> front_valid)
+  else $error("zm_dfe: feedback residual without its mf word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_out |-> soft_valid)
+  else $error("zm_dfe: feedback sample without its soft-symbol mean");
+
+  // G bank read port
+  assert property (@(posedge clk) disable iff (!rst_n) !(feed_read && load_read))
+  else $error("zm_dfe: feed and equalizer read the G bank in one cycle");
+
+  // Feedback records name passes 1 to 3
+  assert property (@(posedge clk) disable iff (!rst_n) fb_job_valid |-> fb_job_pass_ok)
+  else $error("zm_dfe: feedback job record of pass 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fb_cmd_valid |-> fb_cmd_pass_ok)
+  else $error("zm_dfe: feedback command of pass 0");
+
 endmodule
 
 bind zm_dfe zm_dfe_checker u_zm_dfe_checker (
@@ -70,5 +160,40 @@ bind zm_dfe zm_dfe_checker u_zm_dfe_checker (
     .claim_room      (u_fetch.claim_rows <= u_turn.free_rows),
     .rows_bounded    (32'(u_turn.free_rows) <= 2 * zm_dfe_pkg::TurnRows),
     .dft_return      (dft_out.valid && dft_out.ready),
-    .dft_weight      (u_turn.weight_valid)
+    .dft_weight      (u_turn.weight_valid),
+    .fp_issue        (u_fetch.issue),
+    .fb_issue        (u_fb.fb_issue),
+    .second_valid    (u_fb.second_valid),
+    .second_slot     (u_fb.second_slot),
+    .fb_mf_return    (fb_mf_rd.rvalid),
+    .fb_mf_room      (u_fb.u_fetch.unused_queue_ready[0]),
+    .fb_soft_return  (soft_rd.rvalid),
+    .fb_soft_room    (u_fb.u_fetch.unused_queue_ready[1]),
+    .fb_result_take  (u_fb.u_weights.take),
+    .fb_result_match (u_fb.u_weights.resp.tag.job == u_fb.u_weights.job.tag &&
+                      u_fb.u_weights.resp.tag.slot_buf == u_fb.u_weights.job.buffer),
+    .fb_stats_push   (u_fb.u_weights.stats_push),
+    .fb_stats_room   (u_fb.u_weights.unused_stats_ready),
+    .fb_info_push    (u_fb.u_weights.job_pop),
+    .fb_info_room    (u_fb.u_weights.unused_info_ready),
+    .fb_block_push   (u_fb.u_turn.fetch_q),
+    .fb_block_room   (u_fb.u_turn.unused_out_ready),
+    .fb_claim        (u_fb.claim),
+    .fb_claim_room   (u_fb.claim_rows <= u_fb.u_turn.free_rows),
+    .fb_rows_bounded (32'(u_fb.u_turn.free_rows) <= 2 * zm_dfe_pkg::TurnRows),
+    .fb_dft_return   (fb_dft_out.valid && fb_dft_out.ready),
+    .fb_dft_weight   (u_fb.u_turn.weight_valid),
+    .first_op        (u_fb.first_op),
+    .front_room      (u_fb.u_resid.unused_front_ready),
+    .soft_room       (u_fb.u_resid.unused_soft_ready),
+    .sum_valid       (u_fb.sum_valid),
+    .front_valid     (u_fb.u_resid.unused_front_valid),
+    .fb_out          (u_fb.out_valid),
+    .soft_valid      (u_fb.u_resid.unused_soft_valid),
+    .feed_read       (u_fb.feed_rd_en),
+    .load_read       (u_fb.load_rd_en),
+    .fb_job_valid    (fb_weight_job.valid),
+    .fb_job_pass_ok  (fb_weight_job.data.pass != 2'd0),
+    .fb_cmd_valid    (fb_cmd.valid),
+    .fb_cmd_pass_ok  (fb_cmd.data.pass != 2'd0)
 );

@@ -36,6 +36,8 @@ module zm_dfe_fetch
     output logic                      claim,
     output logic [TurnCountWidth-1:0] claim_rows,
 
+    output logic                                              issue_want,
+    input  logic                                              array_free,
     output logic                                              issue,
     output logic                                              issue_entry,
     output mf_word_t                                          issue_mf,
@@ -316,8 +318,9 @@ module zm_dfe_fetch
   logic       granule_end;
 
   // A command's first RE waits until the turn buffer has room for all its rows
-  assign issue = rst_n && (state_q[issue_sel_q] == ENTRY_READY) && mf_valid &&
+  assign issue_want = rst_n && (state_q[issue_sel_q] == ENTRY_READY) && mf_valid &&
       (!first_re_q || entry_rows_q[issue_sel_q] <= free_rows);
+  assign issue = issue_want && array_free;
   assign mf_pop = issue;
   assign granule_end = (re_count_q == (entry_long_q[issue_sel_q] ? 4'd11 : 4'd3));
   assign issue_free = issue && granule_end;

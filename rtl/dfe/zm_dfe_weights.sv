@@ -8,9 +8,10 @@ module zm_dfe_weights
   import zm_dfe_pkg::*;
 #(
     parameter  int unsigned NUM_LAYER    = 16,
+    parameter  bit          FEEDBACK     = 1'b0,
     localparam int unsigned XWordWidth   = 32 * NUM_LAYER + 48,
     localparam int unsigned XAddrWidth   = $clog2(2 * UnitCount * NUM_LAYER / 8),
-    localparam int unsigned SWordWidth   = ScalarWidth * NUM_LAYER
+    localparam int unsigned SWordWidth   = (ScalarWidth + (FEEDBACK ? 16 : 0)) * NUM_LAYER
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,14 @@ module zm_dfe_weights
   localparam int unsigned RowWidth   = $clog2(NUM_LAYER);
   localparam int unsigned StatsDepth = 2;
   localparam int unsigned XWordsPerUnit = NUM_LAYER / 8;
+  localparam client_e Client = FEEDBACK ? CLIENT_FEEDBACK : CLIENT_FIRSTPASS;
+
+  // Layer scale s_p, s_p as ufloat_t and 1 / s_p^2 of a feedback row
+  typedef struct packed {
+    logic [15:0] scale;
+    ufloat_t     root;
+    ufloat_t     inverse;
+  } layer_scale_t;
 
   typedef struct packed {
     logic [TagWidth-1:0]      tag;
@@ -54,6 +63,7 @@ module zm_dfe_weights
     logic                       active;
     logic [ScalarAddrWidth-1:0] scalar_addr;
     logic [GranuleWidth-1:0]    granules;
+    layer_scale_t               scale;
   } row_side_t;
 
   typedef struct packed {
@@ -68,12 +78,14 @@ module zm_dfe_weights
     logic                active;
     ufloat_t             gap_sum;
     ufloat_t             nu_sum;
+    layer_scale_t        scale;
   } job_side_t;
 
   typedef struct packed {
     logic [RowWidth-1:0] row;
     logic                active;
     ufloat_t             gain;
+    layer_scale_t        scale;
   } gain_side_t;
 
   inv_resp_t                resp;
@@ -98,7 +110,7 @@ module zm_dfe_weights
   logic                     stats_pop;
 
   assign resp           = inv_resp.data;
-  assign resp_firstpass = (resp.tag.client == CLIENT_FIRSTPASS);
+  assign resp_firstpass = (resp.tag.client == Client);
   assign first_row      = (count_q == '0);
   assign final_row      = (count_q == RowWidth'(NUM_LAYER - 1));
   assign job_granules   = (job.granule == 4'd12) ? GranuleWidth'(job.prb_count) :
@@ -204,7 +216,8 @@ module zm_dfe_weights
   assign unit      = (job.granule == 4'd12) ?
       UnitWidth'(3 * (32'(job.prb_start) + 32'(granule_q))) :
       UnitWidth'(3 * 32'(job.prb_start) + 32'(granule_q));
-  assign unit_addr = (job.buffer ? ScalarAddrWidth'(UnitCount) : '0) + ScalarAddrWidth'(unit);
+  assign unit_addr = ((job.buffer && !FEEDBACK) ? ScalarAddrWidth'(UnitCount) : '0) +
+      ScalarAddrWidth'(unit);
 
   always_ff @(posedge clk) begin
     if (take && row >= RowWidth'(Half)) begin
@@ -285,6 +298,8 @@ module zm_dfe_weights
       side1_q.active      <= (32'(row) < 32'(job.num_layers)) || (row == '0);
       side1_q.scalar_addr <= unit_addr;
       side1_q.granules    <= job_granules;
+      side1_q.scale       <= '0;
+      side1_q.scale.scale <= FEEDBACK ? job.layer_scale[row] : '0;
       diag1_q             <= resp.diag;
     end
   end
@@ -294,10 +309,13 @@ module zm_dfe_weights
 
   assign diag_shift = exp_t'(diag1_q.exp) + exp_t'(16);
 
+  logic [31:0] square2_q;
+
   always_ff @(posedge clk) begin
     if (valid1_q) begin
-      side2_q <= side1_q;
-      diag2_q <= diag1_q;
+      side2_q   <= side1_q;
+      diag2_q   <= diag1_q;
+      square2_q <= 32'(side1_q.scale.scale) * 32'(side1_q.scale.scale);
       if (diag_shift > exp_t'(31)) begin
         fixed2_q <= (diag1_q.mant == '0) ? 32'd0 : 32'h8000_0000;
       end else if (diag_shift >= 0) begin
@@ -309,11 +327,15 @@ module zm_dfe_weights
     end
   end
 
+  ufloat_t delta3_q;
+
   always_ff @(posedge clk) begin
     if (valid2_q) begin
-      side3_q <= side2_q;
-      diag3_q <= diag2_q;
-      gap3_q  <= 32'h8000_0000 - fixed2_q;
+      side3_q            <= side2_q;
+      side3_q.scale.root <= to_ufloat(64'(side2_q.scale.scale), 7'd15);
+      diag3_q            <= diag2_q;
+      gap3_q             <= 32'h8000_0000 - fixed2_q;
+      delta3_q           <= to_ufloat(64'(square2_q), 7'd30);
     end
   end
 
@@ -353,6 +375,33 @@ module zm_dfe_weights
       .out_zero (unused_diag_zero)
   );
 
+  // 1 / Delta_p of a feedback row
+  ufloat_t inv_delta;
+
+  if (FEEDBACK) begin : g_delta_recip
+    logic unused_delta_valid;
+    logic unused_delta_tag;
+    logic unused_delta_zero;
+
+    zm_recip #(
+        .TAG_WIDTH(1)
+    ) u_delta_recip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (recip_valid),
+        .in_tag   (1'b0),
+        .in_value (delta3_q),
+        .out_valid(unused_delta_valid),
+        .out_tag  (unused_delta_tag),
+        .out_value(inv_delta),
+        .out_zero (unused_delta_zero)
+    );
+  end else begin : g_no_delta
+    logic unused_delta;
+    assign unused_delta = ^delta3_q;
+    assign inv_delta    = '0;
+  end
+
   // Products nu = X_pp kr and w = (1 - X_pp) / X_pp
   logic        valid5_q, valid6_q, valid7_q;
   row_side_t   side5_q, side6_q, side7_q;
@@ -378,7 +427,8 @@ module zm_dfe_weights
 
   always_ff @(posedge clk) begin
     if (recip_out_valid) begin
-      side5_q           <= recip_tag_out.side;
+      side5_q               <= recip_tag_out.side;
+      side5_q.scale.inverse <= inv_delta;
       gap5_q            <= recip_tag_out.gap;
       gain5_q           <= gain_raw;
       nu_product5_q     <= 18'((32'(recip_tag_out.diag.mant) * 32'(gain_raw.mant)) >> 14);
@@ -421,42 +471,105 @@ module zm_dfe_weights
   end
 
   // --------------------------------------------------------------------------
+  // Feedback gain s_p / (1 - X_pp) and weight (1 - X_pp) / (Delta_p X_pp)
+  // --------------------------------------------------------------------------
+  logic      word_valid;
+  row_side_t word_side;
+  ufloat_t   word_gain;
+  ufloat_t   word_weight;
+
+  if (FEEDBACK) begin : g_row_scale
+    logic        scale_valid1_q, scale_valid2_q;
+    row_side_t   scale_side1_q, scale_side2_q;
+    logic [17:0] gain_product_q, weight_product_q;
+    exp_t        gain_exp_q, weight_exp_q;
+    logic        gain_zero_q, weight_zero_q;
+    ufloat_t     scaled_gain_q, scaled_weight_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        scale_valid1_q <= 1'b0;
+        scale_valid2_q <= 1'b0;
+      end else begin
+        scale_valid1_q <= valid6_q;
+        scale_valid2_q <= scale_valid1_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid6_q) begin
+        scale_side1_q           <= side6_q;
+        gain_product_q   <= 18'((32'(gain6_q.mant) * 32'(side6_q.scale.root.mant)) >> 14);
+        gain_exp_q       <= exp_t'(gain6_q.exp) + exp_t'(side6_q.scale.root.exp);
+        gain_zero_q      <= (gain6_q.mant == '0) || (side6_q.scale.root.mant == '0);
+        weight_product_q <= 18'((32'(weight6_q.mant) * 32'(side6_q.scale.inverse.mant)) >> 14);
+        weight_exp_q     <= exp_t'(weight6_q.exp) + exp_t'(side6_q.scale.inverse.exp);
+        weight_zero_q    <= (weight6_q.mant == '0) || (side6_q.scale.inverse.mant == '0);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (scale_valid1_q) begin
+        scale_side2_q   <= scale_side1_q;
+        scaled_gain_q   <= product_round(gain_product_q, gain_exp_q, gain_zero_q);
+        scaled_weight_q <= product_round(weight_product_q, weight_exp_q, weight_zero_q);
+      end
+    end
+
+    assign word_valid  = scale_valid2_q;
+    assign word_side   = scale_side2_q;
+    assign word_gain   = scaled_gain_q;
+    assign word_weight = scaled_weight_q;
+  end else begin : g_row_plain
+    assign word_valid  = valid6_q;
+    assign word_side   = side6_q;
+    assign word_gain   = gain6_q;
+    assign word_weight = weight6_q;
+  end
+
+  // --------------------------------------------------------------------------
   // Granule scalar words of OFDM jobs
   // --------------------------------------------------------------------------
-  scalar_t [NUM_LAYER-1:0]   granule_word_q;
-  scalar_t [NUM_LAYER-1:0]   granule_word;
-  logic                      pending_q;
+  scalar_t [NUM_LAYER-1:0]    granule_word_q;
+  scalar_t [NUM_LAYER-1:0]    granule_word;
+  logic [NUM_LAYER-1:0][15:0] granule_scale_q;
+  logic [NUM_LAYER-1:0][15:0] granule_scale;
+  logic                       pending_q;
   logic [ScalarAddrWidth-1:0] pending_addr_q;
-  logic [SWordWidth-1:0]     pending_data_q;
-  logic                      job_write;
+  logic [SWordWidth-1:0]      pending_data_q;
+  logic                       job_write;
   logic [ScalarAddrWidth-1:0] job_write_addr;
-  logic [SWordWidth-1:0]     job_write_data;
+  logic [SWordWidth-1:0]      job_write_data;
 
   always_comb begin
     granule_word = granule_word_q;
-    granule_word[side6_q.row] = '{weight: weight6_q, gain: gain6_q};
+    granule_scale = granule_scale_q;
+    granule_word[word_side.row] = '{weight: word_weight, gain: word_gain};
+    granule_scale[word_side.row] = word_side.scale.scale;
   end
 
   always_ff @(posedge clk) begin
-    if (valid6_q) begin
-      granule_word_q <= granule_word;
+    if (word_valid) begin
+      granule_word_q  <= granule_word;
+      granule_scale_q <= granule_scale;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_q <= 1'b0;
-    end else if (valid6_q && side6_q.ofdm && side6_q.row == '0) begin
+    end else if (word_valid && word_side.ofdm && word_side.row == '0) begin
       pending_q <= 1'b1;
     end else if (!job_write) begin
       pending_q <= 1'b0;
     end
   end
 
+  // The layer scales sit above the scalars in a feedback word
   always_ff @(posedge clk) begin
-    if (valid6_q && side6_q.ofdm && side6_q.row == '0) begin
-      pending_addr_q <= side6_q.scalar_addr;
-      pending_data_q <= granule_word;
+    if (word_valid && word_side.ofdm && word_side.row == '0) begin
+      pending_addr_q <= word_side.scalar_addr;
+      pending_data_q <= SWordWidth'({granule_scale, granule_word});
     end
   end
 
@@ -538,6 +651,7 @@ module zm_dfe_weights
   logic [41:0] gap_sum0_q;
   logic [63:0] nu_sum0_q;
   logic [GranuleWidth-1:0] granules0_q;
+  layer_scale_t scale0_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -551,6 +665,7 @@ module zm_dfe_weights
     if (valid8_q && side8_q.last) begin
       job_row0_q    <= side8_q.row;
       job_active0_q <= side8_q.active;
+      scale0_q      <= side8_q.scale;
       gap_sum0_q    <= {gap_high_sum, gap_low_q[side8_q.row]};
       nu_sum0_q     <= {nu_high_sum, nu_low_q[side8_q.row]};
       granules0_q   <= side8_q.granules;
@@ -578,6 +693,7 @@ module zm_dfe_weights
     if (job0_q) begin
       job1_side_q.row     <= job_row0_q;
       job1_side_q.active  <= job_active0_q;
+      job1_side_q.scale   <= scale0_q;
       job1_side_q.gap_sum <= to_ufloat(64'(gap_sum0_q), 7'd31);
       job1_side_q.nu_sum  <= to_ufloat(nu_sum0_q, 7'd40);
       count1_q            <= to_ufloat(64'(granules0_q), 7'd0);
@@ -601,6 +717,7 @@ module zm_dfe_weights
   logic        job2_q, job3_q;
   logic [RowWidth-1:0] job2_row_q;
   logic        job2_active_q;
+  layer_scale_t job2_scale_q;
   logic [17:0] gap_product2_q, nu_product2_q;
   exp_t        gap_exp2_q, nu_exp2_q;
   logic        gap_zero2_q, nu_zero2_q;
@@ -621,6 +738,7 @@ module zm_dfe_weights
     if (count_valid) begin
       job2_row_q         <= count_tag_out.row;
       job2_active_q      <= count_tag_out.active;
+      job2_scale_q       <= count_tag_out.scale;
       gap_product2_q     <= 18'((32'(count_tag_out.gap_sum.mant) * 32'(count_inverse.mant)) >> 14);
       gap_exp2_q         <= exp_t'(count_tag_out.gap_sum.exp) + exp_t'(count_inverse.exp);
       gap_zero2_q        <= (count_tag_out.gap_sum.mant == '0);
@@ -634,6 +752,7 @@ module zm_dfe_weights
     if (job2_q) begin
       job3_side_q.row    <= job2_row_q;
       job3_side_q.active <= job2_active_q;
+      job3_side_q.scale  <= job2_scale_q;
       job3_side_q.gain   <= product_round(gap_product2_q, gap_exp2_q, gap_zero2_q);
       nu_mean3_q         <= product_round(nu_product2_q, nu_exp2_q, nu_zero2_q);
     end
@@ -691,11 +810,26 @@ module zm_dfe_weights
   ufloat_t             gamma5_q;
   logic [15:0]         gamma_field6_q;
   logic [7:0]          log_value;
+  logic [15:0]         scale4_q, scale5_q, scale6_q;
+  logic [17:0]         fb_gain_product4_q, fb_weight_product4_q;
+  exp_t                fb_gain_exp4_q, fb_weight_exp4_q;
+  logic                fb_gain_zero4_q, fb_weight_zero4_q;
+  ufloat_t             fb_gain5_q, fb_weight5_q;
+  logic [7:0]          fb_log_value;
 
   zm_dfe_log_table u_log (
       .index(weight_raw.mant[14:9]),
       .value(log_value)
   );
+
+  if (FEEDBACK) begin : g_fb_log
+    zm_dfe_log_table u_fb_log (
+        .index(fb_weight5_q.mant[14:9]),
+        .value(fb_log_value)
+    );
+  end else begin : g_no_fb_log
+    assign fb_log_value = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -715,6 +849,14 @@ module zm_dfe_weights
       active4_q        <= kappa_tag_out.active;
       kappa4_q         <= kappa_raw;
       job_weight4_q        <= weight_raw;
+      scale4_q             <= kappa_tag_out.scale.scale;
+      fb_gain_product4_q   <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.scale.root.mant)) >> 14);
+      fb_gain_exp4_q       <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.scale.root.exp);
+      fb_gain_zero4_q      <= (kappa_raw.mant == '0) || (kappa_tag_out.scale.root.mant == '0);
+      fb_weight_product4_q <= 18'((32'(weight_raw.mant) * 32'(kappa_tag_out.scale.inverse.mant)) >>
+          14);
+      fb_weight_exp4_q     <= exp_t'(weight_raw.exp) + exp_t'(kappa_tag_out.scale.inverse.exp);
+      fb_weight_zero4_q    <= (weight_raw.mant == '0) || (kappa_tag_out.scale.inverse.mant == '0);
       gamma_product4_q <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.gain.mant)) >> 14);
       gamma_exp4_q     <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.gain.exp);
       gamma_zero4_q    <= (kappa_raw.mant == '0) || (kappa_tag_out.gain.mant == '0);
@@ -729,6 +871,9 @@ module zm_dfe_weights
       active5_q      <= active4_q;
       kappa5_q       <= kappa4_q;
       job_weight5_q      <= job_weight4_q;
+      scale5_q           <= scale4_q;
+      fb_gain5_q         <= product_round(fb_gain_product4_q, fb_gain_exp4_q, fb_gain_zero4_q);
+      fb_weight5_q       <= product_round(fb_weight_product4_q, fb_weight_exp4_q, fb_weight_zero4_q);
       kappa_field5_q <= kappa_field4_q;
       sinr_field5_q  <= sinr_field4_q;
       gamma5_q       <= product_round(gamma_product4_q, gamma_exp4_q, gamma_zero4_q);
@@ -739,10 +884,11 @@ module zm_dfe_weights
     if (job5_q) begin
       row6_q         <= row5_q;
       active6_q      <= active5_q;
-      kappa6_q       <= kappa5_q;
-      job_weight6_q      <= job_weight5_q;
+      kappa6_q       <= FEEDBACK ? fb_gain5_q : kappa5_q;
+      job_weight6_q  <= FEEDBACK ? fb_weight5_q : job_weight5_q;
+      scale6_q       <= scale5_q;
       kappa_field6_q <= kappa_field5_q;
-      sinr_field6_q  <= sinr_field5_q;
+      sinr_field6_q  <= FEEDBACK ? {fb_weight5_q.exp, fb_log_value} : sinr_field5_q;
       gamma_field6_q <= to_fixed(gamma5_q, 7'd14);
     end
   end
@@ -754,6 +900,8 @@ module zm_dfe_weights
   logic [NUM_LAYER-1:0][15:0] kappa_all, gamma_all, sinr_all;
   scalar_t [NUM_LAYER-1:0]   job_word_q;
   scalar_t [NUM_LAYER-1:0]   job_word;
+  logic [NUM_LAYER-1:0][15:0] job_scale_q;
+  logic [NUM_LAYER-1:0][15:0] job_scale;
   weight_stats_t             record;
   logic                      record_done;
   logic                      unused_stats_ready;
@@ -764,6 +912,8 @@ module zm_dfe_weights
     gamma_all = gamma_q;
     sinr_all  = sinr_q;
     job_word  = job_word_q;
+    job_scale = job_scale_q;
+    job_scale[row6_q] = scale6_q;
     kappa_all[row6_q] = active6_q ? kappa_field6_q : '0;
     gamma_all[row6_q] = active6_q ? gamma_field6_q : '0;
     sinr_all[row6_q]  = active6_q ? sinr_field6_q : '0;
@@ -776,6 +926,7 @@ module zm_dfe_weights
       gamma_q    <= gamma_all;
       sinr_q     <= sinr_all;
       job_word_q <= job_word;
+      job_scale_q <= job_scale;
     end
   end
 
@@ -796,9 +947,9 @@ module zm_dfe_weights
   end
 
   assign job_write      = record_done && (info_head.waveform == WAVE_DFTS);
-  assign job_write_addr = (info_head.buffer ? ScalarAddrWidth'(UnitCount) : '0) +
+  assign job_write_addr = ((info_head.buffer && !FEEDBACK) ? ScalarAddrWidth'(UnitCount) : '0) +
       ScalarAddrWidth'(3 * info_head.prb_start);
-  assign job_write_data = job_word;
+  assign job_write_data = SWordWidth'({job_scale, job_word});
   assign stats_push     = record_done;
 
   zm_fifo #(
@@ -822,6 +973,6 @@ module zm_dfe_weights
   // Fields that this part of the unit does not read
   logic unused_fields;
   assign unused_fields = ^{job.layer_scale, job.inv_mode, job.neumann_factors, resp.residual,
-                           side8_q.ofdm, side8_q.scalar_addr};
+                           side8_q.ofdm, side8_q.scalar_addr, word_side};
 
 endmodule

@@ -826,23 +826,206 @@ module zm_top
     .slot_cycles      (slot_cycles)
   );
 
+  // --------------------------------------------------------------------------
+  // Feedback ports of zm_dfe, idle until zm_sched runs feedback passes
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(weight_job_t)) fb_weight_job (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) fb_gram (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_req_t)) fb_inv_req (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(weight_stats_t)) fb_weight_stats (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_cmd_t)) fb_cmd (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_done_t)) fb_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(MfWordWidth)
+  ) fb_mf_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(SoftWordWidth)
+  ) fb_soft_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dft_beat_t)) fb_dft_in (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dft_beat_t)) fb_dft_out (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(sym_beat_t)) fb_demap (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_demap_pkg::soft_beat_t)) fb_soft_in (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dft_beat_t)) soft_dft_in (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(dft_beat_t)) soft_dft_out (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(SoftWordWidth)
+  ) fb_soft_write (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_done_t)) soft_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  assign fb_weight_job.valid  = 1'b0;
+  assign fb_weight_job.last   = 1'b0;
+  assign fb_weight_job.data   = '0;
+  assign fb_gram.valid        = 1'b0;
+  assign fb_gram.last         = 1'b0;
+  assign fb_gram.data         = '0;
+  assign fb_inv_req.ready     = 1'b0;
+  assign fb_weight_stats.ready = 1'b0;
+  assign fb_cmd.valid         = 1'b0;
+  assign fb_cmd.last          = 1'b0;
+  assign fb_cmd.data          = '0;
+  assign fb_done.ready        = 1'b0;
+  assign fb_mf_read.gnt       = 1'b0;
+  assign fb_mf_read.rvalid    = 1'b0;
+  assign fb_mf_read.rdata     = '0;
+  assign fb_soft_read.gnt     = 1'b0;
+  assign fb_soft_read.rvalid  = 1'b0;
+  assign fb_soft_read.rdata   = '0;
+  assign fb_dft_in.ready      = 1'b0;
+  assign fb_dft_out.valid     = 1'b0;
+  assign fb_dft_out.last      = 1'b0;
+  assign fb_dft_out.data      = '0;
+  assign fb_demap.ready       = 1'b0;
+  assign fb_soft_in.valid     = 1'b0;
+  assign fb_soft_in.last      = 1'b0;
+  assign fb_soft_in.data      = '0;
+  assign soft_dft_in.ready    = 1'b0;
+  assign soft_dft_out.valid   = 1'b0;
+  assign soft_dft_out.last    = 1'b0;
+  assign soft_dft_out.data    = '0;
+  assign fb_soft_write.gnt    = 1'b0;
+  assign fb_soft_write.rvalid = 1'b0;
+  assign fb_soft_write.rdata  = '0;
+  assign soft_done.ready      = 1'b0;
+
+  logic unused_feedback;
+  assign unused_feedback = ^{
+    fb_inv_req.valid,
+    fb_inv_req.last,
+    fb_inv_req.data,
+    fb_weight_stats.valid,
+    fb_weight_stats.last,
+    fb_weight_stats.data,
+    fb_done.valid,
+    fb_done.last,
+    fb_done.data,
+    fb_mf_read.req,
+    fb_mf_read.write,
+    fb_mf_read.addr,
+    fb_mf_read.wdata,
+    fb_soft_read.req,
+    fb_soft_read.write,
+    fb_soft_read.addr,
+    fb_soft_read.wdata,
+    fb_dft_in.valid,
+    fb_dft_in.last,
+    fb_dft_in.data,
+    fb_dft_out.ready,
+    fb_demap.valid,
+    fb_demap.last,
+    fb_demap.data,
+    fb_soft_in.ready,
+    soft_dft_in.valid,
+    soft_dft_in.last,
+    soft_dft_in.data,
+    soft_dft_out.ready,
+    fb_soft_write.req,
+    fb_soft_write.write,
+    fb_soft_write.addr,
+    fb_soft_write.wdata,
+    soft_done.valid,
+    soft_done.last,
+    soft_done.data
+  };
+
   zm_dfe #(
     .NUM_ANT  (NUM_ANT),
     .NUM_LAYER(NUM_LAYER)
   ) u_dfe (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .weight_job  (weight_job),
-    .gram_in     (gram_out),
-    .inv_req     (inv_firstpass),
-    .inv_resp    (inv_result),
-    .weight_stats(weight_stats),
-    .eq_cmd      (eq_cmd),
-    .eq_done     (eq_done),
-    .mf_rd       (mf_read),
-    .dft_in      (dft_in[0]),
-    .dft_out     (dft_out[0]),
-    .demap_out   (demap_first)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .weight_job     (weight_job),
+    .gram_in        (gram_out),
+    .inv_req        (inv_firstpass),
+    .inv_resp       (inv_result),
+    .weight_stats   (weight_stats),
+    .eq_cmd         (eq_cmd),
+    .eq_done        (eq_done),
+    .mf_rd          (mf_read),
+    .dft_in         (dft_in[0]),
+    .dft_out        (dft_out[0]),
+    .demap_out      (demap_first),
+    .fb_weight_job  (fb_weight_job),
+    .fb_gram_in     (fb_gram),
+    .fb_inv_req     (fb_inv_req),
+    .fb_weight_stats(fb_weight_stats),
+    .fb_cmd         (fb_cmd),
+    .fb_done        (fb_done),
+    .fb_mf_rd       (fb_mf_read),
+    .soft_rd        (fb_soft_read),
+    .fb_dft_in      (fb_dft_in),
+    .fb_dft_out     (fb_dft_out),
+    .fb_demap_out   (fb_demap),
+    .soft_in        (fb_soft_in),
+    .soft_dft_in    (soft_dft_in),
+    .soft_dft_out   (soft_dft_out),
+    .soft_wr        (fb_soft_write),
+    .soft_done      (soft_done)
   );
 
 endmodule
