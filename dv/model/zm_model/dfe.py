@@ -1,5 +1,5 @@
 # ============================================================================
-# dfe.py : bit-true first-pass gains, job figures and equalizer
+# dfe.py : bit-true gains, job figures and equalizers of all passes
 # ============================================================================
 
 import math
@@ -204,6 +204,197 @@ def equalize(desc, inverses, statistics, m_re, m_im, exp_mf):
         rows = slice(index * granule, (index + 1) * granule)
         s_re[rows], s_im[rows] = equalize_granule(result, layers, m_re[rows], m_im[rows],
                                                   exp_mf[rows], statistics["gains"][index])
+        w_mant[rows] = [weight[0] for weight in statistics["weights"][index]]
+        w_exp[rows] = [weight[1] for weight in statistics["weights"][index]]
+    return {"re": s_re, "im": s_im, "weight_mant": w_mant, "weight_exp": w_exp}
+
+
+# ----------------------------------------------------------------------------
+# Layer scales of a feedback pass
+# ----------------------------------------------------------------------------
+SCALE_ONE = 0x8000
+
+
+def layer_scale(delta):
+    """s_p as unsigned Q1.15 from the Delta record (m, e) of the previous pass.
+
+    zm_sched specification, section 8.2. Delta of 1.0 or more gives 16'h8000.
+    """
+    if delta[1] >= 0:
+        return SCALE_ONE
+    root = common.rsqrt(*delta)
+    return fix(fmul(delta, root[:2]), 15)
+
+
+def layer_scales(deltas, layers, num_layer):
+    """s_p of every lane, 16'h8000 at and above the job's layer count."""
+    return [layer_scale(deltas[p]) if p < layers else SCALE_ONE for p in range(num_layer)]
+
+
+# ----------------------------------------------------------------------------
+# Feedback rows and jobs
+# ----------------------------------------------------------------------------
+def scale_figures(scale):
+    """su = s_p, dl = Delta_p = s_p^2 and rdl = 1 / Delta_p of one layer scale."""
+    su = ufl(scale, 15)
+    dl = ufl(scale * scale, 30)
+    return {"su": su, "dl": dl, "rdl": recip(dl)}
+
+
+def feedback_row_figures(diag, scale):
+    """Figures of section 4.1 with cr = s_p / (1 - X_pp) and vr = (1 - X_pp) / (Delta_p X_pp)."""
+    figures = row_figures(diag)
+    figures.update(scale_figures(scale))
+    figures["cr"] = fmul(figures["kr"], figures["su"])
+    figures["vr"] = fmul(figures["wr"], figures["rdl"])
+    return figures
+
+
+def sinr_field(weight):
+    value = 256 * weight[1] + log_table()[weight[0] >> 9 & 0x3F]
+    return max(-32768, min(32767, value))
+
+
+def feedback_statistics(desc, inverses, scales, num_layer):
+    """Scalars and fb_weight_stats figures of one job in one feedback pass.
+
+    inverses are the job's zm_inv results in granule order and scales the
+    pass's s_p per lane. The result has the keys of job_statistics, with gains
+    cr or cj and weights vr or vj per granule, sinr_log2 taken from vj, and
+    also fallback_count and the job figures kj, wj, gj, cj and vj per layer.
+    """
+    layers = max(1, min(desc.num_layers, num_layer))
+    count = len(inverses)
+    rows = [[feedback_row_figures(result["diag"][p], scales[p]) for p in range(layers)]
+            for result in inverses]
+    rk = recip(ufl(count, 0))
+    kappa = [0] * num_layer
+    gamma = [0] * num_layer
+    sinr = [0] * num_layer
+    job = {name: [] for name in ("kj", "wj", "gj", "cj", "vj")}
+    for p in range(layers):
+        gsum = sum(row[p]["d"] for row in rows)
+        nsum = sum(row[p]["vnu"] for row in rows)
+        gm = fmul(ufl(gsum, 31), rk)
+        nm = fmul(ufl(nsum, 40), rk)
+        kj = recip(gm)
+        wj = recip(nm)
+        gj = fmul(kj, gm)
+        figures = scale_figures(scales[p])
+        cj = fmul(kj, figures["su"])
+        vj = fmul(wj, figures["rdl"])
+        kappa[p] = fix(kj, 12)
+        gamma[p] = fix(gj, 14)
+        sinr[p] = sinr_field(vj)
+        for name, value in (("kj", kj), ("wj", wj), ("gj", gj), ("cj", cj), ("vj", vj)):
+            job[name].append(value)
+
+    if desc.waveform:
+        gains = [job["cj"]] * count
+        weights = [job["vj"]] * count
+    else:
+        gains = [[row[p]["cr"] for p in range(layers)] for row in rows]
+        weights = [[row[p]["vr"] for p in range(layers)] for row in rows]
+    statistics = {
+        "layers": layers,
+        "gains": gains,
+        "weights": weights,
+        "kappa": kappa,
+        "gamma": gamma,
+        "sinr_log2": sinr,
+        "singular_count": min(sum(result["singular_count"] for result in inverses), 0xFFFF),
+        "residual_count": min(sum(result["ill_conditioned"] for result in inverses), 0xFFFF),
+        "fallback_count": min(sum(result.get("fallback", 0) for result in inverses), 0xFFFF),
+    }
+    statistics.update(job)
+    return statistics
+
+
+# ----------------------------------------------------------------------------
+# Feedback equalizer
+# ----------------------------------------------------------------------------
+def gram_operands(request, size):
+    """Hermitian operand of G from the upper triangle of an inverter request."""
+    g_re = np.zeros((size, size), dtype=np.int64)
+    g_im = np.zeros((size, size), dtype=np.int64)
+    for p in range(size):
+        for q in range(p, size):
+            entry = request["gram"][p][q]
+            imag = 0 if p == q else entry[1]
+            g_re[p, q], g_im[p, q] = entry[0], imag
+            g_re[q, p], g_im[q, p] = entry[0], -imag
+    return g_re, g_im
+
+
+def complex_width(re, im, active):
+    """Largest bits() of both parts over the active lanes, per RE."""
+    return np.where(active, np.maximum(width(re), width(im)), 1).max(axis=1)
+
+
+def feedback_residual(request, layers, m_re, m_im, exp_mf, b_re, b_im, scales):
+    """First product G S_bar, residual and layer scale of the REs of one granule.
+
+    Arrays are (RE, lane). Returns y_re, y_im and the exponent ec + zy per RE,
+    so that y_q 2^(ec + zy - 15) is s_q r_q, and the intermediate values.
+    """
+    size = m_re.shape[1]
+    g_re, g_im = gram_operands(request, size)
+    active = (np.arange(size) < layers)[None, :]
+    b_re = np.where(active, b_re, 0)
+    b_im = np.where(active, b_im, 0)
+    m_re = np.where(active, m_re, 0)
+    m_im = np.where(active, m_im, 0)
+
+    # G S_bar
+    q_re = g_re[None] * b_re[:, None, :] - g_im[None] * b_im[:, None, :]
+    q_im = g_re[None] * b_im[:, None, :] + g_im[None] * b_re[:, None, :]
+    u_re = rnd_array(q_re, 5).sum(axis=2)
+    u_im = rnd_array(q_im, 5).sum(axis=2)
+    zu = np.maximum(0, complex_width(u_re, u_im, active) - 16)
+    v_re = sat16(rnd_array(u_re, zu[:, None]))
+    v_im = sat16(rnd_array(u_im, zu[:, None]))
+
+    # residual
+    em = np.asarray(exp_mf, dtype=np.int64) - 15
+    ev = request["gram_exp"] - 22 + zu
+    ec = np.maximum(em, ev) + 1
+    sm = (ec - em)[:, None]
+    sv = (ec - ev)[:, None]
+    r_re = np.where(active, sat16(rnd_array(m_re, sm) - rnd_array(v_re, sv)), 0)
+    r_im = np.where(active, sat16(rnd_array(m_im, sm) - rnd_array(v_im, sv)), 0)
+
+    # layer scale
+    s = np.array(scales[:size], dtype=np.int64)[None, :]
+    zy = np.maximum(0, complex_width(s * r_re, s * r_im, active) - 16)
+    y_re = np.where(active, sat16(rnd_array(s * r_re, zy[:, None])), 0)
+    y_im = np.where(active, sat16(rnd_array(s * r_im, zy[:, None])), 0)
+    return {"y_re": y_re, "y_im": y_im, "exp": ec + zy, "v_re": v_re, "v_im": v_im,
+            "zu": zu, "ec": ec, "r_re": r_re, "r_im": r_im, "zy": zy}
+
+
+def feedback_equalize(desc, inverses, requests, statistics, scales, m_re, m_im, exp_mf,
+                      b_re, b_im):
+    """Samples and demapper weights of one feedback command, shape (N, layers).
+
+    requests are the job's inverter requests (their Gram and gram_exp) and
+    inverses their results, both in granule order. b holds the soft means
+    S_bar in Q4.12 per RE and lane, m and exp_mf the matched-filter field.
+    """
+    layers = statistics["layers"]
+    count = m_re.shape[0]
+    granule = 12 if desc.granule == 12 else 4
+    s_re = np.zeros((count, layers), dtype=np.int64)
+    s_im = np.zeros_like(s_re)
+    w_mant = np.zeros_like(s_re)
+    w_exp = np.zeros_like(s_re)
+    for index, result in enumerate(inverses):
+        rows = slice(index * granule, (index + 1) * granule)
+        residual = feedback_residual(requests[index], layers, m_re[rows], m_im[rows],
+                                     exp_mf[rows], b_re[rows], b_im[rows], scales)
+        c_re, c_im = equalize_granule(result, layers, residual["y_re"], residual["y_im"],
+                                      residual["exp"], statistics["gains"][index])
+        s_re[rows] = sat16(b_re[rows, :layers] + c_re)
+        s_im[rows] = sat16(b_im[rows, :layers] + c_im)
         w_mant[rows] = [weight[0] for weight in statistics["weights"][index]]
         w_exp[rows] = [weight[1] for weight in statistics["weights"][index]]
     return {"re": s_re, "im": s_im, "weight_mant": w_mant, "weight_exp": w_exp}
