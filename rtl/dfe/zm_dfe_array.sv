@@ -394,7 +394,8 @@ module zm_dfe_array
     end
   end
 
-  assign out_valid = valid_q[Latency-1];
+  // A plain product ends at the sums and leaves no row
+  assign out_valid = valid_q[Latency-1] && !side_q[Latency-1].plain;
 
   // Sums of a plain product leave before normalization
   assign sum_valid = valid_q[SumStage] && side_q[SumStage].plain;

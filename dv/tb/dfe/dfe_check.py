@@ -16,7 +16,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import dfe_ref as dfe  # noqa: E402
 
-STREAMS = ("req", "stats", "done", "dft", "demap")
+STREAMS = ("req", "stats", "done", "dft", "demap",
+           "fbreq", "fbstats", "fbdone", "fbdft", "fbdemap")
 
 
 def read(name):
@@ -34,17 +35,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rate", type=float, default=0.0,
                         help="smallest equalizer rate in rows per cycle")
+    parser.add_argument("--fb-rate", type=float, default=0.0,
+                        help="smallest feedback equalizer rate in rows per cycle")
     args = parser.parse_args()
     failures = 0
-    if args.rate:
-        match = re.search(r"rate (\d+) rows in (\d+) cycles", pathlib.Path("sim.log").read_text())
-        if not match:
+    for name, limit, pattern in (("equalizer", args.rate, r"tb_dfe: rate (\d+) rows in (\d+)"),
+                                 ("feedback equalizer", args.fb_rate,
+                                  r"feedback rate (\d+) rows in (\d+)")):
+        if not limit:
+            continue
+        match = re.search(pattern, pathlib.Path("sim.log").read_text())
+        if not match or int(match.group(1)) == 0:
             failures += 1
-            print("no rate line in sim.log")
+            print(f"no {name} rate in sim.log")
         else:
             rate = int(match.group(1)) / int(match.group(2))
-            print(f"equalizer rate {rate:.3f} rows per cycle, limit {args.rate}")
-            if rate < args.rate:
+            print(f"{name} rate {rate:.3f} rows per cycle, limit {limit}")
+            if rate < limit:
                 failures += 1
     for stream in STREAMS:
         seen = read(f"{stream}.txt")
@@ -59,7 +66,7 @@ def main():
                 print(f"  beat {i}: want {expected[i][1]:x} last {expected[i][0]}")
         else:
             print(f"{stream}: {len(seen)} beats match")
-    for last, word in read("stats.txt"):
+    for last, word in read("stats.txt") + read("fbstats.txt"):
         gamma = [(word >> (256 + 16 * p)) & 0xFFFF for p in range(dfe.MAX_LAYER)]
         for value in gamma:
             if value and abs(value - 16384) > 16:

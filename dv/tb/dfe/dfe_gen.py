@@ -20,6 +20,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import dfe_ref as dfe  # noqa: E402
+import dfe_fb_gen  # noqa: E402
 from zm_model import dft as dft_model  # noqa: E402
 
 DL_CLIENT = 2
@@ -80,6 +81,7 @@ def main():
                         help="count the tag index of granule-12 jobs in granules")
     parser.add_argument("--dft", action="store_true",
                         help="expect zm_dft's IDFT instead of an echo between dft_in and dft_out")
+    dfe_fb_gen.add_arguments(parser)
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -240,14 +242,14 @@ def main():
     write("grams.hex", gram_words)
     write("results.hex", resp_words)
     write("cmds.hex", cmd_words)
-    pathlib.Path("mf.hex").write_text(
-        "".join(f"{address} {word:x}\n" for address, word in mf_words.items()))
     last_req = [(word, (i % layers) == layers - 1) for i, word in enumerate(exp_req)]
     pathlib.Path("exp_req.txt").write_text("".join(f"{int(l)} {w:x}\n" for w, l in last_req))
     pathlib.Path("exp_stats.txt").write_text("".join(f"1 {w:x}\n" for w in exp_stats))
     pathlib.Path("exp_done.txt").write_text("".join(f"1 {w:x}\n" for w in exp_done))
     pathlib.Path("exp_dft.txt").write_text("".join(f"{int(l)} {w:x}\n" for w, l in exp_dft))
     pathlib.Path("exp_demap.txt").write_text("".join(f"{int(l)} {w:x}\n" for w, l in exp_demap))
+    fb_settings = dfe_fb_gen.generate(args, rng, layers, mf_mem, mf_words, write,
+                                       quantize_x)
     settings = {
         "jobs": len(jobs), "grams": len(gram_words), "results": len(resp_words),
         "cmds": len(cmd_words), "reqs": len(exp_req), "stats": len(exp_stats),
@@ -256,6 +258,10 @@ def main():
         "mf_latency": args.mf_latency, "max_cycles": 200000 + 40 * len(exp_demap),
         "reset_at": args.reset_at,
     }
+    settings.update(fb_settings)
+    settings["max_cycles"] += 40 * fb_settings["fb_demaps"] + 200 * fb_settings["fb_reqs"]
+    pathlib.Path("mf.hex").write_text(
+        "".join(f"{address} {word:x}\n" for address, word in mf_words.items()))
     pathlib.Path("tb_config.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
 
 

@@ -4,6 +4,7 @@
 -f rtl/inv/inv.f
 -f rtl/gram/gram.f
 -f rtl/dft/dft.f
+-f rtl/demap/demap.f
 -f rtl/dfe/dfe.f
 rtl/if/zm_stream_checker.sv
 rtl/if/zm_mem_checker.sv

@@ -28,12 +28,21 @@ module tb_dfe
   int unsigned reset_at;
   int unsigned job_count, gram_count, resp_count, cmd_count;
   int unsigned req_expect, stats_expect, done_expect, dft_expect, demap_expect;
+  int unsigned fb_job_count, fb_gram_count, fb_resp_count, fb_cmd_count;
+  int unsigned fb_req_expect, fb_stats_expect, fb_done_expect, fb_dft_expect, fb_demap_expect;
+  int unsigned fb_job_gate[4];
+  int unsigned fb_cmd_gate[4];
 
   logic [$bits(weight_job_t)-1:0]              job_mem   [MaxWords];
   logic [$bits(zm_gram_pkg::gram_beat_t)-1:0]  gram_mem  [MaxWords];
   logic [$bits(zm_inv_pkg::inv_resp_t)-1:0]    resp_mem  [MaxWords];
   logic [$bits(eq_cmd_t)-1:0]                  cmd_mem   [MaxWords];
   logic [MfWordWidth-1:0]                      mf_mem    [int];
+  logic [$bits(weight_job_t)-1:0]              fb_job_mem [MaxWords];
+  logic [$bits(zm_gram_pkg::gram_beat_t)-1:0]  fb_gram_mem[MaxWords];
+  logic [$bits(zm_inv_pkg::inv_resp_t)-1:0]    fb_resp_mem[MaxWords];
+  logic [$bits(eq_cmd_t)-1:0]                  fb_cmd_mem [MaxWords];
+  logic [SoftWordWidth-1:0]                    soft_mem   [int];
 
   function automatic int unsigned get(input string name, input int unsigned fallback);
     int unsigned value;
@@ -48,6 +57,7 @@ module tb_dfe
     int unsigned value;
     int unsigned address;
     logic [MfWordWidth-1:0] word;
+    logic [SoftWordWidth-1:0] soft_word;
     file = $fopen("tb_config.txt", "r");
     if (file != 0) begin
       while ($fscanf(file, "%s %d", name, value) == 2) setting[name] = value;
@@ -68,10 +78,35 @@ module tb_dfe
     done_expect  = get("dones", 0);
     dft_expect   = get("dfts", 0);
     demap_expect = get("demaps", 0);
+    fb_job_count    = get("fb_jobs", 0);
+    fb_gram_count   = get("fb_grams", 0);
+    fb_resp_count   = get("fb_results", 0);
+    fb_cmd_count    = get("fb_cmds", 0);
+    fb_req_expect   = get("fb_reqs", 0);
+    fb_stats_expect = get("fb_stats", 0);
+    fb_done_expect  = get("fb_dones", 0);
+    fb_dft_expect   = get("fb_dfts", 0);
+    fb_demap_expect = get("fb_demaps", 0);
+    for (int pass = 1; pass < 4; pass++) begin
+      fb_job_gate[pass] = get($sformatf("fb_job_gate%0d", pass), 0);
+      fb_cmd_gate[pass] = get($sformatf("fb_cmd_gate%0d", pass), 0);
+    end
     $readmemh("jobs.hex", job_mem);
     $readmemh("grams.hex", gram_mem);
     $readmemh("results.hex", resp_mem);
     $readmemh("cmds.hex", cmd_mem);
+    if (fb_job_count != 0) begin
+      $readmemh("fbjobs.hex", fb_job_mem);
+      $readmemh("fbgrams.hex", fb_gram_mem);
+      $readmemh("fbresults.hex", fb_resp_mem);
+      $readmemh("fbcmds.hex", fb_cmd_mem);
+    end
+    // Soft rows are keyed by pass and address, pass in bits 19 and up
+    file = $fopen("soft.hex", "r");
+    if (file != 0) begin
+      while ($fscanf(file, "%d %h", address, soft_word) == 2) soft_mem[address] = soft_word;
+      $fclose(file);
+    end
     file = $fopen("mf.hex", "r");
     if (file != 0) begin
       while ($fscanf(file, "%d %h", address, word) == 2) mf_mem[address] = word;
@@ -104,25 +139,88 @@ module tb_dfe
       .clk  (clk),
       .rst_n(rst_n)
   );
+  zm_stream_if #(.payload_t(weight_job_t)) fb_weight_job (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) fb_gram_in (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_req_t)) fb_inv_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(weight_stats_t)) fb_weight_stats (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_cmd_t)) fb_cmd (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_done_t)) fb_done (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(dft_beat_t)) fb_dft_in (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(dft_beat_t)) fb_dft_out (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(sym_beat_t)) fb_demap_out (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_demap_pkg::soft_beat_t)) soft_in (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(dft_beat_t)) soft_dft_in (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(dft_beat_t)) soft_dft_out (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_done_t)) soft_done (.clk(clk), .rst_n(rst_n));
+  zm_mem_if #(
+      .ADDR_WIDTH(SlotRowAddrWidth),
+      .DATA_WIDTH(MfWordWidth)
+  ) fb_mf_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_mem_if #(
+      .ADDR_WIDTH(SlotRowAddrWidth),
+      .DATA_WIDTH(SoftWordWidth)
+  ) soft_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_mem_if #(
+      .ADDR_WIDTH(SlotRowAddrWidth),
+      .DATA_WIDTH(SoftWordWidth)
+  ) soft_wr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   zm_dfe #(
       .NUM_ANT  (NUM_ANT),
       .NUM_LAYER(NUM_LAYER)
   ) u_dfe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .weight_job  (weight_job),
-      .gram_in     (gram_in),
-      .inv_req     (inv_req),
-      .inv_resp    (inv_resp),
-      .weight_stats(weight_stats),
-      .eq_cmd      (eq_cmd),
-      .eq_done     (eq_done),
-      .mf_rd       (mf_rd),
-      .dft_in      (dft_in),
-      .dft_out     (dft_out),
-      .demap_out   (demap_out)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight_job     (weight_job),
+      .gram_in        (gram_in),
+      .inv_req        (inv_req),
+      .inv_resp       (inv_resp),
+      .weight_stats   (weight_stats),
+      .eq_cmd         (eq_cmd),
+      .eq_done        (eq_done),
+      .mf_rd          (mf_rd),
+      .dft_in         (dft_in),
+      .dft_out        (dft_out),
+      .demap_out      (demap_out),
+      .fb_weight_job  (fb_weight_job),
+      .fb_gram_in     (fb_gram_in),
+      .fb_inv_req     (fb_inv_req),
+      .fb_weight_stats(fb_weight_stats),
+      .fb_cmd         (fb_cmd),
+      .fb_done        (fb_done),
+      .fb_mf_rd       (fb_mf_rd),
+      .soft_rd        (soft_rd),
+      .fb_dft_in      (fb_dft_in),
+      .fb_dft_out     (fb_dft_out),
+      .fb_demap_out   (fb_demap_out),
+      .soft_in        (soft_in),
+      .soft_dft_in    (soft_dft_in),
+      .soft_dft_out   (soft_dft_out),
+      .soft_wr        (soft_wr),
+      .soft_done      (soft_done)
   );
+
+  // The soft return has no traffic in these tests
+  assign soft_in.valid      = 1'b0;
+  assign soft_in.last       = 1'b0;
+  assign soft_in.data       = '0;
+  assign soft_dft_in.ready  = rst_n;
+  assign soft_dft_out.valid = 1'b0;
+  assign soft_dft_out.last  = 1'b0;
+  assign soft_dft_out.data  = '0;
+  assign soft_wr.gnt        = rst_n;
+  assign soft_wr.rvalid     = 1'b0;
+  assign soft_wr.rdata      = '0;
+  assign soft_done.ready    = rst_n;
 
   // --------------------------------------------------------------------------
   // Input drivers with random gaps
@@ -134,6 +232,12 @@ module tb_dfe
   int unsigned stats_seen;
   int unsigned cycle;
   logic        job_gap, gram_gap, resp_gap, cmd_gap;
+  int unsigned fb_job_index, fb_gram_index, fb_resp_index, fb_cmd_index;
+  int unsigned fb_req_seen, fb_stats_seen, fb_done_seen, fb_dft_seen, fb_demap_seen;
+  logic        fb_job_gap, fb_gram_gap, fb_resp_gap, fb_cmd_gap;
+  logic        fp_resp_avail, fb_resp_avail, fp_resp_take, fb_resp_take;
+  logic        resp_sel_q, in_granule_q;
+  logic [1:0]  read_pass_q;
 
   // The payloads are registered copies of the next words, because an
   // assertion that samples a payload read straight from an image makes the
@@ -143,6 +247,11 @@ module tb_dfe
   zm_inv_pkg::inv_resp_t     resp_data_q;
   eq_cmd_t                   cmd_data_q;
   int unsigned               job_next, gram_next, resp_next, cmd_next;
+  weight_job_t               fb_job_data_q;
+  zm_gram_pkg::gram_beat_t   fb_gram_data_q;
+  zm_inv_pkg::inv_resp_t     fb_resp_data_q;
+  eq_cmd_t                   fb_cmd_data_q;
+  int unsigned               fb_job_next, fb_gram_next, fb_resp_next, fb_cmd_next;
 
   assign weight_job.valid = rst_n && !job_gap && (job_index < job_count);
   assign weight_job.data  = job_data_q;
@@ -150,9 +259,15 @@ module tb_dfe
   assign gram_in.valid    = rst_n && !gram_gap && (gram_index < gram_count);
   assign gram_in.data     = gram_data_q;
   assign gram_in.last     = 1'b0;
-  assign inv_resp.valid   = rst_n && !resp_gap && (resp_index < resp_count);
-  assign inv_resp.data    = resp_data_q;
+  // Both result images share inv_resp, one whole granule at a time
+  assign fp_resp_avail    = rst_n && !resp_gap && (resp_index < resp_count);
+  assign fb_resp_avail    = rst_n && !fb_resp_gap && (fb_resp_index < fb_resp_count) &&
+      (fb_req_seen > fb_resp_index);
+  assign inv_resp.valid   = resp_sel_q ? fb_resp_avail : fp_resp_avail;
+  assign inv_resp.data    = resp_sel_q ? fb_resp_data_q : resp_data_q;
   assign inv_resp.last    = (inv_resp.data.row == '0);
+  assign fp_resp_take     = inv_resp.valid && inv_resp.ready && !resp_sel_q;
+  assign fb_resp_take     = inv_resp.valid && inv_resp.ready && resp_sel_q;
   // Commands follow every stats record, as zm_sched orders them
   assign eq_cmd.valid     = rst_n && !cmd_gap && (cmd_index < cmd_count) &&
       (stats_seen == stats_expect);
@@ -161,7 +276,7 @@ module tb_dfe
 
   assign job_next  = !rst_n ? 0 : job_index + int'(weight_job.valid && weight_job.ready);
   assign gram_next = !rst_n ? 0 : gram_index + int'(gram_in.valid && gram_in.ready);
-  assign resp_next = !rst_n ? 0 : resp_index + int'(inv_resp.valid && inv_resp.ready);
+  assign resp_next = !rst_n ? 0 : resp_index + int'(fp_resp_take);
   assign cmd_next  = !rst_n ? 0 : cmd_index + int'(eq_cmd.valid && eq_cmd.ready);
 
   always_ff @(posedge clk) begin
@@ -169,13 +284,73 @@ module tb_dfe
     gram_data_q <= gram_mem[gram_next];
     resp_data_q <= resp_mem[resp_next];
     cmd_data_q  <= cmd_mem[cmd_next];
+    fb_job_data_q  <= fb_job_mem[fb_job_next];
+    fb_gram_data_q <= fb_gram_mem[fb_gram_next];
+    fb_resp_data_q <= fb_resp_mem[fb_resp_next];
+    fb_cmd_data_q  <= fb_cmd_mem[fb_cmd_next];
+  end
+
+  // --------------------------------------------------------------------------
+  // Feedback inputs, ordered as zm_sched orders them
+  // --------------------------------------------------------------------------
+  // A pass's job records wait for every completion record of the passes
+  // before it, and its commands for every stats record up to that pass
+  assign fb_weight_job.valid = rst_n && !fb_job_gap && (fb_job_index < fb_job_count) &&
+      (fb_done_seen >= fb_job_gate[fb_weight_job.data.pass]);
+  assign fb_weight_job.data  = fb_job_data_q;
+  assign fb_weight_job.last  = 1'b1;
+  assign fb_gram_in.valid    = rst_n && !fb_gram_gap && (fb_gram_index < fb_gram_count);
+  assign fb_gram_in.data     = fb_gram_data_q;
+  assign fb_gram_in.last     = 1'b0;
+  assign fb_cmd.valid        = rst_n && !fb_cmd_gap && (fb_cmd_index < fb_cmd_count) &&
+      (fb_stats_seen >= fb_cmd_gate[fb_cmd.data.pass]);
+  assign fb_cmd.data         = fb_cmd_data_q;
+  assign fb_cmd.last         = 1'b1;
+
+  assign fb_job_next  = !rst_n ? 0 : fb_job_index + int'(fb_weight_job.valid && fb_weight_job.ready);
+  assign fb_gram_next = !rst_n ? 0 : fb_gram_index + int'(fb_gram_in.valid && fb_gram_in.ready);
+  assign fb_resp_next = !rst_n ? 0 : fb_resp_index + int'(fb_resp_take);
+  assign fb_cmd_next  = !rst_n ? 0 : fb_cmd_index + int'(fb_cmd.valid && fb_cmd.ready);
+
+  always_ff @(posedge clk) begin
+    if (!fb_weight_job.valid || fb_weight_job.ready) fb_job_gap <= ($urandom_range(99) < gap);
+    if (!fb_gram_in.valid || fb_gram_in.ready) fb_gram_gap <= ($urandom_range(99) < gap);
+    if (!(inv_resp.valid && resp_sel_q) || inv_resp.ready) fb_resp_gap <= ($urandom_range(99) < gap);
+    if (!fb_cmd.valid || fb_cmd.ready) fb_cmd_gap <= ($urandom_range(99) < gap);
+    if (!rst_n) begin
+      fb_job_index  <= 0;
+      fb_gram_index <= 0;
+      fb_resp_index <= 0;
+      fb_cmd_index  <= 0;
+      resp_sel_q    <= 1'b0;
+      in_granule_q  <= 1'b0;
+      read_pass_q   <= 2'd1;
+    end else begin
+      if (fb_weight_job.valid && fb_weight_job.ready) fb_job_index <= fb_job_index + 1;
+      if (fb_gram_in.valid && fb_gram_in.ready) fb_gram_index <= fb_gram_index + 1;
+      if (fb_resp_take) fb_resp_index <= fb_resp_index + 1;
+      if (fb_cmd.valid && fb_cmd.ready) begin
+        fb_cmd_index <= fb_cmd_index + 1;
+        read_pass_q  <= fb_cmd.data.pass;
+      end
+      if (inv_resp.valid && inv_resp.ready) begin
+        in_granule_q <= !inv_resp.last;
+        if (inv_resp.last && (resp_sel_q ? resp_index < resp_count :
+                              fb_resp_index < fb_resp_count)) begin
+          resp_sel_q <= !resp_sel_q;
+        end
+      end else if (!inv_resp.valid && !in_granule_q &&
+                   (resp_sel_q ? fp_resp_avail : fb_resp_avail)) begin
+        resp_sel_q <= !resp_sel_q;
+      end
+    end
   end
 
   // A gap is drawn only between transfers, so valid holds until ready
   always_ff @(posedge clk) begin
     if (!weight_job.valid || weight_job.ready) job_gap <= ($urandom_range(99) < gap);
     if (!gram_in.valid || gram_in.ready) gram_gap <= ($urandom_range(99) < gap);
-    if (!inv_resp.valid || inv_resp.ready) resp_gap <= ($urandom_range(99) < gap);
+    if (!(inv_resp.valid && !resp_sel_q) || inv_resp.ready) resp_gap <= ($urandom_range(99) < gap);
     if (!eq_cmd.valid || eq_cmd.ready) cmd_gap <= ($urandom_range(99) < gap);
     if (!rst_n) begin
       job_index  <= 0;
@@ -185,7 +360,7 @@ module tb_dfe
     end else begin
       if (weight_job.valid && weight_job.ready) job_index <= job_index + 1;
       if (gram_in.valid && gram_in.ready) gram_index <= gram_index + 1;
-      if (inv_resp.valid && inv_resp.ready) resp_index <= resp_index + 1;
+      if (fp_resp_take) resp_index <= resp_index + 1;
       if (eq_cmd.valid && eq_cmd.ready) cmd_index <= cmd_index + 1;
     end
   end
@@ -219,6 +394,94 @@ module tb_dfe
       for (int i = 1; i < MaxLatency; i++) begin
         return_valid[i] <= return_valid[i-1];
         return_data[i]  <= return_data[i-1];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Feedback mf and soft-symbol read ports, each with its own grants
+  // --------------------------------------------------------------------------
+  logic                     fb_return_valid  [MaxLatency];
+  logic [  MfWordWidth-1:0] fb_return_data   [MaxLatency];
+  logic                     soft_return_valid[MaxLatency];
+  logic [SoftWordWidth-1:0] soft_return_data [MaxLatency];
+  logic                     fb_gnt_hold, soft_gnt_hold;
+  int                       soft_key;
+
+  assign fb_mf_rd.gnt    = !fb_gnt_hold;
+  assign fb_mf_rd.rvalid = fb_return_valid[mf_latency-1];
+  assign fb_mf_rd.rdata  = fb_return_data[mf_latency-1];
+  assign soft_rd.gnt     = !soft_gnt_hold;
+  assign soft_rd.rvalid  = soft_return_valid[mf_latency-1];
+  assign soft_rd.rdata   = soft_return_data[mf_latency-1];
+  assign soft_key        = (int'(read_pass_q) << 17) | int'(soft_rd.addr);
+
+  always_ff @(posedge clk) begin
+    fb_gnt_hold   <= ($urandom_range(99) < gnt_stall);
+    soft_gnt_hold <= ($urandom_range(99) < gnt_stall);
+    if (!rst_n) begin
+      for (int i = 0; i < MaxLatency; i++) begin
+        fb_return_valid[i]   <= 1'b0;
+        soft_return_valid[i] <= 1'b0;
+      end
+    end else begin
+      fb_return_valid[0]   <= fb_mf_rd.req && fb_mf_rd.gnt;
+      soft_return_valid[0] <= soft_rd.req && soft_rd.gnt;
+      if (fb_mf_rd.req && fb_mf_rd.gnt) begin
+        if (fb_mf_rd.write) $error("tb_dfe: write on the feedback mf read port");
+        if (!mf_mem.exists(int'(fb_mf_rd.addr))) begin
+          $error("tb_dfe: feedback read of mf row %0d, which the test did not load",
+                 fb_mf_rd.addr);
+          fb_return_data[0] <= 'x;
+        end else begin
+          fb_return_data[0] <= mf_mem[int'(fb_mf_rd.addr)];
+        end
+      end
+      if (soft_rd.req && soft_rd.gnt) begin
+        if (soft_rd.write) $error("tb_dfe: write on the soft read port");
+        if (!soft_mem.exists(soft_key)) begin
+          $error("tb_dfe: read of soft row %0d in pass %0d, which the test did not load",
+                 soft_rd.addr, read_pass_q);
+          soft_return_data[0] <= 'x;
+        end else begin
+          soft_return_data[0] <= soft_mem[soft_key];
+        end
+      end
+      for (int i = 1; i < MaxLatency; i++) begin
+        fb_return_valid[i]   <= fb_return_valid[i-1];
+        fb_return_data[i]    <= fb_return_data[i-1];
+        soft_return_valid[i] <= soft_return_valid[i-1];
+        soft_return_data[i]  <= soft_return_data[i-1];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Feedback transform stand-in: every block returns unchanged
+  // --------------------------------------------------------------------------
+  dft_beat_t fb_echo_queue[$];
+  logic      fb_echo_last [$];
+  logic      fb_dft_in_stall, fb_dft_out_stall;
+
+  assign fb_dft_in.ready  = rst_n && !fb_dft_in_stall;
+  assign fb_dft_out.valid = rst_n && !fb_dft_out_stall && (fb_echo_queue.size() != 0);
+  assign fb_dft_out.data  = (fb_echo_queue.size() != 0) ? fb_echo_queue[0] : '0;
+  assign fb_dft_out.last  = (fb_echo_last.size() != 0) ? fb_echo_last[0] : 1'b0;
+
+  always_ff @(posedge clk) begin
+    fb_dft_in_stall <= ($urandom_range(99) < stall);
+    if (!fb_dft_out.valid || fb_dft_out.ready) fb_dft_out_stall <= ($urandom_range(99) < stall);
+    if (!rst_n) begin
+      fb_echo_queue.delete();
+      fb_echo_last.delete();
+    end else begin
+      if (fb_dft_out.valid && fb_dft_out.ready) begin
+        void'(fb_echo_queue.pop_front());
+        void'(fb_echo_last.pop_front());
+      end
+      if (fb_dft_in.valid && fb_dft_in.ready) begin
+        fb_echo_queue.push_back(fb_dft_in.data);
+        fb_echo_last.push_back(fb_dft_in.last);
       end
     end
   end
@@ -266,6 +529,8 @@ module tb_dfe
   // Output sinks with random backpressure
   // --------------------------------------------------------------------------
   int          req_file, stats_file, done_file, dft_file, demap_file;
+  int          fb_req_file, fb_stats_file, fb_done_file, fb_dft_file, fb_demap_file;
+  logic        fb_req_stall, fb_stats_stall, fb_done_stall, fb_demap_stall;
   int unsigned req_seen, done_seen, dft_seen, demap_seen;
   logic        req_stall, stats_stall, done_stall, demap_stall;
 
@@ -273,6 +538,10 @@ module tb_dfe
   assign weight_stats.ready = rst_n && !stats_stall;
   assign eq_done.ready      = rst_n && !done_stall;
   assign demap_out.ready    = rst_n && !demap_stall;
+  assign fb_inv_req.ready      = rst_n && !fb_req_stall;
+  assign fb_weight_stats.ready = rst_n && !fb_stats_stall;
+  assign fb_done.ready         = rst_n && !fb_done_stall;
+  assign fb_demap_out.ready    = rst_n && !fb_demap_stall;
 
   initial begin
     req_file   = $fopen("req.txt", "w");
@@ -280,6 +549,46 @@ module tb_dfe
     done_file  = $fopen("done.txt", "w");
     dft_file   = $fopen("dft.txt", "w");
     demap_file = $fopen("demap.txt", "w");
+    fb_req_file   = $fopen("fbreq.txt", "w");
+    fb_stats_file = $fopen("fbstats.txt", "w");
+    fb_done_file  = $fopen("fbdone.txt", "w");
+    fb_dft_file   = $fopen("fbdft.txt", "w");
+    fb_demap_file = $fopen("fbdemap.txt", "w");
+  end
+
+  always_ff @(posedge clk) begin
+    fb_req_stall   <= ($urandom_range(99) < stall);
+    fb_stats_stall <= ($urandom_range(99) < stall);
+    fb_done_stall  <= ($urandom_range(99) < stall);
+    fb_demap_stall <= ($urandom_range(99) < stall);
+    if (!rst_n) begin
+      fb_req_seen   <= 0;
+      fb_stats_seen <= 0;
+      fb_done_seen  <= 0;
+      fb_dft_seen   <= 0;
+      fb_demap_seen <= 0;
+    end else begin
+      if (fb_inv_req.valid && fb_inv_req.ready) begin
+        $fdisplay(fb_req_file, "%0d %h", fb_inv_req.last, fb_inv_req.data);
+        fb_req_seen <= fb_req_seen + 1;
+      end
+      if (fb_weight_stats.valid && fb_weight_stats.ready) begin
+        $fdisplay(fb_stats_file, "%0d %h", fb_weight_stats.last, fb_weight_stats.data);
+        fb_stats_seen <= fb_stats_seen + 1;
+      end
+      if (fb_done.valid && fb_done.ready) begin
+        $fdisplay(fb_done_file, "%0d %h", fb_done.last, fb_done.data);
+        fb_done_seen <= fb_done_seen + 1;
+      end
+      if (fb_dft_in.valid && fb_dft_in.ready) begin
+        $fdisplay(fb_dft_file, "%0d %h", fb_dft_in.last, fb_dft_in.data);
+        fb_dft_seen <= fb_dft_seen + 1;
+      end
+      if (fb_demap_out.valid && fb_demap_out.ready) begin
+        $fdisplay(fb_demap_file, "%0d %h", fb_demap_out.last, fb_demap_out.data);
+        fb_demap_seen <= fb_demap_seen + 1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -323,6 +632,19 @@ module tb_dfe
   int unsigned rows_written;
   int unsigned first_row_cycle;
   int unsigned last_row_cycle;
+  int unsigned fb_rows_written;
+  int unsigned fb_first_row_cycle;
+  int unsigned fb_last_row_cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_rows_written <= 0;
+    end else if (u_dfe.u_fb.row_valid) begin
+      if (fb_rows_written == 0) fb_first_row_cycle <= cycle;
+      fb_last_row_cycle <= cycle;
+      fb_rows_written   <= fb_rows_written + 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,6 +667,11 @@ module tb_dfe
     $fdisplay(done_file, "reset");
     $fdisplay(dft_file, "reset");
     $fdisplay(demap_file, "reset");
+    $fdisplay(fb_req_file, "reset");
+    $fdisplay(fb_stats_file, "reset");
+    $fdisplay(fb_done_file, "reset");
+    $fdisplay(fb_dft_file, "reset");
+    $fdisplay(fb_demap_file, "reset");
   endtask
 
   initial begin
@@ -364,7 +691,10 @@ module tb_dfe
       end
       if (req_seen == req_expect && stats_seen == stats_expect &&
           done_seen == done_expect && dft_seen == dft_expect &&
-          demap_seen == demap_expect && cmd_index == cmd_count) begin
+          demap_seen == demap_expect && cmd_index == cmd_count &&
+          fb_req_seen == fb_req_expect && fb_stats_seen == fb_stats_expect &&
+          fb_done_seen == fb_done_expect && fb_dft_seen == fb_dft_expect &&
+          fb_demap_seen == fb_demap_expect && fb_cmd_index == fb_cmd_count) begin
         break;
       end
     end
@@ -374,14 +704,23 @@ module tb_dfe
     $fclose(done_file);
     $fclose(dft_file);
     $fclose(demap_file);
+    $fclose(fb_req_file);
+    $fclose(fb_stats_file);
+    $fclose(fb_done_file);
+    $fclose(fb_dft_file);
+    $fclose(fb_demap_file);
     if (cycle >= max_cycles) begin
       $display("tb_dfe: watchdog after %0d cycles: req %0d stats %0d done %0d dft %0d demap %0d",
                cycle, req_seen, stats_seen, done_seen, dft_seen, demap_seen);
+      $display("tb_dfe: feedback req %0d stats %0d done %0d dft %0d demap %0d", fb_req_seen,
+               fb_stats_seen, fb_done_seen, fb_dft_seen, fb_demap_seen);
       $display("TEST FAILED");
     end else begin
       $display("tb_dfe: all outputs seen after %0d cycles", cycle);
       $display("tb_dfe: rate %0d rows in %0d cycles", rows_written,
                last_row_cycle - first_row_cycle + 1);
+      $display("tb_dfe: feedback rate %0d rows in %0d cycles", fb_rows_written,
+               fb_last_row_cycle - fb_first_row_cycle + 1);
       $display("TEST PASSED");
     end
     $finish;
