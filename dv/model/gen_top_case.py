@@ -36,6 +36,10 @@ NOISE_OFFSET = 0x000F_F000
 CPL_BYTES = 192
 ERR_SLVERR = 2
 ERR_SOURCE_NOISE = 3
+ERR_SOURCE_RELOAD = 4
+ERR_SOURCE_WRITE = 7
+ERR_WRITE = 1 << 8
+FEEDBACK_STALL_CYCLES = 1_500_000
 
 SAMPLE_SCALE = 2.0**12
 WAVEFORMS = {"ofdm": 0, "dfts": 1}
@@ -135,6 +139,9 @@ class Job:
         for left, right in case.get("identical_layers", []):
             if max(left, right) < layers:
                 response[:, :, right] = response[:, :, left]
+        for layer, gain_db in case.get("layer_gain_db", {}).items():
+            if int(layer) < layers:
+                response[:, :, int(layer)] *= 10.0 ** (gain_db / 20.0)
         self.channel = channel_model.hold_per_granule(response, desc.granule)
 
         self.symbols = np.zeros((NUM_SYMBOL, count, layers), complex)
@@ -266,6 +273,7 @@ def build_case(case, build, seed):
             samples[:, :, antenna, :] = np.where(samples[:, :, antenna, :] < 0, -32768, 32767)
         for job in bound:
             receiver.setdefault(id(job), (adc_gain, variance))
+            job.receiver = receiver[id(job)]
         slot_stream = slot_beats(number, samples, exponents, num_ant)
         framing = slot.get("framing_error_beat")
         if framing is not None:
@@ -296,6 +304,10 @@ def build_case(case, build, seed):
     if error_descriptor is not None:
         low = UL_RING_BASE + (error_descriptor % size) * 64
         memory.error_ranges.append((low, low + 63))
+    reload_error = case.get("reload_error")
+    if reload_error is not None:
+        low = spill_record(case, descs, reload_error)
+        memory.error_ranges.append((low, low + top.SPILL_RECORD_BYTES - 1))
 
     config = {
         "num_ant": num_ant,
@@ -321,6 +333,18 @@ def build_case(case, build, seed):
         config["expect_err_addr"] = descs[error_noise].noise_addr & 0xFFFF_FFFF
     if error_descriptor is not None:
         config["ul_ring_error"] = 1
+    if reload_error is not None:
+        config["expect_err_detail"] = ERR_SLVERR | ERR_SOURCE_RELOAD << 2
+        config["expect_err_addr"] = spill_record(case, descs, reload_error) & 0xFFFF_FFFF
+    spill_error = case.get("spill_write_error")
+    if spill_error is not None:
+        low = spill_record(case, descs, spill_error)
+        config["write_error_low"] = low
+        config["write_error_high"] = low + top.SPILL_RECORD_BYTES - 1
+        config["write_error_spill"] = 1
+        config["expect_err_detail"] = ERR_SLVERR | ERR_SOURCE_WRITE << 2 | ERR_WRITE
+        config["expect_err_addr"] = low & 0xFFFF_FFFF
+    feedback(config, case, descs)
     if "cpl_error_entry" in case:
         low = CPL_RING_BASE + case["cpl_error_entry"] * CPL_BYTES
         config["write_error_low"] = low
@@ -329,6 +353,37 @@ def build_case(case, build, seed):
                             if index >= size}
     config["model_late_memory"] = late_memory
     return config, memory, beats, jobs
+
+
+def spill_record(case, descs, where):
+    """Address of one granule's spill record, {"descriptor": i, "granule": g}.
+
+    Slot sets go to the case's slots in stream order, 0, 1, 2 and again 0,
+    which holds while every slot of the case is accepted in turn.
+    """
+    desc = descs[where["descriptor"]]
+    numbers = []
+    for slot in case["slots"]:
+        if slot["slot_num"] not in numbers:
+            numbers.append(slot["slot_num"])
+    spill_set = numbers.index(desc.slot_num) % top.SPILL_SETS
+    unit = top.spill_units(desc)[where["granule"]]
+    return SPILL_BASE + spill_set * top.SPILL_SET_BYTES + top.SPILL_RECORD_BYTES * unit
+
+
+def feedback(config, case, descs):
+    """Settings of a case with feedback passes.
+
+    The first LLR block of a job leaves only in its final pass, so the stall
+    limit is raised. Records of failed jobs are compared in full unless an
+    abort or flush makes the failing pass depend on timing.
+    """
+    if all(desc.passes <= 1 for desc in descs):
+        return
+    config["stall_cycles"] = FEEDBACK_STALL_CYCLES
+    timed = ("abort_after_blocks", "flush_after_blocks")
+    if not any(key in case.get("config", {}) for key in timed):
+        config["check_failed_words"] = 1
 
 
 def ring_image(case, descs, size, memory):
@@ -400,8 +455,19 @@ def expected(config, memory, beats, case):
                             posts=tuple(config.pop("model_posts")),
                             flush_slot=case.get("flush_slot"),
                             ring_words=config.pop("model_ring"),
-                            abort_slot=case.get("abort_slot"))
+                            abort_slot=case.get("abort_slot"),
+                            spill_base=config["spill_base"],
+                            spill_write_error=spill_write_range(config),
+                            abort_all_slot=case.get("abort_all_slot"))
     return top.run(settings, memory, beats)
+
+
+def spill_write_range(config):
+    """The write error range when it lies in the spill region, for the model."""
+    low = config.get("write_error_low")
+    if low is None or not config.get("write_error_spill"):
+        return None
+    return low, config["write_error_high"]
 
 
 def write_case(out, config, memory, beats, result):

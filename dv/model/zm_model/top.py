@@ -1,5 +1,5 @@
 # ============================================================================
-# top.py : transaction-level model of the uplink first pass
+# top.py : transaction-level model of the uplink passes
 # ============================================================================
 
 import dataclasses
@@ -17,6 +17,10 @@ SCALE_ONE = 0x8000
 
 # Delta of a job whose last pass is the first, 1.0 clamped to unsigned Q0.16
 DELTA_FIRST_PASS = 0xFFFF
+DELTA_ONE = (0x8000, 0)
+SPILL_SET_BYTES = 1 << 19
+SPILL_RECORD_BYTES = 576
+SPILL_SETS = 3
 
 
 @dataclasses.dataclass
@@ -49,6 +53,9 @@ class Settings:
     flush_slot: int = None
     ring_words: dict = None
     abort_slot: int = None
+    spill_base: int = 0
+    spill_write_error: tuple = None
+    abort_all_slot: int = None
 
     def post_points(self):
         """(descriptor count, index of the slot it is fetched before) in ring order."""
@@ -131,6 +138,11 @@ def table_error(memory, desc, num_ant):
 # ----------------------------------------------------------------------------
 def job_weights(memory, desc, settings):
     """Channel store entries, exp_C and the first-pass inverse of every granule."""
+    return job_tables(memory, desc, settings)[:4]
+
+
+def job_tables(memory, desc, settings):
+    """As job_weights, followed by the inverter request of every granule."""
     num_ant, num_layer = settings.num_ant, settings.num_layer
     weights, e_max = gram.antenna_weights(read_noise(memory, desc, num_ant))
     h_re, h_im = read_channel(memory, desc, num_ant)
@@ -138,6 +150,7 @@ def job_weights(memory, desc, settings):
     c_re = np.zeros((granules, num_ant, num_layer), dtype=np.int64)
     c_im = np.zeros_like(c_re)
     inverses = []
+    requests = []
     for index in range(granules):
         g_re, g_im, exp_g, row_re, row_im = gram.granule_gram(
             h_re[index], h_im[index], desc.num_layers, num_layer, desc.chan_exp, weights, e_max)
@@ -154,9 +167,10 @@ def job_weights(memory, desc, settings):
             "inv_mode": desc.inv_mode,
             "neumann_factors": desc.neumann_factors,
         }
+        requests.append(request)
         inverses.append(inv.invert(request, num_layer, settings.pivot_min,
                                    settings.resid_bound_ufloat()))
-    return c_re, c_im, gram.store_exponent(e_max, desc.chan_exp), inverses
+    return c_re, c_im, gram.store_exponent(e_max, desc.chan_exp), inverses, requests
 
 
 # ----------------------------------------------------------------------------
@@ -166,31 +180,42 @@ def llr_bytes(codes):
     return (np.asarray(codes, dtype=np.int64).reshape(-1) & 0xFF).astype(np.uint8).tobytes()
 
 
-def erasure_blocks(desc, error):
+def erasure_blocks(desc, error, pass_number=0):
+    """Erasures of every block of a job, sent in the pass that became its final pass."""
     blocks = []
     for symbol in desc.active_symbols():
         for layer in range(desc.num_layers):
             length = desc.subcarriers() * desc.layer_modulation(layer)
-            blocks.append(Block(desc.tag, symbol, layer, desc.passes - 1, 1, int(error),
+            blocks.append(Block(desc.tag, symbol, layer, pass_number, 1, int(error),
                                 bytes(length)))
     return blocks
 
 
-def equalized_symbol(desc, weights, statistics, slot, symbol):
-    """Demapper input of one symbol: samples and weights per layer, after the IDFT."""
-    c_re, c_im, exp_c, inverses = weights
+def matched_symbol(desc, weights, slot, symbol):
+    """mf field (m_re, m_im, exp_mf) of the job's REs on one symbol."""
+    c_re, c_im, exp_c = weights[:3]
     first = 12 * desc.prb_start
     count = desc.subcarriers()
     samples = slot.samples[symbol, first:first + count]
     exponents = slot.exponents[symbol, desc.prb_start:desc.prb_start + desc.prb_count]
-    m_re, m_im, exp_mf = mf.matched_filter(c_re, c_im, exp_c, samples[..., 0], samples[..., 1],
-                                           exponents, desc.granule, first)
-    equalized = dfe.equalize(desc, inverses, statistics, m_re, m_im, exp_mf)
+    return mf.matched_filter(c_re, c_im, exp_c, samples[..., 0], samples[..., 1],
+                             exponents, desc.granule, first)
+
+
+def transform_layers(desc, equalized, layers):
+    """IDFT of the DFT-spread layers before the demapper."""
     if desc.waveform:
-        for layer in range(statistics["layers"]):
+        for layer in range(layers):
             equalized["re"][:, layer], equalized["im"][:, layer] = dft.dft(
                 equalized["re"][:, layer], equalized["im"][:, layer], inverse=True)
     return equalized
+
+
+def equalized_symbol(desc, weights, statistics, slot, symbol):
+    """Demapper input of one symbol: samples and weights per layer, after the IDFT."""
+    m_re, m_im, exp_mf = matched_symbol(desc, weights, slot, symbol)
+    equalized = dfe.equalize(desc, weights[3], statistics, m_re, m_im, exp_mf)
+    return transform_layers(desc, equalized, statistics["layers"])
 
 
 def first_pass(desc, settings, weights, slot):
@@ -209,19 +234,162 @@ def first_pass(desc, settings, weights, slot):
     return blocks, statistics
 
 
-def completion(desc, status, statistics=None, num_layer=16):
+# ----------------------------------------------------------------------------
+# Feedback passes
+# ----------------------------------------------------------------------------
+class DeltaLanes:
+    """The Delta_p tables of both demapper lanes, kept from reset to reset."""
+
+    def __init__(self):
+        self.lanes = (demap.DeltaTable(), demap.DeltaTable())
+
+    def update(self, pass_number, tag, layer, symbol, variance):
+        lane = self.lanes[1 if pass_number else 0]
+        return lane.update(tag, layer, pass_number, symbol, int(np.sum(variance)),
+                           len(variance))
+
+
+def delta_field(delta):
+    """fix(Delta_p, 16) limited to 65,535, the completion's unsigned Q0.16."""
+    return min(dfe.rnd(delta[0], -(delta[1] + 1)), 0xFFFF)
+
+
+def soft_field(desc, codes, qm):
+    """Soft means of one block as the next pass reads them, and the variances."""
+    mean_re, mean_im, variance = demap.soft_symbols(codes, qm)
+    if desc.waveform:
+        mean_re, mean_im = dft.dft(mean_re, mean_im, inverse=False)
+    return np.asarray(mean_re), np.asarray(mean_im), variance
+
+
+def pass_requests(requests, scales):
+    return [dict(request, layer_scale=list(scales)) for request in requests]
+
+
+def sum_counts(total, statistics):
+    for name in ("singular_count", "residual_count", "fallback_count"):
+        total[name] = min(total.get(name, 0) + statistics[name], 0xFFFF)
+    return total
+
+
+def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
+               codes_seen=None):
+    """Passes 0 to passes - 1 of one job on one received slot.
+
+    Returns the LLR blocks of the final pass, its statistics with the counts
+    summed over the passes, and the Delta of every layer with which the
+    final pass was equalized. With stop_pass set, the passes from stop_pass
+    on are not run, for a job that fails before them. codes_seen, when given,
+    is called with the pass, symbol, layer and LLR codes of every block, also
+    of the passes whose codes only feed the soft symbols.
+    """
+    num_layer = settings.num_layer
+    layers = max(1, min(desc.num_layers, num_layer))
+    final = desc.passes - 1
+    symbols = desc.active_symbols()
+    count = desc.subcarriers()
+    matched = {symbol: matched_symbol(desc, weights, slot, symbol) for symbol in symbols}
+    soft = {}
+    delta = [DELTA_ONE] * layers
+    totals = {}
+    blocks = []
+    statistics = None
+    last = stop_pass if stop_pass is not None else desc.passes
+    for pass_number in range(last):
+        if pass_number == 0:
+            scales = [dfe.SCALE_ONE] * num_layer
+            inverses = weights[3]
+            statistics = dfe.job_statistics(desc, inverses, num_layer)
+            statistics["fallback_count"] = min(sum(result["fallback"] for result in inverses),
+                                               0xFFFF)
+        else:
+            scales = dfe.layer_scales(delta, layers, num_layer)
+            inverses = [inv.invert(request, num_layer, settings.pivot_min,
+                                   settings.resid_bound_ufloat())
+                        for request in pass_requests(requests, scales)]
+            statistics = dfe.feedback_statistics(desc, inverses, scales, num_layer)
+        sum_counts(totals, statistics)
+        used = list(delta)
+        next_soft = {}
+        for symbol in symbols:
+            m_re, m_im, exp_mf = matched[symbol]
+            if pass_number == 0:
+                equalized = dfe.equalize(desc, inverses, statistics, m_re, m_im, exp_mf)
+            else:
+                b_re, b_im = soft[symbol]
+                equalized = dfe.feedback_equalize(desc, inverses, requests, statistics, scales,
+                                                  m_re, m_im, exp_mf, b_re, b_im)
+            transform_layers(desc, equalized, layers)
+            mean_re = np.zeros((count, num_layer), dtype=np.int64)
+            mean_im = np.zeros_like(mean_re)
+            for layer in range(desc.num_layers):
+                qm = desc.layer_modulation(layer)
+                codes = demap.llr_codes(equalized["re"][:, layer], equalized["im"][:, layer],
+                                        equalized["weight_mant"][:, layer],
+                                        equalized["weight_exp"][:, layer], qm)
+                if codes_seen is not None:
+                    codes_seen(pass_number, symbol, layer, codes)
+                if pass_number == final:
+                    blocks.append(Block(desc.tag, symbol, layer, pass_number, 0, 0,
+                                        llr_bytes(codes)))
+                    continue
+                mean_re[:, layer], mean_im[:, layer], variance = soft_field(desc, codes, qm)
+                record = deltas.update(pass_number, desc.tag, layer, symbol, variance)
+                if symbol == symbols[-1]:
+                    delta[layer] = record
+            next_soft[symbol] = (mean_re, mean_im)
+        soft = next_soft
+    statistics = dict(statistics, **totals)
+    return blocks, statistics, used
+
+
+def completion(desc, status, statistics=None, num_layer=16, delta=None, passes_done=0):
+    """Completion record. A failed job carries only passes_done besides word 0."""
     record = records.Completion(desc.tag, desc.slot_num, status)
+    if desc.desc_type == records.DESC_UL_JOB and status != records.OK:
+        record.passes_done = passes_done
     if desc.desc_type == records.DESC_UL_JOB and status == records.OK:
         record.passes_done = desc.passes
         record.singular_count = statistics["singular_count"]
         record.residual_count = statistics["residual_count"]
         record.fallback_count = statistics["fallback_count"]
-        record.delta = [DELTA_FIRST_PASS] * statistics["layers"] + \
-            [0] * (num_layer - statistics["layers"])
+        if delta is None:
+            fields = [DELTA_FIRST_PASS] * statistics["layers"]
+        else:
+            fields = [delta_field(value) for value in delta]
+        record.delta = fields + [0] * (num_layer - statistics["layers"])
         record.kappa = statistics["kappa"]
         record.gamma = statistics["gamma"]
         record.sinr_log2 = statistics["sinr_log2"]
     return record
+
+
+# ----------------------------------------------------------------------------
+# Gram spill
+# ----------------------------------------------------------------------------
+def spill_units(desc):
+    """Granule units u of the job's spill records, in ascending order."""
+    if desc.granule == 12:
+        return [3 * (desc.prb_start + g) for g in range(desc.prb_count)]
+    return [3 * desc.prb_start + g for g in range(3 * desc.prb_count)]
+
+
+def spill_addresses(desc, settings, spill_set):
+    base = settings.spill_base + spill_set * SPILL_SET_BYTES
+    return [base + SPILL_RECORD_BYTES * unit for unit in spill_units(desc)]
+
+
+def spill_write_fails(desc, settings, spill_set):
+    if settings.spill_write_error is None:
+        return False
+    low, high = settings.spill_write_error
+    return any(addr <= high and low <= addr + SPILL_RECORD_BYTES - 1
+               for addr in spill_addresses(desc, settings, spill_set))
+
+
+def reload_fails(memory, desc, settings, spill_set):
+    return any(memory.fails(addr, SPILL_RECORD_BYTES)
+               for addr in spill_addresses(desc, settings, spill_set))
 
 
 # ----------------------------------------------------------------------------
@@ -272,7 +440,8 @@ def run(settings, memory, beats):
     waiting = []
     weights = {}
     result = Result(blocks, completions)
-    state = {"newest": None}
+    state = {"newest": None, "spill_set": 0}
+    deltas = DeltaLanes()
 
     def ring_descriptor(index):
         if settings.ring_words and index in settings.ring_words:
@@ -298,12 +467,10 @@ def run(settings, memory, beats):
             queued.append(desc)
             if desc.desc_type != records.DESC_UL_JOB:
                 continue
-            if desc.passes != 1:
-                raise NotImplementedError("feedback passes are not modelled")
             if table_error(memory, desc, settings.num_ant):
                 weights[id(desc)] = None
             else:
-                weights[id(desc)] = job_weights(memory, desc, settings)
+                weights[id(desc)] = job_tables(memory, desc, settings)
 
     posts = []
     first = 0
@@ -317,10 +484,10 @@ def run(settings, memory, beats):
                 waiting.extend(range(low, high))
         intake()
 
-    def fail_job(desc, status, error):
+    def fail_job(desc, status, error, pass_number=0, passes_done=0):
         if desc.desc_type == records.DESC_UL_JOB:
-            blocks.extend(erasure_blocks(desc, error))
-        completions.append(completion(desc, status))
+            blocks.extend(erasure_blocks(desc, error, pass_number))
+        completions.append(completion(desc, status, passes_done=passes_done))
 
     # a newer newest number retires every queued job of an older slot
     def advance(number):
@@ -372,24 +539,43 @@ def run(settings, memory, beats):
 
         if slot.corrupt:
             result.input_errors += 1
-        aborted = position == settings.flush_slot
+        aborted = position in (settings.flush_slot, settings.abort_all_slot)
+        spill_set = state["spill_set"]
+        state["spill_set"] = (spill_set + 1) % SPILL_SETS
         for desc in bound:
             queued.remove(desc)
             if desc.desc_type != records.DESC_UL_JOB:
                 status = records.INPUT_ERROR if slot.corrupt else records.OK
                 completions.append(completion(desc, records.ABORTED if aborted else status))
             elif slot.corrupt:
-                fail_job(desc, records.INPUT_ERROR, error=True)
+                # the slot fails its jobs during their first pass
+                fail_job(desc, records.INPUT_ERROR, error=True,
+                         pass_number=min(1, desc.passes - 1))
             elif weights[id(desc)] is None:
                 fail_job(desc, records.AXI_ERROR, error=True)
+            elif desc.passes > 1 and spill_write_fails(desc, settings, spill_set):
+                fail_job(desc, records.AXI_ERROR, error=True)
+            elif desc.passes > 1 and reload_fails(memory, desc, settings, spill_set):
+                # pass 0 runs, and the reload of pass 1 fails the job
+                multi_pass(desc, settings, weights[id(desc)][:4], weights[id(desc)][4], slot,
+                           deltas, stop_pass=1)
+                fail_job(desc, records.AXI_ERROR, error=True,
+                         pass_number=min(2, desc.passes - 1), passes_done=1)
             else:
-                job_blocks, statistics = first_pass(desc, settings, weights[id(desc)], slot)
+                if desc.passes == 1:
+                    job_blocks, statistics = first_pass(desc, settings, weights[id(desc)][:4],
+                                                        slot)
+                    used = None
+                else:
+                    job_blocks, statistics, used = multi_pass(
+                        desc, settings, weights[id(desc)][:4], weights[id(desc)][4], slot,
+                        deltas)
                 blocks.extend(job_blocks)
                 if aborted or desc.tag == settings.abort_tag:
                     completions.append(completion(desc, records.ABORTED))
                 else:
                     completions.append(completion(desc, records.OK, statistics,
-                                                  settings.num_layer))
+                                                  settings.num_layer, used))
 
         # a flush empties the queue
         if aborted:
