@@ -90,7 +90,7 @@ synth:
 # ----------------------------------------------------------------------------
 # Target measurements (large build, outside the per-landing run)
 # ----------------------------------------------------------------------------
-.PHONY: measure-throughput measure-sinr
+.PHONY: measure-throughput measure-sinr measure-iteration
 
 MEASURE_RUN := $(BUILD_DIR)/test/run/top_full_load_large
 
@@ -101,3 +101,7 @@ measure-throughput:
 measure-sinr:
 	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform ofdm
 	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform dfts
+
+# Uncoded BER per pass of the bit-true model against the IB-DFE (small build)
+measure-iteration:
+	$(PYTHON) dv/model/measure_iteration.py -j 2
