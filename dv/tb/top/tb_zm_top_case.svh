@@ -63,6 +63,8 @@ initial begin
   settings["ul_ring_error"]      = 0;
   settings["expect_err_detail"]  = -1;
   settings["expect_err_addr"]    = -1;
+  settings["write_error_spill"]  = 0;
+  settings["check_failed_words"] = 0;
 end
 
 function automatic longint setting(input string key);
@@ -357,7 +359,8 @@ endfunction
 
 function automatic logic erasure_tail_allowed(input int unsigned tag);
   if (setting("flush_after_blocks") >= 0) return 1'b1;
-  return tag == setting("abort_tag") && setting("abort_after_blocks") >= 0;
+  if (setting("abort_after_blocks") < 0) return 1'b0;
+  return tag == setting("abort_tag") || setting("abort_tag") == AbortAllTag;
 endfunction
 
 function automatic void check_block(input llr_user_t user);
@@ -591,8 +594,10 @@ function automatic void check_record(input record_t record);
   if (word0[31:24] != record_word(expected_records[index], 0) >> 24)
     fail($sformatf("tag %0d slot %0d: status 0x%02h, expected 0x%02h", word0[15:8], word0[23:16],
                    word0[31:24], record_word(expected_records[index], 0) >> 24));
-  // Only records of jobs that ended OK carry figures the model predicts
-  if (word0[31:24] != 8'h00 || !job_layers.exists(record_key(word0))) return;
+  // Only records of jobs that ended OK carry figures the model predicts, and
+  // those of failed jobs where the case says so
+  if (word0[31:24] != 8'h00 && setting("check_failed_words") <= 0) return;
+  if (!job_layers.exists(record_key(word0))) return;
   for (int w = 1; w < CplWords; w++) begin
     logic [31:0] expected = record_word(expected_records[index], w);
     if (record_word(record, w) != expected) begin
@@ -654,7 +659,8 @@ task automatic resume_completion_ring();
   longint entry;
   cpl_halts++;
   $display("case: completion ring halted at cycle %0d", cycle);
-  if (low < 0 || cpl_halts > 1) fail("completion ring halted without a planned write error");
+  if (low < 0 || setting("write_error_spill") > 0 || cpl_halts > 1)
+    fail("completion ring halted without a planned write error");
   reg_read(RegStatus, data);
   if ((data & CplHalted) == '0) fail($sformatf("STATUS 0x%08h without CPL_HALTED", data));
   reg_read(RegErrDetail, data);
@@ -939,7 +945,7 @@ task automatic check_final_state();
   reg_read(RegCplRingHead, data);
   if (data[15:0] != cpl_tail) fail($sformatf("CPL_RING_HEAD %0d after the last record", data));
 
-  if (setting("write_error_low") >= 0 && cpl_halts != 1)
+  if (setting("write_error_low") >= 0 && setting("write_error_spill") <= 0 && cpl_halts != 1)
     fail($sformatf("%0d completion ring halts, expected one", cpl_halts));
   if (setting("ul_ring_error") > 0 && ul_halts != 1)
     fail($sformatf("%0d uplink job ring halts, expected one", ul_halts));
