@@ -195,7 +195,7 @@ requirement or review finding each one covers. All of them exist and pass.
 ----------
 
 The top-level model (``dv/model/zm_model/top.py``) predicts the LLR blocks and the completion
-records of the uplink first pass at the ports of ``zm_top``. It reads the descriptors and the
+records of the uplink passes at the ports of ``zm_top``. It reads the descriptors and the
 channel and noise tables from a memory image and the antenna samples from the beats of
 ``s_axis_ul``, exactly as the engine sees them. It validates every descriptor (Interface
 Specification, sections 9.2 and 9.3), binds slots by number (section 4.2), finds framing errors
@@ -212,14 +212,24 @@ and 12. The modules it adds to the package are listed below.
                                                          validation order, status codes
    ``memory.py``   Interface, sections 4.1, 4.4, 9.1     Beat memory, antenna stream framing
    ``mf.py``       zm_mf, section 4                      Matched filter and mf word
-   ``dfe.py``      zm_dfe, sections 3 and 4              Row gains and weights, job figures,
-                                                         equalizer
-   ``top.py``      Interface, sections 4, 5, 9, 12       Job flow, slot binding, LLR blocks,
+   ``dfe.py``      zm_dfe, sections 3, 4, 8.4 and 8.5,   Row gains and weights, job figures,
+                   and zm_sched, section 8.2             equalizer, feedback gains and
+                                                         equalizer, layer scales
+   ``top.py``      Interface, sections 4, 5, 9, 12,      Job flow, slot binding, passes, Gram
+                   and zm_sched, section 8               spill addresses, LLR blocks,
                                                          completion records
    ==============  ====================================  =====================================
 
-The model covers single-pass jobs. A job with more than one pass stops the model with an error,
-so no case file is written for it.
+The model runs every pass of a job (Algorithm Specification, section 5). Each pass after the first
+re-inverts every granule from the job's first-pass Gram in the job's inversion mode, with the layer
+scales s_p that the zm_sched specification (section 8.2) derives from the Delta_p records of the
+previous pass, and equalizes every RE with the feedback equalizer of the zm_dfe specification
+(section 8.5). The LLR codes of a non-final pass feed the soft-symbol and Delta_p arithmetic of
+the zm_demap specification (sections 4 and 6), and the soft means of a DFT-spread layer pass
+through the forward DFT of the zm_dft model before the next pass reads them. The Delta_p tables of
+both demapper lanes are kept for the whole run, so a tag used again in a later slot meets its old
+entries as the zm_demap specification states. Only the final pass produces LLR blocks, and the
+completion record of a multi-pass job follows the zm_sched specification, section 8.7.
 
 4.2 Case files
 --------------
@@ -263,6 +273,13 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
                            written
    ``abort_slot``          Index in stream order of the slot ahead of whose start the abort of
                            ``abort_tag`` reaches a queued job
+   ``abort_all_slot``      Index in stream order of the slot whose jobs ``CTRL.ABORT_ALL``
+                           reaches. Queued jobs of later slots end as after a flush
+   ``layer_gain_db``       Channel gain of a layer in dB against the others, by layer index
+   ``spill_write_error``   ``descriptor`` and ``granule`` of the Gram spill record whose write
+                           returns SLVERR
+   ``reload_error``        ``descriptor`` and ``granule`` of the Gram spill record whose reload
+                           read returns SLVERR
    ``config``              Extra settings copied into ``config.txt``
    ======================  ========================================================================
 
@@ -327,6 +344,12 @@ which is kept full on purpose.
    ``ul_ring_error``       1 when one descriptor read returns SLVERR and halts the uplink ring
    ``expect_err_detail``   Bits 8:0 of ``ERR_DETAIL`` at the end of the test
    ``expect_err_addr``     ``ERR_ADDR_LO`` at the end of the test
+   ``write_error_spill``   1 when the write error range is a Gram spill record, which halts no
+                           ring
+   ``check_failed_words``  1 when words 1 to 47 of the records of failed jobs are compared,
+                           written for multi-pass cases without an abort or a flush
+   ``stall_cycles``        1,500,000 in multi-pass cases, whose first LLR block leaves only in
+                           the final pass
    ======================  ========================================================================
 
 A slot start with no queued job is dropped, so the descriptors of a slot must be in the engine's
@@ -443,6 +466,59 @@ At 20 dB and 30 dB nearly every LLR code saturates at 127 in magnitude, because 
 post-equalization SINR is 34 dB or more, so those cases check little more than the signs. The two
 cases at -3 dB put 95% of the codes inside the range and check the weights and the demapper.
 
+The cases of the feedback passes are listed below. They are written for the small build, and the
+first four also for the large build.
+
+.. table:: Top-level cases of the feedback passes
+
+   ===============================  ==========================================================  ======
+   Case                             Content                                                     SNR
+   ===============================  ==========================================================  ======
+   ``two_pass_dfts_full``           Two-pass DFT-spread 256QAM jobs on PRBs 0 to 269 (granule   30 dB
+                                    12) and 270 to 272 (granule 4), symbols 0 and 13
+   ``two_pass_ofdm_64qam``          Two-pass OFDM 64QAM job, 2 PRBs, layer 2 12 dB below the    24 dB
+                                    others
+   ``three_pass``                   Three-pass OFDM 16QAM job on 3 PRBs and DFT-spread QPSK     -3 dB
+                                    job on 4 PRBs with granule 12
+   ``four_pass``                    Four-pass OFDM job with QPSK to 256QAM over the layers and  0 dB
+                                    four-pass DFT-spread 16QAM job of 6 layers on 5 PRBs
+   ``pass_mix``                     One slot with a one-pass, a two-pass and a four-pass job    3 dB
+   ``two_pass_back_to_back``        Three consecutive slots of two-pass jobs, a channel per     6 dB
+                                    job
+   ``two_pass_rho_near_one``        Layer 0 20 dB above the others, so its Delta_p is clamped   3 dB
+                                    to 2^-12 and its s_p is 512
+   ``two_pass_identical_users``     Layers 0 and 1 with one channel, two passes                 30 dB
+   ``two_pass_antenna_extremes``    Antenna 3 silent and antenna 17 saturated, two-pass OFDM    30 dB
+                                    and DFT-spread jobs
+   ``abort_feedback_reinversion``   ``CTRL.ABORT_TAG`` of a two-pass job once the 112 blocks    6 dB
+                                    of the one-pass job of its slot have left, as its
+                                    feedback pass re-inverts
+   ``abort_feedback_streaming``     As above after 132 blocks, 20 of them from the final pass   6 dB
+                                    of the aborted job
+   ``abort_feedback_pass0``         As above after 16 blocks, during the aborted job's first    6 dB
+                                    pass
+   ``abort_all_feedback``           ``CTRL.ABORT_ALL`` after 10 final-pass blocks of two        6 dB
+                                    two-pass jobs of symbols 0 to 3, a queued job of the next
+                                    slot, which is then dropped
+   ``flush_feedback``               ``CTRL.FLUSH`` at the same point, the next slot's job       6 dB
+                                    flushed from the queue and a job posted after the flush
+   ``spill_write_error``            SLVERR on the spill write of granule 2 of one two-pass job  6 dB
+                                    (``AXI_ERROR``), the other two-pass job runs
+   ``reload_error``                 SLVERR on the reload read of granule 1 of one two-pass job  6 dB
+                                    (``AXI_ERROR``), the other job runs three passes
+   ``feedback_soft_order``          Design review R34. A three-pass DFT-spread job of 3 PRBs    3 dB
+                                    on symbol 13 alone, then a slot with a two-pass
+                                    DFT-spread job on 270 PRBs
+   ``feedback_region_owner``        Design review R39. Three slots of four-pass jobs, the       6 dB
+                                    first on 273 PRBs, and a framing error on beat 100 of
+                                    symbol 2 of the third slot while the first is in its
+                                    feedback passes
+   ===============================  ==========================================================  ======
+
+The abort and flush cases place the register write by counting LLR blocks, so the pass that it
+reaches depends on the engine's timing. The comparison of section 4.4 accepts any tail of erasures
+for them, and the intended point is reached only if the engine's passes overlap as described.
+
 4.4 Comparison
 --------------
 
@@ -465,6 +541,8 @@ compared in every record. The other words are compared as given below.
    ===========================  ==========================================================
    Job with status ``OK``       Words 1 to 47 bit for bit. ``gamma`` of every active layer
                                 must also lie within 16 of 16,384 (2^-10 of 1.0)
+   Failed job, case with        Words 1 to 47 bit for bit
+   ``check_failed_words``
    Any other record             None
    ===========================  ==========================================================
 
@@ -481,10 +559,27 @@ Where the specifications leave a point open, the model takes the reading below.
    ``delta`` after a single pass   0xffff (1.0 clamped to Q0.16) for each layer of the job, the Delta
                                    with which the first pass equalizes, and zero for other layers
    Fields of failed records        The model writes zero into words 1 to 47 of records other than
-                                   ``OK`` jobs and of empty-slot records
-   Erasure blocks of a failed job  Every block of the job, ``pass`` equal to ``passes`` - 1,
-                                   ``error`` set, for ``SLOT_MISSING``, ``INPUT_ERROR`` and
-                                   ``AXI_ERROR``
+                                   ``OK`` jobs and of empty-slot records, except ``passes_done``
+                                   of a failed job, which counts its passes before the failing one
+   Erasure blocks of a failed job  Every block of the job, ``error`` set, for ``SLOT_MISSING``,
+                                   ``INPUT_ERROR`` and ``AXI_ERROR``, in the pass that becomes the
+                                   job's final pass (zm_sched specification, section 8.5). A job
+                                   that fails before its first pass (slot missing, table or spill
+                                   write error) sends them in pass 0. A framing error of its slot
+                                   fails a job in pass 0, so a multi-pass job sends them in pass 1.
+                                   A reload error fails a job in pass 1, so it sends them in pass 2
+                                   when it has three or more passes and in pass 1 otherwise
+   Spill write error               The error response returns before the job's first pass begins,
+                                   because the Grams are written before the slot's inversions end
+   Spill sets                      Slots take sets 0, 1, 2 and again 0 in the order in which they
+                                   are accepted, which is the case's stream order in every case
+   ``delta`` of a multi-pass job   fix(Delta_p, 16) of the zm_sched specification, section 8.7, is
+                                   rnd(m, -(e + 1)) of the Delta record (m, e) limited to 65,535.
+                                   The limit of 32,767 of fix in the zm_dfe specification does not
+                                   apply, since the field would then never reach 1.0
+   Delta_p of a failed job         Erasure blocks that a failed job sends in a non-final pass are
+                                   not added to the model's Delta_p tables. They matter only for a
+                                   later job with the same tag in the same pass, which no case has
    Table read error                Every block of the job is an erasure, because no inverse of the
                                    job exists when the error returns. Whether the failed job still
                                    binds its slot is not specified, so the case puts a second job
@@ -567,6 +662,53 @@ The reported figures of the DFT-spread run are those of the OFDM run, because bo
 same inverses. The bit-true model therefore meets the accuracy target (mean within 0.3 dB, worst
 layer within 1 dB) with a margin, and an RTL that matches it bit for bit has the same figures. The 4-PRB band keeps a run of 100 draws at both SNRs near 8 minutes on two processes,
 and the full 273-PRB band of section 2.4 was not run with the bit-true model.
+
+4.7 Feedback passes of the bit-true model
+-----------------------------------------
+
+``measure_iteration.py`` (``make measure-iteration``) compares the uncoded BER of every pass of
+the bit-true model with the double-precision IB-DFE of ``zm_ideal/link.py`` on the same slots.
+Each point draws a 64-path Rayleigh channel of the small build (32 antennas, 8 layers) with one
+DFT-spread QPSK job on 270 PRBs, granule 12 and all 14 symbols, white noise at the point's Eb/N0
+(section 2.2) and two-bit converters on every antenna, and the case generator turns it into
+integer samples and tables. The bit-true errors are counted from the LLR codes of every pass of
+the model, including the non-final passes whose codes only feed the soft symbols. The
+double-precision receiver runs on the same integer samples with the exact Bussgang channel and
+noise. The script fails when the Eb/N0 of a pass at BER 1e-2 or 1e-3 differs from the
+double-precision one by more than 0.5 dB, when a crossing is not found, when pass 2 does not
+cross below pass 1, or when the pass-2 BER is not below the pass-1 BER at a point where pass 1
+has errors. Its figures are those of the bit-true model and not of the RTL.
+
+The run of one slot per point (725,760 bits) at Eb/N0 from 3 dB to 12 dB in steps of 1 dB, seed 1,
+gave the crossings below and passed. It took 18 minutes of wall time with two processes on a
+shared machine.
+
+.. table:: Eb/N0 at the target BERs, bit-true model and double precision (``make measure-iteration``)
+
+   ====  ==========  ==========  ==========  ==========
+   Pass  1e-2 model  1e-2 ideal  1e-3 model  1e-3 ideal
+   ====  ==========  ==========  ==========  ==========
+   1     6.76 dB     6.76 dB     10.20 dB    10.21 dB
+   2     5.94 dB     5.94 dB     8.75 dB     8.75 dB
+   3     5.85 dB     5.85 dB     8.69 dB     8.69 dB
+   4     5.81 dB     5.81 dB     8.68 dB     8.68 dB
+   ====  ==========  ==========  ==========  ==========
+
+Every pass lies within 0.01 dB of the double-precision receiver, and pass 2 is below pass 1 at
+every point, so the bit-true model meets the iteration-gain target. The double-precision figures
+agree with those of section 2.5 within 0.07 dB, although that run used granule 4 and four channels
+per point.
+
+The self-tests of the feedback functions (``test_dfe_feedback.py``) and of the multi-pass jobs
+(``test_top_feedback.py``) are described in the model documentation. Two properties of the
+specified arithmetic showed in them. The gain of a feedback pass is formed from 1 - X_pp, and X_pp
+arrives as a 16-bit ``ufloat_t``, so 1 - X_pp is resolved to about 2^-16. For a layer at
+Delta_p = 2^-12 whose channel another layer shares, 1 - X_pp is near 2^-12, and the model of
+zm_inv delivered it with errors up to 25%. In one of six such draws (seed 26) X_pp came out as
+1.0, which gives that layer the saturated gain (16'hffff, 127), a zero weight and zero LLRs in
+that pass, as the zm_dfe specification (section 7) states for X_pp = 1. The ``kappa`` field of a
+feedback pass, fix(kj, 12), saturates at 32,767 whenever g_p is below 1/8, which a small Delta_p
+brings about, so the completion record then reports 8.0.
 
 5. Bus-functional models
 ========================
@@ -716,6 +858,9 @@ given.
    ``stall_cycles``        200,000      Cycles without output after which the test fails
    ``expect_drop_slots``   none         Expected ``CNT_DROP_SLOTS`` at the end
    ``expect_int_status``   none         Expected ``INT_STATUS`` at the end, decimal
+   ``write_error_spill``   0            1 when the write error is on a Gram spill record, so no
+                                        completion ring halt is expected
+   ``check_failed_words``  0            1 compares words 1 to 47 of the records of failed jobs
    ======================  ===========  ============================================================
 
 6.3 Checkers
@@ -742,8 +887,10 @@ which is bound to ``zm_top`` and so runs in every top-level test.
                                 exactly one LLR set
    Aborted tag                  After the abort, the blocks of ``abort_tag`` that were not yet
                                 sent must be erasures of the expected symbol, layer and length
-                                with ``error`` clear, in the expected order. After a flush the
-                                same holds for every tag
+                                with ``error`` clear, in the expected order. After a flush or
+                                ``CTRL.ABORT_ALL`` the same holds for every tag. The ``pass`` of
+                                these erasures is not compared, because it is the pass that the
+                                abort reaches
    Completion ring halt         Only a case with a write error may halt the ring, once. While it
                                 is halted, ``CPL_HALTED`` is set, ``ERR_DETAIL`` is 0x8000011e,
                                 ``ERR_ADDR_LO`` is the failing entry and ``CPL_RING_HEAD`` stays
@@ -753,9 +900,9 @@ which is bound to ``zm_top`` and so runs in every top-level test.
                                 ``ERR_DETAIL`` is 0x80000002, ``ERR_ADDR_LO`` is the failing
                                 descriptor and ``UL_RING_HEAD`` stays on it
    Completion records           Matched by type, tag and slot number in any order. Word 0 is
-                                compared in every record. For a job that ends ``OK``, words 1 to 3
-                                and 12 to 47 are compared bit for bit and ``delta`` (words 4 to
-                                11) is not compared, because the model does not predict it
+                                compared in every record. For a job that ends ``OK``, words 1 to
+                                47 are compared bit for bit, and for a failed job as well when
+                                the case sets ``check_failed_words``
    gamma                        For every job that ends ``OK``, the ``gamma`` of each of its
                                 layers lies within 16 of 16,384 (2^-10 of 1.0 in Q2.14)
    Watchdog                     ``watchdog_cycles`` of the case, or ``+max_cycles``
@@ -863,7 +1010,30 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``abort_queued``, ``abort_empties_slot``        Small       Abort by tag of a queued job
    ``mixed``                                       Both        Every modulation on both waveforms
    ``record_order``                                Small       R30, order of pending records
+   ``two_pass_dfts_full``,                         Both        Feedback passes, two to four passes,
+   ``two_pass_ofdm_64qam``, ``three_pass``,                    every modulation
+   ``four_pass``
+   ``pass_mix``                                    Small       Jobs of one, two and four passes in
+                                                               one slot
+   ``two_pass_back_to_back``                       Small       R2, R14, a channel per slot
+   ``two_pass_rho_near_one``,                      Small       Delta_p at 2^-12, R15 and special
+   ``two_pass_identical_users``,                               antennas in a feedback pass
+   ``two_pass_antenna_extremes``
+   ``abort_feedback_reinversion``,                 Small       R6, abort in every phase of a
+   ``abort_feedback_streaming``,                               two-pass job
+   ``abort_feedback_pass0``
+   ``abort_all_feedback``, ``flush_feedback``      Small       R8, abort of all and flush in a
+                                                               feedback pass
+   ``spill_write_error``, ``reload_error``         Small       AXI errors on the Gram spill
+   ``feedback_soft_order``                         Small       R34, soft rows of the previous pass
+   ``feedback_region_owner``                       Small       R39, region owner and framing error
+                                                               during a feedback pass
    ==============================================  ==========  ====================================
+
+The feedback cases are listed with ``known="feedback passes not built at the top level"``, because
+the engine runs no feedback pass yet, and none of them has been run on the RTL. The large-build
+twins are in the group ``full``, which the runner of this version does not yet treat apart, so
+they run with the other tests.
 
 6.5 Tests not yet built
 -----------------------
@@ -875,17 +1045,17 @@ The tests below need features that neither the case test nor the bit-true model 
    ==============================  ==============================================================  ==================
    Test                            Stimulus and check                                              Covers
    ==============================  ==============================================================  ==================
-   Two-pass slots                  Back-to-back two-pass slots, a different channel per slot       R2, R14
    Reset in uplink traffic         Reset in the middle of a slot with jobs, a beat in the first    Reset requirement
                                    cycle after it, rings set up again
    Downlink reset and flush        Downlink reset, flush and framing error at symbol 6, a          R7, R17
                                    missing downlink slot
-   Spill flush and errors          Flush in the middle of a spill write, write error on a spill    R8
+   Reset in a feedback pass        Reset while a two-pass slot is in its feedback pass and the     Reset requirement
+                                   next slot in its first pass, rings set up again
+   Spill flush                     Flush in the middle of a spill write                            R8
    Downlink ahead                  Downlink posted three slots ahead while the uplink runs         R9
    Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
                                    with long write latency
    Slot gap at full job count      A gap of three slots of 32 jobs each, 96 queued jobs            R16
-   rho near one                    A layer with rho near 1 in pass 2                               Corner case
    Residual flag                   Residual below its bound up to the stated condition number,     Invariant
                                    flag raised above it
    ==============================  ==============================================================  ==================
@@ -1028,8 +1198,9 @@ sections 7.1 and 7.2 give the figures of the runs that exist.
                                                                                          4.6 and 7.2), RTL side
                                                                                          not built (R4)
    Iteration gain          Small build, 2-bit inputs, QPSK, BER per pass against the     Model side built
-                           model at BER 1e-2 and 1e-3, within 0.5 dB Eb/N0, pass 2       (section 2.5), RTL side
-                           below pass 1                                                  not built
+                           model at BER 1e-2 and 1e-3, within 0.5 dB Eb/N0, pass 2       (section 2.5), bit-true
+                           below pass 1                                                  model measured (section
+                                                                                         4.7), RTL side not built
    Precoder sum rate       Exact mode within 1% of ideal ZF, Neumann fraction against    Model side built
                            antennas per layer                                            (``precoder``), RTL side
                                                                                          not built

@@ -30,12 +30,13 @@ Module           Unit specification               Content
                                                   residual and flags
 ``mf.py``        zm_mf                            PRB sums with exponent alignment, mf word
                                                   normalization and exponent
-``dfe.py``       zm_dfe                           Row gains and weights, job sums and figures,
-                                                  stats fields, equalizer in Q4.12
+``dfe.py``       zm_dfe, zm_sched section 8.2     Row gains and weights, job sums and figures,
+                                                  stats fields, equalizer in Q4.12, feedback
+                                                  gains, weights and equalizer, layer scales
 ``fixed.py``     Package zm_pkg                   Packing of cplx16_t, ufloat_t and block_tag_t
 ``records.py``   Interface specification          Descriptors, validation, completion records
 ``memory.py``    Interface specification          Beat memory, antenna stream framing
-``top.py``       Interface specification          Uplink first pass of zm_top
+``top.py``       Interface specification          Uplink passes of zm_top, Gram spill addresses
 ``report.py``    (none)                           Mismatch log and exit status of the checkers
 ===============  ===============================  ===============================================
 
@@ -89,34 +90,47 @@ in about a minute with
 
 The table below gives what each test file compares.
 
-==================  ============================================================================
-File                Comparison
-==================  ============================================================================
-``test_common.py``  Every mantissa at two exponents within 1 LSB of the rounded 1/x and
-                    1/sqrt(x), zero and saturation cases, exact complex products
-``test_dft.py``     Every size and direction against numpy.fft with unitary scaling, within the
-                    peak and RMS error bounds of the DFT specification, at four input levels
-                    and for impulse, constant, tone and zero blocks
-``test_demap.py``   LLR codes against a double-precision max-log search over every constellation
-                    point, soft-symbol means and variances against exact probabilities, Delta_p
-``test_gram.py``    Gram entries and store rows against double precision within the stated
-                    bounds, both builds, uplink and downlink, silent, saturated and zero-variance
-                    antennas
-``test_inv.py``     X against scipy.linalg.inv over a condition-number sweep, residual, flags,
-                    two users with identical channels, layer scales, inactive layers, small build
-``test_mf.py``      mf against double precision within the bound of the zm_mf specification,
-                    normalization, both builds, full-scale, silent and all-zero inputs, job
-                    granule mapping
-``test_dfe.py``     fmul, ufl, fix and the SINR table against double precision, row gains and
-                    weights, gamma within 2^-10 of 1, kappa, sinr_log2, equalizer against
-                    double precision, identical users
-``test_top.py``     Descriptor and record layouts, every validation check, X of a generated job
-                    against scipy.linalg.inv, the IDFT of sizes 12, 1,500 and 3,240 against
-                    numpy.fft within the zm_dft bound, first-pass SINR against the
-                    double-precision model, decisions of a 16QAM case, LLR codes of the two
-                    low-SNR cases within one code of a double-precision chain on the same
-                    integer inputs, slot binding and failure outcomes of the cases
-==================  ============================================================================
+=========================  ============================================================================
+File                       Comparison
+=========================  ============================================================================
+``test_common.py``         Every mantissa at two exponents within 1 LSB of the rounded 1/x and
+                           1/sqrt(x), zero and saturation cases, exact complex products
+``test_dft.py``            Every size and direction against numpy.fft with unitary scaling, within the
+                           peak and RMS error bounds of the DFT specification, at four input levels
+                           and for impulse, constant, tone and zero blocks
+``test_demap.py``          LLR codes against a double-precision max-log search over every constellation
+                           point, soft-symbol means and variances against exact probabilities, Delta_p
+``test_gram.py``           Gram entries and store rows against double precision within the stated
+                           bounds, both builds, uplink and downlink, silent, saturated and zero-variance
+                           antennas
+``test_inv.py``            X against scipy.linalg.inv over a condition-number sweep, residual, flags,
+                           two users with identical channels, layer scales, inactive layers, small build
+``test_mf.py``             mf against double precision within the bound of the zm_mf specification,
+                           normalization, both builds, full-scale, silent and all-zero inputs, job
+                           granule mapping
+``test_dfe.py``            fmul, ufl, fix and the SINR table against double precision, row gains and
+                           weights, gamma within 2^-10 of 1, kappa, sinr_log2, equalizer against
+                           double precision, identical users
+``test_dfe_feedback.py``   Feedback context of zm_dfe and the layer scale of zm_sched against double
+                           precision. s_p within zm_rsqrt's 0.835 LSB plus the roundings of fmul and
+                           fix, exactly 512 at Delta_p = 2^-12 and 16'h8000 at 1.0. cr, vr, cj and vj
+                           within 2^-12, gamma within 2^-10 of 1 and sinr_log2 within 4 units for jobs
+                           with one layer at Delta_p = 2^-12 and one at 1.0, also with identical
+                           users. The feedback equalizer against S_bar + (s_p / g_p) (X S r) within a
+                           bound summed from its roundings, the headroom bit of the residual, inactive
+                           lanes, and unit scales with zero soft means against the first pass
+``test_top_feedback.py``   Two-pass records and block sets, the one-pass result of the pass loop
+                           against the first pass, the bit errors of three passes on two-bit inputs
+                           within 20% plus 30 bits of the double-precision IB-DFE, the layer scales of
+                           a pass from the Delta_p records of the one before, and the outcomes of spill,
+                           reload, framing, abort and flush cases
+``test_top.py``            Descriptor and record layouts, every validation check, X of a generated job
+                           against scipy.linalg.inv, the IDFT of sizes 12, 1,500 and 3,240 against
+                           numpy.fft within the zm_dft bound, first-pass SINR against the
+                           double-precision model, decisions of a 16QAM case, LLR codes of the two
+                           low-SNR cases within one code of a double-precision chain on the same
+                           integer inputs, slot binding and failure outcomes of the cases
+=========================  ============================================================================
 
 Where the specified arithmetic does not meet a bound that its specification
 states, the self-test is kept and marked as an expected failure (strict, so it
