@@ -90,7 +90,7 @@ synth:
 # ----------------------------------------------------------------------------
 # Target measurements (large build, outside the per-landing run)
 # ----------------------------------------------------------------------------
-.PHONY: measure-throughput measure-sinr
+.PHONY: measure-throughput measure-sinr measure-precoder
 
 MEASURE_RUN := $(BUILD_DIR)/test/run/top_full_load_large
 
@@ -101,3 +101,6 @@ measure-throughput:
 measure-sinr:
 	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform ofdm
 	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform dfts
+
+measure-precoder:
+	$(PYTHON) dv/model/measure_precoder.py
