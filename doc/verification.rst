@@ -530,6 +530,48 @@ Where the specifications leave a point open, the model takes the reading below.
                                    source 7, write, valid) and ``ERR_ADDR_LO`` the entry address
    ==============================  ===================================================================
 
+The zm_dlw model and the precoder measurement of section 7.3 take the readings below.
+
+.. table:: Readings in the zm_dlw model and the precoder measurement
+
+   ==============================  ===================================================================
+   Point                           Reading
+   ==============================  ===================================================================
+   Exact mode within 1% of ZF      The exact-mode sum rate is at least 0.99 times the sum rate of the
+                                   pseudo-inverse precoder with the same equal layer powers (equation
+                                   (6) of the precoding reference paper) on the same channels. A
+                                   regularization that gains over ZF is not a miss
+   Channel, SNR and alpha          Not stated by the requirements. The measurement takes i.i.d.
+                                   Rayleigh PRBs with unit mean gain per link, unit noise per layer,
+                                   20 and 30 dB, and alpha = 0 and alpha = K / SNR, the regularization
+                                   of the precoding reference paper. alpha is in the units of H H^H
+                                   with H = h 2^chan_exp, which the Interface Specification, section
+                                   9.4, does not state
+   Neumann fraction                The Neumann-mode sum rate over the exact-mode sum rate on the same
+                                   channels. In the bit-true model a Neumann result above
+                                   ``RESID_BOUND`` is replaced by the exact one, and the fraction
+                                   counts the delivered result
+   Inverter settings               The zm_dlw specification does not give ``PIVOT_MIN`` and
+                                   ``RESID_BOUND`` for its testbench. The model and the measurement
+                                   use the register reset values, 16'h0010 and 2^-8
+   Layer count of the requests     Section 2.4 of the zm_dlw specification sends "num_layers of the
+                                   job" to zm_gram and zm_inv. The model sends the count after the
+                                   limits of its section 2.2, as the job record on ``weight_out``
+                                   carries it
+   Unused beat fields              A job record leaves ``prb``, ``antenna``, ``exponent`` and ``row``
+                                   undefined, and a weight row the job fields. The model writes them
+                                   as zero and does not compare them
+   Exponent of N                   Section 4.5 clamps the exponent of N to [-128, 127]. The model
+                                   clamps the exponent alone and keeps the mantissa
+   Largest part of a column        Section 4.3 states that the largest part of a non-zero column
+                                   lies in [16384, 32767], which holds only when b_l >= 16, because
+                                   k_l is never negative. The model follows the formula. For a PRB
+                                   whose table entries lie far below the job's ``chan_exp`` the
+                                   error against double precision rises from 6.5 10^-5 to
+                                   3.6 10^-4 at 48 dB below full scale and 9.4 10^-4 at 60 dB, against
+                                   the 2^-10 (9.8 10^-4) of its section 4.9
+   ==============================  ===================================================================
+
 4.6 First-pass SINR of the bit-true model
 -----------------------------------------
 
@@ -1010,7 +1052,7 @@ test of zm_sched does.
 ===============
 
 The targets are measured by runs outside the per-landing CI. Their state is listed below, and
-sections 7.1 and 7.2 give the figures of the runs that exist.
+sections 7.1 to 7.3 give the figures of the runs that exist.
 
 .. table:: Target measurements
 
@@ -1030,8 +1072,9 @@ sections 7.1 and 7.2 give the figures of the runs that exist.
    Iteration gain          Small build, 2-bit inputs, QPSK, BER per pass against the     Model side built
                            model at BER 1e-2 and 1e-3, within 0.5 dB Eb/N0, pass 2       (section 2.5), RTL side
                            below pass 1                                                  not built
-   Precoder sum rate       Exact mode within 1% of ideal ZF, Neumann fraction against    Model side built
-                           antennas per layer                                            (``precoder``), RTL side
+   Precoder sum rate       Exact mode within 1% of ideal ZF, Neumann fraction against    Double precision and
+                           antennas per layer                                            bit-true model measured
+                                                                                         (section 7.3), RTL side
                                                                                          not built
    ======================  ============================================================  ==========================
 
@@ -1125,6 +1168,85 @@ model against the double-precision model. The run reproduced every figure of the
 4.6, so the bit-true model meets the accuracy target. The RTL was not simulated in this
 measurement, and no top-level test runs these channels, so the SINR of the RTL itself is not
 measured.
+
+7.3 Precoder sum rate
+---------------------
+
+``make measure-precoder`` runs ``dv/model/measure_precoder.py`` (seed 1), which prints each table
+with the source of its figures and exits with status 1 when an exact-mode row of either source is
+below 0.99 of ideal ZF. Every draw is one PRB of an i.i.d. Rayleigh channel with equal layer
+powers, and the sum rate is the sum over layers of log2(1 + SINR) with unit noise at every layer,
+as in the precoding reference paper. The bit-true rows run the zm_dlw model on jobs of four PRBs,
+with the zm_gram and zm_inv models for the Gram and the inverse of each PRB, and then the zm_prec
+apply on 168 QPSK symbol vectors per PRB. The apply error, measured at the receivers, is counted
+as interference. The double-precision rows use the exact inverse and the Neumann product form of
+``zm_ideal.precoder``. The run of 400 double-precision draws per row, 200 bit-true draws per exact
+row and 100 per Neumann cell took 9 minutes 44 seconds on two processes of the shared machine.
+
+The exact-mode figures of the bit-true model are given below. "Weights" is the sum rate with the
+delivered F alone, "applied" includes the apply error, and the ratio is applied over ZF.
+
+.. table:: Exact-mode sum rate of the bit-true model against ideal ZF (bit/s/Hz, sum over layers)
+
+   ======  ======  =======  ========  ========  ========  ======
+   Build   SNR     alpha    Weights   Applied   ZF        Ratio
+   ======  ======  =======  ========  ========  ========  ======
+   Large   20 dB   0        131.758   131.756   131.759   1.0000
+   Large   20 dB   K/SNR    131.784   131.782   131.759   1.0002
+   Large   30 dB   0        184.824   184.810   184.841   0.9998
+   Large   30 dB   K/SNR    184.827   184.812   184.841   0.9998
+   Small   20 dB   0        65.844    65.844    65.845    1.0000
+   Small   20 dB   K/SNR    65.858    65.858    65.845    1.0002
+   Small   30 dB   0        92.384    92.380    92.385    0.9999
+   Small   30 dB   K/SNR    92.385    92.381    92.385    1.0000
+   ======  ======  =======  ========  ========  ========  ======
+
+Every row is within 1% of ideal ZF, so the bit-true model meets the precoder target. The largest
+loss is 0.02% at 30 dB in the large build, of which the apply takes about half. The
+double-precision exact mode gives a ratio of 1.0000 at alpha = 0 and 1.0002 or 1.0000 at
+alpha = K/SNR.
+
+The Neumann-mode fraction in double precision at 30 dB and alpha = 0 is given below against
+antennas per layer. Two layers are left out, because the single factor (I + E) D is then a scalar
+multiple of the exact inverse, which the power normalization removes.
+
+.. table:: Neumann-mode fraction of the exact sum rate, double precision
+
+   ========  ======  =========  ======  ======  ======  ======
+   Antennas  Layers  Antennas   P = 1   P = 2   P = 3   P = 4
+                     per layer
+   ========  ======  =========  ======  ======  ======  ======
+   32        16      2          0.1220  0.0666  0.0163  0.0092
+   32        8       4          0.3566  0.4936  0.6788  0.8239
+   64        16      4          0.3097  0.3881  0.4620  0.5389
+   32        4       8          0.6077  0.8889  0.9956  0.9995
+   64        8       8          0.5068  0.7695  0.9749  0.9994
+   64        4       16         0.7030  0.9686  0.9998  1.0000
+   ========  ======  =========  ======  ======  ======  ======
+
+The series converges only for several antennas per layer, and at 4 antennas per layer even four
+factors lose 18% to 46% of the sum rate. The bit-true model replaces every Neumann result whose
+residual is above ``RESID_BOUND`` by the exact inverse, so its fraction is that of the delivered
+results. The table below gives it with the share of PRBs that fell back, for the shapes that a
+build holds.
+
+.. table:: Neumann-mode fraction of the exact sum rate, bit-true model, with the fallback share
+
+   ========  ======  =========  =============  =============  =============  =============
+   Antennas  Layers  Antennas   P = 1          P = 2          P = 3          P = 4
+                     per layer
+   ========  ======  =========  =============  =============  =============  =============
+   32        8       4          1.0000 (1.00)  1.0000 (1.00)  1.0000 (1.00)  0.9993 (0.67)
+   64        16      4          1.0000 (1.00)  1.0000 (1.00)  1.0000 (1.00)  0.9999 (0.99)
+   32        4       8          1.0000 (1.00)  0.9995 (0.93)  0.9988 (0.10)  0.9998 (0.00)
+   64        8       8          1.0000 (1.00)  1.0000 (1.00)  0.9976 (0.38)  0.9991 (0.01)
+   64        4       16         1.0000 (1.00)  0.9983 (0.64)  0.9995 (0.00)  0.9996 (0.00)
+   ========  ======  =========  =============  =============  =============  =============
+
+With the reset value of ``RESID_BOUND`` (2^-8) the delivered sum rate stays within 0.25% of the
+exact mode for every shape and factor count, but at 4 antennas per layer nearly every PRB falls
+back and pays for both inversions. The RTL of zm_dlw is not built, so none of these figures was
+measured on the RTL.
 
 8. Cover points
 ===============

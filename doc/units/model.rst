@@ -32,6 +32,10 @@ Module           Unit specification               Content
                                                   normalization and exponent
 ``dfe.py``       zm_dfe                           Row gains and weights, job sums and figures,
                                                   stats fields, equalizer in Q4.12
+``dlw.py``       zm_dlw                           W product, column exponents, per-PRB norm,
+                                                  layer gains, weight rows, job and done
+                                                  records, testbench files
+``prec.py``      zm_prec                          Precoding apply x = F s in Q4.12
 ``fixed.py``     Package zm_pkg                   Packing of cplx16_t, ufloat_t and block_tag_t
 ``records.py``   Interface specification          Descriptors, validation, completion records
 ``memory.py``    Interface specification          Beat memory, antenna stream framing
@@ -78,6 +82,30 @@ its post command. They run with
 
     python3 dv/scripts/run_tests.py -k bitexact
 
+The zm_dlw testbench has no checker here yet. ``gen_dlw.py`` writes its
+stimulus and the expected outputs of the bit-true model for one case (random
+jobs, identical users, layer powers, a zero channel or Neumann mode) with
+``--build``, ``--case``, ``--slots``, ``--jobs``, ``--seed``, ``--pivot-min``
+and ``--out``. The files are listed below. Every number is lower-case
+hexadecimal without prefix and with a fixed number of digits, and every
+record is one line.
+
+=======================  ===================================================================
+File                     Line
+=======================  ===================================================================
+``jobs.hex``             One ``dlw_job_t`` (397 bits) as offered on ``job_in``
+``rows.hex``             One 512-bit table row, PRB by PRB of each job in job order
+``expect_weights.hex``   ``last`` and one ``weight_beat_t`` (572 bits), the job record first
+                         and then its rows, fields unused by the beat's kind zero
+``expect_done.hex``      One ``dlw_done_t`` (65 bits) per job in job order
+``expect_inv.hex``       One ``inv_resp_t`` (600 bits) of the zm_inv model, rows
+                         NUM_LAYER - 1 down to 0 of every PRB in request order
+=======================  ===================================================================
+
+A checker that reads the dump ``inv.txt`` instead passes the results of each
+PRB through ``dlw.result_from_beats`` to ``dlw.job_beats``, which then skips
+the zm_gram and zm_inv models, and compares beats with ``dlw.beats_match``.
+
 3. Self-tests
 =============
 
@@ -110,6 +138,11 @@ File                Comparison
 ``test_dfe.py``     fmul, ufl, fix and the SINR table against double precision, row gains and
                     weights, gamma within 2^-10 of 1, kappa, sinr_log2, equalizer against
                     double precision, identical users
+``test_dlw.py``     Weights against double precision from the same H and the delivered X within
+                    the 2^-10 of the zm_dlw specification (both builds, 1 to 16 layers, alpha,
+                    powers, weak users, identical users, zero power, zero channel, Neumann
+                    mode), the whole chain against the ideal precoder, the weight exponent,
+                    beat order, record layouts and files, the apply against float64
 ``test_top.py``     Descriptor and record layouts, every validation check, X of a generated job
                     against scipy.linalg.inv, the IDFT of sizes 12, 1,500 and 3,240 against
                     numpy.fft within the zm_dft bound, first-pass SINR against the
@@ -157,6 +190,12 @@ zm_gram                  ``ul_req.hex`` and ``dl_req.hex`` hold one packed reque
 zm_demap                 A beat with ``cmd`` 1 ends the epoch of its own lane. A block cut by
                          the reset is dropped, and the Delta_p table starts empty in the next
                          epoch
+zm_dlw                   The zm_gram and zm_inv requests of a job carry its layer count after
+                         the limits of section 2.2 of the zm_dlw specification. Fields that a
+                         weight beat's kind does not use are written as zero and not compared.
+                         The exponent of N alone is clamped, its mantissa is kept. Without
+                         other settings the files use ``PIVOT_MIN`` 16'h0010 and
+                         ``RESID_BOUND`` 2^-8, the register reset values
 zm_inv                   e_p and the exponent of X_pp wrap to 8 bits. The exponent in
                          ``settings.txt`` is read as an 8-bit two's-complement value. A
                          ``reset`` line in ``results.hex`` ends a result cut by the reset

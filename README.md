@@ -99,8 +99,8 @@ that passes through a module port is found only in the small build. `make elab-s
 peak of 2.8 GB, both measured on a shared machine with the two targets running side by side.
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
-(`doc/synthesis.rst`). `make measure-throughput` and `make measure-sinr` measure the targets
-(`doc/verification.rst`, section 7), and `make test-long` runs the full-size zm_ingest tests and
+(`doc/synthesis.rst`). `make measure-throughput`, `make measure-sinr` and `make measure-precoder`
+measure the targets (`doc/verification.rst`, section 7), and `make test-long` runs the full-size zm_ingest tests and
 the long top-level runs. None of these is part of `make ci`.
 
 ## Measured results
@@ -126,6 +126,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Loaded single-pass slots at the full input rate, LLR output period | small | 114,660 cycles over 2 slots | `top_full_load_small` (`make test-long`) |
 | Last LLR after the slot's last input beat | small | 70,140 and 93,068 cycles | `top_full_load_small` |
 | First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB | `make measure-sinr` |
+| Exact-mode sum rate against ideal ZF, bit-true model, 200 i.i.d. Rayleigh PRBs, 20 and 30 dB (target within 1%) | large / small | 0.9998 to 1.0002 / 0.9999 to 1.0002 | `make measure-precoder` |
 | zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps | `make synth UNIT=zm_mf BUILD=large` |
 
 ## Known issues
@@ -137,7 +138,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
-| Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
+| Iteration gain not measured | It needs the feedback passes |
+| Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. zm_dlw has no RTL, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
 | zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
