@@ -96,7 +96,7 @@ synth:
 # ----------------------------------------------------------------------------
 # Target measurements (large build, outside the per-landing run)
 # ----------------------------------------------------------------------------
-.PHONY: measure-throughput measure-sinr measure-iteration
+.PHONY: measure-throughput measure-sinr measure-iteration measure-precoder
 
 MEASURE_RUN := $(BUILD_DIR)/test/run/top_full_load_large
 
@@ -111,3 +111,6 @@ measure-sinr:
 # Uncoded BER per pass of the bit-true model against the IB-DFE (small build)
 measure-iteration:
 	$(PYTHON) dv/model/measure_iteration.py -j 2
+
+measure-precoder:
+	$(PYTHON) dv/model/measure_precoder.py
