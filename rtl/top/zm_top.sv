@@ -401,18 +401,6 @@ module zm_top
 
 
   // Soft symbols and the second mf port serve the feedback context
-  assign fb_mf_read.req       = 1'b0;
-  assign fb_mf_read.write     = 1'b0;
-  assign fb_mf_read.addr      = '0;
-  assign fb_mf_read.wdata     = '0;
-  assign soft_write.req       = 1'b0;
-  assign soft_write.write     = 1'b1;
-  assign soft_write.addr      = '0;
-  assign soft_write.wdata     = '0;
-  assign soft_read.req        = 1'b0;
-  assign soft_read.write      = 1'b0;
-  assign soft_read.addr       = '0;
-  assign soft_read.wdata      = '0;
 
   // --------------------------------------------------------------------------
   // Gram unit, channel store and matched filter
@@ -643,9 +631,6 @@ module zm_top
   );
 
   // Requests come from zm_sched and zm_dlw, results go to the weight stores
-  assign inv_feedback.valid  = 1'b0;
-  assign inv_feedback.last   = 1'b0;
-  assign inv_feedback.data   = '0;
   assign inv_downlink.valid  = 1'b0;
   assign inv_downlink.last   = 1'b0;
   assign inv_downlink.data   = '0;
@@ -673,13 +658,6 @@ module zm_top
       .out_stream(dft_out[number])
     );
 
-    // The soft-symbol DFT and the feedback IDFT wait for the feedback context
-    if (number != 0) begin : g_idle
-      assign dft_in[number].valid  = 1'b0;
-      assign dft_in[number].last   = 1'b0;
-      assign dft_in[number].data   = '0;
-      assign dft_out[number].ready = 1'b0;
-    end
   end
 
   // --------------------------------------------------------------------------
@@ -721,10 +699,6 @@ module zm_top
   );
 
   // Equalized symbols arrive with zm_dfe, soft symbols and Delta go to zm_sched
-  assign demap_feedback.valid = 1'b0;
-  assign demap_feedback.last  = 1'b0;
-  assign demap_feedback.data  = '0;
-  assign soft_symbols.ready   = 1'b1;
 
   assign m_axis_llr_tvalid    = llr_port.valid;
   assign m_axis_llr_tdata     = llr_port.data.llr;
@@ -751,16 +725,7 @@ module zm_top
     slot_event.slot_num,
     mf_read.gnt,
     mf_read.rvalid,
-    mf_read.rdata,
-    fb_mf_read.gnt,
-    fb_mf_read.rvalid,
-    fb_mf_read.rdata,
-    soft_write.gnt,
-    soft_write.rvalid,
-    soft_write.rdata,
-    soft_read.gnt,
-    soft_read.rvalid,
-    soft_read.rdata
+    mf_read.rdata
   };
 
   // --------------------------------------------------------------------------
@@ -843,7 +808,7 @@ module zm_top
   );
 
   // --------------------------------------------------------------------------
-  // Feedback ports of zm_dfe, idle until zm_sched runs feedback passes
+  // Feedback control between zm_sched and zm_dfe
   // --------------------------------------------------------------------------
   zm_stream_if #(.payload_t(weight_job_t)) fb_weight_job (
     .clk  (clk),
@@ -851,11 +816,6 @@ module zm_top
   );
 
   zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) fb_gram (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(zm_inv_pkg::inv_req_t)) fb_inv_req (
     .clk  (clk),
     .rst_n(rst_n)
   );
@@ -875,60 +835,6 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  zm_mem_if #(
-    .ADDR_WIDTH(SlotRowAddrWidth),
-    .DATA_WIDTH(MfWordWidth)
-  ) fb_mf_read (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_mem_if #(
-    .ADDR_WIDTH(SlotRowAddrWidth),
-    .DATA_WIDTH(SoftWordWidth)
-  ) fb_soft_read (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(dft_beat_t)) fb_dft_in (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(dft_beat_t)) fb_dft_out (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(sym_beat_t)) fb_demap (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(zm_demap_pkg::soft_beat_t)) fb_soft_in (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(dft_beat_t)) soft_dft_in (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(dft_beat_t)) soft_dft_out (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_mem_if #(
-    .ADDR_WIDTH(SlotRowAddrWidth),
-    .DATA_WIDTH(SoftWordWidth)
-  ) fb_soft_write (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
   zm_stream_if #(.payload_t(eq_done_t)) soft_done (
     .clk  (clk),
     .rst_n(rst_n)
@@ -940,70 +846,21 @@ module zm_top
   assign fb_gram.valid        = 1'b0;
   assign fb_gram.last         = 1'b0;
   assign fb_gram.data         = '0;
-  assign fb_inv_req.ready     = 1'b0;
   assign fb_weight_stats.ready = 1'b0;
   assign fb_cmd.valid         = 1'b0;
   assign fb_cmd.last          = 1'b0;
   assign fb_cmd.data          = '0;
   assign fb_done.ready        = 1'b0;
-  assign fb_mf_read.gnt       = 1'b0;
-  assign fb_mf_read.rvalid    = 1'b0;
-  assign fb_mf_read.rdata     = '0;
-  assign fb_soft_read.gnt     = 1'b0;
-  assign fb_soft_read.rvalid  = 1'b0;
-  assign fb_soft_read.rdata   = '0;
-  assign fb_dft_in.ready      = 1'b0;
-  assign fb_dft_out.valid     = 1'b0;
-  assign fb_dft_out.last      = 1'b0;
-  assign fb_dft_out.data      = '0;
-  assign fb_demap.ready       = 1'b0;
-  assign fb_soft_in.valid     = 1'b0;
-  assign fb_soft_in.last      = 1'b0;
-  assign fb_soft_in.data      = '0;
-  assign soft_dft_in.ready    = 1'b0;
-  assign soft_dft_out.valid   = 1'b0;
-  assign soft_dft_out.last    = 1'b0;
-  assign soft_dft_out.data    = '0;
-  assign fb_soft_write.gnt    = 1'b0;
-  assign fb_soft_write.rvalid = 1'b0;
-  assign fb_soft_write.rdata  = '0;
   assign soft_done.ready      = 1'b0;
 
   logic unused_feedback;
   assign unused_feedback = ^{
-    fb_inv_req.valid,
-    fb_inv_req.last,
-    fb_inv_req.data,
     fb_weight_stats.valid,
     fb_weight_stats.last,
     fb_weight_stats.data,
     fb_done.valid,
     fb_done.last,
     fb_done.data,
-    fb_mf_read.req,
-    fb_mf_read.write,
-    fb_mf_read.addr,
-    fb_mf_read.wdata,
-    fb_soft_read.req,
-    fb_soft_read.write,
-    fb_soft_read.addr,
-    fb_soft_read.wdata,
-    fb_dft_in.valid,
-    fb_dft_in.last,
-    fb_dft_in.data,
-    fb_dft_out.ready,
-    fb_demap.valid,
-    fb_demap.last,
-    fb_demap.data,
-    fb_soft_in.ready,
-    soft_dft_in.valid,
-    soft_dft_in.last,
-    soft_dft_in.data,
-    soft_dft_out.ready,
-    fb_soft_write.req,
-    fb_soft_write.write,
-    fb_soft_write.addr,
-    fb_soft_write.wdata,
     soft_done.valid,
     soft_done.last,
     soft_done.data
@@ -1028,19 +885,19 @@ module zm_top
     .demap_out      (demap_first),
     .fb_weight_job  (fb_weight_job),
     .fb_gram_in     (fb_gram),
-    .fb_inv_req     (fb_inv_req),
+    .fb_inv_req     (inv_feedback),
     .fb_weight_stats(fb_weight_stats),
     .fb_cmd         (fb_cmd),
     .fb_done        (fb_done),
     .fb_mf_rd       (fb_mf_read),
-    .soft_rd        (fb_soft_read),
-    .fb_dft_in      (fb_dft_in),
-    .fb_dft_out     (fb_dft_out),
-    .fb_demap_out   (fb_demap),
-    .soft_in        (fb_soft_in),
-    .soft_dft_in    (soft_dft_in),
-    .soft_dft_out   (soft_dft_out),
-    .soft_wr        (fb_soft_write),
+    .soft_rd        (soft_read),
+    .fb_dft_in      (dft_in[2]),
+    .fb_dft_out     (dft_out[2]),
+    .fb_demap_out   (demap_feedback),
+    .soft_in        (soft_symbols),
+    .soft_dft_in    (dft_in[1]),
+    .soft_dft_out   (dft_out[1]),
+    .soft_wr        (soft_write),
     .soft_done      (soft_done)
   );
 
