@@ -83,8 +83,9 @@ its post command. They run with
 =============
 
 The self-tests in ``dv/model/tests`` compare the model with independent double
-precision results and with the accuracy each specification states. They run
-in about a minute with
+precision results and with the accuracy each specification states. They take
+about four minutes of processor time, most of it in the multi-pass cases of
+``test_top_feedback.py``, and run with
 
     python3 -m pytest -q dv/model/tests
 
