@@ -344,7 +344,7 @@ def build_case(case, build, seed):
         config["write_error_spill"] = 1
         config["expect_err_detail"] = ERR_SLVERR | ERR_SOURCE_WRITE << 2 | ERR_WRITE
         config["expect_err_addr"] = low & 0xFFFF_FFFF
-    feedback(config, case, descs)
+    feedback(config, case, descs, num_layer)
     if "cpl_error_entry" in case:
         low = CPL_RING_BASE + case["cpl_error_entry"] * CPL_BYTES
         config["write_error_low"] = low
@@ -371,14 +371,14 @@ def spill_record(case, descs, where):
     return SPILL_BASE + spill_set * top.SPILL_SET_BYTES + top.SPILL_RECORD_BYTES * unit
 
 
-def feedback(config, case, descs):
+def feedback(config, case, descs, num_layer):
     """Settings of a case with feedback passes.
 
     The first LLR block of a job leaves only in its final pass, so the stall
     limit is raised. Records of failed jobs are compared in full unless an
     abort or flush makes the failing pass depend on timing.
     """
-    if all(desc.passes <= 1 for desc in descs):
+    if all(desc.passes <= 1 for desc in descs if transmitted(desc, num_layer)):
         return
     config["stall_cycles"] = FEEDBACK_STALL_CYCLES
     timed = ("abort_after_blocks", "flush_after_blocks")
