@@ -757,24 +757,26 @@ shared transform. A beat of layer p is written into bank p of the ring in the cy
 after it is taken from ``soft_in`` (OFDM and erasure blocks) or in the cycle
 it returns from zm_dft, and the command becomes ready for the writer with its
 last block. An erasure block is taken and counted but not written.
-The writer takes the ready commands of the two lanes in turn, one whole
-command at a time, reads word t from all banks of the lane and writes its four
-rows from a registered request. It reads the first word of the next command
-in the cycle that loads the last row of the current one, so rows follow each
-other without a gap.
+The writer takes the ready commands one whole command at a time. When both
+lanes have one, the lane whose intake waited for ring words in the previous
+cycle goes first, and otherwise the lanes take turns. The writer reads word t
+from all banks of the lane and loads its four rows into a queue of two rows,
+from which ``soft_wr`` is requested, so the grant does not reach the ring read
+enables. It reads the first word of the next command in the cycle that loads
+the last row of the current one, so rows follow each other without a gap.
 
 ``soft_done`` is offered in the cycle in which the last row is granted. When
 it is not ready in that cycle, the record is held and offered until taken,
 and the last row of the next command waits meanwhile, so no record leaves
-before its rows. The record of an erasure is offered once every row of the
-previous command is written and no record is held. ``soft_done.valid``
+before its rows. The record of an erasure is offered once the row queue is empty
+and no record is held. ``soft_done.valid``
 therefore follows ``soft_wr.gnt`` within the cycle.
 
 The claim that a lane is never held for more than the rows of one command is
 met when one lane sends soft blocks. With both lanes sending short blocks of
 one or two layers, the single write port is the bottleneck, and a lane can
 wait for one command of the other lane and then for its own. The test
-``dfe_soft_hold_small`` measures 4,707 cycles against 3,264 rows for the
+``dfe_soft_hold_small`` measures 3,777 cycles against 3,264 rows for the
 largest command and is listed as a known failure.
 
 8.7 Flow control and reset
@@ -958,7 +960,7 @@ Soft beats per cycle            8      1                            1.000, 6,792
                                                                     (``-k dfe_soft_rate_small``)
 Longest hold, one lane          8      Rows of one command (3,204)  3,021 cycles
                                                                     (``-k dfe_soft_hold_lane_small``)
-Longest hold, two lanes         8      Rows of one command (3,264)  4,707 cycles
+Longest hold, two lanes         8      Rows of one command (3,264)  3,777 cycles
                                                                     (``-k dfe_soft_hold_small``)
 ==============================  =====  ===========================  ==================================
 

@@ -45,6 +45,13 @@ module zm_dfe_soft
   } entry_t;
 
   typedef struct packed {
+    logic           last;
+    eq_done_t       done;
+    slot_row_addr_t addr;
+    soft_word_t     data;
+  } row_t;
+
+  typedef struct packed {
     logic                   last;
     block_tag_t             block;
     cplx16_t [DftLanes-1:0] mean;
@@ -390,49 +397,73 @@ module zm_dfe_soft
   // --------------------------------------------------------------------------
   // One command at a time, lanes in turn. The first word of the next command
   // is read in the cycle that loads the last row of the current one, so
-  // back-to-back commands write one row per cycle.
-  logic                               writer_q;
-  logic                               writer_lane_q;
-  logic                               last_lane_q;
-  logic           [    BeatWidth-1:0] word_q;
-  logic           [    BeatWidth-1:0] word_end_q;
-  logic           [              1:0] row_q;
-  logic           [RingAddrWidth-1:0] next_addr_q;
-  logic           [      ScWidth-1:0] subcarrier_q;
-  logic           [    NUM_LAYER-1:0] layer_mask_q;
-  eq_done_t                           writer_done_q;
-  logic                               out_req_q;
-  logic                               out_last_q;
-  slot_row_addr_t                     out_addr_q;
-  soft_word_t                         out_data_q;
-  eq_done_t                           out_done_q;
-  logic                               done_hold_q;
-  eq_done_t                           done_hold_rec_q;
-  logic                               any_written;
-  logic                               pick;
-  entry_t                             pick_entry;
-  logic                               load;
-  logic                               load_last;
-  logic                               written_start;
-  logic                               erasure_start;
-  logic                               row_start;
-  logic                               row_take;
-  logic                               done_fire;
-  soft_word_t                         row_data;
-  logic           [    NUM_LAYER-1:0] pick_mask;
+  // back-to-back commands write one row per cycle. Rows leave through a
+  // two-row queue, so the grant does not reach the ring read enables.
+  logic                           writer_q;
+  logic                           writer_lane_q;
+  logic                           last_lane_q;
+  logic       [    BeatWidth-1:0] word_q;
+  logic       [    BeatWidth-1:0] word_end_q;
+  logic       [              1:0] row_q;
+  logic       [RingAddrWidth-1:0] next_addr_q;
+  logic       [      ScWidth-1:0] subcarrier_q;
+  logic       [    NUM_LAYER-1:0] layer_mask_q;
+  eq_done_t                       writer_done_q;
+  row_t                           row_in;
+  row_t                           row_head;
+  logic                           row_valid;
+  logic                           row_room;
+  logic       [              1:0] row_count;
+  logic                           done_hold_q;
+  eq_done_t                       done_hold_rec_q;
+  logic                           any_written;
+  logic                           pick;
+  entry_t                         pick_entry;
+  logic                           load;
+  logic                           load_last;
+  logic                           written_start;
+  logic                           erasure_start;
+  logic                           row_start;
+  logic                           row_take;
+  logic                           done_fire;
+  soft_word_t                     row_data;
+  logic       [    NUM_LAYER-1:0] pick_mask;
 
   assign any_written = (written_q[0] != '0) || (written_q[1] != '0);
-  assign pick = (written_q[0] != '0 && written_q[1] != '0) ? !last_lane_q : (written_q[1] != '0);
+  // Both lanes ready: the lane whose intake waits for ring words goes first,
+  // otherwise the lanes take turns
+  logic blocked_q[Lanes];
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_blocked
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        blocked_q[lane] <= 1'b0;
+      end else begin
+        blocked_q[lane] <= head_valid && (head_lane == 1'(lane)) && cmd_valid[lane] &&
+            !claim_ok[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    if (written_q[0] == '0 || written_q[1] == '0) begin
+      pick = (written_q[1] != '0);
+    end else if (blocked_q[0] != blocked_q[1]) begin
+      pick = blocked_q[1];
+    end else begin
+      pick = !last_lane_q;
+    end
+  end
   assign pick_entry = entry_q[pick][write_ptr_q[pick]];
 
   assign row_take = soft_wr.req && soft_wr.gnt;
-  assign load = writer_q && (!out_req_q || row_take);
+  assign load = writer_q && row_room;
   assign load_last = load && (row_q == 2'd3) && (word_q == word_end_q);
 
   // An erasure command writes no row, and its record waits for an empty row
   // register so that it stays behind the record of its lane's previous command
   assign written_start = any_written &&
-      (pick_entry.erasure ? (!writer_q && !out_req_q && !done_hold_q) : (!writer_q || load_last));
+      (pick_entry.erasure ? (!writer_q && (row_count == '0) && !done_hold_q) : (!writer_q || load_last));
   assign erasure_start = written_start && pick_entry.erasure;
   assign row_start = written_start && !pick_entry.erasure;
 
@@ -475,7 +506,6 @@ module zm_dfe_soft
     if (!rst_n) begin
       writer_q    <= 1'b0;
       last_lane_q <= 1'b0;
-      out_req_q   <= 1'b0;
     end else begin
       if (row_start) begin
         writer_q <= 1'b1;
@@ -484,11 +514,6 @@ module zm_dfe_soft
       end
       if (written_start) begin
         last_lane_q <= pick;
-      end
-      if (load) begin
-        out_req_q <= 1'b1;
-      end else if (row_take) begin
-        out_req_q <= 1'b0;
       end
     end
   end
@@ -514,24 +539,37 @@ module zm_dfe_soft
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      out_addr_q <= '{
-          buffer: writer_done_q.buffer,
-          symbol: writer_done_q.symbol,
-          subcarrier: subcarrier_q
+  assign row_in = '{
+          last: (row_q == 2'd3) && (word_q == word_end_q),
+          done: writer_done_q,
+          addr: '{
+              buffer: writer_done_q.buffer,
+              symbol: writer_done_q.symbol,
+              subcarrier: subcarrier_q
+          },
+          data: row_data
       };
-      out_data_q <= row_data;
-      out_last_q <= (row_q == 2'd3) && (word_q == word_end_q);
-      out_done_q <= writer_done_q;
-    end
-  end
+
+  zm_fifo #(
+      .WIDTH($bits(row_t)),
+      .DEPTH(2)
+  ) u_rows (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load),
+      .in_ready (row_room),
+      .in_data  (row_in),
+      .out_valid(row_valid),
+      .out_ready(row_take),
+      .out_data (row_head),
+      .count    (row_count)
+  );
 
   // The last row of a command waits while an earlier record is still held
-  assign soft_wr.req   = out_req_q && !(out_last_q && done_hold_q);
+  assign soft_wr.req   = row_valid && !(row_head.last && done_hold_q);
   assign soft_wr.write = 1'b1;
-  assign soft_wr.addr  = out_addr_q;
-  assign soft_wr.wdata = out_data_q;
+  assign soft_wr.addr  = row_head.addr;
+  assign soft_wr.wdata = row_head.data;
 
   logic unused_read_return;
   assign unused_read_return = soft_wr.rvalid ^ (^soft_wr.rdata);
@@ -541,7 +579,7 @@ module zm_dfe_soft
   // --------------------------------------------------------------------------
   // A record leaves in the cycle of its last row write and is held here only
   // when soft_done is not ready in that cycle
-  assign done_fire = row_take && out_last_q;
+  assign done_fire = row_take && row_head.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -555,12 +593,12 @@ module zm_dfe_soft
     if (erasure_start) begin
       done_hold_rec_q <= pick_entry.done;
     end else if (!done_hold_q) begin
-      done_hold_rec_q <= out_done_q;
+      done_hold_rec_q <= row_head.done;
     end
   end
 
   assign soft_done.valid = rst_n && (done_hold_q || done_fire);
   assign soft_done.last  = 1'b1;
-  assign soft_done.data  = done_hold_q ? done_hold_rec_q : out_done_q;
+  assign soft_done.data  = done_hold_q ? done_hold_rec_q : row_head.done;
 
 endmodule

@@ -77,5 +77,5 @@ bind zm_dfe_soft zm_dfe_soft_checker u_zm_dfe_soft_checker (
     .row_request(soft_wr.req),
     .row_write(soft_wr.write),
     .record_valid(soft_done.valid),
-    .record_row(done_hold_q || (soft_wr.req && soft_wr.gnt && out_last_q))
+    .record_row(done_hold_q || (soft_wr.req && soft_wr.gnt && row_head.last))
 );
