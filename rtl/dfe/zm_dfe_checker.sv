@@ -24,6 +24,7 @@ module zm_dfe_checker (
     input logic fb_issue,
     input logic second_valid,
     input logic second_slot,
+    input logic second_ready,
     input logic fb_mf_return,
     input logic fb_mf_room,
     input logic fb_soft_return,
@@ -90,6 +91,9 @@ module zm_dfe_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n) second_valid == second_slot)
   else $error("zm_dfe: feedback second operation outside its reserved slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) second_valid |-> second_ready)
+  else $error("zm_dfe: feedback second operation before its X words are loaded");
 
   // Feedback queues, results and turn buffer
   assert property (@(posedge clk) disable iff (!rst_n) fb_mf_return |-> fb_mf_room)
@@ -165,6 +169,7 @@ bind zm_dfe zm_dfe_checker u_zm_dfe_checker (
     .fb_issue        (u_fb.fb_issue),
     .second_valid    (u_fb.second_valid),
     .second_slot     (u_fb.second_slot),
+    .second_ready    (u_fb.u_fetch.unused_second_ready),
     .fb_mf_return    (fb_mf_rd.rvalid),
     .fb_mf_room      (u_fb.u_fetch.unused_queue_ready[0]),
     .fb_soft_return  (soft_rd.rvalid),

@@ -57,6 +57,8 @@ module zm_dfe_fb
   localparam int unsigned GAddrWidth = $clog2(GDepth);
   localparam int unsigned XAddrWidth = $clog2(2 * UnitCount * NUM_LAYER / 8);
   localparam int unsigned SWordWidth = (ScalarWidth + 16) * NUM_LAYER;
+  localparam int unsigned ScalarBits = ScalarWidth * NUM_LAYER;
+  localparam int unsigned ScaleBits = 16 * NUM_LAYER;
   localparam int unsigned SAddrWidth = $clog2(UnitCount);
   localparam int unsigned JobDepth = 4;
   localparam int unsigned CmdDepth = 4;
@@ -168,13 +170,18 @@ module zm_dfe_fb
   logic [    XBanks-1:0] x_wr_en;
   logic [XAddrWidth-1:0] x_wr_addr;
   logic [XWordWidth-1:0] x_wr_data;
+  logic                  x_rd_en;
+  logic [GAddrWidth-1:0] x_rd_addr;
   logic [XWordWidth-1:0] x_rd_data                          [XBanks];
   logic                  s_wr_en;
   logic [ScalarAddrWidth-1:0] s_wr_addr;
   logic [SWordWidth-1:0] s_wr_data;
   logic                  s_rd_en;
   logic [SAddrWidth-1:0] s_rd_addr;
-  logic [SWordWidth-1:0] s_rd_data;
+  logic [ScalarBits-1:0] s_rd_data;
+  logic                  k_rd_en;
+  logic [SAddrWidth-1:0] k_rd_addr;
+  logic [ScaleBits-1:0]  k_rd_data;
   logic                  unused_addr_high;
 
   // Feedback stores have no slot-buffer half
@@ -210,24 +217,40 @@ module zm_dfe_fb
         .wr_en  (x_wr_en[bank]),
         .wr_addr(x_wr_addr[GAddrWidth-1:0]),
         .wr_data(x_wr_data),
-        .rd_en  (load_rd_en),
-        .rd_addr(load_rd_addr),
+        .rd_en  (x_rd_en),
+        .rd_addr(x_rd_addr),
         .rd_data(x_rd_data[bank])
     );
   end
 
+  // The layer scales are read with G and the gains and weights with X, so
+  // the scalar word is kept in two stores at the same address
   zm_ram_1r1w #(
       .DEPTH(UnitCount),
-      .WIDTH(SWordWidth)
+      .WIDTH(ScalarBits)
   ) u_scalar_store (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (s_wr_en),
       .wr_addr(s_wr_addr[SAddrWidth-1:0]),
-      .wr_data(s_wr_data),
+      .wr_data(s_wr_data[ScalarBits-1:0]),
       .rd_en  (s_rd_en),
       .rd_addr(s_rd_addr),
       .rd_data(s_rd_data)
+  );
+
+  zm_ram_1r1w #(
+      .DEPTH(UnitCount),
+      .WIDTH(ScaleBits)
+  ) u_scale_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (s_wr_en),
+      .wr_addr(s_wr_addr[SAddrWidth-1:0]),
+      .wr_data(s_wr_data[SWordWidth-1:ScalarBits]),
+      .rd_en  (k_rd_en),
+      .rd_addr(k_rd_addr),
+      .rd_data(k_rd_data)
   );
 
   // --------------------------------------------------------------------------
@@ -339,10 +362,15 @@ module zm_dfe_fb
       .soft_rd       (soft_rd),
       .fb_done       (done),
       .loading       (loading),
-      .x_rd_en       (load_rd_en),
-      .x_rd_addr     (load_rd_addr),
-      .x_rd_data     (x_rd_data),
+      .g_rd_en       (load_rd_en),
+      .g_rd_addr     (load_rd_addr),
       .g_rd_data     (g_rd_data),
+      .k_rd_en       (k_rd_en),
+      .k_rd_addr     (k_rd_addr),
+      .k_rd_data     (k_rd_data),
+      .x_rd_en       (x_rd_en),
+      .x_rd_addr     (x_rd_addr),
+      .x_rd_data     (x_rd_data),
       .s_rd_en       (s_rd_en),
       .s_rd_addr     (s_rd_addr),
       .s_rd_data     (s_rd_data),

@@ -11,7 +11,7 @@ module zm_dfe_fbfetch
     localparam int unsigned XWordWidth = 32 * NUM_LAYER + 48,
     localparam int unsigned GAddrWidth = $clog2(UnitCount * NUM_LAYER / 8),
     localparam int unsigned SAddrWidth = $clog2(UnitCount),
-    localparam int unsigned SWordWidth = (ScalarWidth + 16) * NUM_LAYER,
+    localparam int unsigned ScaleWidth = 16 * NUM_LAYER,
     localparam int unsigned PairWords  = NUM_LAYER / 2
 ) (
     input logic clk,
@@ -29,13 +29,18 @@ module zm_dfe_fbfetch
     zm_stream_if.source fb_done,
     output logic        loading,
 
-    output logic                  x_rd_en,
-    output logic [GAddrWidth-1:0] x_rd_addr,
-    input  logic [XWordWidth-1:0] x_rd_data[XBanks],
-    input  logic [XWordWidth-1:0] g_rd_data[XBanks],
-    output logic                  s_rd_en,
-    output logic [SAddrWidth-1:0] s_rd_addr,
-    input  logic [SWordWidth-1:0] s_rd_data,
+    output logic                             g_rd_en,
+    output logic [           GAddrWidth-1:0] g_rd_addr,
+    input  logic [           XWordWidth-1:0] g_rd_data[XBanks],
+    output logic                             k_rd_en,
+    output logic [           SAddrWidth-1:0] k_rd_addr,
+    input  logic [           ScaleWidth-1:0] k_rd_data,
+    output logic                             x_rd_en,
+    output logic [           GAddrWidth-1:0] x_rd_addr,
+    input  logic [           XWordWidth-1:0] x_rd_data[XBanks],
+    output logic                             s_rd_en,
+    output logic [           SAddrWidth-1:0] s_rd_addr,
+    input  logic [ScalarWidth*NUM_LAYER-1:0] s_rd_data,
 
     input  logic [TurnCountWidth-1:0] free_rows,
     output logic                      claim,
@@ -70,6 +75,12 @@ module zm_dfe_fbfetch
   localparam int unsigned CycleWidth = (ReadCycles > 1) ? $clog2(ReadCycles) : 1;
   localparam int unsigned DoneDepth = 4;
   localparam int unsigned CountWidth = 13;
+  localparam int unsigned GranuleDepth = 4;
+
+  typedef struct packed {
+    logic [GAddrWidth-1:0] x_addr;
+    logic [SAddrWidth-1:0] s_addr;
+  } granule_t;
 
   typedef struct packed {
     eq_done_t           record;
@@ -79,16 +90,16 @@ module zm_dfe_fbfetch
   typedef enum logic [1:0] {
     ENTRY_FREE,
     ENTRY_LOADING,
-    ENTRY_READY,
-    ENTRY_DRAIN
+    ENTRY_READY
   } entry_state_e;
 
   // Second operation of an RE, OP_DELAY cycles after its first
   typedef struct packed {
-    logic valid;
-    logic entry;
-    logic last;
-    logic free;
+    logic                     valid;
+    logic                     entry;
+    logic                     last;
+    logic                     free;
+    logic [LayerCntWidth-1:0] layers;
   } second_t;
 
   // --------------------------------------------------------------------------
@@ -255,16 +266,19 @@ module zm_dfe_fbfetch
   assign pending_pop = fb_done.valid && fb_done.ready;
 
   // --------------------------------------------------------------------------
-  // Granule loads of X, G and the scalar word
+  // G loads for the first operation
   // --------------------------------------------------------------------------
+  // G and the layer scales are needed until the first operation of a
+  // granule's last RE, X and the scalars until its second one, so each has
+  // its own pair of entries and its own loader. The X loader follows the
+  // granules that the G loader has taken, in the same entry order.
   entry_state_e [                1:0]                                 state_q;
   logic         [                1:0]                                 entry_last_q;
   logic         [                1:0]                                 entry_long_q;
   logic         [                1:0][LayerCntWidth-1:0]              entry_layers_q;
   logic         [                1:0][TurnCountWidth-1:0]             entry_rows_q;
-  logic         [                1:0][PairWords-1:0][XWordWidth-1:0]  x_words_q;
   logic         [                1:0][PairWords-1:0][XWordWidth-1:0]  g_words_q;
-  logic         [                1:0][SWordWidth-1:0]                 scalars_q;
+  logic         [                1:0][ScaleWidth-1:0]                 scales_q;
   logic                                                               loading_q;
   logic                                                               load_sel_q;
   logic         [     CycleWidth-1:0]                                 load_cycle_q;
@@ -285,11 +299,19 @@ module zm_dfe_fbfetch
   logic                                                               capture_long_q;
   logic         [  LayerCntWidth-1:0]                                 capture_layers_q;
   logic         [ TurnCountWidth-1:0]                                 capture_rows_q;
+  logic         [     SAddrWidth-1:0]                                 scale_addr;
+  logic                                                               granule_ready;
+  logic                                                               granule_valid;
+  granule_t                                                           granule_in;
+  granule_t                                                           granule_head;
+  logic                                                               granule_pop;
+  logic         [$clog2(GranuleDepth+1)-1:0]                          unused_granule_count;
 
-  assign loading          = loading_q;
   assign load_cmd_pop     = rst_n && !loading_q && load_cmd_valid;
-  assign load_issue       = loading_q && (load_cycle_q != '0 || state_q[load_sel_q] == ENTRY_FREE);
+  assign load_issue       = loading_q && granule_ready &&
+      (load_cycle_q != '0 || state_q[load_sel_q] == ENTRY_FREE);
   assign load_granule_end = load_issue && (load_cycle_q == CycleWidth'(ReadCycles - 1));
+  assign scale_addr       = SAddrWidth'(load_dfts_q ? load_first_unit_q : load_unit_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -327,11 +349,11 @@ module zm_dfe_fbfetch
     end
   end
 
-  assign x_rd_en = load_issue;
-  assign x_rd_addr = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles) +
+  assign g_rd_en = load_issue;
+  assign g_rd_addr = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles) +
       GAddrWidth'(load_cycle_q);
-  assign s_rd_en = load_issue && (load_cycle_q == '0);
-  assign s_rd_addr = SAddrWidth'(load_dfts_q ? load_first_unit_q : load_unit_q);
+  assign k_rd_en = load_issue && (load_cycle_q == '0);
+  assign k_rd_addr = scale_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -357,18 +379,100 @@ module zm_dfe_fbfetch
     if (capture_q) begin
       for (int bank = 0; bank < XBanks; bank++) begin
         if (XBanks * int'(capture_cycle_q) + bank < PairWords) begin
-          x_words_q[capture_sel_q][XBanks*int'(capture_cycle_q)+bank] <= x_rd_data[bank];
           g_words_q[capture_sel_q][XBanks*int'(capture_cycle_q)+bank] <= g_rd_data[bank];
         end
       end
       if (capture_cycle_q == '0) begin
-        scalars_q[capture_sel_q] <= s_rd_data;
+        scales_q[capture_sel_q] <= k_rd_data;
       end
       if (capture_end_q) begin
         entry_last_q[capture_sel_q]   <= capture_last_q;
         entry_long_q[capture_sel_q]   <= capture_long_q;
         entry_layers_q[capture_sel_q] <= capture_layers_q;
         entry_rows_q[capture_sel_q]   <= capture_rows_q;
+      end
+    end
+  end
+
+  // Granules handed to the X loader
+  always_comb begin
+    granule_in         = '0;
+    granule_in.x_addr  = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles);
+    granule_in.s_addr  = scale_addr;
+  end
+
+  zm_fifo #(
+      .WIDTH($bits(granule_t)),
+      .DEPTH(GranuleDepth)
+  ) u_granules (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_granule_end),
+      .in_ready (granule_ready),
+      .in_data  (granule_in),
+      .out_valid(granule_valid),
+      .out_ready(granule_pop),
+      .out_data (granule_head),
+      .count    (unused_granule_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // X loads for the second operation
+  // --------------------------------------------------------------------------
+  entry_state_e [           1:0]                                 x_state_q;
+  logic         [           1:0][PairWords-1:0][XWordWidth-1:0]  x_words_q;
+  logic         [           1:0][ScalarWidth*NUM_LAYER-1:0]      scalars_q;
+  logic                                                          x_sel_q;
+  logic         [CycleWidth-1:0]                                 x_cycle_q;
+  logic                                                          x_issue;
+  logic                                                          x_end;
+  logic                                                          x_capture_q;
+  logic                                                          x_capture_sel_q;
+  logic         [CycleWidth-1:0]                                 x_capture_cycle_q;
+  logic                                                          x_capture_end_q;
+
+  assign x_issue = granule_valid && (x_cycle_q != '0 || x_state_q[x_sel_q] == ENTRY_FREE);
+  assign x_end = x_issue && (x_cycle_q == CycleWidth'(ReadCycles - 1));
+  assign granule_pop = x_end;
+  assign x_rd_en = x_issue;
+  assign x_rd_addr = granule_head.x_addr + GAddrWidth'(x_cycle_q);
+  assign s_rd_en = x_issue && (x_cycle_q == '0);
+  assign s_rd_addr = granule_head.s_addr;
+  assign loading = loading_q || granule_valid || x_capture_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_sel_q     <= 1'b0;
+      x_cycle_q   <= '0;
+      x_capture_q <= 1'b0;
+    end else begin
+      x_capture_q <= x_issue;
+      if (x_issue) begin
+        x_cycle_q <= x_end ? '0 : x_cycle_q + CycleWidth'(1);
+      end
+      if (x_end) begin
+        x_sel_q <= !x_sel_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_issue) begin
+      x_capture_sel_q   <= x_sel_q;
+      x_capture_cycle_q <= x_cycle_q;
+      x_capture_end_q   <= x_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_capture_q) begin
+      for (int bank = 0; bank < XBanks; bank++) begin
+        if (XBanks * int'(x_capture_cycle_q) + bank < PairWords) begin
+          x_words_q[x_capture_sel_q][XBanks*int'(x_capture_cycle_q)+bank] <= x_rd_data[bank];
+        end
+      end
+      if (x_capture_cycle_q == '0) begin
+        scalars_q[x_capture_sel_q] <= s_rd_data;
       end
     end
   end
@@ -400,12 +504,17 @@ module zm_dfe_fbfetch
   assign claim_rows = entry_rows_q[issue_sel_q];
   assign second_slot = second_now.valid;
 
+  // Read by the checker
+  logic unused_second_ready;
+  assign unused_second_ready = (x_state_q[second_now.entry] == ENTRY_READY);
+
   always_comb begin
     second_in       = '0;
     second_in.valid = first_issue;
     second_in.entry = issue_sel_q;
     second_in.free  = granule_end;
     second_in.last  = granule_end && entry_last_q[issue_sel_q];
+    second_in.layers = entry_layers_q[issue_sel_q];
   end
 
   always_ff @(posedge clk) begin
@@ -443,7 +552,7 @@ module zm_dfe_fbfetch
   assign first_op       = first_issue;
   assign first_mf       = mf_head;
   assign first_soft     = soft_head;
-  assign first_scale    = scalars_q[issue_sel_q][ScalarWidth*NUM_LAYER+:16*NUM_LAYER];
+  assign first_scale    = scales_q[issue_sel_q];
   assign first_gram_exp = g_words_q[issue_sel_q][0][32*NUM_LAYER+32+:8];
 
   always_comb begin
@@ -452,8 +561,8 @@ module zm_dfe_fbfetch
     fb_last    = second_now.last;
     fb_exp     = second_now.valid ? second_exp : '0;
     fb_words   = second_now.valid ? x_words_q[second_now.entry] : g_words_q[issue_sel_q];
-    fb_scalars = scalars_q[second_now.entry][ScalarWidth*NUM_LAYER-1:0];
-    fb_layers  = second_now.valid ? entry_layers_q[second_now.entry] : entry_layers_q[issue_sel_q];
+    fb_scalars = scalars_q[second_now.entry];
+    fb_layers  = second_now.valid ? second_now.layers : entry_layers_q[issue_sel_q];
     for (int p = 0; p < NUM_LAYER; p++) begin
       fb_vector[p] = second_now.valid ? second_vector[p] : soft_head.layer[p];
     end
@@ -462,11 +571,12 @@ module zm_dfe_fbfetch
   // --------------------------------------------------------------------------
   // Entry states
   // --------------------------------------------------------------------------
-  // An entry drains after the first operation of its last RE and is free
-  // once the second one has entered
+  // A G entry is free after the first operation of its granule's last RE, an
+  // X entry after the second one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= {ENTRY_FREE, ENTRY_FREE};
+      state_q   <= {ENTRY_FREE, ENTRY_FREE};
+      x_state_q <= {ENTRY_FREE, ENTRY_FREE};
     end else begin
       for (int e = 0; e < 2; e++) begin
         if (load_issue && load_cycle_q == '0 && load_sel_q == 1'(e)) begin
@@ -474,9 +584,14 @@ module zm_dfe_fbfetch
         end else if (capture_q && capture_end_q && capture_sel_q == 1'(e)) begin
           state_q[e] <= ENTRY_READY;
         end else if (first_issue && granule_end && issue_sel_q == 1'(e)) begin
-          state_q[e] <= ENTRY_DRAIN;
-        end else if (second_now.valid && second_now.free && second_now.entry == 1'(e)) begin
           state_q[e] <= ENTRY_FREE;
+        end
+        if (x_issue && x_cycle_q == '0 && x_sel_q == 1'(e)) begin
+          x_state_q[e] <= ENTRY_LOADING;
+        end else if (x_capture_q && x_capture_end_q && x_capture_sel_q == 1'(e)) begin
+          x_state_q[e] <= ENTRY_READY;
+        end else if (second_now.valid && second_now.free && second_now.entry == 1'(e)) begin
+          x_state_q[e] <= ENTRY_FREE;
         end
       end
     end
