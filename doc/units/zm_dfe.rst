@@ -55,8 +55,9 @@ Gram bank               Flops, upper triangle                 4,096
 X operand registers     Flops, 2 entries of X and scalars     about 11,000
 ======================  ====================================  =============
 
-The feedback context (the third X bank, the feedback Gram and the soft
-return) is not part of this version. Section 8 specifies it.
+The feedback context of section 8 is built beside the first-pass context,
+except the soft return of section 8.6, whose ports are idle until it is
+placed in the unit.
 
 The parameters are given in the table below.
 
@@ -530,11 +531,13 @@ at full precision. An mf word of zero gives zero samples with z_p = 0.
 8.1 Design
 ----------
 
-The feedback context is specified here and is not built in this version. It
-runs passes 1 to 3 of one slot at a time, beside the first-pass context of the
-next slot, with the algorithm of the Zlarin-MIMO Algorithm Specification,
-section 5. It adds the parts below to the unit. The array and the stats path
-are shared with the first pass.
+The feedback context runs passes 1 to 3 of one slot at a time, beside the
+first-pass context of the next slot, with the algorithm of the Zlarin-MIMO
+Algorithm Specification, section 5. It adds the parts below to the unit. The
+array is shared with the first pass, and the stats path is a second instance
+of the first-pass one. Parts 1 to 4 are built. Part 5 is not built yet, so
+``soft_in``, ``soft_dft_out`` and ``soft_wr`` take nothing and ``soft_dft_in``
+and ``soft_done`` send nothing.
 
 1. The feedback feed writes the reloaded Gram of every granule into the
    feedback G bank and sends the inverter requests of each feedback pass from
@@ -557,6 +560,8 @@ Store                   Organization                          Size (bits)
 Feedback X bank         4 banks x 1,638 words x 560           3,669,120
 Feedback G bank         4 banks x 1,638 words x 560           3,669,120
 Feedback scalar store   819 words x 768                       628,992
+Feedback scale store    819 words x 256                       209,664
+Feedback operands       Flops, 2 G entries and 2 X entries    about 20,000
 Feedback turn buffer    As the first-pass turn buffer         3,983,616
 Soft turn buffer        2 rings x 16 banks x 1,638 x 128      6,709,248
 ======================  ====================================  =============
@@ -590,7 +595,9 @@ Port                 Direction  Payload                          Use
 ===================  =========  ===============================  ================================================
 
 The feedback context reads mf rows through its own port, because the
-first-pass reads wait whenever zm_mf writes the same region. A ``fb_weight_job``
+first-pass reads wait whenever zm_mf writes the same region. ``inv_resp``
+takes the results of both contexts, and a ``CLIENT_FEEDBACK`` result goes to
+the feedback weight writer. A ``fb_weight_job``
 record has ``pass`` 1 to 3 and ``layer_scale`` s_p of the pass. A record of
 pass 1 is followed by the NG beats of each of the job's K granules on
 ``fb_gram_in``, with ``tag.client`` = ``CLIENT_FEEDBACK``. A record of pass 2 or 3 has no Gram
@@ -612,11 +619,24 @@ section 5.1. Neither bank has a slot-buffer bit, because the feedback context
 holds one slot.
 
 The inverter request of a feedback granule is that of section 2.3 with client
-``CLIENT_FEEDBACK``, ``gram_exp`` e_G, ``layer_scale`` from the
-``fb_weight_job`` record and ``gram_row`` read back from the G bank. The
-first ``fb_weight_job`` of a pass may arrive only after every ``fb_cmd`` of the
-context's previous pass has its ``fb_done``, because the results overwrite the
-X bank in place and a pass-1 reload overwrites the G bank.
+``CLIENT_FEEDBACK``, ``gram_exp`` e_G and ``layer_scale`` from the
+``fb_weight_job`` record. In pass 1 the request is formed from the Gram beats
+while their words are written into the G bank, one word per bank and cycle
+during the first L / 8 request rows, so ``gram_row``, ``tag`` and
+``num_layers`` are those of section 2.3. In passes 2 and 3 the unit reads the
+granule's L / 2 words from the G bank in L / 8 cycles and takes ``gram_row``
+and e_G from them. The tag of such a request has job ``tag``, buffer
+``buffer`` and ``num_layers`` of the job record and granule index u, the
+granule unit of section 2.2, since there are no beats to copy them from. The
+results are attributed in job order as in section 2.4.
+
+The first ``fb_weight_job`` of a pass may arrive only after every ``fb_cmd`` of
+the context's previous pass has its ``fb_done``, because the results overwrite
+the X bank in place and a pass-1 reload overwrites the G bank. The equalizer
+may still be loading the last granules of that pass when their ``fb_done``
+leaves, because the reads run ahead of the loads. The feed therefore starts a
+granule only while the equalizer has no load pending, and the equalizer's
+loads take the G bank read port before the feed's.
 
 8.4 Gains and weights
 ---------------------
@@ -641,7 +661,11 @@ and the job figures of section 4.3 are extended by
 
 The scalar word of the feedback scalar store (address u, layout of section
 5.2) holds cr and vr for an OFDM job, written per granule, and cj and vj for a
-DFT-spread job, written at unit 3 prb_start. The ``fb_weight_stats`` record
+DFT-spread job, written at unit 3 prb_start. The word of the feedback scale
+store at the same address and time holds s_p of the job record, layer p in
+bits 16 p + 15 to 16 p, which the equalizer needs for Y_q of section 8.5. The
+two stores are separate because the layer scales are read with G for the
+first array operation and the gains and weights with X for the second. The ``fb_weight_stats`` record
 carries ``kappa`` = fix(kj, 12) and ``gamma`` = fix(gj, 14) as in section 4.4,
 and ``sinr_log2`` from vj in place of wj. The counts are formed as in the
 first pass.
@@ -690,15 +714,33 @@ exponents em and ev can differ by any amount. For a shift s above 16,
 rnd(v, s) of a 16-bit v is zero.
 
 The array takes one operation per cycle: a first-pass RE, or the first or
-second product of a feedback RE. The second product of an RE enters the array
-a fixed number of cycles after its first product, in a cycle left free for it.
-When both contexts have an RE ready, whole REs alternate between them, so a
-feedback RE costs two cycles and a first-pass RE one. The feedback mf reads and
-soft reads of one RE are made in the same cycle from the same address
-{buffer, symbol, k}, in ascending k, at most one RE every two cycles. The
-feedback X, G and scalar words of the next
-granule are loaded into the context's second operand register while the first
-is in use, as in section 6.2, in L / 8 cycles each for X and G.
+second product of a feedback RE. The first product leaves the array after the
+adder tree with U_p and the widths of section 4.5, and the residual and layer
+scale take eight stages outside it. The second product of an RE therefore
+enters the array log2(L) + 13 cycles after its first product (17 in the large
+build, 16 in the small one), in the cycle that the first product reserved for
+it. A first-pass RE or another first product may enter in any cycle that no
+second product holds. When both contexts have an RE ready, whole REs alternate
+between them, so a feedback RE costs two cycles and a first-pass RE one. While
+the feedback context is idle, no cycle is reserved and the first-pass rate is
+that of section 6.2.
+
+The feedback mf reads and soft reads of one RE use the same address
+{buffer, symbol, k}, in ascending k. Each port issues its reads on its own
+grants, at most one every two cycles, and the RE waits until both words are
+in its return queues (8 words each). A stricter rule that both reads are made
+in the same cycle would need each request to depend on the other port's
+combinational grant, and ``soft_rd`` waits for ``soft_wr`` on its own region.
+
+G and the layer scales of a granule are needed until the first product of its
+last RE, X, the gains and the weights until the second one. Each set has two
+operand entries and its own loader, which fills the free entry of the next
+granule in L / 8 cycles. The X loader follows the granules that the G loader
+has taken, in the same entry order, so the X entry of the next granule is
+ready before its first second product even at one first product per cycle.
+The mf word, e_G and the layer scales of each first product wait in a queue
+of 16 entries for the residual, and the soft means wait in a queue of 32
+entries for the sum S~_p.
 
 8.6 Soft return
 ---------------

@@ -48,13 +48,13 @@ module zm_dfe #(
   import zm_dfe_pkg::*;
 
   localparam int unsigned XWordWidth = 32 * NUM_LAYER + 48;
-  localparam int unsigned XDepth     = 2 * UnitCount * NUM_LAYER / 8;
+  localparam int unsigned XDepth = 2 * UnitCount * NUM_LAYER / 8;
   localparam int unsigned XAddrWidth = $clog2(XDepth);
   localparam int unsigned SWordWidth = ScalarWidth * NUM_LAYER;
-  localparam int unsigned PairWords  = NUM_LAYER / 2;
-  localparam int unsigned JobDepth   = 4;
-  localparam int unsigned CmdDepth   = 4;
-  localparam int unsigned OpDelay    = $clog2(NUM_LAYER) + 13;
+  localparam int unsigned PairWords = NUM_LAYER / 2;
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned OpDelay = $clog2(NUM_LAYER) + 13;
 
   if (!(NUM_ANT == 64 && NUM_LAYER == 16) && !(NUM_ANT == 32 && NUM_LAYER == 8)) begin : g_build_check
     $error("zm_dfe: only the 64/16 and 32/8 builds are supported");
@@ -63,17 +63,17 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Job records, one copy for the feed and one for the results
   // --------------------------------------------------------------------------
-  logic        feed_job_ready;
-  logic        feed_job_valid;
-  weight_job_t feed_job;
-  logic        feed_job_pop;
-  logic        result_job_ready;
-  logic        result_job_valid;
-  weight_job_t result_job;
-  logic        result_job_pop;
-  logic [$clog2(JobDepth+1)-1:0] unused_feed_count;
-  logic [$clog2(JobDepth+1)-1:0] unused_result_count;
-  logic        unused_job_last;
+  logic                                 feed_job_ready;
+  logic                                 feed_job_valid;
+  weight_job_t                          feed_job;
+  logic                                 feed_job_pop;
+  logic                                 result_job_ready;
+  logic                                 result_job_valid;
+  weight_job_t                          result_job;
+  logic                                 result_job_pop;
+  logic        [$clog2(JobDepth+1)-1:0] unused_feed_count;
+  logic        [$clog2(JobDepth+1)-1:0] unused_result_count;
+  logic                                 unused_job_last;
 
   assign weight_job.ready = feed_job_ready && result_job_ready;
   assign unused_job_last  = weight_job.last ^ gram_in.last ^ inv_resp.last ^ fb_weight_job.last ^
@@ -112,12 +112,16 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Inverter results of both contexts
   // --------------------------------------------------------------------------
-  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) fp_resp (
+  zm_stream_if #(
+      .payload_t(zm_inv_pkg::inv_resp_t)
+  ) fp_resp (
       .clk  (clk),
       .rst_n(rst_n)
   );
 
-  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) fb_resp (
+  zm_stream_if #(
+      .payload_t(zm_inv_pkg::inv_resp_t)
+  ) fb_resp (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -136,18 +140,18 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Inverter feed and weight writer
   // --------------------------------------------------------------------------
-  logic [XBanks-1:0]          x_wr_en;
-  logic [XAddrWidth-1:0]      x_wr_addr;
-  logic [XWordWidth-1:0]      x_wr_data;
+  logic [         XBanks-1:0] x_wr_en;
+  logic [     XAddrWidth-1:0] x_wr_addr;
+  logic [     XWordWidth-1:0] x_wr_data;
   logic                       x_rd_en;
-  logic [XAddrWidth-1:0]      x_rd_addr;
-  logic [XWordWidth-1:0]      x_rd_data [XBanks];
+  logic [     XAddrWidth-1:0] x_rd_addr;
+  logic [     XWordWidth-1:0] x_rd_data [XBanks];
   logic                       s_wr_en;
   logic [ScalarAddrWidth-1:0] s_wr_addr;
-  logic [SWordWidth-1:0]      s_wr_data;
+  logic [     SWordWidth-1:0] s_wr_data;
   logic                       s_rd_en;
   logic [ScalarAddrWidth-1:0] s_rd_addr;
-  logic [SWordWidth-1:0]      s_rd_data;
+  logic [     SWordWidth-1:0] s_rd_data;
 
   zm_dfe_feed #(
       .NUM_LAYER(NUM_LAYER)
@@ -215,17 +219,19 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Commands, one copy each for reads, loads and blocks
   // --------------------------------------------------------------------------
-  logic    read_ready, load_ready, block_ready;
-  logic    read_valid, load_valid, block_valid;
+  logic read_ready, load_ready, block_ready;
+  logic read_valid, load_valid, block_valid;
   eq_cmd_t read_cmd, load_cmd, block_cmd;
-  logic    read_pop, load_pop, block_pop;
+  logic read_pop, load_pop, block_pop;
   logic    cmd_take;
   logic    unused_cmd_last;
   logic [$clog2(CmdDepth+1)-1:0] unused_read_count;
   logic [$clog2(CmdDepth+1)-1:0] unused_load_count;
   logic [$clog2(CmdDepth+1)-1:0] unused_block_count;
 
-  zm_stream_if #(.payload_t(eq_cmd_t)) soft_cmd_first (
+  zm_stream_if #(
+      .payload_t(eq_cmd_t)
+  ) soft_cmd_first (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -288,36 +294,36 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Equalizer
   // --------------------------------------------------------------------------
-  logic                                      issue_want;
-  logic                                      fp_allow;
-  logic                                      issue;
-  logic                                      issue_entry;
-  mf_word_t                                  issue_mf;
-  logic                                      issue_last;
-  logic [1:0][PairWords-1:0][XWordWidth-1:0] entry_words;
-  logic [1:0][SWordWidth-1:0]                entry_scalars;
-  logic [1:0][LayerCntWidth-1:0]             entry_layers;
-  logic [TurnCountWidth-1:0]                 free_rows;
-  logic                                      claim;
-  logic [TurnCountWidth-1:0]                 claim_rows;
-  logic                                      row_valid;
-  cplx16_t [NUM_LAYER-1:0]                   row_sample;
-  ufloat_t [NUM_LAYER-1:0]                   row_weight;
-  logic                                      row_last;
-  logic                                      out_valid;
-  logic                                      out_feedback;
-  logic                                      fb_issue;
-  logic                                      fb_plain;
-  cplx16_t [NUM_LAYER-1:0]                   fb_vector;
-  exp_t                                      fb_exp;
-  logic [PairWords-1:0][XWordWidth-1:0]      fb_words;
-  logic [SWordWidth-1:0]                     fb_scalars;
-  logic [LayerCntWidth-1:0]                  fb_layers;
-  logic                                      fb_last;
-  logic                                      sum_valid;
-  logic signed [31:0]                        sum_re   [NUM_LAYER];
-  logic signed [31:0]                        sum_im   [NUM_LAYER];
-  logic [4:0]                                sum_shift[NUM_LAYER];
+  logic                                                                issue_want;
+  logic                                                                fp_allow;
+  logic                                                                issue;
+  logic                                                                issue_entry;
+  mf_word_t                                                            issue_mf;
+  logic                                                                issue_last;
+  logic        [               1:0][    PairWords-1:0][XWordWidth-1:0] entry_words;
+  logic        [               1:0][   SWordWidth-1:0]                 entry_scalars;
+  logic        [               1:0][LayerCntWidth-1:0]                 entry_layers;
+  logic        [TurnCountWidth-1:0]                                    free_rows;
+  logic                                                                claim;
+  logic        [TurnCountWidth-1:0]                                    claim_rows;
+  logic                                                                row_valid;
+  cplx16_t     [     NUM_LAYER-1:0]                                    row_sample;
+  ufloat_t     [     NUM_LAYER-1:0]                                    row_weight;
+  logic                                                                row_last;
+  logic                                                                out_valid;
+  logic                                                                out_feedback;
+  logic                                                                fb_issue;
+  logic                                                                fb_plain;
+  cplx16_t     [     NUM_LAYER-1:0]                                    fb_vector;
+  exp_t                                                                fb_exp;
+  logic        [     PairWords-1:0][   XWordWidth-1:0]                 fb_words;
+  logic        [    SWordWidth-1:0]                                    fb_scalars;
+  logic        [ LayerCntWidth-1:0]                                    fb_layers;
+  logic                                                                fb_last;
+  logic                                                                sum_valid;
+  logic signed [              31:0]                                    sum_re        [NUM_LAYER];
+  logic signed [              31:0]                                    sum_im        [NUM_LAYER];
+  logic        [               4:0]                                    sum_shift     [NUM_LAYER];
 
   zm_dfe_fetch #(
       .NUM_LAYER(NUM_LAYER)
@@ -411,7 +417,9 @@ module zm_dfe #(
   // --------------------------------------------------------------------------
   // Feedback context
   // --------------------------------------------------------------------------
-  zm_stream_if #(.payload_t(eq_cmd_t)) soft_cmd_feedback (
+  zm_stream_if #(
+      .payload_t(eq_cmd_t)
+  ) soft_cmd_feedback (
       .clk  (clk),
       .rst_n(rst_n)
   );

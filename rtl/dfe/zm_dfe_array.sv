@@ -24,17 +24,17 @@ module zm_dfe_array
 
     input logic                                        fb_issue,
     input logic                                        fb_plain,
-    input cplx16_t  [NUM_LAYER-1:0]                    fb_vector,
+    input cplx16_t [    NUM_LAYER-1:0]                 fb_vector,
     input exp_t                                        fb_exp,
-    input logic     [PairWords-1:0][XWordWidth-1:0]    fb_words,
-    input logic     [SWordWidth-1:0]                   fb_scalars,
-    input logic     [LayerCntWidth-1:0]                fb_layers,
+    input logic    [    PairWords-1:0][XWordWidth-1:0] fb_words,
+    input logic    [   SWordWidth-1:0]                 fb_scalars,
+    input logic    [LayerCntWidth-1:0]                 fb_layers,
     input logic                                        fb_last,
 
-    output logic                    sum_valid,
-    output logic signed [31:0]      sum_re   [NUM_LAYER],
-    output logic signed [31:0]      sum_im   [NUM_LAYER],
-    output logic [4:0]              sum_shift[NUM_LAYER],
+    output logic               sum_valid,
+    output logic signed [31:0] sum_re   [NUM_LAYER],
+    output logic signed [31:0] sum_im   [NUM_LAYER],
+    output logic        [ 4:0] sum_shift[NUM_LAYER],
 
     output logic                    out_valid,
     output logic                    out_feedback,
@@ -184,8 +184,15 @@ module zm_dfe_array
       localparam int unsigned Low = (q >= p) ? p : q;
       localparam int unsigned High = (q >= p) ? q : p;
       cplx16_t operand;
-      assign operand = own0_q ? own_words0_q[word_of(Low)][32*lane_of(Low, High)+:32] :
-          entry_words[sel0_q][word_of(Low)][32*lane_of(Low, High)+:32];
+      assign operand = own0_q ? own_words0_q[word_of(
+          Low
+      )][32*lane_of(
+          Low, High
+      )+:32] : entry_words[sel0_q][word_of(
+          Low
+      )][32*lane_of(
+          Low, High
+      )+:32];
       always_ff @(posedge clk) begin
         if (valid_q[0]) begin
           re_re_q[p][q] <= operand.re * mf0_q[q].re;
@@ -341,8 +348,7 @@ module zm_dfe_array
         norm_q[p].im <= round_sat16(sum_im_q[p], sum_shift_q[p]);
         out_shift_q[p] <= exp_t'(sum_shift_q[p]) + side_q[SumStage].emax + exp_t'($signed(
             side_q[SumStage].exps[p]
-        )) + side_q[SumStage].mf_exp + exp_t'(side_q[SumStage].scalars[p].gain.exp) -
-            exp_t'(28);
+        )) + side_q[SumStage].mf_exp + exp_t'(side_q[SumStage].scalars[p].gain.exp) - exp_t'(28);
       end
     end
   end

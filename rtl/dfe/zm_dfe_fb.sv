@@ -33,14 +33,14 @@ module zm_dfe_fb
     input  logic fp_want,
     output logic fp_allow,
 
-    output logic                                     fb_issue,
-    output logic                                     fb_plain,
-    output cplx16_t [NUM_LAYER-1:0]                  fb_vector,
-    output exp_t                                     fb_exp,
-    output logic    [PairWords-1:0][XWordWidth-1:0]  fb_words,
-    output logic    [ScalarWidth*NUM_LAYER-1:0]      fb_scalars,
-    output logic    [LayerCntWidth-1:0]              fb_layers,
-    output logic                                     fb_last,
+    output logic                                                fb_issue,
+    output logic                                                fb_plain,
+    output cplx16_t [            NUM_LAYER-1:0]                 fb_vector,
+    output exp_t                                                fb_exp,
+    output logic    [            PairWords-1:0][XWordWidth-1:0] fb_words,
+    output logic    [ScalarWidth*NUM_LAYER-1:0]                 fb_scalars,
+    output logic    [        LayerCntWidth-1:0]                 fb_layers,
+    output logic                                                fb_last,
 
     input logic               sum_valid,
     input logic signed [31:0] sum_re   [NUM_LAYER],
@@ -66,16 +66,16 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Job records, one copy for the feed and one for the results
   // --------------------------------------------------------------------------
-  logic                          feed_job_ready;
-  logic                          feed_job_valid;
-  weight_job_t                   feed_job;
-  logic                          feed_job_pop;
-  logic                          result_job_ready;
-  logic                          result_job_valid;
-  weight_job_t                   result_job;
-  logic                          result_job_pop;
-  logic [$clog2(JobDepth+1)-1:0] unused_feed_count;
-  logic [$clog2(JobDepth+1)-1:0] unused_result_count;
+  logic                                 feed_job_ready;
+  logic                                 feed_job_valid;
+  weight_job_t                          feed_job;
+  logic                                 feed_job_pop;
+  logic                                 result_job_ready;
+  logic                                 result_job_valid;
+  weight_job_t                          result_job;
+  logic                                 result_job_pop;
+  logic        [$clog2(JobDepth+1)-1:0] unused_feed_count;
+  logic        [$clog2(JobDepth+1)-1:0] unused_result_count;
 
   assign weight_job.ready = feed_job_ready && result_job_ready;
 
@@ -167,22 +167,22 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Feedback weights, X bank and scalar store
   // --------------------------------------------------------------------------
-  logic [    XBanks-1:0] x_wr_en;
-  logic [XAddrWidth-1:0] x_wr_addr;
-  logic [XWordWidth-1:0] x_wr_data;
-  logic                  x_rd_en;
-  logic [GAddrWidth-1:0] x_rd_addr;
-  logic [XWordWidth-1:0] x_rd_data                          [XBanks];
-  logic                  s_wr_en;
+  logic [         XBanks-1:0] x_wr_en;
+  logic [     XAddrWidth-1:0] x_wr_addr;
+  logic [     XWordWidth-1:0] x_wr_data;
+  logic                       x_rd_en;
+  logic [     GAddrWidth-1:0] x_rd_addr;
+  logic [     XWordWidth-1:0] x_rd_data        [XBanks];
+  logic                       s_wr_en;
   logic [ScalarAddrWidth-1:0] s_wr_addr;
-  logic [SWordWidth-1:0] s_wr_data;
-  logic                  s_rd_en;
-  logic [SAddrWidth-1:0] s_rd_addr;
-  logic [ScalarBits-1:0] s_rd_data;
-  logic                  k_rd_en;
-  logic [SAddrWidth-1:0] k_rd_addr;
-  logic [ScaleBits-1:0]  k_rd_data;
-  logic                  unused_addr_high;
+  logic [     SWordWidth-1:0] s_wr_data;
+  logic                       s_rd_en;
+  logic [     SAddrWidth-1:0] s_rd_addr;
+  logic [     ScalarBits-1:0] s_rd_data;
+  logic                       k_rd_en;
+  logic [     SAddrWidth-1:0] k_rd_addr;
+  logic [      ScaleBits-1:0] k_rd_data;
+  logic                       unused_addr_high;
 
   // Feedback stores have no slot-buffer half
   assign unused_addr_high = ^{x_wr_addr[XAddrWidth-1:GAddrWidth],
@@ -256,10 +256,10 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Commands, one copy each for reads, loads and blocks
   // --------------------------------------------------------------------------
-  logic    read_ready, load_ready, block_ready;
-  logic    read_valid, load_valid, block_valid;
+  logic read_ready, load_ready, block_ready;
+  logic read_valid, load_valid, block_valid;
   eq_cmd_t read_cmd, load_cmd, block_cmd;
-  logic    read_pop, load_pop, block_pop;
+  logic read_pop, load_pop, block_pop;
   logic    cmd_take;
   logic    cmd_room;
   logic [$clog2(CmdDepth+1)-1:0] unused_read_count;
@@ -322,27 +322,27 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Feedback equalizer
   // --------------------------------------------------------------------------
-  logic [TurnCountWidth-1:0]      free_rows;
-  logic                           claim;
-  logic [TurnCountWidth-1:0]      claim_rows;
-  logic                           loading;
-  logic                           first_op;
-  mf_word_t                       first_mf;
-  soft_word_t                     first_soft;
-  logic [NUM_LAYER-1:0][15:0]     first_scale;
-  logic signed [7:0]              first_gram_exp;
-  logic                           second_valid;
-  cplx16_t [NUM_LAYER-1:0]        second_vector;
-  exp_t                           second_exp;
-  logic                           second_slot;
-  logic                           row_valid;
-  cplx16_t [NUM_LAYER-1:0]        row_sample;
-  ufloat_t [NUM_LAYER-1:0]        row_weight;
-  logic                           row_last;
-  logic                           unused_slots;
+  logic        [TurnCountWidth-1:0]       free_rows;
+  logic                                   claim;
+  logic        [TurnCountWidth-1:0]       claim_rows;
+  logic                                   loading;
+  logic                                   first_op;
+  mf_word_t                               first_mf;
+  soft_word_t                             first_soft;
+  logic        [     NUM_LAYER-1:0][15:0] first_scale;
+  logic signed [               7:0]       first_gram_exp;
+  logic                                   second_valid;
+  cplx16_t     [     NUM_LAYER-1:0]       second_vector;
+  exp_t                                   second_exp;
+  logic                                   second_slot;
+  logic                                   row_valid;
+  cplx16_t     [     NUM_LAYER-1:0]       row_sample;
+  ufloat_t     [     NUM_LAYER-1:0]       row_weight;
+  logic                                   row_last;
+  logic                                   unused_slots;
 
   // The checker compares the two, which must always agree
-  assign unused_slots = second_valid ^ second_slot;
+  assign unused_slots  = second_valid ^ second_slot;
 
   assign loads_pending = loading || load_valid;
 

@@ -24,10 +24,10 @@ module zm_dfe_fbfetch
     input  eq_cmd_t load_cmd,
     output logic    load_cmd_pop,
 
-    zm_mem_if.requester mf_rd,
-    zm_mem_if.requester soft_rd,
-    zm_stream_if.source fb_done,
-    output logic        loading,
+           zm_mem_if.requester mf_rd,
+           zm_mem_if.requester soft_rd,
+           zm_stream_if.source fb_done,
+    output logic               loading,
 
     output logic                             g_rd_en,
     output logic [           GAddrWidth-1:0] g_rd_addr,
@@ -49,24 +49,24 @@ module zm_dfe_fbfetch
     input  logic fp_want,
     output logic fp_allow,
 
-    output logic     first_op,
-    output mf_word_t first_mf,
-    output soft_word_t first_soft,
-    output logic [NUM_LAYER-1:0][15:0] first_scale,
-    output logic signed [7:0] first_gram_exp,
+    output logic                              first_op,
+    output mf_word_t                          first_mf,
+    output soft_word_t                        first_soft,
+    output logic        [NUM_LAYER-1:0][15:0] first_scale,
+    output logic signed [          7:0]       first_gram_exp,
 
-    input  cplx16_t [NUM_LAYER-1:0] second_vector,
-    input  exp_t                    second_exp,
+    input cplx16_t [NUM_LAYER-1:0] second_vector,
+    input exp_t                    second_exp,
 
-    output logic                                        fb_issue,
-    output logic                                        fb_plain,
-    output cplx16_t  [NUM_LAYER-1:0]                    fb_vector,
-    output exp_t                                        fb_exp,
-    output logic     [PairWords-1:0][XWordWidth-1:0]    fb_words,
-    output logic     [ScalarWidth*NUM_LAYER-1:0]        fb_scalars,
-    output logic     [LayerCntWidth-1:0]                fb_layers,
-    output logic                                        fb_last,
-    output logic                                        second_slot
+    output logic                                                fb_issue,
+    output logic                                                fb_plain,
+    output cplx16_t [            NUM_LAYER-1:0]                 fb_vector,
+    output exp_t                                                fb_exp,
+    output logic    [            PairWords-1:0][XWordWidth-1:0] fb_words,
+    output logic    [ScalarWidth*NUM_LAYER-1:0]                 fb_scalars,
+    output logic    [        LayerCntWidth-1:0]                 fb_layers,
+    output logic                                                fb_last,
+    output logic                                                second_slot
 );
 
   localparam int unsigned QueueDepth = 8;
@@ -107,35 +107,35 @@ module zm_dfe_fbfetch
   // --------------------------------------------------------------------------
   // Each port walks the command's subcarriers on its own grants, so a port
   // that waits does not hold the other, and the RE waits for both words
-  logic                                 command_start;
-  logic                                 read_buffer_q;
-  logic     [        SymbolWidth-1:0] read_symbol_q;
-  logic     [            ScWidth-1:0] first_subcarrier;
-  logic     [            ScWidth-1:0] command_rows;
-  logic     [            ScWidth-1:0] subcarrier_end_q;
-  logic                                 pending_ready;
-  pending_t                             pending_in;
-  logic                                 pending_valid;
-  pending_t                             pending_head;
-  logic                                 pending_pop;
-  logic     [$clog2(DoneDepth+1)-1:0] unused_pending_count;
-  logic     [1:0]                       reading_q;
-  logic     [1:0]                       rest_q;
-  logic     [1:0][ScWidth-1:0]          subcarrier_q;
-  logic     [1:0][QueueCountWidth-1:0]  in_flight_q;
-  logic     [1:0][QueueCountWidth-1:0]  queue_count;
-  logic     [1:0]                       request;
-  logic     [1:0]                       granted;
-  logic     [1:0]                       returned;
-  logic     [1:0][CountWidth-1:0]       returned_q;
-  logic     [1:0]                       queue_valid;
-  logic                                 queue_pop;
-  logic     [1:0]                       unused_queue_ready;
-  mf_word_t                             mf_head;
-  soft_word_t                           soft_head;
+  logic                                                      command_start;
+  logic                                                      read_buffer_q;
+  logic       [        SymbolWidth-1:0]                      read_symbol_q;
+  logic       [            ScWidth-1:0]                      first_subcarrier;
+  logic       [            ScWidth-1:0]                      command_rows;
+  logic       [            ScWidth-1:0]                      subcarrier_end_q;
+  logic                                                      pending_ready;
+  pending_t                                                  pending_in;
+  logic                                                      pending_valid;
+  pending_t                                                  pending_head;
+  logic                                                      pending_pop;
+  logic       [$clog2(DoneDepth+1)-1:0]                      unused_pending_count;
+  logic       [                    1:0]                      reading_q;
+  logic       [                    1:0]                      rest_q;
+  logic       [                    1:0][        ScWidth-1:0] subcarrier_q;
+  logic       [                    1:0][QueueCountWidth-1:0] in_flight_q;
+  logic       [                    1:0][QueueCountWidth-1:0] queue_count;
+  logic       [                    1:0]                      request;
+  logic       [                    1:0]                      granted;
+  logic       [                    1:0]                      returned;
+  logic       [                    1:0][     CountWidth-1:0] returned_q;
+  logic       [                    1:0]                      queue_valid;
+  logic                                                      queue_pop;
+  logic       [                    1:0]                      unused_queue_ready;
+  mf_word_t                                                  mf_head;
+  soft_word_t                                                soft_head;
 
   // Fields that the reader and the loader do not read
-  logic                                 unused_fields;
+  logic                                                      unused_fields;
   assign unused_fields = ^{read_cmd.final_pass, read_cmd.waveform, read_cmd.num_layers,
                            read_cmd.granule, read_cmd.modulation, load_cmd.tag, load_cmd.symbol,
                            load_cmd.pass, load_cmd.final_pass, load_cmd.erasure,
@@ -272,46 +272,46 @@ module zm_dfe_fbfetch
   // granule's last RE, X and the scalars until its second one, so each has
   // its own pair of entries and its own loader. The X loader follows the
   // granules that the G loader has taken, in the same entry order.
-  entry_state_e [                1:0]                                 state_q;
-  logic         [                1:0]                                 entry_last_q;
-  logic         [                1:0]                                 entry_long_q;
-  logic         [                1:0][LayerCntWidth-1:0]              entry_layers_q;
-  logic         [                1:0][TurnCountWidth-1:0]             entry_rows_q;
-  logic         [                1:0][PairWords-1:0][XWordWidth-1:0]  g_words_q;
-  logic         [                1:0][ScaleWidth-1:0]                 scales_q;
-  logic                                                               loading_q;
-  logic                                                               load_sel_q;
-  logic         [     CycleWidth-1:0]                                 load_cycle_q;
-  logic         [      UnitWidth-1:0]                                 load_unit_q;
-  logic         [      UnitWidth-1:0]                                 load_first_unit_q;
-  logic         [   GranuleWidth-1:0]                                 load_left_q;
-  logic                                                               load_long_q;
-  logic                                                               load_dfts_q;
-  logic         [  LayerCntWidth-1:0]                                 load_layers_q;
-  logic         [ TurnCountWidth-1:0]                                 load_rows_q;
-  logic                                                               load_issue;
-  logic                                                               load_granule_end;
-  logic                                                               capture_q;
-  logic                                                               capture_sel_q;
-  logic         [     CycleWidth-1:0]                                 capture_cycle_q;
-  logic                                                               capture_end_q;
-  logic                                                               capture_last_q;
-  logic                                                               capture_long_q;
-  logic         [  LayerCntWidth-1:0]                                 capture_layers_q;
-  logic         [ TurnCountWidth-1:0]                                 capture_rows_q;
-  logic         [     SAddrWidth-1:0]                                 scale_addr;
-  logic                                                               granule_ready;
-  logic                                                               granule_valid;
-  granule_t                                                           granule_in;
-  granule_t                                                           granule_head;
-  logic                                                               granule_pop;
-  logic         [$clog2(GranuleDepth+1)-1:0]                          unused_granule_count;
+  entry_state_e [1:0] state_q;
+  logic [1:0] entry_last_q;
+  logic [1:0] entry_long_q;
+  logic [1:0][LayerCntWidth-1:0] entry_layers_q;
+  logic [1:0][TurnCountWidth-1:0] entry_rows_q;
+  logic [1:0][PairWords-1:0][XWordWidth-1:0] g_words_q;
+  logic [1:0][ScaleWidth-1:0] scales_q;
+  logic loading_q;
+  logic load_sel_q;
+  logic [CycleWidth-1:0] load_cycle_q;
+  logic [UnitWidth-1:0] load_unit_q;
+  logic [UnitWidth-1:0] load_first_unit_q;
+  logic [GranuleWidth-1:0] load_left_q;
+  logic load_long_q;
+  logic load_dfts_q;
+  logic [LayerCntWidth-1:0] load_layers_q;
+  logic [TurnCountWidth-1:0] load_rows_q;
+  logic load_issue;
+  logic load_granule_end;
+  logic capture_q;
+  logic capture_sel_q;
+  logic [CycleWidth-1:0] capture_cycle_q;
+  logic capture_end_q;
+  logic capture_last_q;
+  logic capture_long_q;
+  logic [LayerCntWidth-1:0] capture_layers_q;
+  logic [TurnCountWidth-1:0] capture_rows_q;
+  logic [SAddrWidth-1:0] scale_addr;
+  logic granule_ready;
+  logic granule_valid;
+  granule_t granule_in;
+  granule_t granule_head;
+  logic granule_pop;
+  logic [$clog2(GranuleDepth+1)-1:0] unused_granule_count;
 
-  assign load_cmd_pop     = rst_n && !loading_q && load_cmd_valid;
+  assign load_cmd_pop = rst_n && !loading_q && load_cmd_valid;
   assign load_issue       = loading_q && granule_ready &&
       (load_cycle_q != '0 || state_q[load_sel_q] == ENTRY_FREE);
   assign load_granule_end = load_issue && (load_cycle_q == CycleWidth'(ReadCycles - 1));
-  assign scale_addr       = SAddrWidth'(load_dfts_q ? load_first_unit_q : load_unit_q);
+  assign scale_addr = SAddrWidth'(load_dfts_q ? load_first_unit_q : load_unit_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -335,11 +335,11 @@ module zm_dfe_fbfetch
 
   always_ff @(posedge clk) begin
     if (load_cmd_pop) begin
-      load_long_q       <= (load_cmd.granule == 4'd12);
-      load_dfts_q       <= (load_cmd.waveform == WAVE_DFTS);
-      load_layers_q     <= load_cmd.num_layers;
-      load_rows_q       <= TurnCountWidth'(3 * load_cmd.prb_count);
-      load_unit_q       <= UnitWidth'(3 * load_cmd.prb_start);
+      load_long_q <= (load_cmd.granule == 4'd12);
+      load_dfts_q <= (load_cmd.waveform == WAVE_DFTS);
+      load_layers_q <= load_cmd.num_layers;
+      load_rows_q <= TurnCountWidth'(3 * load_cmd.prb_count);
+      load_unit_q <= UnitWidth'(3 * load_cmd.prb_start);
       load_first_unit_q <= UnitWidth'(3 * load_cmd.prb_start);
       load_left_q       <= (load_cmd.granule == 4'd12) ? GranuleWidth'(load_cmd.prb_count) :
           GranuleWidth'(3 * load_cmd.prb_count);
@@ -350,8 +350,7 @@ module zm_dfe_fbfetch
   end
 
   assign g_rd_en = load_issue;
-  assign g_rd_addr = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles) +
-      GAddrWidth'(load_cycle_q);
+  assign g_rd_addr = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles) + GAddrWidth'(load_cycle_q);
   assign k_rd_en = load_issue && (load_cycle_q == '0);
   assign k_rd_addr = scale_addr;
 
@@ -396,9 +395,9 @@ module zm_dfe_fbfetch
 
   // Granules handed to the X loader
   always_comb begin
-    granule_in         = '0;
-    granule_in.x_addr  = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles);
-    granule_in.s_addr  = scale_addr;
+    granule_in        = '0;
+    granule_in.x_addr = GAddrWidth'(load_unit_q) * GAddrWidth'(ReadCycles);
+    granule_in.s_addr = scale_addr;
   end
 
   zm_fifo #(
@@ -419,17 +418,17 @@ module zm_dfe_fbfetch
   // --------------------------------------------------------------------------
   // X loads for the second operation
   // --------------------------------------------------------------------------
-  entry_state_e [           1:0]                                 x_state_q;
-  logic         [           1:0][PairWords-1:0][XWordWidth-1:0]  x_words_q;
-  logic         [           1:0][ScalarWidth*NUM_LAYER-1:0]      scalars_q;
-  logic                                                          x_sel_q;
-  logic         [CycleWidth-1:0]                                 x_cycle_q;
-  logic                                                          x_issue;
-  logic                                                          x_end;
-  logic                                                          x_capture_q;
-  logic                                                          x_capture_sel_q;
-  logic         [CycleWidth-1:0]                                 x_capture_cycle_q;
-  logic                                                          x_capture_end_q;
+  entry_state_e [           1:0]                                            x_state_q;
+  logic         [           1:0][            PairWords-1:0][XWordWidth-1:0] x_words_q;
+  logic         [           1:0][ScalarWidth*NUM_LAYER-1:0]                 scalars_q;
+  logic                                                                     x_sel_q;
+  logic         [CycleWidth-1:0]                                            x_cycle_q;
+  logic                                                                     x_issue;
+  logic                                                                     x_end;
+  logic                                                                     x_capture_q;
+  logic                                                                     x_capture_sel_q;
+  logic         [CycleWidth-1:0]                                            x_capture_cycle_q;
+  logic                                                                     x_capture_end_q;
 
   assign x_issue = granule_valid && (x_cycle_q != '0 || x_state_q[x_sel_q] == ENTRY_FREE);
   assign x_end = x_issue && (x_cycle_q == CycleWidth'(ReadCycles - 1));
@@ -480,17 +479,17 @@ module zm_dfe_fbfetch
   // --------------------------------------------------------------------------
   // Array slots: whole REs alternate between the contexts
   // --------------------------------------------------------------------------
-  logic [3:0] re_count_q;
-  logic       first_re_q;
-  logic       issue_sel_q;
-  logic       granule_end;
-  logic       fb_want;
-  logic       free_slot;
-  logic       feedback_turn_q;
-  logic       first_issue;
-  second_t    second_q     [OP_DELAY];
-  second_t    second_in;
-  second_t    second_now;
+  logic    [3:0] re_count_q;
+  logic          first_re_q;
+  logic          issue_sel_q;
+  logic          granule_end;
+  logic          fb_want;
+  logic          free_slot;
+  logic          feedback_turn_q;
+  logic          first_issue;
+  second_t       second_q        [OP_DELAY];
+  second_t       second_in;
+  second_t       second_now;
 
   assign granule_end = (re_count_q == (entry_long_q[issue_sel_q] ? 4'd11 : 4'd3));
   assign fb_want = rst_n && (state_q[issue_sel_q] == ENTRY_READY) && (queue_valid == 2'b11) &&
@@ -509,11 +508,11 @@ module zm_dfe_fbfetch
   assign unused_second_ready = (x_state_q[second_now.entry] == ENTRY_READY);
 
   always_comb begin
-    second_in       = '0;
-    second_in.valid = first_issue;
-    second_in.entry = issue_sel_q;
-    second_in.free  = granule_end;
-    second_in.last  = granule_end && entry_last_q[issue_sel_q];
+    second_in        = '0;
+    second_in.valid  = first_issue;
+    second_in.entry  = issue_sel_q;
+    second_in.free   = granule_end;
+    second_in.last   = granule_end && entry_last_q[issue_sel_q];
     second_in.layers = entry_layers_q[issue_sel_q];
   end
 

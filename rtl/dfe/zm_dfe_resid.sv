@@ -11,12 +11,12 @@ module zm_dfe_resid
     input logic clk,
     input logic rst_n,
 
-    input logic                           first_op,
-    input mf_word_t                       first_mf,
-    input soft_word_t                     first_soft,
-    input logic       [NUM_LAYER-1:0][15:0] first_scale,
-    input logic signed [7:0]              first_gram_exp,
-    input logic       [LayerCntWidth-1:0] first_layers,
+    input logic                                  first_op,
+    input mf_word_t                              first_mf,
+    input soft_word_t                            first_soft,
+    input logic        [    NUM_LAYER-1:0][15:0] first_scale,
+    input logic signed [              7:0]       first_gram_exp,
+    input logic        [LayerCntWidth-1:0]       first_layers,
 
     input logic               sum_valid,
     input logic signed [31:0] sum_re   [NUM_LAYER],
@@ -80,26 +80,26 @@ module zm_dfe_resid
   // --------------------------------------------------------------------------
   // Operands held from the first operation
   // --------------------------------------------------------------------------
-  front_t front_in;
-  front_t front;
-  logic   front_pop;
-  logic   soft_pop;
-  logic [$clog2(FrontDepth+1)-1:0] unused_front_count;
-  logic [$clog2(SoftDepth+1)-1:0]  unused_soft_count;
-  cplx16_t [NUM_LAYER-1:0]         soft_head;
-  cplx16_t [NUM_LAYER-1:0]         soft_in;
-  logic                            unused_front_ready;
-  logic                            unused_front_valid;
-  logic                            unused_soft_ready;
-  logic                            unused_soft_valid;
+  front_t                             front_in;
+  front_t                             front;
+  logic                               front_pop;
+  logic                               soft_pop;
+  logic    [$clog2(FrontDepth+1)-1:0] unused_front_count;
+  logic    [ $clog2(SoftDepth+1)-1:0] unused_soft_count;
+  cplx16_t [           NUM_LAYER-1:0] soft_head;
+  cplx16_t [           NUM_LAYER-1:0] soft_in;
+  logic                               unused_front_ready;
+  logic                               unused_front_valid;
+  logic                               unused_soft_ready;
+  logic                               unused_soft_valid;
 
   always_comb begin
-    front_in          = '0;
+    front_in = '0;
     front_in.gram_exp = first_gram_exp;
     front_in.layers   = (first_layers == '0) ? LayerCntWidth'(1) :
         ((32'(first_layers) > NUM_LAYER) ? LayerCntWidth'(NUM_LAYER) : first_layers);
-    front_in.scale    = first_scale;
-    front_in.mf       = first_mf;
+    front_in.scale = first_scale;
+    front_in.mf = first_mf;
     for (int p = 0; p < NUM_LAYER; p++) begin
       soft_in[p] = first_soft.layer[p];
     end
@@ -163,14 +163,14 @@ module zm_dfe_resid
     end
   end
 
-  logic signed [31:0] u1_re_q[NUM_LAYER];
-  logic signed [31:0] u1_im_q[NUM_LAYER];
-  logic        [ 4:0] zu1_q;
-  cplx16_t     [NUM_LAYER-1:0] m1_q;
-  logic signed [7:0]  mf_exp1_q;
-  logic signed [7:0]  gram_exp1_q;
-  logic [NUM_LAYER-1:0][15:0] scale1_q;
-  logic [NUM_LAYER-1:0] active1_q;
+  logic signed [         31:0]       u1_re_q     [NUM_LAYER];
+  logic signed [         31:0]       u1_im_q     [NUM_LAYER];
+  logic        [          4:0]       zu1_q;
+  cplx16_t     [NUM_LAYER-1:0]       m1_q;
+  logic signed [          7:0]       mf_exp1_q;
+  logic signed [          7:0]       gram_exp1_q;
+  logic        [NUM_LAYER-1:0][15:0] scale1_q;
+  logic        [NUM_LAYER-1:0]       active1_q;
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
@@ -189,7 +189,7 @@ module zm_dfe_resid
 
   // v_p and the two exponents
   cplx16_t [NUM_LAYER-1:0] m2_q, v2_q;
-  exp_t                    em2_q, ev2_q;
+  exp_t em2_q, ev2_q;
   logic [NUM_LAYER-1:0][15:0] scale2_q;
   logic [NUM_LAYER-1:0] active2_q;
 
@@ -209,11 +209,11 @@ module zm_dfe_resid
 
   // Common exponent ec and the alignment shifts, at most 16
   cplx16_t [NUM_LAYER-1:0] m3_q, v3_q;
-  exp_t                    ec3_q;
-  logic [4:0]              shift_m3_q, shift_v3_q;
+  exp_t ec3_q;
+  logic [4:0] shift_m3_q, shift_v3_q;
   logic [NUM_LAYER-1:0][15:0] scale3_q;
-  logic [NUM_LAYER-1:0] active3_q;
-  exp_t                    ec;
+  logic [NUM_LAYER-1:0]       active3_q;
+  exp_t                       ec;
 
   assign ec = ((em2_q > ev2_q) ? em2_q : ev2_q) + exp_t'(1);
 
@@ -230,13 +230,13 @@ module zm_dfe_resid
   end
 
   // Aligned terms
-  logic signed [16:0] a4_re_q[NUM_LAYER];
-  logic signed [16:0] a4_im_q[NUM_LAYER];
-  logic signed [16:0] b4_re_q[NUM_LAYER];
-  logic signed [16:0] b4_im_q[NUM_LAYER];
-  exp_t                    ec4_q;
-  logic [NUM_LAYER-1:0][15:0] scale4_q;
-  logic [NUM_LAYER-1:0] active4_q;
+  logic signed [         16:0]       a4_re_q   [NUM_LAYER];
+  logic signed [         16:0]       a4_im_q   [NUM_LAYER];
+  logic signed [         16:0]       b4_re_q   [NUM_LAYER];
+  logic signed [         16:0]       b4_im_q   [NUM_LAYER];
+  exp_t                              ec4_q;
+  logic        [NUM_LAYER-1:0][15:0] scale4_q;
+  logic        [NUM_LAYER-1:0]       active4_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -253,10 +253,10 @@ module zm_dfe_resid
   end
 
   // Residual r_p
-  cplx16_t [NUM_LAYER-1:0] r5_q;
-  exp_t                    ec5_q;
-  logic [NUM_LAYER-1:0][15:0] scale5_q;
-  logic [NUM_LAYER-1:0] active5_q;
+  cplx16_t [NUM_LAYER-1:0]       r5_q;
+  exp_t                          ec5_q;
+  logic    [NUM_LAYER-1:0][15:0] scale5_q;
+  logic    [NUM_LAYER-1:0]       active5_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
@@ -273,10 +273,10 @@ module zm_dfe_resid
   // --------------------------------------------------------------------------
   // Layer scale Y_q = s_q r_q and its common normalization
   // --------------------------------------------------------------------------
-  logic signed [32:0] y6_re_q[NUM_LAYER];
-  logic signed [32:0] y6_im_q[NUM_LAYER];
-  exp_t               ec6_q;
-  logic [NUM_LAYER-1:0] active6_q;
+  logic signed [         32:0] y6_re_q   [NUM_LAYER];
+  logic signed [         32:0] y6_im_q   [NUM_LAYER];
+  exp_t                        ec6_q;
+  logic        [NUM_LAYER-1:0] active6_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
@@ -309,7 +309,7 @@ module zm_dfe_resid
 
   logic signed [32:0] y7_re_q[NUM_LAYER];
   logic signed [32:0] y7_im_q[NUM_LAYER];
-  logic [4:0]         zy7_q;
+  logic        [ 4:0] zy7_q;
   exp_t               ec7_q;
 
   always_ff @(posedge clk) begin

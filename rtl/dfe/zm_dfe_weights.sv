@@ -7,11 +7,11 @@ module zm_dfe_weights
   import zm_inv_pkg::*;
   import zm_dfe_pkg::*;
 #(
-    parameter  int unsigned NUM_LAYER    = 16,
-    parameter  bit          FEEDBACK     = 1'b0,
-    localparam int unsigned XWordWidth   = 32 * NUM_LAYER + 48,
-    localparam int unsigned XAddrWidth   = $clog2(2 * UnitCount * NUM_LAYER / 8),
-    localparam int unsigned SWordWidth   = (ScalarWidth + (FEEDBACK ? 16 : 0)) * NUM_LAYER
+    parameter  int unsigned NUM_LAYER  = 16,
+    parameter  bit          FEEDBACK   = 1'b0,
+    localparam int unsigned XWordWidth = 32 * NUM_LAYER + 48,
+    localparam int unsigned XAddrWidth = $clog2(2 * UnitCount * NUM_LAYER / 8),
+    localparam int unsigned SWordWidth = (ScalarWidth + (FEEDBACK ? 16 : 0)) * NUM_LAYER
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,16 +23,16 @@ module zm_dfe_weights
     zm_stream_if.sink   inv_resp,
     zm_stream_if.source weight_stats,
 
-    output logic [   XBanks-1:0]      x_wr_en,
-    output logic [   XAddrWidth-1:0]  x_wr_addr,
-    output logic [   XWordWidth-1:0]  x_wr_data,
-    output logic                      s_wr_en,
+    output logic [         XBanks-1:0] x_wr_en,
+    output logic [     XAddrWidth-1:0] x_wr_addr,
+    output logic [     XWordWidth-1:0] x_wr_data,
+    output logic                       s_wr_en,
     output logic [ScalarAddrWidth-1:0] s_wr_addr,
-    output logic [   SWordWidth-1:0]  s_wr_data
+    output logic [     SWordWidth-1:0] s_wr_data
 );
 
-  localparam int unsigned Half       = NUM_LAYER / 2;
-  localparam int unsigned RowWidth   = $clog2(NUM_LAYER);
+  localparam int unsigned Half = NUM_LAYER / 2;
+  localparam int unsigned RowWidth = $clog2(NUM_LAYER);
   localparam int unsigned StatsDepth = 2;
   localparam int unsigned XWordsPerUnit = NUM_LAYER / 8;
   localparam client_e Client = FEEDBACK ? CLIENT_FEEDBACK : CLIENT_FIRSTPASS;
@@ -45,14 +45,14 @@ module zm_dfe_weights
   } layer_scale_t;
 
   typedef struct packed {
-    logic [TagWidth-1:0]      tag;
-    logic                     buffer;
-    logic [1:0]               pass;
-    waveform_e                waveform;
-    logic [PrbWidth-1:0]      prb_start;
-    logic [15:0]              singular_count;
-    logic [15:0]              residual_count;
-    logic [15:0]              fallback_count;
+    logic [TagWidth-1:0] tag;
+    logic                buffer;
+    logic [1:0]          pass;
+    waveform_e           waveform;
+    logic [PrbWidth-1:0] prb_start;
+    logic [15:0]         singular_count;
+    logic [15:0]         residual_count;
+    logic [15:0]         fallback_count;
   } job_info_t;
 
   typedef struct packed {
@@ -88,42 +88,41 @@ module zm_dfe_weights
     layer_scale_t        scale;
   } gain_side_t;
 
-  inv_resp_t                resp;
-  logic                     resp_firstpass;
-  logic                     take;
-  logic                     first_row;
-  logic                     final_row;
-  logic                     last_granule;
-  logic                     need_credit;
-  logic                     credit_ok;
-  logic [GranuleWidth-1:0]  job_granules;
-  logic [RowWidth-1:0]      count_q;
-  logic [GranuleWidth-1:0]  granule_q;
-  logic [15:0]              singular_q;
-  logic [15:0]              residual_q;
-  logic [15:0]              fallback_q;
-  logic [15:0]              singular_next;
-  logic [15:0]              residual_next;
-  logic [15:0]              fallback_next;
-  logic [1:0]               credits_q;
-  logic                     stats_push;
-  logic                     stats_pop;
+  inv_resp_t                    resp;
+  logic                         resp_firstpass;
+  logic                         take;
+  logic                         first_row;
+  logic                         final_row;
+  logic                         last_granule;
+  logic                         need_credit;
+  logic                         credit_ok;
+  logic      [GranuleWidth-1:0] job_granules;
+  logic      [    RowWidth-1:0] count_q;
+  logic      [GranuleWidth-1:0] granule_q;
+  logic      [            15:0] singular_q;
+  logic      [            15:0] residual_q;
+  logic      [            15:0] fallback_q;
+  logic      [            15:0] singular_next;
+  logic      [            15:0] residual_next;
+  logic      [            15:0] fallback_next;
+  logic      [             1:0] credits_q;
+  logic                         stats_push;
+  logic                         stats_pop;
 
-  assign resp           = inv_resp.data;
+  assign resp = inv_resp.data;
   assign resp_firstpass = (resp.tag.client == Client);
-  assign first_row      = (count_q == '0);
-  assign final_row      = (count_q == RowWidth'(NUM_LAYER - 1));
+  assign first_row = (count_q == '0);
+  assign final_row = (count_q == RowWidth'(NUM_LAYER - 1));
   assign job_granules   = (job.granule == 4'd12) ? GranuleWidth'(job.prb_count) :
       GranuleWidth'(3 * job.prb_count);
-  assign last_granule   = (granule_q == job_granules - GranuleWidth'(1));
-  assign need_credit    = first_row && last_granule;
-  assign credit_ok      = (credits_q < 2'(StatsDepth));
+  assign last_granule = (granule_q == job_granules - GranuleWidth'(1));
+  assign need_credit = first_row && last_granule;
+  assign credit_ok = (credits_q < 2'(StatsDepth));
 
   // --------------------------------------------------------------------------
   // Result intake
   // --------------------------------------------------------------------------
-  assign inv_resp.ready = rst_n &&
-      (!resp_firstpass || (job_valid && (!need_credit || credit_ok)));
+  assign inv_resp.ready = rst_n && (!resp_firstpass || (job_valid && (!need_credit || credit_ok)));
   assign take = inv_resp.valid && inv_resp.ready && resp_firstpass;
   assign job_pop = take && final_row && last_granule;
 
@@ -162,12 +161,12 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   // Job information for the stats record
   // --------------------------------------------------------------------------
-  job_info_t info_in;
-  job_info_t info_head;
-  logic      unused_info_valid;
-  logic      info_pop;
-  logic      unused_info_ready;
-  logic [1:0] unused_info_count;
+  job_info_t       info_in;
+  job_info_t       info_head;
+  logic            unused_info_valid;
+  logic            info_pop;
+  logic            unused_info_ready;
+  logic      [1:0] unused_info_count;
 
   always_comb begin
     info_in                = '0;
@@ -200,15 +199,15 @@ module zm_dfe_weights
   // X store writes
   // --------------------------------------------------------------------------
   // Rows L-1 down to L/2 wait here for the row that shares their word
-  cplx16_t [NUM_LAYER-1:0] hold_row[Half];
-  logic signed [7:0]       hold_exp[Half];
-  logic [RowWidth-1:0]     row;
-  logic [RowWidth-2:0]     partner;
-  logic [XWordWidth-1:0]   word;
-  logic [ScalarAddrWidth-1:0] unit_addr;
+  cplx16_t     [      NUM_LAYER-1:0] hold_row  [Half];
+  logic signed [                7:0] hold_exp  [Half];
+  logic        [       RowWidth-1:0] row;
+  logic        [       RowWidth-2:0] partner;
+  logic        [     XWordWidth-1:0] word;
+  logic        [ScalarAddrWidth-1:0] unit_addr;
 
-  assign row       = RowWidth'(resp.row);
-  assign partner   = (RowWidth - 1)'(RowWidth'(NUM_LAYER - 1) - row);
+  assign row     = RowWidth'(resp.row);
+  assign partner = (RowWidth - 1)'(RowWidth'(NUM_LAYER - 1) - row);
   // The store address follows from the job and the result count, so it does
   // not depend on how the granule index in the tag was counted
   logic [UnitWidth-1:0] unit;
@@ -235,9 +234,9 @@ module zm_dfe_weights
         word[32*j+:32] = resp.x_row[j];
       end
     end
-    word[32*NUM_LAYER+:32]    = hold_row[row[RowWidth-2:0]][NUM_LAYER-1-int'(row)];
-    word[32*NUM_LAYER+32+:8]  = resp.row_exp;
-    word[32*NUM_LAYER+40+:8]  = hold_exp[row[RowWidth-2:0]];
+    word[32*NUM_LAYER+:32]   = hold_row[row[RowWidth-2:0]][NUM_LAYER-1-int'(row)];
+    word[32*NUM_LAYER+32+:8] = resp.row_exp;
+    word[32*NUM_LAYER+40+:8] = hold_exp[row[RowWidth-2:0]];
   end
 
   always_ff @(posedge clk) begin
@@ -253,8 +252,7 @@ module zm_dfe_weights
 
   always_ff @(posedge clk) begin
     if (take && row < RowWidth'(Half)) begin
-      x_wr_addr <= XAddrWidth'(unit_addr) * XAddrWidth'(XWordsPerUnit) +
-          XAddrWidth'(row >> 2);
+      x_wr_addr <= XAddrWidth'(unit_addr) * XAddrWidth'(XWordsPerUnit) + XAddrWidth'(row >> 2);
       x_wr_data <= word;
     end
   end
@@ -262,20 +260,20 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   // Row scalars: 1 - X_pp, gain, weight and nu
   // --------------------------------------------------------------------------
-  logic        valid1_q, valid2_q, valid3_q;
-  row_side_t   side1_q, side2_q, side3_q;
-  ufloat_t     diag1_q, diag2_q, diag3_q;
-  logic [31:0] fixed2_q;
-  logic [31:0] gap3_q;
-  logic        recip_valid;
-  recip_side_t recip_tag_in;
-  recip_side_t recip_tag_out;
-  ufloat_t     gain_raw;
-  ufloat_t     inv_diag;
-  logic        unused_gain_zero;
-  logic        unused_diag_valid;
-  logic        unused_diag_tag;
-  logic        unused_diag_zero;
+  logic valid1_q, valid2_q, valid3_q;
+  row_side_t side1_q, side2_q, side3_q;
+  ufloat_t diag1_q, diag2_q, diag3_q;
+  logic        [31:0] fixed2_q;
+  logic        [31:0] gap3_q;
+  logic               recip_valid;
+  recip_side_t        recip_tag_in;
+  recip_side_t        recip_tag_out;
+  ufloat_t            gain_raw;
+  ufloat_t            inv_diag;
+  logic               unused_gain_zero;
+  logic               unused_diag_valid;
+  logic               unused_diag_tag;
+  logic               unused_diag_zero;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -403,14 +401,14 @@ module zm_dfe_weights
   end
 
   // Products nu = X_pp kr and w = (1 - X_pp) / X_pp
-  logic        valid5_q, valid6_q, valid7_q;
-  row_side_t   side5_q, side6_q, side7_q;
+  logic valid5_q, valid6_q, valid7_q;
+  row_side_t side5_q, side6_q, side7_q;
   logic [31:0] gap5_q, gap6_q, gap7_q;
-  ufloat_t     gain5_q, gain6_q;
+  ufloat_t gain5_q, gain6_q;
   logic [17:0] nu_product5_q, weight_product5_q;
-  exp_t        nu_exp5_q, weight_exp5_q;
-  logic        nu_zero5_q, weight_zero5_q;
-  ufloat_t     nu6_q, weight6_q;
+  exp_t nu_exp5_q, weight_exp5_q;
+  logic nu_zero5_q, weight_zero5_q;
+  ufloat_t nu6_q, weight6_q;
   logic [63:0] nu_fixed7_q;
 
   always_ff @(posedge clk) begin
@@ -429,14 +427,14 @@ module zm_dfe_weights
     if (recip_out_valid) begin
       side5_q               <= recip_tag_out.side;
       side5_q.scale.inverse <= inv_delta;
-      gap5_q            <= recip_tag_out.gap;
-      gain5_q           <= gain_raw;
-      nu_product5_q     <= 18'((32'(recip_tag_out.diag.mant) * 32'(gain_raw.mant)) >> 14);
-      nu_exp5_q         <= exp_t'(recip_tag_out.diag.exp) + exp_t'(gain_raw.exp);
-      nu_zero5_q        <= (recip_tag_out.diag.mant == '0) || (gain_raw.mant == '0);
-      weight_product5_q <= 18'((32'(recip_tag_out.gap_float.mant) * 32'(inv_diag.mant)) >> 14);
-      weight_exp5_q     <= exp_t'(recip_tag_out.gap_float.exp) + exp_t'(inv_diag.exp);
-      weight_zero5_q    <= (recip_tag_out.gap_float.mant == '0) || (inv_diag.mant == '0);
+      gap5_q                <= recip_tag_out.gap;
+      gain5_q               <= gain_raw;
+      nu_product5_q         <= 18'((32'(recip_tag_out.diag.mant) * 32'(gain_raw.mant)) >> 14);
+      nu_exp5_q             <= exp_t'(recip_tag_out.diag.exp) + exp_t'(gain_raw.exp);
+      nu_zero5_q            <= (recip_tag_out.diag.mant == '0) || (gain_raw.mant == '0);
+      weight_product5_q     <= 18'((32'(recip_tag_out.gap_float.mant) * 32'(inv_diag.mant)) >> 14);
+      weight_exp5_q         <= exp_t'(recip_tag_out.gap_float.exp) + exp_t'(inv_diag.exp);
+      weight_zero5_q        <= (recip_tag_out.gap_float.mant == '0) || (inv_diag.mant == '0);
     end
   end
 
@@ -479,12 +477,12 @@ module zm_dfe_weights
   ufloat_t   word_weight;
 
   if (FEEDBACK) begin : g_row_scale
-    logic        scale_valid1_q, scale_valid2_q;
-    row_side_t   scale_side1_q, scale_side2_q;
+    logic scale_valid1_q, scale_valid2_q;
+    row_side_t scale_side1_q, scale_side2_q;
     logic [17:0] gain_product_q, weight_product_q;
-    exp_t        gain_exp_q, weight_exp_q;
-    logic        gain_zero_q, weight_zero_q;
-    ufloat_t     scaled_gain_q, scaled_weight_q;
+    exp_t gain_exp_q, weight_exp_q;
+    logic gain_zero_q, weight_zero_q;
+    ufloat_t scaled_gain_q, scaled_weight_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -498,7 +496,7 @@ module zm_dfe_weights
 
     always_ff @(posedge clk) begin
       if (valid6_q) begin
-        scale_side1_q           <= side6_q;
+        scale_side1_q    <= side6_q;
         gain_product_q   <= 18'((32'(gain6_q.mant) * 32'(side6_q.scale.root.mant)) >> 14);
         gain_exp_q       <= exp_t'(gain6_q.exp) + exp_t'(side6_q.scale.root.exp);
         gain_zero_q      <= (gain6_q.mant == '0) || (side6_q.scale.root.mant == '0);
@@ -530,16 +528,16 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   // Granule scalar words of OFDM jobs
   // --------------------------------------------------------------------------
-  scalar_t [NUM_LAYER-1:0]    granule_word_q;
-  scalar_t [NUM_LAYER-1:0]    granule_word;
-  logic [NUM_LAYER-1:0][15:0] granule_scale_q;
-  logic [NUM_LAYER-1:0][15:0] granule_scale;
-  logic                       pending_q;
-  logic [ScalarAddrWidth-1:0] pending_addr_q;
-  logic [SWordWidth-1:0]      pending_data_q;
-  logic                       job_write;
-  logic [ScalarAddrWidth-1:0] job_write_addr;
-  logic [SWordWidth-1:0]      job_write_data;
+  scalar_t [      NUM_LAYER-1:0]       granule_word_q;
+  scalar_t [      NUM_LAYER-1:0]       granule_word;
+  logic    [      NUM_LAYER-1:0][15:0] granule_scale_q;
+  logic    [      NUM_LAYER-1:0][15:0] granule_scale;
+  logic                                pending_q;
+  logic    [ScalarAddrWidth-1:0]       pending_addr_q;
+  logic    [     SWordWidth-1:0]       pending_data_q;
+  logic                                job_write;
+  logic    [ScalarAddrWidth-1:0]       job_write_addr;
+  logic    [     SWordWidth-1:0]       job_write_data;
 
   always_comb begin
     granule_word = granule_word_q;
@@ -594,23 +592,22 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   // Job sums, split into two 32-bit steps
   // --------------------------------------------------------------------------
-  logic [31:0] gap_low_q[NUM_LAYER];
-  logic [9:0]  gap_high_q[NUM_LAYER];
-  logic [31:0] nu_low_q[NUM_LAYER];
-  logic [31:0] nu_high_q[NUM_LAYER];
-  logic        valid8_q;
-  row_side_t   side8_q;
-  logic        gap_carry8_q;
-  logic        nu_carry8_q;
-  logic [31:0] nu_upper8_q;
-  logic [32:0] gap_low_sum;
-  logic [32:0] nu_low_sum;
-  logic [9:0]  gap_high_sum;
-  logic [31:0] nu_high_sum;
+  logic      [31:0] gap_low_q    [NUM_LAYER];
+  logic      [ 9:0] gap_high_q   [NUM_LAYER];
+  logic      [31:0] nu_low_q     [NUM_LAYER];
+  logic      [31:0] nu_high_q    [NUM_LAYER];
+  logic             valid8_q;
+  row_side_t        side8_q;
+  logic             gap_carry8_q;
+  logic             nu_carry8_q;
+  logic      [31:0] nu_upper8_q;
+  logic      [32:0] gap_low_sum;
+  logic      [32:0] nu_low_sum;
+  logic      [ 9:0] gap_high_sum;
+  logic      [31:0] nu_high_sum;
 
   assign gap_low_sum = 33'(side7_q.first ? 32'd0 : gap_low_q[side7_q.row]) + 33'(gap7_q);
-  assign nu_low_sum  = 33'(side7_q.first ? 32'd0 : nu_low_q[side7_q.row]) +
-      33'(nu_fixed7_q[31:0]);
+  assign nu_low_sum  = 33'(side7_q.first ? 32'd0 : nu_low_q[side7_q.row]) + 33'(nu_fixed7_q[31:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -645,13 +642,13 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   // Job figures
   // --------------------------------------------------------------------------
-  logic        job0_q;
-  logic [RowWidth-1:0] job_row0_q;
-  logic        job_active0_q;
-  logic [41:0] gap_sum0_q;
-  logic [63:0] nu_sum0_q;
-  logic [GranuleWidth-1:0] granules0_q;
-  layer_scale_t scale0_q;
+  logic                            job0_q;
+  logic         [    RowWidth-1:0] job_row0_q;
+  logic                            job_active0_q;
+  logic         [            41:0] gap_sum0_q;
+  logic         [            63:0] nu_sum0_q;
+  logic         [GranuleWidth-1:0] granules0_q;
+  layer_scale_t                    scale0_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -714,15 +711,15 @@ module zm_dfe_weights
       .out_zero (unused_count_zero)
   );
 
-  logic        job2_q, job3_q;
-  logic [RowWidth-1:0] job2_row_q;
-  logic        job2_active_q;
-  layer_scale_t job2_scale_q;
+  logic job2_q, job3_q;
+  logic         [RowWidth-1:0] job2_row_q;
+  logic                        job2_active_q;
+  layer_scale_t                job2_scale_q;
   logic [17:0] gap_product2_q, nu_product2_q;
-  exp_t        gap_exp2_q, nu_exp2_q;
-  logic        gap_zero2_q, nu_zero2_q;
-  gain_side_t  job3_side_q;
-  ufloat_t     nu_mean3_q;
+  exp_t gap_exp2_q, nu_exp2_q;
+  logic gap_zero2_q, nu_zero2_q;
+  gain_side_t job3_side_q;
+  ufloat_t    nu_mean3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -736,15 +733,15 @@ module zm_dfe_weights
 
   always_ff @(posedge clk) begin
     if (count_valid) begin
-      job2_row_q         <= count_tag_out.row;
-      job2_active_q      <= count_tag_out.active;
-      job2_scale_q       <= count_tag_out.scale;
-      gap_product2_q     <= 18'((32'(count_tag_out.gap_sum.mant) * 32'(count_inverse.mant)) >> 14);
-      gap_exp2_q         <= exp_t'(count_tag_out.gap_sum.exp) + exp_t'(count_inverse.exp);
-      gap_zero2_q        <= (count_tag_out.gap_sum.mant == '0);
-      nu_product2_q      <= 18'((32'(count_tag_out.nu_sum.mant) * 32'(count_inverse.mant)) >> 14);
-      nu_exp2_q          <= exp_t'(count_tag_out.nu_sum.exp) + exp_t'(count_inverse.exp);
-      nu_zero2_q         <= (count_tag_out.nu_sum.mant == '0);
+      job2_row_q     <= count_tag_out.row;
+      job2_active_q  <= count_tag_out.active;
+      job2_scale_q   <= count_tag_out.scale;
+      gap_product2_q <= 18'((32'(count_tag_out.gap_sum.mant) * 32'(count_inverse.mant)) >> 14);
+      gap_exp2_q     <= exp_t'(count_tag_out.gap_sum.exp) + exp_t'(count_inverse.exp);
+      gap_zero2_q    <= (count_tag_out.gap_sum.mant == '0);
+      nu_product2_q  <= 18'((32'(count_tag_out.nu_sum.mant) * 32'(count_inverse.mant)) >> 14);
+      nu_exp2_q      <= exp_t'(count_tag_out.nu_sum.exp) + exp_t'(count_inverse.exp);
+      nu_zero2_q     <= (count_tag_out.nu_sum.mant == '0);
     end
   end
 
@@ -797,25 +794,25 @@ module zm_dfe_weights
   );
 
   // gamma = kappa g, and the report fields
-  logic                job4_q, job5_q, job6_q;
+  logic job4_q, job5_q, job6_q;
   logic [RowWidth-1:0] row4_q, row5_q, row6_q;
-  logic                active4_q, active5_q, active6_q;
-  ufloat_t             kappa4_q, kappa5_q, kappa6_q;
-  ufloat_t             job_weight4_q, job_weight5_q, job_weight6_q;
-  logic [17:0]         gamma_product4_q;
-  exp_t                gamma_exp4_q;
-  logic                gamma_zero4_q;
-  logic [15:0]         kappa_field4_q, kappa_field5_q, kappa_field6_q;
-  logic [15:0]         sinr_field4_q, sinr_field5_q, sinr_field6_q;
-  ufloat_t             gamma5_q;
-  logic [15:0]         gamma_field6_q;
-  logic [7:0]          log_value;
-  logic [15:0]         scale4_q, scale5_q, scale6_q;
-  logic [17:0]         fb_gain_product4_q, fb_weight_product4_q;
-  exp_t                fb_gain_exp4_q, fb_weight_exp4_q;
-  logic                fb_gain_zero4_q, fb_weight_zero4_q;
-  ufloat_t             fb_gain5_q, fb_weight5_q;
-  logic [7:0]          fb_log_value;
+  logic active4_q, active5_q, active6_q;
+  ufloat_t kappa4_q, kappa5_q, kappa6_q;
+  ufloat_t job_weight4_q, job_weight5_q, job_weight6_q;
+  logic [17:0] gamma_product4_q;
+  exp_t        gamma_exp4_q;
+  logic        gamma_zero4_q;
+  logic [15:0] kappa_field4_q, kappa_field5_q, kappa_field6_q;
+  logic [15:0] sinr_field4_q, sinr_field5_q, sinr_field6_q;
+  ufloat_t        gamma5_q;
+  logic    [15:0] gamma_field6_q;
+  logic    [ 7:0] log_value;
+  logic [15:0] scale4_q, scale5_q, scale6_q;
+  logic [17:0] fb_gain_product4_q, fb_weight_product4_q;
+  exp_t fb_gain_exp4_q, fb_weight_exp4_q;
+  logic fb_gain_zero4_q, fb_weight_zero4_q;
+  ufloat_t fb_gain5_q, fb_weight5_q;
+  logic [7:0] fb_log_value;
 
   zm_dfe_log_table u_log (
       .index(weight_raw.mant[14:9]),
@@ -845,23 +842,23 @@ module zm_dfe_weights
 
   always_ff @(posedge clk) begin
     if (kappa_valid) begin
-      row4_q           <= kappa_tag_out.row;
-      active4_q        <= kappa_tag_out.active;
-      kappa4_q         <= kappa_raw;
-      job_weight4_q        <= weight_raw;
-      scale4_q             <= kappa_tag_out.scale.scale;
-      fb_gain_product4_q   <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.scale.root.mant)) >> 14);
-      fb_gain_exp4_q       <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.scale.root.exp);
-      fb_gain_zero4_q      <= (kappa_raw.mant == '0) || (kappa_tag_out.scale.root.mant == '0);
+      row4_q <= kappa_tag_out.row;
+      active4_q <= kappa_tag_out.active;
+      kappa4_q <= kappa_raw;
+      job_weight4_q <= weight_raw;
+      scale4_q <= kappa_tag_out.scale.scale;
+      fb_gain_product4_q <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.scale.root.mant)) >> 14);
+      fb_gain_exp4_q <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.scale.root.exp);
+      fb_gain_zero4_q <= (kappa_raw.mant == '0) || (kappa_tag_out.scale.root.mant == '0);
       fb_weight_product4_q <= 18'((32'(weight_raw.mant) * 32'(kappa_tag_out.scale.inverse.mant)) >>
           14);
-      fb_weight_exp4_q     <= exp_t'(weight_raw.exp) + exp_t'(kappa_tag_out.scale.inverse.exp);
-      fb_weight_zero4_q    <= (weight_raw.mant == '0) || (kappa_tag_out.scale.inverse.mant == '0);
+      fb_weight_exp4_q <= exp_t'(weight_raw.exp) + exp_t'(kappa_tag_out.scale.inverse.exp);
+      fb_weight_zero4_q <= (weight_raw.mant == '0) || (kappa_tag_out.scale.inverse.mant == '0);
       gamma_product4_q <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.gain.mant)) >> 14);
-      gamma_exp4_q     <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.gain.exp);
-      gamma_zero4_q    <= (kappa_raw.mant == '0) || (kappa_tag_out.gain.mant == '0);
-      kappa_field4_q   <= to_fixed(kappa_raw, 7'd12);
-      sinr_field4_q    <= {weight_raw.exp, log_value};
+      gamma_exp4_q <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.gain.exp);
+      gamma_zero4_q <= (kappa_raw.mant == '0) || (kappa_tag_out.gain.mant == '0);
+      kappa_field4_q <= to_fixed(kappa_raw, 7'd12);
+      sinr_field4_q <= {weight_raw.exp, log_value};
     end
   end
 
@@ -870,10 +867,10 @@ module zm_dfe_weights
       row5_q         <= row4_q;
       active5_q      <= active4_q;
       kappa5_q       <= kappa4_q;
-      job_weight5_q      <= job_weight4_q;
-      scale5_q           <= scale4_q;
-      fb_gain5_q         <= product_round(fb_gain_product4_q, fb_gain_exp4_q, fb_gain_zero4_q);
-      fb_weight5_q       <= product_round(fb_weight_product4_q, fb_weight_exp4_q, fb_weight_zero4_q);
+      job_weight5_q  <= job_weight4_q;
+      scale5_q       <= scale4_q;
+      fb_gain5_q     <= product_round(fb_gain_product4_q, fb_gain_exp4_q, fb_gain_zero4_q);
+      fb_weight5_q   <= product_round(fb_weight_product4_q, fb_weight_exp4_q, fb_weight_zero4_q);
       kappa_field5_q <= kappa_field4_q;
       sinr_field5_q  <= sinr_field4_q;
       gamma5_q       <= product_round(gamma_product4_q, gamma_exp4_q, gamma_zero4_q);
@@ -898,34 +895,34 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   logic [NUM_LAYER-1:0][15:0] kappa_q, gamma_q, sinr_q;
   logic [NUM_LAYER-1:0][15:0] kappa_all, gamma_all, sinr_all;
-  scalar_t [NUM_LAYER-1:0]   job_word_q;
-  scalar_t [NUM_LAYER-1:0]   job_word;
-  logic [NUM_LAYER-1:0][15:0] job_scale_q;
-  logic [NUM_LAYER-1:0][15:0] job_scale;
-  weight_stats_t             record;
-  logic                      record_done;
-  logic                      unused_stats_ready;
-  logic [1:0]                unused_stats_count;
+  scalar_t       [NUM_LAYER-1:0]       job_word_q;
+  scalar_t       [NUM_LAYER-1:0]       job_word;
+  logic          [NUM_LAYER-1:0][15:0] job_scale_q;
+  logic          [NUM_LAYER-1:0][15:0] job_scale;
+  weight_stats_t                       record;
+  logic                                record_done;
+  logic                                unused_stats_ready;
+  logic          [          1:0]       unused_stats_count;
 
   always_comb begin
     kappa_all = kappa_q;
     gamma_all = gamma_q;
-    sinr_all  = sinr_q;
-    job_word  = job_word_q;
+    sinr_all = sinr_q;
+    job_word = job_word_q;
     job_scale = job_scale_q;
     job_scale[row6_q] = scale6_q;
     kappa_all[row6_q] = active6_q ? kappa_field6_q : '0;
     gamma_all[row6_q] = active6_q ? gamma_field6_q : '0;
-    sinr_all[row6_q]  = active6_q ? sinr_field6_q : '0;
-    job_word[row6_q]  = '{weight: job_weight6_q, gain: kappa6_q};
+    sinr_all[row6_q] = active6_q ? sinr_field6_q : '0;
+    job_word[row6_q] = '{weight: job_weight6_q, gain: kappa6_q};
   end
 
   always_ff @(posedge clk) begin
     if (job6_q) begin
-      kappa_q    <= kappa_all;
-      gamma_q    <= gamma_all;
-      sinr_q     <= sinr_all;
-      job_word_q <= job_word;
+      kappa_q     <= kappa_all;
+      gamma_q     <= gamma_all;
+      sinr_q      <= sinr_all;
+      job_word_q  <= job_word;
       job_scale_q <= job_scale;
     end
   end
@@ -946,11 +943,11 @@ module zm_dfe_weights
     record.sinr_log2      = (16 * MaxLayer)'(sinr_all);
   end
 
-  assign job_write      = record_done && (info_head.waveform == WAVE_DFTS);
+  assign job_write = record_done && (info_head.waveform == WAVE_DFTS);
   assign job_write_addr = ((info_head.buffer && !FEEDBACK) ? ScalarAddrWidth'(UnitCount) : '0) +
       ScalarAddrWidth'(3 * info_head.prb_start);
   assign job_write_data = SWordWidth'({job_scale, job_word});
-  assign stats_push     = record_done;
+  assign stats_push = record_done;
 
   zm_fifo #(
       .WIDTH($bits(weight_stats_t)),
