@@ -9,4 +9,5 @@ rtl/dfe/zm_dfe_fbfeed.sv
 rtl/dfe/zm_dfe_fbfetch.sv
 rtl/dfe/zm_dfe_resid.sv
 rtl/dfe/zm_dfe_fb.sv
+rtl/dfe/zm_dfe_soft.sv
 rtl/dfe/zm_dfe.sv

@@ -464,31 +464,20 @@ module zm_dfe #(
   );
 
   // --------------------------------------------------------------------------
-  // Soft return slot
+  // Soft return
   // --------------------------------------------------------------------------
-  // The soft return takes soft_in, soft_dft_in, soft_dft_out, soft_wr,
-  // soft_done and the non-final commands of both lanes. Until it is placed,
-  // its ports stay idle and its command streams are drained.
-  assign soft_in.ready           = 1'b0;
-  assign soft_dft_in.valid       = 1'b0;
-  assign soft_dft_in.last        = 1'b0;
-  assign soft_dft_in.data        = '0;
-  assign soft_dft_out.ready      = 1'b0;
-  assign soft_wr.req             = 1'b0;
-  assign soft_wr.write           = 1'b1;
-  assign soft_wr.addr            = '0;
-  assign soft_wr.wdata           = '0;
-  assign soft_done.valid         = 1'b0;
-  assign soft_done.last          = 1'b1;
-  assign soft_done.data          = '0;
-  assign soft_cmd_first.ready    = 1'b1;
-  assign soft_cmd_feedback.ready = 1'b1;
-
-  logic unused_soft;
-  assign unused_soft = ^{soft_in.valid, soft_in.last, soft_in.data, soft_dft_out.valid,
-                         soft_dft_out.last, soft_dft_out.data, soft_dft_in.ready, soft_wr.gnt,
-                         soft_wr.rvalid, soft_wr.rdata, soft_done.ready, soft_cmd_first.valid,
-                         soft_cmd_first.last, soft_cmd_first.data, soft_cmd_feedback.valid,
-                         soft_cmd_feedback.last, soft_cmd_feedback.data};
+  zm_dfe_soft #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_soft (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_in     (soft_in),
+      .cmd_lane0   (soft_cmd_first),
+      .cmd_lane1   (soft_cmd_feedback),
+      .soft_dft_in (soft_dft_in),
+      .soft_dft_out(soft_dft_out),
+      .soft_wr     (soft_wr),
+      .soft_done   (soft_done)
+  );
 
 endmodule

@@ -342,6 +342,14 @@ module zm_top
 
   zm_mem_if #(
     .ADDR_WIDTH(SlotRowAddrWidth),
+    .DATA_WIDTH(MfWordWidth)
+  ) fb_mf_read (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_mem_if #(
+    .ADDR_WIDTH(SlotRowAddrWidth),
     .DATA_WIDTH(SoftWordWidth)
   ) soft_write (
     .clk  (clk),
@@ -381,6 +389,7 @@ module zm_top
     .exp_rd           (exponent_read),
     .mf_wr            (mf_write),
     .mf_rd            (mf_read),
+    .fb_mf_rd         (fb_mf_read),
     .soft_wr          (soft_write),
     .soft_rd          (soft_read)
   );
@@ -391,7 +400,8 @@ module zm_top
   assign s_axis_ul_tready = ul_samples.ready;
 
 
-  // Soft symbols are written and read by the feedback context
+  // Soft symbols are written and read by the feedback context. Its second
+  // mf port goes straight to zm_dfe, which reads nothing while fb_cmd is idle.
   assign soft_write.req       = 1'b0;
   assign soft_write.write     = 1'b1;
   assign soft_write.addr      = '0;
@@ -861,14 +871,6 @@ module zm_top
 
   zm_mem_if #(
     .ADDR_WIDTH(SlotRowAddrWidth),
-    .DATA_WIDTH(MfWordWidth)
-  ) fb_mf_read (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_mem_if #(
-    .ADDR_WIDTH(SlotRowAddrWidth),
     .DATA_WIDTH(SoftWordWidth)
   ) fb_soft_read (
     .clk  (clk),
@@ -930,9 +932,6 @@ module zm_top
   assign fb_cmd.last          = 1'b0;
   assign fb_cmd.data          = '0;
   assign fb_done.ready        = 1'b0;
-  assign fb_mf_read.gnt       = 1'b0;
-  assign fb_mf_read.rvalid    = 1'b0;
-  assign fb_mf_read.rdata     = '0;
   assign fb_soft_read.gnt     = 1'b0;
   assign fb_soft_read.rvalid  = 1'b0;
   assign fb_soft_read.rdata   = '0;
@@ -964,10 +963,6 @@ module zm_top
     fb_done.valid,
     fb_done.last,
     fb_done.data,
-    fb_mf_read.req,
-    fb_mf_read.write,
-    fb_mf_read.addr,
-    fb_mf_read.wdata,
     fb_soft_read.req,
     fb_soft_read.write,
     fb_soft_read.addr,
