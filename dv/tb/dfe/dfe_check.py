@@ -17,7 +17,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import dfe_ref as dfe  # noqa: E402
 
 STREAMS = ("req", "stats", "done", "dft", "demap",
-           "fbreq", "fbstats", "fbdone", "fbdft", "fbdemap")
+           "fbreq", "fbstats", "fbdone", "fbdft", "fbdemap", "softdone")
 
 
 def read(name):

@@ -82,7 +82,7 @@ def soft_value(rng, active_lane):
 def generate(args, rng, layers, mf_mem, mf_words, write, quantize_x):
     """Writes the feedback images and expected files and returns the settings."""
     names = ("fbjobs.hex", "fbgrams.hex", "fbresults.hex", "fbcmds.hex")
-    expected = {name: [] for name in ("req", "stats", "done", "dft", "demap")}
+    expected = {name: [] for name in ("req", "stats", "done", "dft", "demap", "softdone")}
     records, gram_words, resp_words, cmd_words = [], [], [], []
     soft_words = {}
     settings = {f"fb_job_gate{p}": 0 for p in range(1, 4)}
@@ -228,6 +228,8 @@ def generate(args, rng, layers, mf_mem, mf_words, write, quantize_x):
                 }
                 cmd_words.append(dfe.pack_eq_cmd(cmd))
                 expected["done"].append(dfe.pack_done(cmd))
+                if not cmd["final_pass"]:
+                    expected["softdone"].append(dfe.pack_done(cmd))
                 count = 12 * job["prb_count"]
                 if cmd["erasure"]:
                     for p in range(active):
@@ -302,6 +304,8 @@ def generate(args, rng, layers, mf_mem, mf_words, write, quantize_x):
     pathlib.Path("exp_fbreq.txt").write_text("".join(f"{int(l)} {w:x}\n" for w, l in last_req))
     pathlib.Path("exp_fbstats.txt").write_text("".join(f"1 {w:x}\n" for w in expected["stats"]))
     pathlib.Path("exp_fbdone.txt").write_text("".join(f"1 {w:x}\n" for w in expected["done"]))
+    pathlib.Path("exp_softdone.txt").write_text(
+        "".join(f"1 {w:x}\n" for w in expected["softdone"]))
     for stream in ("dft", "demap"):
         pathlib.Path(f"exp_fb{stream}.txt").write_text(
             "".join(f"{int(l)} {w:x}\n" for w, l in expected[stream]))
@@ -310,5 +314,6 @@ def generate(args, rng, layers, mf_mem, mf_words, write, quantize_x):
         "fb_cmds": len(cmd_words), "fb_reqs": len(expected["req"]),
         "fb_stats": len(expected["stats"]), "fb_dones": len(expected["done"]),
         "fb_dfts": len(expected["dft"]), "fb_demaps": len(expected["demap"]),
+        "soft_dones": len(expected["softdone"]),
     })
     return settings

@@ -87,6 +87,7 @@ module tb_dfe
     fb_done_expect  = get("fb_dones", 0);
     fb_dft_expect   = get("fb_dfts", 0);
     fb_demap_expect = get("fb_demaps", 0);
+    soft_done_expect = get("soft_dones", 0);
     for (int pass = 1; pass < 4; pass++) begin
       fb_job_gate[pass] = get($sformatf("fb_job_gate%0d", pass), 0);
       fb_cmd_gate[pass] = get($sformatf("fb_cmd_gate%0d", pass), 0);
@@ -209,18 +210,84 @@ module tb_dfe
       .soft_done      (soft_done)
   );
 
-  // The soft return has no traffic in these tests
-  assign soft_in.valid      = 1'b0;
-  assign soft_in.last       = 1'b0;
-  assign soft_in.data       = '0;
+  // --------------------------------------------------------------------------
+  // Demapper stand-in for the soft return
+  // --------------------------------------------------------------------------
+  // Every block of a non-final pass that leaves on either demapper lane comes
+  // back on soft_in with its samples as means, whole blocks at a time, and
+  // the DFT-spread ones pass an echo in place of zm_dft #1. The rows written
+  // are granted and not checked here.
+  zm_demap_pkg::soft_beat_t soft_queue     [$];
+  logic                     soft_last_queue[$];
+  logic                     soft_block_q;
+  logic                     soft_lane_q;
+  dft_beat_t                soft_echo_queue[$];
+  logic                     soft_echo_last [$];
+  logic                     lane0_soft, lane1_soft;
+
+  assign lane0_soft = demap_out.valid && demap_out.ready && !demap_out.data.block.final_pass;
+  assign lane1_soft = fb_demap_out.valid && fb_demap_out.ready &&
+      !fb_demap_out.data.block.final_pass;
+
+  assign soft_in.valid      = rst_n && (soft_queue.size() != 0);
+  assign soft_in.data       = (soft_queue.size() != 0) ? soft_queue[0] : '0;
+  assign soft_in.last       = (soft_last_queue.size() != 0) ? soft_last_queue[0] : 1'b0;
   assign soft_dft_in.ready  = rst_n;
-  assign soft_dft_out.valid = 1'b0;
-  assign soft_dft_out.last  = 1'b0;
-  assign soft_dft_out.data  = '0;
+  assign soft_dft_out.valid = rst_n && (soft_echo_queue.size() != 0);
+  assign soft_dft_out.data  = (soft_echo_queue.size() != 0) ? soft_echo_queue[0] : '0;
+  assign soft_dft_out.last  = (soft_echo_last.size() != 0) ? soft_echo_last[0] : 1'b0;
   assign soft_wr.gnt        = rst_n;
   assign soft_wr.rvalid     = 1'b0;
   assign soft_wr.rdata      = '0;
   assign soft_done.ready    = rst_n;
+
+  // The demapper blocks of one lane stay whole, so a block of the other lane
+  // that starts meanwhile is queued after it
+  zm_demap_pkg::soft_beat_t lane_hold[2][$];
+  logic                     lane_hold_last[2][$];
+
+  task automatic soft_push(input int lane, input sym_beat_t beat, input logic last);
+    zm_demap_pkg::soft_beat_t word;
+    word       = '0;
+    word.mean  = beat.sample;
+    word.block = beat.block;
+    lane_hold[lane].push_back(word);
+    lane_hold_last[lane].push_back(last);
+    if (last) begin
+      while (lane_hold[lane].size() != 0) begin
+        soft_queue.push_back(lane_hold[lane].pop_front());
+        soft_last_queue.push_back(lane_hold_last[lane].pop_front());
+      end
+    end
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_queue.delete();
+      soft_last_queue.delete();
+      soft_echo_queue.delete();
+      soft_echo_last.delete();
+      for (int lane = 0; lane < 2; lane++) begin
+        lane_hold[lane].delete();
+        lane_hold_last[lane].delete();
+      end
+    end else begin
+      if (soft_in.valid && soft_in.ready) begin
+        void'(soft_queue.pop_front());
+        void'(soft_last_queue.pop_front());
+      end
+      if (lane0_soft) soft_push(0, demap_out.data, demap_out.last);
+      if (lane1_soft) soft_push(1, fb_demap_out.data, fb_demap_out.last);
+      if (soft_dft_out.valid && soft_dft_out.ready) begin
+        void'(soft_echo_queue.pop_front());
+        void'(soft_echo_last.pop_front());
+      end
+      if (soft_dft_in.valid && soft_dft_in.ready) begin
+        soft_echo_queue.push_back(soft_dft_in.data);
+        soft_echo_last.push_back(soft_dft_in.last);
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Input drivers with random gaps
@@ -530,6 +597,8 @@ module tb_dfe
   // --------------------------------------------------------------------------
   int          req_file, stats_file, done_file, dft_file, demap_file;
   int          fb_req_file, fb_stats_file, fb_done_file, fb_dft_file, fb_demap_file;
+  int          soft_done_file;
+  int unsigned soft_done_seen, soft_done_expect;
   logic        fb_req_stall, fb_stats_stall, fb_done_stall, fb_demap_stall;
   int unsigned req_seen, done_seen, dft_seen, demap_seen;
   logic        req_stall, stats_stall, done_stall, demap_stall;
@@ -554,6 +623,16 @@ module tb_dfe
     fb_done_file  = $fopen("fbdone.txt", "w");
     fb_dft_file   = $fopen("fbdft.txt", "w");
     fb_demap_file = $fopen("fbdemap.txt", "w");
+    soft_done_file = $fopen("softdone.txt", "w");
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_done_seen <= 0;
+    end else if (soft_done.valid && soft_done.ready) begin
+      $fdisplay(soft_done_file, "%0d %h", soft_done.last, soft_done.data);
+      soft_done_seen <= soft_done_seen + 1;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -672,6 +751,7 @@ module tb_dfe
     $fdisplay(fb_done_file, "reset");
     $fdisplay(fb_dft_file, "reset");
     $fdisplay(fb_demap_file, "reset");
+    $fdisplay(soft_done_file, "reset");
   endtask
 
   initial begin
@@ -694,7 +774,8 @@ module tb_dfe
           demap_seen == demap_expect && cmd_index == cmd_count &&
           fb_req_seen == fb_req_expect && fb_stats_seen == fb_stats_expect &&
           fb_done_seen == fb_done_expect && fb_dft_seen == fb_dft_expect &&
-          fb_demap_seen == fb_demap_expect && fb_cmd_index == fb_cmd_count) begin
+          fb_demap_seen == fb_demap_expect && fb_cmd_index == fb_cmd_count &&
+          soft_done_seen == soft_done_expect) begin
         break;
       end
     end
@@ -709,11 +790,13 @@ module tb_dfe
     $fclose(fb_done_file);
     $fclose(fb_dft_file);
     $fclose(fb_demap_file);
+    $fclose(soft_done_file);
     if (cycle >= max_cycles) begin
       $display("tb_dfe: watchdog after %0d cycles: req %0d stats %0d done %0d dft %0d demap %0d",
                cycle, req_seen, stats_seen, done_seen, dft_seen, demap_seen);
-      $display("tb_dfe: feedback req %0d stats %0d done %0d dft %0d demap %0d", fb_req_seen,
-               fb_stats_seen, fb_done_seen, fb_dft_seen, fb_demap_seen);
+      $display("tb_dfe: feedback req %0d stats %0d done %0d dft %0d demap %0d soft %0d",
+               fb_req_seen, fb_stats_seen, fb_done_seen, fb_dft_seen, fb_demap_seen,
+               soft_done_seen);
       $display("TEST FAILED");
     end else begin
       $display("tb_dfe: all outputs seen after %0d cycles", cycle);
