@@ -33,14 +33,14 @@ module zm_dfe_fb
     input  logic fp_want,
     output logic fp_allow,
 
-    output logic                                     fb_issue,
-    output logic                                     fb_plain,
-    output cplx16_t [NUM_LAYER-1:0]                  fb_vector,
-    output exp_t                                     fb_exp,
-    output logic    [PairWords-1:0][XWordWidth-1:0]  fb_words,
-    output logic    [ScalarWidth*NUM_LAYER-1:0]      fb_scalars,
-    output logic    [LayerCntWidth-1:0]              fb_layers,
-    output logic                                     fb_last,
+    output logic                                                fb_issue,
+    output logic                                                fb_plain,
+    output cplx16_t [            NUM_LAYER-1:0]                 fb_vector,
+    output exp_t                                                fb_exp,
+    output logic    [            PairWords-1:0][XWordWidth-1:0] fb_words,
+    output logic    [ScalarWidth*NUM_LAYER-1:0]                 fb_scalars,
+    output logic    [        LayerCntWidth-1:0]                 fb_layers,
+    output logic                                                fb_last,
 
     input logic               sum_valid,
     input logic signed [31:0] sum_re   [NUM_LAYER],
@@ -57,6 +57,8 @@ module zm_dfe_fb
   localparam int unsigned GAddrWidth = $clog2(GDepth);
   localparam int unsigned XAddrWidth = $clog2(2 * UnitCount * NUM_LAYER / 8);
   localparam int unsigned SWordWidth = (ScalarWidth + 16) * NUM_LAYER;
+  localparam int unsigned ScalarBits = ScalarWidth * NUM_LAYER;
+  localparam int unsigned ScaleBits = 16 * NUM_LAYER;
   localparam int unsigned SAddrWidth = $clog2(UnitCount);
   localparam int unsigned JobDepth = 4;
   localparam int unsigned CmdDepth = 4;
@@ -64,16 +66,16 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Job records, one copy for the feed and one for the results
   // --------------------------------------------------------------------------
-  logic                          feed_job_ready;
-  logic                          feed_job_valid;
-  weight_job_t                   feed_job;
-  logic                          feed_job_pop;
-  logic                          result_job_ready;
-  logic                          result_job_valid;
-  weight_job_t                   result_job;
-  logic                          result_job_pop;
-  logic [$clog2(JobDepth+1)-1:0] unused_feed_count;
-  logic [$clog2(JobDepth+1)-1:0] unused_result_count;
+  logic                                 feed_job_ready;
+  logic                                 feed_job_valid;
+  weight_job_t                          feed_job;
+  logic                                 feed_job_pop;
+  logic                                 result_job_ready;
+  logic                                 result_job_valid;
+  weight_job_t                          result_job;
+  logic                                 result_job_pop;
+  logic        [$clog2(JobDepth+1)-1:0] unused_feed_count;
+  logic        [$clog2(JobDepth+1)-1:0] unused_result_count;
 
   assign weight_job.ready = feed_job_ready && result_job_ready;
 
@@ -165,17 +167,22 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Feedback weights, X bank and scalar store
   // --------------------------------------------------------------------------
-  logic [    XBanks-1:0] x_wr_en;
-  logic [XAddrWidth-1:0] x_wr_addr;
-  logic [XWordWidth-1:0] x_wr_data;
-  logic [XWordWidth-1:0] x_rd_data                          [XBanks];
-  logic                  s_wr_en;
+  logic [         XBanks-1:0] x_wr_en;
+  logic [     XAddrWidth-1:0] x_wr_addr;
+  logic [     XWordWidth-1:0] x_wr_data;
+  logic                       x_rd_en;
+  logic [     GAddrWidth-1:0] x_rd_addr;
+  logic [     XWordWidth-1:0] x_rd_data        [XBanks];
+  logic                       s_wr_en;
   logic [ScalarAddrWidth-1:0] s_wr_addr;
-  logic [SWordWidth-1:0] s_wr_data;
-  logic                  s_rd_en;
-  logic [SAddrWidth-1:0] s_rd_addr;
-  logic [SWordWidth-1:0] s_rd_data;
-  logic                  unused_addr_high;
+  logic [     SWordWidth-1:0] s_wr_data;
+  logic                       s_rd_en;
+  logic [     SAddrWidth-1:0] s_rd_addr;
+  logic [     ScalarBits-1:0] s_rd_data;
+  logic                       k_rd_en;
+  logic [     SAddrWidth-1:0] k_rd_addr;
+  logic [      ScaleBits-1:0] k_rd_data;
+  logic                       unused_addr_high;
 
   // Feedback stores have no slot-buffer half
   assign unused_addr_high = ^{x_wr_addr[XAddrWidth-1:GAddrWidth],
@@ -210,33 +217,49 @@ module zm_dfe_fb
         .wr_en  (x_wr_en[bank]),
         .wr_addr(x_wr_addr[GAddrWidth-1:0]),
         .wr_data(x_wr_data),
-        .rd_en  (load_rd_en),
-        .rd_addr(load_rd_addr),
+        .rd_en  (x_rd_en),
+        .rd_addr(x_rd_addr),
         .rd_data(x_rd_data[bank])
     );
   end
 
+  // The layer scales are read with G and the gains and weights with X, so
+  // the scalar word is kept in two stores at the same address
   zm_ram_1r1w #(
       .DEPTH(UnitCount),
-      .WIDTH(SWordWidth)
+      .WIDTH(ScalarBits)
   ) u_scalar_store (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (s_wr_en),
       .wr_addr(s_wr_addr[SAddrWidth-1:0]),
-      .wr_data(s_wr_data),
+      .wr_data(s_wr_data[ScalarBits-1:0]),
       .rd_en  (s_rd_en),
       .rd_addr(s_rd_addr),
       .rd_data(s_rd_data)
   );
 
+  zm_ram_1r1w #(
+      .DEPTH(UnitCount),
+      .WIDTH(ScaleBits)
+  ) u_scale_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (s_wr_en),
+      .wr_addr(s_wr_addr[SAddrWidth-1:0]),
+      .wr_data(s_wr_data[SWordWidth-1:ScalarBits]),
+      .rd_en  (k_rd_en),
+      .rd_addr(k_rd_addr),
+      .rd_data(k_rd_data)
+  );
+
   // --------------------------------------------------------------------------
   // Commands, one copy each for reads, loads and blocks
   // --------------------------------------------------------------------------
-  logic    read_ready, load_ready, block_ready;
-  logic    read_valid, load_valid, block_valid;
+  logic read_ready, load_ready, block_ready;
+  logic read_valid, load_valid, block_valid;
   eq_cmd_t read_cmd, load_cmd, block_cmd;
-  logic    read_pop, load_pop, block_pop;
+  logic read_pop, load_pop, block_pop;
   logic    cmd_take;
   logic    cmd_room;
   logic [$clog2(CmdDepth+1)-1:0] unused_read_count;
@@ -299,27 +322,27 @@ module zm_dfe_fb
   // --------------------------------------------------------------------------
   // Feedback equalizer
   // --------------------------------------------------------------------------
-  logic [TurnCountWidth-1:0]      free_rows;
-  logic                           claim;
-  logic [TurnCountWidth-1:0]      claim_rows;
-  logic                           loading;
-  logic                           first_op;
-  mf_word_t                       first_mf;
-  soft_word_t                     first_soft;
-  logic [NUM_LAYER-1:0][15:0]     first_scale;
-  logic signed [7:0]              first_gram_exp;
-  logic                           second_valid;
-  cplx16_t [NUM_LAYER-1:0]        second_vector;
-  exp_t                           second_exp;
-  logic                           second_slot;
-  logic                           row_valid;
-  cplx16_t [NUM_LAYER-1:0]        row_sample;
-  ufloat_t [NUM_LAYER-1:0]        row_weight;
-  logic                           row_last;
-  logic                           unused_slots;
+  logic        [TurnCountWidth-1:0]       free_rows;
+  logic                                   claim;
+  logic        [TurnCountWidth-1:0]       claim_rows;
+  logic                                   loading;
+  logic                                   first_op;
+  mf_word_t                               first_mf;
+  soft_word_t                             first_soft;
+  logic        [     NUM_LAYER-1:0][15:0] first_scale;
+  logic signed [               7:0]       first_gram_exp;
+  logic                                   second_valid;
+  cplx16_t     [     NUM_LAYER-1:0]       second_vector;
+  exp_t                                   second_exp;
+  logic                                   second_slot;
+  logic                                   row_valid;
+  cplx16_t     [     NUM_LAYER-1:0]       row_sample;
+  ufloat_t     [     NUM_LAYER-1:0]       row_weight;
+  logic                                   row_last;
+  logic                                   unused_slots;
 
   // The checker compares the two, which must always agree
-  assign unused_slots = second_valid ^ second_slot;
+  assign unused_slots  = second_valid ^ second_slot;
 
   assign loads_pending = loading || load_valid;
 
@@ -339,10 +362,15 @@ module zm_dfe_fb
       .soft_rd       (soft_rd),
       .fb_done       (done),
       .loading       (loading),
-      .x_rd_en       (load_rd_en),
-      .x_rd_addr     (load_rd_addr),
-      .x_rd_data     (x_rd_data),
+      .g_rd_en       (load_rd_en),
+      .g_rd_addr     (load_rd_addr),
       .g_rd_data     (g_rd_data),
+      .k_rd_en       (k_rd_en),
+      .k_rd_addr     (k_rd_addr),
+      .k_rd_data     (k_rd_data),
+      .x_rd_en       (x_rd_en),
+      .x_rd_addr     (x_rd_addr),
+      .x_rd_data     (x_rd_data),
       .s_rd_en       (s_rd_en),
       .s_rd_addr     (s_rd_addr),
       .s_rd_data     (s_rd_data),
