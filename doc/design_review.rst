@@ -161,8 +161,9 @@ Rows marked open are not fixed in this version and stand in the known issues of 
    R27    A job whose last block has left and whose       Medium    An abort or flush skips a job whose blocks      ``sched_abort_done``
           record waits for a full completion ring is                have all left
           aborted and reported ``ABORTED``
-   R28    A descriptor with two passes completes ``OK``   Medium    Specified in zm_sched section 8, open and       Not built yet
-          with pass-0 LLRs and ``passes_done`` = 1                  listed as a known issue
+   R28    A descriptor with two passes completes ``OK``   Medium    Specified in zm_sched section 8, open and       ``sched_two_pass``, ``sched_multi_pass`` and
+          with pass-0 LLRs and ``passes_done`` = 1                  listed as a known issue                         ``sched_mixed_passes`` in the unit testbench.
+                                                                                                                    Top level not built yet
    R29    A bit error turns a slot number into one 64     Medium    Only an accepted slot start, or a job-less      ``sched_corrupt_number``, ``sched_missing``
           ahead: the queued slots become                            start that follows its predecessor by one,
           ``SLOT_MISSING`` and the next 63 slots are                sets the newest slot number and fails the
@@ -237,9 +238,9 @@ it.
           layer 0 destroys layers 1 to 15 of the row,
           and a read-modify-write needs eight accesses
           per beat on a single-port bank
-   R34    Slot n has a three-pass DFT-spread job of 3     High      zm_dfe sends a soft_done record when a          Top-level test of that case in the small
-          PRBs with only symbol 13 set, while slot n+1              command's soft rows are written. zm_sched       build, LLRs bit exact. Not built yet
-          runs a two-pass 270-PRB first pass. The job's             sends a command of pass j only after the
+   R34    Slot n has a three-pass DFT-spread job of 3     High      zm_dfe sends a soft_done record when a          ``sched_soft_order`` in the unit testbench.
+          PRBs with only symbol 13 set, while slot n+1              command's soft rows are written. zm_sched       Top-level test of that case in the small
+          runs a two-pass 270-PRB first pass. The job's             sends a command of pass j only after the        build, LLRs bit exact. Not built yet
           last pass-1 block gives its Delta record as it            soft_done of the same job and symbol in the
           leaves the demapper, then waits in zm_dft #1              previous pass (zm_sched section 8.3)
           behind up to nine blocks of 3,240 samples
@@ -267,11 +268,11 @@ it.
           for them for good, and every later slot's
           feedback pass, region release and input stall
           with it
-   R38    Two-pass job aborted in pass 0 at symbol 6:     Medium    A job that fails in a non-final pass sends      Top-level test: abort in pass 0 of a two-pass
-          queuing its erasures on lane 0 behind its last            nothing more in that pass and sends all its     job beside a job that goes on, erasure order
-          in-flight block sends 224 blocks of 810 input             blocks as erasures in the next pass of its      checked per tag, no input stall. Not built yet
-          beats through the first-pass context, which               entry, on lane 1 (zm_sched section 8.5)
-          holds the first pass of the slot's other jobs
+   R38    Two-pass job aborted in pass 0 at symbol 6:     Medium    A job that fails in a non-final pass sends      ``sched_abort_first_pass`` in the unit
+          queuing its erasures on lane 0 behind its last            nothing more in that pass and sends all its     testbench. Top-level test: abort in pass 0 of
+          in-flight block sends 224 blocks of 810 input             blocks as erasures in the next pass of its      a two-pass job beside a job that goes on,
+          beats through the first-pass context, which               entry, on lane 1 (zm_sched section 8.5)         erasure order checked per tag, no input stall.
+          holds the first pass of the slot's other jobs                                                             Not built yet
           for about 181,000 cycles and backpressures the
           input
    R39    Four-pass slot n in buffer 0 is in its          High      Each region records its owner entry, the older  Top-level test of four-pass slots with a
@@ -285,9 +286,9 @@ it.
           slot n+2, which names only buffer 0 for the
           rule of section 5.1, may fail slot n's jobs
           instead
-   R40    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      Top-level two-pass test checks the completion
-          symbols and no Delta record (zm_demap section             final pass was equalized, 65,535 (Delta_p = 1)  record. Not built yet
-          7), so the completion field Delta after the               for a single-pass job (zm_sched section 8.7)
+   R40    Two-pass job: its final pass produces no soft   Low       The field holds the Delta_p with which the      ``sched_two_pass`` and ``sched_multi_pass``
+          symbols and no Delta record (zm_demap section             final pass was equalized, 65,535 (Delta_p = 1)  check the field in the unit testbench. Top-level
+          7), so the completion field Delta after the               for a single-pass job (zm_sched section 8.7)    two-pass test not built yet
           last pass has no value
    =====  ==============================================  ========  ==============================================  ==============================================
 

@@ -26,17 +26,22 @@ The unit is built from the modules below, listed in compile order in
    zm_sched_intake         Slot-level checks, job and slot tables, rejection records
    zm_sched_tables         Table reads, row stream to zm_gram, weight job announcement
    zm_sched_seq            Slot binding, first-pass sequencing, region release
+   zm_sched_delta          Delta table, layer scales and Delta fields
+   zm_sched_fb             Feedback-pass sequencing of one slot entry
    zm_sched_out            LLR stream, block counts, completion records
    zm_sched                Unit top level, job state, abort and flush
    zm_sched_checker        Bound assertions
    ======================  ==================================================================
 
-The present version runs the first pass only. The feedback context is not
-built, so every job runs its first pass as its final pass, whatever its
-``passes`` field holds, and reports ``passes_done`` = 1. No Gram spill is
-written: the beats of zm_gram's ``spill_out`` are taken and discarded, and
-Delta records are taken and discarded because a final pass produces none.
-Section 8 specifies the feedback passes.
+The present version runs every job for the number of passes its ``passes``
+field gives, with the feedback passes, layer scales and completion fields of
+section 8. Three parts of section 8 are not built. No Gram spill is written
+and no Gram is reloaded, so the beats of zm_gram's ``spill_out`` are taken and
+discarded, the spill ports stay idle and a ``fb_weight_job`` record of pass 1
+is followed by no beat on ``fb_gram``. Spill sets are not taken, so the Gram
+request of a multi-pass job does not wait for one. An entry keeps its buffer
+until it retires, as section 3.3 states, instead of handing it over after its
+first pass (section 8.6), and regions record no owner entry.
 
 2. Interfaces
 =============
@@ -103,7 +108,7 @@ through.
    ``gram_req``      source   ``zm_gram_pkg::gram_req_t``       One request per job
    ``gram_rows``     source   ``rd_data_t``                     Noise beats, then channel rows, per job
    ``gram_done``     sink     ``zm_gram_pkg::gram_done_t``      Channel store complete for one job
-   ``gram_spill``    sink     ``zm_gram_pkg::gram_beat_t``      Taken and discarded
+   ``gram_spill``    sink     ``zm_gram_pkg::gram_beat_t``      Taken and discarded, section 8.4
    ``weight_job``    source   ``weight_job_t``                  Job announcement to zm_dfe
    ``weight_stats``  sink     ``weight_stats_t``                Job figures from zm_dfe
    ``slot_query``    sink     ``zm_ingest_pkg::slot_query_t``   Slot number of a slot start
@@ -112,7 +117,7 @@ through.
    ``mf_done``       sink     ``zm_mf_pkg::mf_done_t``          Its completion
    ``eq_cmd``        source   ``eq_cmd_t``                      One job on one symbol, to zm_dfe
    ``eq_done``       sink     ``eq_done_t``                     zm_dfe has read the rows of one command
-   ``delta``         sink     ``zm_demap_pkg::delta_rec_t``     Taken and discarded
+   ``delta``         sink     ``zm_demap_pkg::delta_rec_t``     Delta records, section 8.2
    ``llr_in``        sink     ``llr_beat_t``                    LLR blocks from the demapper
    ``llr_out``       source   ``llr_beat_t``                    LLR blocks to ``m_axis_llr``
    ================  =======  ================================  =======================================
@@ -358,11 +363,14 @@ once its table work has also ended. The fields of the record are given below.
    ======================================  ==========================================================
    ``desc_type``, ``tag``, ``slot_num``    0x81, descriptor tag and slot number
    ``status``                              First failure reached, else ``OK``
-   ``passes_done``                         1 for ``OK``, 0 otherwise and for an empty-slot job
+   ``passes_done``                         ``passes`` for ``OK``, 0 for an empty-slot job, and for
+                                           a failed job as section 8.7 states
    Counts, ``kappa``, ``gamma``,           From ``weight_stats`` when it has arrived, else zero
    ``sinr_log2``
-   ``delta``                               65,535 (Delta_p = 1 of the first pass) for each layer of
-                                           the job when ``weight_stats`` has arrived, else zero
+   ``delta``                               As section 8.7 states for a job that has sent a feedback
+                                           record, else 65,535 (Delta_p = 1 of the first pass) for
+                                           each layer of the job when ``weight_stats`` has arrived,
+                                           and zero otherwise
    ======================================  ==========================================================
 
 A rejected descriptor gives a record with its status and zero in every other
@@ -415,11 +423,10 @@ progress.
 8.1 Passes and contexts
 -----------------------
 
-The feedback passes are specified here and are not built in this version.
-
 A job with ``passes`` = P runs passes 0 to P - 1, and pass P - 1 is its final
 pass. The first-pass context of section 5.2 runs pass 0 of every entry and
-sets ``final_pass`` on a job's commands when P = 1. An entry with a job of
+sets ``final_pass`` on a job's commands when P = 1. Pass 0 of an entry begins
+when the sequencer takes the entry. An entry with a job of
 P >= 2 that has not failed before its first pass begins then joins the
 feedback queue, in the order in which the first passes of the entries end. The
 feedback context takes the entry at the head of that queue and runs passes 1 to
@@ -434,7 +441,9 @@ A job takes part in pass j when j < P. Its commands in pass j have ``pass`` =
 j and ``final_pass`` set when j = P - 1. Feedback commands go to zm_dfe's
 ``fb_cmd`` and are answered on ``fb_done``. The LLR blocks of a job therefore
 all come from one pass and one demapper lane, lane 0 for P = 1 and lane 1
-otherwise, and section 6.1 counts them unchanged.
+otherwise, and section 6.1 counts them unchanged. A job completes when its
+final pass has been sequenced and its blocks have left, so a single-pass job
+of an entry with feedback passes completes without waiting for them.
 
 The feedback passes add the ports below. ``gram_spill`` and ``delta`` keep their
 names and are no longer discarded.
@@ -479,6 +488,12 @@ with rsqrt the zm_rsqrt block of the common blocks specification and fix and
 fmul as in the zm_dfe specification, section 3. Because zm_demap clamps Delta_p
 to at least 2^-12, s_p is at least 512. Layers at or above the job's layer
 count get 16'h8000.
+
+The table (``zm_sched_delta``, a ``zm_ram_1r1w`` of 96 x 16 words, one per job
+and layer) holds s_p and the completion field of section 8.7. Both are computed
+when the record is taken, in 18 pipeline stages of which zm_rsqrt is 14, and
+a record counts towards the start of the next pass once its word is written.
+A feedback record reads the 16 words of its job, one per cycle.
 
 8.3 Re-inversion and Gram reload
 --------------------------------
@@ -570,13 +585,18 @@ number it names.
 
 A job completes when the pass that is its final pass has been sequenced and all
 its blocks have left. ``passes_done`` is P for ``OK``, and for a failed job the
-number of its passes whose commands were all sent before the failure. The
+number of its non-final passes that had ended before it failed, so a failed
+single-pass job reports 0 as section 6.2 states. The
 counts, ``kappa``, ``gamma`` and ``sinr_log2`` come from the stats record of the
 final pass, with ``singular_count``, ``residual_count`` and ``fallback_count``
 summed over all its passes and saturated at 65,535. ``delta`` holds, per layer,
-fix(Delta_p, 16) limited to 65,535 of the Delta record with which the final
-pass was equalized, which is 65,535 for P = 1 because the first pass uses
-Delta_p = 1.
+rnd(m, -(e + 1)) limited to 65,535 of the Delta record (m, e) with which the
+final pass was equalized, which is 65,535 for P = 1 because the first pass uses
+Delta_p = 1. This is fix(Delta_p, 16) of the zm_dfe specification, section 3,
+with the limit 65,535 in place of 32,767. Layers at or above the job's layer
+count hold zero. A failed job reports the Delta of the last pass for which it
+sent a ``fb_weight_job`` record, or the first-pass value of section 6.2 when it
+sent none.
 
 8.8 Abort, flush and reset
 --------------------------
@@ -598,17 +618,28 @@ The testbench ``dv/tb/sched`` drives the unit with task models of its
 partners: a descriptor source, table memories behind ``noise_req`` and
 ``chan_req``, zm_gram and zm_dfe responders, an mf responder, slot starts and
 symbols from a zm_ingest model that waits for region releases, and a
-demapper model that turns every ``eq_cmd`` into its blocks. Expected records
-and block counts are written from the Interface Specification. The bound
-checker asserts that a region is never released twice without a
-``symbol_done`` between and never while a reader is outstanding, that a
-buffer is never owned by two entries, that each job gets at most one record
-and that the stream sources hold their payload.
+demapper model that turns every final command into its blocks. For the
+feedback passes a zm_dfe model answers ``fb_weight_job`` with
+``fb_weight_stats`` and every command with its done record, every non-final
+command with a ``soft_done`` of its lane after a random delay, and a Delta
+record per layer and symbol. The model checks that a command with data of a
+feedback pass follows the job's figures of the pass and the soft rows of its
+symbol in the previous pass, that a feedback record follows the done records
+of the previous pass and that every command reads a written region. The
+Delta values, the layer scales and the completion fields expected from them
+are written by ``dv/tb/sched/sched_scales.py`` with the rsqrt, fmul and fix
+functions of the bit-true model. Expected records and block counts are written
+from the Interface Specification. The bound checker asserts that a region is
+never released twice without a ``symbol_done`` between, never while a reader
+is outstanding and never before the last pass of its entry has passed its
+symbol, that a buffer is never owned by two entries, that each job gets at
+most one record, that every ``fb_weight_job`` is answered by one
+``fb_weight_stats`` before the job's next record, that every ``soft_done``
+has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. All twenty-six pass with the default seed and with
-seeds 3 and 17. Other seeds have not been run on this version.
+``sched_large_basic``. The seeds with which they pass are stated in section 10.
 
 .. table:: Tests
 
@@ -678,6 +709,28 @@ seeds 3 and 17. Other seeds have not been run on this version.
                              rejection. The rejection record is written first
    sched_refused_offer       A job record offered to a completion path that refuses it is held
                              with its payload and written ahead of a later rejection
+   sched_two_pass            One two-pass slot with jobs of one, two and all layers, a cleared
+                             symbol and a job that ends on symbol 9. Final pass, ``final_pass``,
+                             feedback records, layer scales, summed counts and Delta fields checked
+   sched_multi_pass          Three- and four-pass jobs in one slot, then a four-pass slot
+   sched_mixed_passes        One-, two- and four-pass jobs and a single-pass slot and an
+                             empty slot behind them
+   sched_queue_two_pass      Three slots of 32 two-pass jobs, 96 queued jobs (review row R18)
+   sched_large_two_pass      As sched_two_pass in the large build
+   sched_soft_order          A three-pass job on symbol 13 only beside a two-pass slot, with soft
+                             rows returned up to 400 cycles late (review row R34)
+   sched_abort_first_pass    A two-pass job aborted at symbol 6 of its first pass: no further
+                             command in that pass and 14 erasures in pass 1 (review row R38)
+   sched_abort_feedback      Abort of a three-pass job once its pass-1 record is sent (it takes no
+                             record in pass 2 and sends 14 erasures there), of a two-pass job after
+                             four feedback commands and of a queued two-pass job (review row R37,
+                             without the reload)
+   sched_abort_all_feedback  ``ABORT_ALL`` with one slot in its second pass and the next in its
+                             first, then a two-pass slot
+   sched_flush_feedback      Flush in a feedback pass, ``flush_done`` after every record, then a
+                             two-pass slot
+   sched_reset_feedback      Reset in a feedback pass, then two-pass and three-pass slots with a
+                             reused tag
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
@@ -686,11 +739,17 @@ builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 10. Limits of this version
 ==========================
 
-The following is not built or not verified. The feedback passes, the Gram
-spill and the Delta fields are absent, as section 1 states, and section 8 is
-their specification. Its unit tests use
-task models of the partner units, and the first pass with the real units is
-covered by the top-level tests. The unit has not been synthesized, so its timing at 491.52 MHz is not known. The wide
-per-job searches (done and free job, weights ready per entry) are single-level
-priority encoders and OR reductions over 96 flops that may need a pipeline
-stage.
+The following is not built or not verified. The Gram spill and reload
+(sections 8.3 and 8.4, Interface Specification section 9.7), the spill sets
+and the buffer hand-over with region owners (section 8.6) are not built, as
+section 1 states, so spill write and reload read errors do not arise and the
+review rows R23, R35, R36 and R39 stay open. A ``fb_weight_job`` record that
+has been sent is answered as section 8.3 states, but without its reload. The
+feedback passes are verified only against the task models of the unit
+testbench, because zm_top ties the feedback ports of zm_dfe until its feedback
+context exists. There a job of two or more passes stops at its first feedback
+record. The first pass with the real units is covered by the top-level tests.
+The unit has not been synthesized, so its timing at 491.52 MHz is not known.
+The wide per-job searches (done and free job, weights ready, Delta records
+ready and further passes per entry) are single-level priority encoders and OR
+reductions over 96 flops that may need a pipeline stage.

@@ -49,6 +49,21 @@ module zm_sched
     zm_stream_if.source eq_cmd,
     zm_stream_if.sink   eq_done,
 
+    // Feedback passes
+    input  logic               [AxiAddrWidth-1:0] spill_base,
+    output logic                                  feedback_burst,
+           zm_stream_if.source                    spill_wr_req,
+           zm_stream_if.source                    spill_wr_data,
+           zm_stream_if.sink                      spill_wr_rsp,
+           zm_stream_if.source                    spill_rd_req,
+           zm_stream_if.sink                      spill_rd_data,
+           zm_stream_if.source                    fb_gram,
+           zm_stream_if.source                    fb_weight_job,
+           zm_stream_if.sink                      fb_weight_stats,
+           zm_stream_if.source                    fb_cmd,
+           zm_stream_if.sink                      fb_done,
+           zm_stream_if.sink                      soft_done,
+
     // LLR stream
     zm_stream_if.sink   delta,
     zm_stream_if.sink   llr_in,
@@ -100,6 +115,18 @@ module zm_sched
   logic         [      NumJob-1:0]                                  job_recorded;
   logic         [      NumJob-1:0]                                  job_failed;
   logic         [      NumJob-1:0]                                  job_error;
+  logic         [      NumJob-1:0][    PassWidth-1:0]               job_passes;
+  logic         [      NumJob-1:0][              1:0]               job_last_pass;
+  logic         [      NumJob-1:0][              1:0]               job_pass;
+  logic         [      NumJob-1:0][    PassWidth-1:0]               job_passes_done;
+  logic         [      NumJob-1:0]                                  job_final_done;
+  logic         [      NumJob-1:0][  SymbolWidth-1:0]               job_last_symbol;
+  logic         [      NumJob-1:0][     MaxLayer-1:0]               job_delta_seen;
+  logic         [      NumJob-1:0]                                  job_has_fb_stats;
+  logic         [      NumJob-1:0]                                  job_fb_wait;
+  logic         [      NumJob-1:0][    NumSymbol-1:0]               job_soft_ready;
+  logic         [      NumJob-1:0]                                  job_final;
+  logic         [      NumJob-1:0]                                  job_has_delta;
 
   // --------------------------------------------------------------------------
   // Slot entries
@@ -115,6 +142,7 @@ module zm_sched
   logic         [    NumEntry-1:0]                                  entry_sequenced;
   logic         [    NumEntry-1:0]                                  entry_corrupt;
   logic         [    NumEntry-1:0]                                  entry_read;
+  logic         [    NumEntry-1:0]                                  entry_feedback;
   logic         [  EntryWidth-1:0]                                  entry_head;
   logic         [  EntryWidth-1:0]                                  entry_tail;
   logic         [    EntryWidth:0]                                  entry_used;
@@ -277,19 +305,101 @@ module zm_sched
     end
   end
 
-  assign store_job                 = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
-  assign stats_job                 = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
-  assign gram_done.ready           = rst_n;
-  assign weight_stats.ready        = rst_n;
-  assign gram_spill.ready          = rst_n;
-  assign delta.ready               = rst_n;
+  assign store_job        = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
+  assign stats_job        = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
+  assign gram_done.ready  = rst_n;
+  assign gram_spill.ready = rst_n;
+  assign delta.ready      = rst_n;
 
-  assign stats_data.singular_count = weight_stats.data.singular_count;
-  assign stats_data.residual_count = weight_stats.data.residual_count;
-  assign stats_data.fallback_count = weight_stats.data.fallback_count;
-  assign stats_data.kappa          = weight_stats.data.kappa;
-  assign stats_data.gamma          = weight_stats.data.gamma;
-  assign stats_data.sinr_log2      = weight_stats.data.sinr_log2;
+  // --------------------------------------------------------------------------
+  // Weight figures of every pass
+  // --------------------------------------------------------------------------
+  // A feedback record adds its counts to those of the earlier passes one
+  // cycle after it arrives, and the first-pass record waits in that cycle
+  // because both share the write port of the figures RAM
+  typedef struct packed {
+    logic [15:0] singular_count;
+    logic [15:0] residual_count;
+    logic [15:0] fallback_count;
+  } counts_t;
+
+  function automatic logic [15:0] saturating_sum(logic [15:0] a, logic [15:0] b);
+    logic [16:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[16] ? 16'hffff : sum[15:0];
+  endfunction
+
+  logic                         fb_stats_fire;
+  logic          [JobWidth-1:0] fb_stats_job;
+  logic                         fb_stage_valid;
+  logic          [JobWidth-1:0] fb_stage_job;
+  weight_stats_t                fb_stage;
+  counts_t       [  NumJob-1:0] job_counts;
+  counts_t                      fb_sum;
+  logic                         first_stats_fire;
+  logic                         stats_write;
+  logic          [JobWidth-1:0] stats_write_job;
+
+  assign fb_stats_job          = owner_job[fb_weight_stats.data.buffer][fb_weight_stats.data.tag];
+  assign fb_weight_stats.ready = rst_n;
+  assign fb_stats_fire         = fb_weight_stats.valid && fb_weight_stats.ready;
+  assign weight_stats.ready    = rst_n && !fb_stage_valid;
+  assign first_stats_fire      = weight_stats.valid && weight_stats.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_stage_valid <= 1'b0;
+    end else begin
+      fb_stage_valid <= fb_stats_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fb_stats_fire) begin
+      fb_stage     <= fb_weight_stats.data;
+      fb_stage_job <= fb_stats_job;
+    end
+  end
+
+  assign fb_sum.singular_count = saturating_sum(
+      job_counts[fb_stage_job].singular_count, fb_stage.singular_count
+  );
+  assign fb_sum.residual_count = saturating_sum(
+      job_counts[fb_stage_job].residual_count, fb_stage.residual_count
+  );
+  assign fb_sum.fallback_count = saturating_sum(
+      job_counts[fb_stage_job].fallback_count, fb_stage.fallback_count
+  );
+
+  always_ff @(posedge clk) begin
+    if (first_stats_fire) begin
+      job_counts[stats_job].singular_count <= weight_stats.data.singular_count;
+      job_counts[stats_job].residual_count <= weight_stats.data.residual_count;
+      job_counts[stats_job].fallback_count <= weight_stats.data.fallback_count;
+    end
+    if (fb_stage_valid) job_counts[fb_stage_job] <= fb_sum;
+  end
+
+  assign stats_write     = first_stats_fire || fb_stage_valid;
+  assign stats_write_job = fb_stage_valid ? fb_stage_job : stats_job;
+
+  always_comb begin
+    if (fb_stage_valid) begin
+      stats_data.singular_count = fb_sum.singular_count;
+      stats_data.residual_count = fb_sum.residual_count;
+      stats_data.fallback_count = fb_sum.fallback_count;
+      stats_data.kappa          = fb_stage.kappa;
+      stats_data.gamma          = fb_stage.gamma;
+      stats_data.sinr_log2      = fb_stage.sinr_log2;
+    end else begin
+      stats_data.singular_count = weight_stats.data.singular_count;
+      stats_data.residual_count = weight_stats.data.residual_count;
+      stats_data.fallback_count = weight_stats.data.fallback_count;
+      stats_data.kappa          = weight_stats.data.kappa;
+      stats_data.gamma          = weight_stats.data.gamma;
+      stats_data.sinr_log2      = weight_stats.data.sinr_log2;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Buffer ownership
@@ -485,16 +595,59 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
-  logic                  seq_found;
-  logic [EntryWidth-1:0] seq_entry;
-  logic                  seq_ready;
-  logic [EntryWidth-1:0] seq_current;
-  logic                  seq_done;
-  logic                  seq_busy;
-  logic [  NumEntry-1:0] weights_ready;
-  logic                  map_valid;
-  logic [  TagWidth-1:0] map_tag;
-  logic [  JobWidth-1:0] map_job;
+  logic                           queue_valid;
+  logic         [ EntryWidth-1:0] queue_entry;
+  logic         [ EntryWidth-1:0] fb_entry;
+  logic                           fb_take;
+  logic                           fb_ready;
+  logic         [            1:0] fb_pass;
+  logic                           fb_begin;
+  logic                           fb_pass_end;
+  logic                           fb_run_end;
+  logic                           fb_deltas_ready;
+  logic                           fb_more;
+  logic                           fb_announce_valid;
+  logic         [   JobWidth-1:0] fb_announce_job;
+  logic                           soft_take_valid;
+  logic         [   JobWidth-1:0] soft_take_job;
+  logic         [SymbolWidth-1:0] soft_take_symbol;
+  logic                           fb_soft_expected;
+  logic         [   JobWidth-1:0] fb_soft_job;
+  logic         [SymbolWidth-1:0] fb_soft_symbol;
+  logic                           fb_add_valid;
+  logic         [RegionWidth-1:0] fb_add_region;
+  logic                           fb_done_valid;
+  logic         [RegionWidth-1:0] fb_done_region;
+  logic                           fb_soft_valid;
+  logic         [RegionWidth-1:0] fb_soft_region;
+  logic                           fb_sequenced_valid;
+  logic         [RegionWidth-1:0] fb_sequenced_region;
+  logic                           fb_busy;
+  logic                           scale_read_valid;
+  logic         [   JobWidth-1:0] scale_read_job;
+  logic         [ LayerWidth-1:0] scale_read_layer;
+  scale_entry_t                   scale_read_data;
+  logic         [MaxLayer*16-1:0] fb_announce_delta;
+  logic                           soft_fire;
+  logic         [   JobWidth-1:0] soft_job;
+  logic         [SymbolWidth-1:0] soft_symbol;
+
+  logic                           seq_found;
+  logic         [ EntryWidth-1:0] seq_entry;
+  logic                           seq_ready;
+  logic         [ EntryWidth-1:0] seq_current;
+  logic                           seq_done;
+  logic                           seq_busy;
+  logic         [   NumEntry-1:0] weights_ready;
+  logic                           map_valid;
+  logic         [   TagWidth-1:0] map_tag;
+  logic         [   JobWidth-1:0] map_job;
+  logic                           seq_begin;
+  logic                           seq_soft_expected;
+  logic         [   JobWidth-1:0] seq_soft_job;
+  logic         [SymbolWidth-1:0] seq_soft_symbol;
+
+  assign seq_begin = seq_found && seq_ready;
 
   always_comb begin
     seq_found = 1'b0;
@@ -519,39 +672,201 @@ module zm_sched
   end
 
   zm_sched_seq u_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .entry_valid      (seq_found),
-      .entry_index      (seq_entry),
-      .entry_bound      (entry_state[seq_entry] == ENTRY_BOUND),
-      .entry_buffer     (entry_buffer[seq_entry]),
-      .entry_count      (entry_count[seq_entry]),
-      .entry_list       (entry_list[seq_entry]),
-      .entry_ready      (seq_ready),
-      .current_entry    (seq_current),
-      .weights_ready    (weights_ready[seq_current]),
-      .corrupt          (entry_corrupt[seq_current] || flush_active),
-      .entry_done       (seq_done),
-      .rec_write        (accept_valid),
-      .rec_write_job    (free_job),
-      .rec_write_data   (accept.rec),
-      .job_failed       (job_failed),
-      .job_store_exp    (job_store_exp),
-      .mf_req           (mf_req),
-      .mf_done          (mf_done),
-      .eq_cmd           (eq_cmd),
-      .eq_done          (eq_done),
-      .bind_valid       (bind_valid),
-      .bind_buffer      (answer_buffer),
-      .symbol_done_valid(symbol_done_valid),
-      .symbol_done      (symbol_done),
-      .release_valid    (release_valid),
-      .release_region   (release_region),
-      .map_valid        (map_valid),
-      .map_tag          (map_tag),
-      .map_job          (map_job),
-      .busy             (seq_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .entry_valid        (seq_found),
+      .entry_index        (seq_entry),
+      .entry_bound        (entry_state[seq_entry] == ENTRY_BOUND),
+      .entry_buffer       (entry_buffer[seq_entry]),
+      .entry_count        (entry_count[seq_entry]),
+      .entry_list         (entry_list[seq_entry]),
+      .entry_ready        (seq_ready),
+      .current_entry      (seq_current),
+      .weights_ready      (weights_ready[seq_current]),
+      .corrupt            (entry_corrupt[seq_current] || flush_active),
+      .entry_done         (seq_done),
+      .rec_write          (accept_valid),
+      .rec_write_job      (free_job),
+      .rec_write_data     (accept.rec),
+      .job_failed         (job_failed),
+      .job_final          (job_final),
+      .job_store_exp      (job_store_exp),
+      .hold_regions       (entry_feedback[seq_current]),
+      .mf_req             (mf_req),
+      .mf_done            (mf_done),
+      .eq_cmd             (eq_cmd),
+      .eq_done            (eq_done),
+      .soft_valid         (soft_done.valid && soft_done.data.pass == 2'd0),
+      .soft_expected      (seq_soft_expected),
+      .soft_job           (seq_soft_job),
+      .soft_symbol        (seq_soft_symbol),
+      .fb_add_valid       (fb_add_valid),
+      .fb_add_region      (fb_add_region),
+      .fb_done_valid      (fb_done_valid),
+      .fb_done_region     (fb_done_region),
+      .fb_soft_valid      (fb_soft_valid),
+      .fb_soft_region     (fb_soft_region),
+      .fb_sequenced_valid (fb_sequenced_valid),
+      .fb_sequenced_region(fb_sequenced_region),
+      .bind_valid         (bind_valid),
+      .bind_buffer        (answer_buffer),
+      .symbol_done_valid  (symbol_done_valid),
+      .symbol_done        (symbol_done),
+      .release_valid      (release_valid),
+      .release_region     (release_region),
+      .map_valid          (map_valid),
+      .map_tag            (map_tag),
+      .map_job            (map_job),
+      .busy               (seq_busy)
   );
+
+  // --------------------------------------------------------------------------
+  // Feedback queue and context
+  // --------------------------------------------------------------------------
+  // Entries join in the order in which their first passes end
+  zm_fifo #(
+      .WIDTH(EntryWidth),
+      .DEPTH(NumEntry)
+  ) u_feedback_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seq_done && entry_feedback[seq_current]),
+      .in_ready (),
+      .in_data  (seq_current),
+      .out_valid(queue_valid),
+      .out_ready(fb_take),
+      .out_data (queue_entry),
+      .count    ()
+  );
+
+  assign fb_take = queue_valid && fb_ready;
+
+  always_ff @(posedge clk) begin
+    if (fb_take) fb_entry <= queue_entry;
+  end
+
+  // Figures of the fb entry's jobs that take part in the current pass
+  always_comb begin
+    fb_deltas_ready = 1'b1;
+    fb_more         = 1'b0;
+    for (int j = 0; j < NumJob; j++) begin
+      if (job_valid[j] && job_entry[j] == fb_entry && job_last_pass[j] >= fb_pass &&
+          job_status[j] == ST_OK && !job_empty[j] &&
+          (job_delta_seen[j] | ~((MaxLayer)'((1 << job_layers[j]) - 1))) != '1) begin
+        fb_deltas_ready = 1'b0;
+      end
+      if (job_valid[j] && job_entry[j] == fb_entry && job_last_pass[j] > fb_pass) fb_more = 1'b1;
+    end
+  end
+
+  zm_sched_fb u_fb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_valid     (queue_valid),
+      .entry_buffer    (entry_buffer[queue_entry]),
+      .entry_count     (entry_count[queue_entry]),
+      .entry_list      (entry_list[queue_entry]),
+      .entry_ready     (fb_ready),
+      .deltas_ready    (fb_deltas_ready),
+      .more_passes     (fb_more),
+      .pass            (fb_pass),
+      .pass_begin      (fb_begin),
+      .pass_end        (fb_pass_end),
+      .run_end         (fb_run_end),
+      .rec_write_job   (free_job),
+      .rec_write       (accept_valid),
+      .rec_write_data  (accept.rec),
+      .job_failed      (job_failed),
+      .job_last_pass   (job_last_pass),
+      .job_has_fb_stats(job_has_fb_stats),
+      .job_soft_ready  (job_soft_ready),
+      .scale_read_valid(scale_read_valid),
+      .scale_read_job  (scale_read_job),
+      .scale_read_layer(scale_read_layer),
+      .scale_read_data (scale_read_data),
+      .announce_valid  (fb_announce_valid),
+      .announce_job    (fb_announce_job),
+      .announce_delta  (fb_announce_delta),
+      .soft_take_valid (soft_take_valid),
+      .soft_take_job   (soft_take_job),
+      .soft_take_symbol(soft_take_symbol),
+      .fb_weight_job   (fb_weight_job),
+      .fb_cmd          (fb_cmd),
+      .fb_done         (fb_done),
+      .soft_valid      (soft_done.valid && soft_done.data.pass != 2'd0),
+      .soft_expected   (fb_soft_expected),
+      .soft_job        (fb_soft_job),
+      .soft_symbol     (fb_soft_symbol),
+      .add_valid       (fb_add_valid),
+      .add_region      (fb_add_region),
+      .done_valid      (fb_done_valid),
+      .done_region     (fb_done_region),
+      .soft_done_valid (fb_soft_valid),
+      .soft_done_region(fb_soft_region),
+      .sequenced_valid (fb_sequenced_valid),
+      .sequenced_region(fb_sequenced_region),
+      .stats_pending   (|job_fb_wait),
+      .feedback_burst  (feedback_burst),
+      .busy            (fb_busy)
+  );
+
+  // soft_done names its lane by pass, and each lane answers in command order
+  assign soft_done.ready = rst_n;
+  assign soft_fire       = soft_done.valid && (soft_done.data.pass == 2'd0 ? seq_soft_expected :
+                                                                            fb_soft_expected);
+  assign soft_job = soft_done.data.pass == 2'd0 ? seq_soft_job : fb_soft_job;
+  assign soft_symbol = soft_done.data.pass == 2'd0 ? seq_soft_symbol : fb_soft_symbol;
+
+  // --------------------------------------------------------------------------
+  // Delta records
+  // --------------------------------------------------------------------------
+  // A record counts when it names a running job in its current pass at the
+  // job's last symbol
+  logic [  JobWidth-1:0] delta_job;
+  logic                  delta_take;
+  logic                  delta_write;
+  logic [  JobWidth-1:0] delta_write_job;
+  logic [LayerWidth-1:0] delta_write_layer;
+
+  assign delta_take = delta.valid && delta.ready && job_valid[delta_job] &&
+                      !job_recorded[delta_job] && job_tag[delta_job] == delta.data.tag &&
+                      job_pass[delta_job] == delta.data.pass &&
+                      job_last_symbol[delta_job] == delta.data.symbol &&
+                      LayerCntWidth'(delta.data.layer) < job_layers[delta_job];
+
+  zm_sched_delta u_delta (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_valid (delta_take),
+      .take_job   (delta_job),
+      .take_layer (delta.data.layer),
+      .take_delta (delta.data.delta),
+      .write_valid(delta_write),
+      .write_job  (delta_write_job),
+      .write_layer(delta_write_layer),
+      .read_valid (scale_read_valid),
+      .read_job   (scale_read_job),
+      .read_layer (scale_read_layer),
+      .read_data  (scale_read_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Spill and reload, not built
+  // --------------------------------------------------------------------------
+  assign spill_wr_req.valid = 1'b0;
+  assign spill_wr_req.last = 1'b0;
+  assign spill_wr_req.data = '0;
+  assign spill_wr_data.valid = 1'b0;
+  assign spill_wr_data.last = 1'b0;
+  assign spill_wr_data.data = '0;
+  assign spill_wr_rsp.ready = rst_n;
+  assign spill_rd_req.valid = 1'b0;
+  assign spill_rd_req.last = 1'b0;
+  assign spill_rd_req.data = '0;
+  assign spill_rd_data.ready = rst_n;
+  assign fb_gram.valid = 1'b0;
+  assign fb_gram.last = 1'b0;
+  assign fb_gram.data = '0;
 
   // --------------------------------------------------------------------------
   // LLR stream and records
@@ -574,7 +889,7 @@ module zm_sched
     done_found = 1'b0;
     done_job   = '0;
     for (int j = NumJob - 1; j >= 0; j--) begin
-      if (job_valid[j] && !job_recorded[j] && entry_sequenced[job_entry[j]] &&
+      if (job_valid[j] && !job_recorded[j] && job_final_done[j] &&
           job_sent[j] == job_expected[j]) begin
         done_found = 1'b1;
         done_job   = JobWidth'(j);
@@ -585,35 +900,43 @@ module zm_sched
   assign done_take = done_found && done_ready;
 
   zm_sched_out u_out (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .llr_in        (llr_in),
-      .llr_out       (llr_out),
-      .map_valid     (map_valid),
-      .map_tag       (map_tag),
-      .map_job       (map_job),
-      .job_error     (job_error),
-      .block_valid   (block_valid),
-      .block_job     (block_job),
-      .reject_valid  (reject_valid),
-      .reject_ready  (reject_ready),
-      .reject        (reject),
-      .done_valid    (done_found),
-      .done_job      (done_job),
-      .done_tag      (job_tag[done_job]),
-      .done_slot     (job_slot[done_job]),
-      .done_status   (job_status[done_job]),
-      .done_passes   (PassWidth'(job_status[done_job] == ST_OK && !job_empty[done_job])),
+      .clk(clk),
+      .rst_n(rst_n),
+      .llr_in(llr_in),
+      .llr_out(llr_out),
+      .map_valid(map_valid),
+      .map_tag(map_tag),
+      .map_job(map_job),
+      .lookup_tag(delta.data.tag),
+      .lookup_job(delta_job),
+      .job_error(job_error),
+      .block_valid(block_valid),
+      .block_job(block_job),
+      .reject_valid(reject_valid),
+      .reject_ready(reject_ready),
+      .reject(reject),
+      .done_valid(done_found),
+      .done_job(done_job),
+      .done_tag(job_tag[done_job]),
+      .done_slot(job_slot[done_job]),
+      .done_status(job_status[done_job]),
+      .done_passes   (job_empty[done_job] ? '0 :
+                      job_status[done_job] == ST_OK ? job_passes[done_job] :
+                      job_passes_done[done_job]),
       .done_has_stats(job_has_stats[done_job]),
-      .done_layers   (job_layers[done_job]),
-      .done_ready    (done_ready),
-      .stats_write   (weight_stats.valid && weight_stats.ready),
-      .stats_job     (stats_job),
-      .stats_data    (stats_data),
-      .cpl           (cpl),
-      .cpl_room      (cpl_room),
-      .record_sent   (record_sent),
-      .busy          (out_busy)
+      .done_has_delta(job_has_delta[done_job]),
+      .done_layers(job_layers[done_job]),
+      .done_ready(done_ready),
+      .stats_write(stats_write),
+      .stats_job(stats_write_job),
+      .stats_data(stats_data),
+      .delta_write(fb_announce_valid),
+      .delta_job(fb_announce_job),
+      .delta_data(fb_announce_delta),
+      .cpl(cpl),
+      .cpl_room(cpl_room),
+      .record_sent(record_sent),
+      .busy(out_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -636,7 +959,7 @@ module zm_sched
       tag = inserting[j] ? accept.rec.tag : job_tag[j];
       live = (job_valid[j] || inserting[j]) && !job_recorded[j];
       finished       = !inserting[j] && job_sent[j] == job_expected[j] &&
-                       (job_expected[j] != '0 || entry_sequenced[entry]);
+                       (job_expected[j] != '0 || job_final_done[j]);
       status_next[j] = !inserting[j] ? job_status[j] :
                        flush_active || accept_aborted ? ST_ABORTED : ST_OK;
       if (live && status_next[j] == ST_OK) begin
@@ -661,6 +984,8 @@ module zm_sched
       job_has_stats  <= '0;
       job_recorded   <= '0;
       job_sent       <= '0;
+      job_final_done <= '0;
+      job_fb_wait    <= '0;
       for (int j = 0; j < NumJob; j++) job_status[j] <= ST_OK;
     end else begin
       for (int j = 0; j < NumJob; j++) begin
@@ -674,21 +999,95 @@ module zm_sched
           job_has_stats[j]  <= 1'b0;
           job_recorded[j]   <= 1'b0;
           job_sent[j]       <= '0;
+          job_final_done[j] <= 1'b0;
+          job_fb_wait[j]    <= 1'b0;
         end else begin
           if (reader_take && reader_job == JobWidth'(j)) begin
             job_passed[j]     <= 1'b1;
             job_table_busy[j] <= !reader_skip;
           end
           if (gram_done.valid && store_job == JobWidth'(j)) job_has_store[j] <= 1'b1;
-          if (weight_stats.valid && stats_job == JobWidth'(j)) begin
+          if (first_stats_fire && stats_job == JobWidth'(j)) begin
             job_has_stats[j]  <= 1'b1;
             job_table_busy[j] <= 1'b0;
           end
           if (block_valid && block_job == JobWidth'(j)) job_sent[j] <= job_sent[j] + 1'b1;
           if (done_take && done_job == JobWidth'(j)) job_recorded[j] <= 1'b1;
-          if (job_valid[j] && job_recorded[j] && job_passed[j] && !job_table_busy[j]) begin
+          if (job_valid[j] && job_recorded[j] && job_passed[j] && !job_table_busy[j] &&
+              !job_fb_wait[j]) begin
             job_valid[j] <= 1'b0;
           end
+          if ((seq_done && job_entry[j] == seq_current && job_last_pass[j] == 2'd0) ||
+              (fb_pass_end && job_entry[j] == fb_entry && job_last_pass[j] == fb_pass)) begin
+            job_final_done[j] <= 1'b1;
+          end
+          if (fb_announce_valid && fb_announce_job == JobWidth'(j)) job_fb_wait[j] <= 1'b1;
+          if (fb_stats_fire && fb_stats_job == JobWidth'(j)) job_fb_wait[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pass state of each job
+  // --------------------------------------------------------------------------
+  // A job that has failed when one of its passes begins takes that pass as
+  // its final pass
+  function automatic logic [SymbolWidth-1:0] last_symbol(logic [NumSymbol-1:0] mask);
+    last_symbol = '0;
+    for (int s = 0; s < NumSymbol; s++) begin
+      if (mask[s]) last_symbol = SymbolWidth'(s);
+    end
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < NumJob; j++) job_final[j] = job_last_pass[j] == 2'd0;
+    for (int e = 0; e < NumEntry; e++) begin
+      entry_feedback[e] = 1'b0;
+      for (int j = 0; j < NumJob; j++) begin
+        if (job_valid[j] && job_entry[j] == EntryWidth'(e) && job_last_pass[j] != 2'd0) begin
+          entry_feedback[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NumJob; j++) begin
+      if (inserting[j]) begin
+        job_passes[j]       <= accept.rec.passes;
+        job_last_pass[j]    <= accept.rec.empty ? 2'd0 : 2'(accept.rec.passes - 1'b1);
+        job_pass[j]         <= 2'd0;
+        job_passes_done[j]  <= '0;
+        job_last_symbol[j]  <= last_symbol(accept.rec.symbol_mask);
+        job_delta_seen[j]   <= '0;
+        job_has_fb_stats[j] <= 1'b0;
+        job_soft_ready[j]   <= '0;
+        job_has_delta[j]    <= 1'b0;
+      end else begin
+        if (seq_begin && job_entry[j] == seq_entry && job_failed[j]) job_last_pass[j] <= 2'd0;
+        if (fb_begin && job_entry[j] == fb_entry && job_last_pass[j] >= fb_pass) begin
+          job_pass[j]       <= fb_pass;
+          job_delta_seen[j] <= '0;
+          if (job_failed[j]) job_last_pass[j] <= fb_pass;
+        end
+        if (delta_write && delta_write_job == JobWidth'(j)) begin
+          job_delta_seen[j][delta_write_layer] <= 1'b1;
+        end
+        if ((seq_done && job_entry[j] == seq_current && job_last_pass[j] != 2'd0 &&
+             !job_failed[j]) ||
+            (fb_pass_end && job_entry[j] == fb_entry && job_last_pass[j] > fb_pass &&
+             !job_failed[j])) begin
+          job_passes_done[j] <= job_passes_done[j] + 1'b1;
+        end
+        if (fb_announce_valid && fb_announce_job == JobWidth'(j)) begin
+          job_has_fb_stats[j] <= 1'b0;
+          job_has_delta[j]    <= 1'b1;
+        end
+        if (fb_stats_fire && fb_stats_job == JobWidth'(j)) job_has_fb_stats[j] <= 1'b1;
+        if (soft_fire && soft_job == JobWidth'(j)) job_soft_ready[j][soft_symbol] <= 1'b1;
+        if (soft_take_valid && soft_take_job == JobWidth'(j)) begin
+          job_soft_ready[j][soft_take_symbol] <= 1'b0;
         end
       end
     end
@@ -776,7 +1175,8 @@ module zm_sched
       end
       if (bind_valid) entry_state[answer_entry] <= ENTRY_BOUND;
       if (seq_found && seq_ready) entry_started[seq_entry] <= 1'b1;
-      if (seq_done) entry_sequenced[seq_current] <= 1'b1;
+      if (seq_done && !entry_feedback[seq_current]) entry_sequenced[seq_current] <= 1'b1;
+      if (fb_run_end) entry_sequenced[fb_entry] <= 1'b1;
       if (reader_leave && !reader_take) entry_read[reader_entry] <= 1'b1;
 
       for (int e = 0; e < NumEntry; e++) begin
@@ -850,11 +1250,17 @@ module zm_sched
     if (symbol_done_valid) slot_cycles <= cycle_count - slot_start[symbol_done.buffer];
   end
 
-  assign sched_idle = !(|job_valid) && !intake_busy && !out_busy && !tables_busy && !seq_busy;
+  assign sched_idle = !(|job_valid) && !intake_busy && !out_busy && !tables_busy && !seq_busy &&
+                      !fb_busy;
 
   logic unused_inputs;
   assign unused_inputs = ^{enable, seq_busy, slot_event.slot_num, gram_done.last, weight_stats.last,
                            weight_stats.data.pass, weight_stats.data.buffer, gram_spill.data,
-                           gram_spill.last, delta.data, delta.last, slot_query.last, newest_age[6:0]};
+                           gram_spill.last, delta.data.delta, delta.last, slot_query.last,
+                           newest_age[6:0], fb_stage.tag, fb_stage.buffer, fb_stage.pass,
+                           fb_weight_stats.last, soft_done.data.tag, soft_done.data.buffer,
+                           soft_done.data.symbol, soft_done.last, spill_base, spill_wr_rsp.valid,
+                           spill_wr_rsp.data, spill_wr_rsp.last, spill_rd_data.valid,
+                           spill_rd_data.data, spill_rd_data.last};
 
 endmodule

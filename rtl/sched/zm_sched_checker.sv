@@ -6,33 +6,46 @@ module zm_sched_checker
   import zm_pkg::*;
   import zm_sched_pkg::*;
 (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input entry_state_e [          NumEntry-1:0]                 entry_state,
-    input logic         [          NumEntry-1:0]                 entry_owns,
-    input logic         [          NumEntry-1:0]                 entry_buffer,
-    input logic         [            NumJob-1:0]                 job_valid,
-    input logic         [            NumJob-1:0]                 job_recorded,
-    input logic         [            NumJob-1:0][BlockWidth-1:0] job_sent,
-    input logic         [            NumJob-1:0][BlockWidth-1:0] job_expected,
-    input logic                                                  done_take,
-    input logic         [          JobWidth-1:0]                 done_job,
-    input logic                                                  block_valid,
-    input logic         [          JobWidth-1:0]                 block_job,
-    input logic                                                  release_valid,
-    input logic                                                  release_found,
-    input logic         [       RegionWidth-1:0]                 release_index,
-    input logic         [         NumRegion-1:0]                 arrived,
-    input logic         [         NumRegion-1:0][           4:0] pending,
-    input logic                                                  eq_done_valid,
-    input logic                                                  track_valid,
-    input logic                                                  mf_done_valid,
-    input logic         [$clog2(CmdDepth+1)-1:0]                 mf_credit,
-    input logic                                                  accept_valid,
-    input logic         [      SlotNumWidth-1:0]                 accept_slot,
-    input logic                                                  newest_valid,
-    input logic         [      SlotNumWidth-1:0]                 newest_slot,
-    input logic                                                  newest_moves
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input entry_state_e [          NumEntry-1:0]                  entry_state,
+    input logic         [          NumEntry-1:0]                  entry_owns,
+    input logic         [          NumEntry-1:0]                  entry_buffer,
+    input logic         [            NumJob-1:0]                  job_valid,
+    input logic         [            NumJob-1:0]                  job_recorded,
+    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_sent,
+    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_expected,
+    input logic                                                   done_take,
+    input logic         [          JobWidth-1:0]                  done_job,
+    input logic                                                   block_valid,
+    input logic         [          JobWidth-1:0]                  block_job,
+    input logic                                                   release_valid,
+    input logic                                                   release_found,
+    input logic         [       RegionWidth-1:0]                  release_index,
+    input logic         [         NumRegion-1:0]                  arrived,
+    input logic         [         NumRegion-1:0][ReaderWidth-1:0] pending,
+    input logic                                                   eq_done_valid,
+    input logic                                                   track_valid,
+    input logic                                                   mf_done_valid,
+    input logic         [$clog2(CmdDepth+1)-1:0]                  mf_credit,
+    input logic                                                   accept_valid,
+    input logic         [      SlotNumWidth-1:0]                  accept_slot,
+    input logic                                                   newest_valid,
+    input logic         [      SlotNumWidth-1:0]                  newest_slot,
+    input logic                                                   newest_moves,
+    input logic         [          NumEntry-1:0]                  entry_feedback,
+    input logic         [          NumEntry-1:0]                  entry_sequenced,
+    input logic         [        EntryWidth-1:0]                  fb_entry,
+    input logic                                                   fb_walking,
+    input logic                                                   fb_last_run,
+    input logic         [       SymbolWidth-1:0]                  fb_symbol,
+    input logic                                                   fb_announce_valid,
+    input logic         [          JobWidth-1:0]                  fb_announce_job,
+    input logic                                                   fb_stats_fire,
+    input logic         [          JobWidth-1:0]                  fb_stats_job,
+    input logic         [            NumJob-1:0]                  job_fb_wait,
+    input logic                                                   soft_done_valid,
+    input logic                                                   soft_fire
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -83,6 +96,47 @@ module zm_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) mf_done_valid |-> 32'(mf_credit) < CmdDepth)
   else $error("zm_sched: more mf_done beats than requests");
 
+  // Feedback passes
+  logic                   release_buffer;
+  logic [SymbolWidth-1:0] release_symbol;
+  logic                   release_held;
+
+  assign release_buffer = release_index >= RegionWidth'(NumSymbol);
+  assign release_symbol = release_buffer ? SymbolWidth'(release_index - RegionWidth'(NumSymbol)) :
+                                           SymbolWidth'(release_index);
+
+  // A region of an entry with feedback passes is held until the last pass
+  // of the entry has walked past its symbol
+  always_comb begin
+    release_held = 1'b0;
+    for (int e = 0; e < NumEntry; e++) begin
+      if (entry_state[e] == ENTRY_BOUND && entry_owns[e] && entry_buffer[e] == release_buffer &&
+          entry_feedback[e] && !entry_sequenced[e] &&
+          !(fb_entry == EntryWidth'(e) && fb_walking && fb_last_run &&
+            fb_symbol > release_symbol)) begin
+        release_held = 1'b1;
+      end
+    end
+  end
+
+  a_release_after_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) release_found |-> !release_held)
+  else $error("zm_sched: region %0d released before the last pass of its entry", release_index);
+
+  a_fb_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_announce_valid |-> !job_fb_wait[fb_announce_job])
+  else
+    $error("zm_sched: feedback record of job %0d before the figures of the last", fb_announce_job);
+
+  a_fb_stats_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_stats_fire |-> job_fb_wait[fb_stats_job])
+  else $error("zm_sched: feedback figures of job %0d without a record", fb_stats_job);
+
+  a_soft_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_done_valid |-> soft_fire)
+  else $error("zm_sched: soft_done with no non-final command outstanding");
+
   // Slot order
   logic [SlotNumWidth-1:0] accept_age;
 
@@ -104,31 +158,44 @@ module zm_sched_checker
 endmodule
 
 bind zm_sched zm_sched_checker u_zm_sched_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .entry_state  (entry_state),
-    .entry_owns   (entry_owns),
-    .entry_buffer (entry_buffer),
-    .job_valid    (job_valid),
-    .job_recorded (job_recorded),
-    .job_sent     (job_sent),
-    .job_expected (job_expected),
-    .done_take    (done_take),
-    .done_job     (done_job),
-    .block_valid  (block_valid),
-    .block_job    (block_job),
-    .release_valid(release_valid),
-    .release_found(u_seq.release_found),
-    .release_index(u_seq.release_index),
-    .arrived      (u_seq.arrived),
-    .pending      (u_seq.pending),
-    .eq_done_valid(eq_done.valid),
-    .track_valid  (u_seq.track_valid),
-    .mf_done_valid(mf_done.valid),
-    .mf_credit    (u_seq.mf_credit),
-    .accept_valid (accept_valid),
-    .accept_slot  (accept.rec.slot_num),
-    .newest_valid (newest_valid),
-    .newest_slot  (newest_slot),
-    .newest_moves (newest_moves)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .entry_state      (entry_state),
+    .entry_owns       (entry_owns),
+    .entry_buffer     (entry_buffer),
+    .job_valid        (job_valid),
+    .job_recorded     (job_recorded),
+    .job_sent         (job_sent),
+    .job_expected     (job_expected),
+    .done_take        (done_take),
+    .done_job         (done_job),
+    .block_valid      (block_valid),
+    .block_job        (block_job),
+    .release_valid    (release_valid),
+    .release_found    (u_seq.release_found),
+    .release_index    (u_seq.release_index),
+    .arrived          (u_seq.arrived),
+    .pending          (u_seq.pending),
+    .eq_done_valid    (eq_done.valid),
+    .track_valid      (u_seq.track_valid),
+    .mf_done_valid    (mf_done.valid),
+    .mf_credit        (u_seq.mf_credit),
+    .accept_valid     (accept_valid),
+    .accept_slot      (accept.rec.slot_num),
+    .newest_valid     (newest_valid),
+    .newest_slot      (newest_slot),
+    .newest_moves     (newest_moves),
+    .entry_feedback   (entry_feedback),
+    .entry_sequenced  (entry_sequenced),
+    .fb_entry         (fb_entry),
+    .fb_walking       (u_fb.walking),
+    .fb_last_run      (u_fb.last_run),
+    .fb_symbol        (u_fb.symbol),
+    .fb_announce_valid(fb_announce_valid),
+    .fb_announce_job  (fb_announce_job),
+    .fb_stats_fire    (fb_stats_fire),
+    .fb_stats_job     (fb_stats_job),
+    .job_fb_wait      (job_fb_wait),
+    .soft_done_valid  (soft_done.valid),
+    .soft_fire        (soft_fire)
 );

@@ -16,6 +16,8 @@ module zm_sched_out
     input  logic                map_valid,
     input  logic [TagWidth-1:0] map_tag,
     input  logic [JobWidth-1:0] map_job,
+    input  logic [TagWidth-1:0] lookup_tag,
+    output logic [JobWidth-1:0] lookup_job,
     input  logic [  NumJob-1:0] job_error,
     output logic                block_valid,
     output logic [JobWidth-1:0] block_job,
@@ -33,6 +35,7 @@ module zm_sched_out
     input  status_e                     done_status,
     input  logic    [    PassWidth-1:0] done_passes,
     input  logic                        done_has_stats,
+    input  logic                        done_has_delta,
     input  logic    [LayerCntWidth-1:0] done_layers,
     output logic                        done_ready,
 
@@ -40,6 +43,11 @@ module zm_sched_out
     input logic                  stats_write,
     input logic   [JobWidth-1:0] stats_job,
     input stats_t                stats_data,
+
+    // Delta fields of the last equalized feedback pass
+    input logic                   delta_write,
+    input logic [   JobWidth-1:0] delta_job,
+    input logic [MaxLayer*16-1:0] delta_data,
 
            zm_stream_if.source cpl,
     input  logic               cpl_room,
@@ -57,6 +65,8 @@ module zm_sched_out
   always_ff @(posedge clk) begin
     if (map_valid) tag_job[map_tag] <= map_job;
   end
+
+  assign lookup_job = tag_job[lookup_tag];
 
   // --------------------------------------------------------------------------
   // LLR stream, two registers
@@ -144,6 +154,22 @@ module zm_sched_out
 
   assign stats = stats_t'(stats_bits);
 
+  logic [MaxLayer*16-1:0] delta_bits;
+
+  zm_ram_1r1w #(
+      .DEPTH(NumJob),
+      .WIDTH(MaxLayer * 16)
+  ) u_delta (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (delta_write),
+      .wr_addr(delta_job),
+      .wr_data(delta_data),
+      .rd_en  (done_valid && done_ready),
+      .rd_addr(done_job),
+      .rd_data(delta_bits)
+  );
+
   // --------------------------------------------------------------------------
   // Rejections wait here
   // --------------------------------------------------------------------------
@@ -187,6 +213,7 @@ module zm_sched_out
   status_e                      status_q;
   logic     [    PassWidth-1:0] passes_q;
   logic                         has_stats_q;
+  logic                         has_delta_q;
   logic     [LayerCntWidth-1:0] layers_q;
   cpl_rec_t                     job_rec;
   cpl_rec_t                     reject_rec;
@@ -216,6 +243,7 @@ module zm_sched_out
       status_q    <= done_status;
       passes_q    <= done_passes;
       has_stats_q <= done_has_stats;
+      has_delta_q <= done_has_delta;
       layers_q    <= done_layers;
     end
     if (job_read) begin
@@ -236,6 +264,7 @@ module zm_sched_out
           job_rec.delta[16*l+:16] <= (LayerCntWidth'(l) < layers_q) ? DeltaFirstPass : '0;
         end
       end
+      if (has_delta_q) job_rec.delta <= delta_bits;
     end
   end
 

@@ -22,6 +22,8 @@ package zm_sched_pkg;
   localparam int unsigned EqDepth = 16;
   localparam int unsigned RejectDepth = 4;
   localparam int unsigned ReadBeats = 256;
+  localparam int unsigned SoftDepth = 16;
+  localparam int unsigned ReaderWidth = 6;
 
   // Layer scale 1.0 in the weight job, unsigned Q1.15
   localparam logic [15:0] UnitScale = 16'h8000;
@@ -103,6 +105,30 @@ package zm_sched_pkg;
     logic                   counted;
     logic [RegionWidth-1:0] region;
   } eq_track_t;
+
+  // Non-final command waiting for its soft rows
+  typedef struct packed {
+    logic                   counted;
+    logic [RegionWidth-1:0] region;
+    logic [JobWidth-1:0]    job;
+    logic [SymbolWidth-1:0] symbol;
+  } soft_track_t;
+
+  // --------------------------------------------------------------------------
+  // Delta table entry of one job and layer
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [15:0] field;
+    logic [15:0] scale;
+  } scale_entry_t;
+
+  // --------------------------------------------------------------------------
+  // Feedback command queue
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [JobWidth-1:0] job;
+    eq_cmd_t             cmd;
+  } fb_entry_t;
 
   // Region index of buffer b, symbol s
   function automatic logic [RegionWidth-1:0] region_of(logic buffer,

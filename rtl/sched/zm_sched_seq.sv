@@ -27,12 +27,30 @@ module zm_sched_seq
     input logic     [JobWidth-1:0]      rec_write_job,
     input job_rec_t                     rec_write_data,
     input logic     [  NumJob-1:0]      job_failed,
+    input logic     [  NumJob-1:0]      job_final,
     input logic     [  NumJob-1:0][7:0] job_store_exp,
+    input logic                         hold_regions,
 
     zm_stream_if.source mf_req,
     zm_stream_if.sink   mf_done,
     zm_stream_if.source eq_cmd,
     zm_stream_if.sink   eq_done,
+
+    // Soft rows of non-final commands
+    input  logic                   soft_valid,
+    output logic                   soft_expected,
+    output logic [   JobWidth-1:0] soft_job,
+    output logic [SymbolWidth-1:0] soft_symbol,
+
+    // Readers and finished symbols of the feedback context
+    input logic                   fb_add_valid,
+    input logic [RegionWidth-1:0] fb_add_region,
+    input logic                   fb_done_valid,
+    input logic [RegionWidth-1:0] fb_done_region,
+    input logic                   fb_soft_valid,
+    input logic [RegionWidth-1:0] fb_soft_region,
+    input logic                   fb_sequenced_valid,
+    input logic [RegionWidth-1:0] fb_sequenced_region,
 
     // Slot store regions
     input  logic                   bind_valid,
@@ -60,43 +78,50 @@ module zm_sched_seq
   localparam int unsigned CmdWidth = $bits(cmd_entry_t);
   localparam int unsigned TrackWidth = $bits(eq_track_t);
   localparam int unsigned CreditWidth = $clog2(CmdDepth + 1);
+  localparam int unsigned SoftWidth = $bits(soft_track_t);
 
-  state_e                                       state;
-  logic                                         bound_q;
-  logic                                         buffer_q;
-  logic       [     PosWidth-1:0]               count_q;
-  logic       [MaxJobPerSlot-1:0][JobWidth-1:0] list_q;
-  logic       [     PosWidth-1:0]               position;
-  logic       [  SymbolWidth-1:0]               symbol;
-  logic       [     JobWidth-1:0]               job;
-  logic                                         use_mf;
-  logic       [  RegionWidth-1:0]               symbol_region;
+  state_e                                           state;
+  logic                                             bound_q;
+  logic                                             buffer_q;
+  logic        [     PosWidth-1:0]                  count_q;
+  logic        [MaxJobPerSlot-1:0][   JobWidth-1:0] list_q;
+  logic        [     PosWidth-1:0]                  position;
+  logic        [  SymbolWidth-1:0]                  symbol;
+  logic        [     JobWidth-1:0]                  job;
+  logic                                             use_mf;
+  logic                                             final_q;
+  logic                                             skip_q;
+  logic        [  RegionWidth-1:0]                  symbol_region;
 
-  logic       [    NumRegion-1:0]               arrived;
-  logic       [    NumRegion-1:0]               sequenced;
-  logic       [    NumRegion-1:0][         4:0] pending;
+  logic        [    NumRegion-1:0]                  arrived;
+  logic        [    NumRegion-1:0]                  sequenced;
+  logic        [    NumRegion-1:0][ReaderWidth-1:0] pending;
 
-  job_rec_t                                     rec;
-  logic       [  JobRecWidth-1:0]               rec_bits;
-  logic                                         active;
-  logic                                         push;
-  logic                                         push_room;
-  cmd_entry_t                                   push_entry;
+  job_rec_t                                         rec;
+  logic        [  JobRecWidth-1:0]                  rec_bits;
+  logic                                             active;
+  logic                                             push;
+  logic                                             push_room;
+  cmd_entry_t                                       push_entry;
 
-  logic                                         head_valid;
-  cmd_entry_t                                   head;
-  logic       [     CmdWidth-1:0]               head_bits;
-  logic                                         head_go;
-  logic       [  CreditWidth-1:0]               mf_credit;
-  logic                                         track_room;
-  logic                                         track_valid;
-  eq_track_t                                    track_head;
-  logic       [   TrackWidth-1:0]               track_bits;
-  eq_track_t                                    track_push;
-  logic                                         cmd_fire;
-  logic                                         eq_counted;
-  logic                                         mf_done_fire;
-  logic                                         eq_done_fire;
+  logic                                             head_valid;
+  cmd_entry_t                                       head;
+  logic        [     CmdWidth-1:0]                  head_bits;
+  logic                                             head_go;
+  logic        [  CreditWidth-1:0]                  mf_credit;
+  logic                                             track_valid;
+  eq_track_t                                        track_head;
+  logic        [   TrackWidth-1:0]                  track_bits;
+  eq_track_t                                        track_push;
+  logic                                             cmd_fire;
+  logic                                             eq_counted;
+  logic        [     JobWidth-1:0]                  eq_job;
+  logic                                             mf_done_fire;
+  logic                                             eq_done_fire;
+  logic                                             soft_fire;
+  soft_track_t                                      soft_push;
+  soft_track_t                                      soft_head;
+  logic        [    SoftWidth-1:0]                  soft_bits;
 
   assign symbol_region = region_of(buffer_q, symbol);
 
@@ -123,7 +148,8 @@ module zm_sched_seq
   // Symbol by symbol over the entry's jobs
   // --------------------------------------------------------------------------
   assign entry_ready = rst_n && state == ST_IDLE;
-  assign active = rec.symbol_mask[symbol];
+  // A job that has failed in a non-final pass sends no further command
+  assign active = rec.symbol_mask[symbol] && !skip_q;
   assign push = state == ST_DECIDE && active && push_room && (!use_mf || mf_req.ready);
   assign entry_done    = state == ST_STEP && position == count_q &&
                          symbol == SymbolWidth'(NumSymbol - 1);
@@ -167,8 +193,11 @@ module zm_sched_seq
     end
     if (state == ST_STEP) begin
       if (position != count_q) begin
-        job    <= list_q[position[PosWidth-2:0]];
+        job <= list_q[position[PosWidth-2:0]];
         use_mf <= bound_q && !corrupt && !job_failed[list_q[position[PosWidth-2:0]]];
+        final_q <= job_final[list_q[position[PosWidth-2:0]]];
+        skip_q  <= job_failed[list_q[position[PosWidth-2:0]]] &&
+                   !job_final[list_q[position[PosWidth-2:0]]];
       end else begin
         position <= '0;
         symbol   <= symbol + 1'b1;
@@ -187,7 +216,7 @@ module zm_sched_seq
     push_entry.cmd.buffer     = buffer_q;
     push_entry.cmd.symbol     = symbol;
     push_entry.cmd.pass       = 2'd0;
-    push_entry.cmd.final_pass = 1'b1;
+    push_entry.cmd.final_pass = final_q;
     push_entry.cmd.erasure    = !use_mf;
     push_entry.cmd.waveform   = rec.waveform;
     push_entry.cmd.num_layers = rec.num_layers;
@@ -227,6 +256,16 @@ module zm_sched_seq
       .count    ()
   );
 
+  // A queue takes the command in flight as well as the next one, so the
+  // next one goes only while both fit
+  logic [$clog2(EqDepth+1)-1:0] track_count;
+  logic [$clog2(SoftDepth+1)-1:0] soft_count;
+  logic track_space;
+  logic soft_space;
+
+  assign track_space = 32'(track_count) + 32'(eq_cmd.valid) < EqDepth;
+  assign soft_space = 32'(soft_count) + 32'(eq_cmd.valid) < SoftDepth;
+
   assign head = cmd_entry_t'(head_bits);
 
   // --------------------------------------------------------------------------
@@ -234,7 +273,7 @@ module zm_sched_seq
   // --------------------------------------------------------------------------
   // A job that failed after its mf request still gets its command, as an
   // erasure, so that its blocks keep their order behind the ones in flight
-  assign head_go = head_valid && (!head.wait_mf || mf_credit != '0) && track_room &&
+  assign head_go = head_valid && (!head.wait_mf || mf_credit != '0) && track_space && soft_space &&
                    (!eq_cmd.valid || eq_cmd.ready);
   assign cmd_fire = eq_cmd.valid && eq_cmd.ready;
 
@@ -251,6 +290,7 @@ module zm_sched_seq
   always_ff @(posedge clk) begin
     if (head_go) begin
       eq_counted          <= head.wait_mf;
+      eq_job              <= head.job;
       eq_cmd.data         <= head.cmd;
       eq_cmd.data.erasure <= head.cmd.erasure || job_failed[head.job];
     end
@@ -269,7 +309,7 @@ module zm_sched_seq
     end
   end
 
-  assign track_push.counted = eq_counted;
+  assign track_push.counted = eq_counted && eq_cmd.data.final_pass;
   assign track_push.region  = region_of(eq_cmd.data.buffer, eq_cmd.data.symbol);
 
   zm_fifo #(
@@ -279,17 +319,43 @@ module zm_sched_seq
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (cmd_fire),
-      .in_ready (track_room),
+      .in_ready (),
       .in_data  (track_push),
       .out_valid(track_valid),
       .out_ready(eq_done_fire),
       .out_data (track_bits),
-      .count    ()
+      .count    (track_count)
   );
 
-  assign track_head    = eq_track_t'(track_bits);
-  assign eq_done.ready = rst_n && track_valid;
-  assign eq_done_fire  = eq_done.valid && eq_done.ready;
+  assign track_head        = eq_track_t'(track_bits);
+  assign eq_done.ready     = rst_n && track_valid;
+  assign eq_done_fire      = eq_done.valid && eq_done.ready;
+
+  // A non-final command reads its region until its soft rows are written
+  assign soft_push.counted = eq_counted;
+  assign soft_push.region  = region_of(eq_cmd.data.buffer, eq_cmd.data.symbol);
+  assign soft_push.job     = eq_job;
+  assign soft_push.symbol  = eq_cmd.data.symbol;
+
+  zm_fifo #(
+      .WIDTH(SoftWidth),
+      .DEPTH(SoftDepth)
+  ) u_soft (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_fire && !eq_cmd.data.final_pass),
+      .in_ready (),
+      .in_data  (soft_push),
+      .out_valid(soft_expected),
+      .out_ready(soft_fire),
+      .out_data (soft_bits),
+      .count    (soft_count)
+  );
+
+  assign soft_head   = soft_track_t'(soft_bits);
+  assign soft_fire   = soft_valid && soft_expected;
+  assign soft_job    = soft_head.job;
+  assign soft_symbol = soft_head.symbol;
 
   // --------------------------------------------------------------------------
   // Readers per region
@@ -302,8 +368,13 @@ module zm_sched_seq
       pending <= '0;
     end else begin
       for (int r = 0; r < NumRegion; r++) begin
-        pending[r] <= pending[r] + 5'(push && use_mf && symbol_region == RegionWidth'(r)) - 5'(
-            eq_done_fire && track_head.counted && track_head.region == RegionWidth'(r));
+        pending[r] <= pending[r] +
+            ReaderWidth'(push && use_mf && symbol_region == RegionWidth'(r)) +
+            ReaderWidth'(fb_add_valid && fb_add_region == RegionWidth'(r)) -
+            ReaderWidth'(eq_done_fire && track_head.counted && track_head.region == RegionWidth'(r)) -
+            ReaderWidth'(soft_fire && soft_head.counted && soft_head.region == RegionWidth'(r)) -
+            ReaderWidth'(fb_done_valid && fb_done_region == RegionWidth'(r)) -
+            ReaderWidth'(fb_soft_valid && fb_soft_region == RegionWidth'(r));
       end
     end
   end
@@ -335,7 +406,11 @@ module zm_sched_seq
         for (int s = 0; s < NumSymbol; s++)
         sequenced[region_of(bind_buffer, SymbolWidth'(s))] <= 1'b0;
       end
-      if (state == ST_STEP && position == count_q && bound_q) sequenced[symbol_region] <= 1'b1;
+      // The feedback context finishes the symbols of an entry with feedback passes
+      if (state == ST_STEP && position == count_q && bound_q && !hold_regions) begin
+        sequenced[symbol_region] <= 1'b1;
+      end
+      if (fb_sequenced_valid) sequenced[fb_sequenced_region] <= 1'b1;
       if (symbol_done_valid) arrived[region_of(symbol_done.buffer, symbol_done.symbol)] <= 1'b1;
       if (release_found) begin
         arrived[release_index]   <= 1'b0;
@@ -353,7 +428,7 @@ module zm_sched_seq
     end
   end
 
-  assign busy = state != ST_IDLE || head_valid || eq_cmd.valid || track_valid;
+  assign busy = state != ST_IDLE || head_valid || eq_cmd.valid || track_valid || soft_expected;
 
   logic unused_fields;
   assign unused_fields = ^{rec.empty, rec.slot_num, rec.inv_mode, rec.passes, rec.neumann_factors,

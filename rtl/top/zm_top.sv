@@ -270,25 +270,11 @@ module zm_top
   );
 
   // Downlink descriptors wait for zm_dlw
-  assign dl_desc.ready       = 1'b0;
-  assign spill_rd_req.valid  = 1'b0;
-  assign spill_rd_req.last   = 1'b0;
-  assign spill_rd_req.data   = '0;
-  assign spill_rd_data.ready = 1'b0;
-  assign dl_chan_req.valid   = 1'b0;
-  assign dl_chan_req.last    = 1'b0;
-  assign dl_chan_req.data    = '0;
-  assign dl_chan_data.ready  = 1'b0;
-  assign spill_wr_req.valid  = 1'b0;
-  assign spill_wr_req.last   = 1'b0;
-  assign spill_wr_req.data   = '0;
-  assign spill_wr_data.valid = 1'b0;
-  assign spill_wr_data.last  = 1'b0;
-  assign spill_wr_data.data  = '0;
-  assign spill_wr_rsp.ready  = 1'b0;
-
-  logic unused_settings;
-  assign unused_settings = ^spill_base;
+  assign dl_desc.ready      = 1'b0;
+  assign dl_chan_req.valid  = 1'b0;
+  assign dl_chan_req.last   = 1'b0;
+  assign dl_chan_req.data   = '0;
+  assign dl_chan_data.ready = 1'b0;
 
   // --------------------------------------------------------------------------
   // Antenna stream and slot store
@@ -614,13 +600,15 @@ module zm_top
     else resid_bound_value <= zm_dfe_pkg::to_ufloat(64'(resid_bound), 7'd16);
   end
 
+  logic feedback_burst;
+
   zm_inv #(
     .NUM_LAYER(NUM_LAYER)
   ) u_inv (
     .clk           (clk),
     .rst_n         (rst_n),
     .dl_share      (dl_share),
-    .feedback_burst(1'b0),
+    .feedback_burst(feedback_burst),
     .pivot_min     (pivot_min),
     .resid_bound   (resid_bound_value),
     .feedback_req  (inv_feedback),
@@ -775,6 +763,51 @@ module zm_top
     .rst_n(rst_n)
   );
 
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) fb_gram (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(weight_job_t)) fb_weight_job (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(weight_stats_t)) fb_weight_stats (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_cmd_t)) fb_cmd (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_done_t)) fb_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(eq_done_t)) soft_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  // The feedback side of zm_dfe waits for its feedback context, so a job of
+  // two or more passes stops at its first feedback record
+  assign fb_gram.ready         = 1'b0;
+  assign fb_weight_job.ready   = 1'b0;
+  assign fb_weight_stats.valid = 1'b0;
+  assign fb_weight_stats.last  = 1'b0;
+  assign fb_weight_stats.data  = '0;
+  assign fb_cmd.ready          = 1'b0;
+  assign fb_done.valid         = 1'b0;
+  assign fb_done.last          = 1'b0;
+  assign fb_done.data          = '0;
+  assign soft_done.valid       = 1'b0;
+  assign soft_done.last        = 1'b0;
+  assign soft_done.data        = '0;
+
   zm_sched #(
     .NUM_ANT  (NUM_ANT),
     .NUM_LAYER(NUM_LAYER)
@@ -808,6 +841,19 @@ module zm_top
     .mf_done          (mf_done),
     .eq_cmd           (eq_cmd),
     .eq_done          (eq_done),
+    .spill_base       (spill_base),
+    .feedback_burst   (feedback_burst),
+    .spill_wr_req     (spill_wr_req),
+    .spill_wr_data    (spill_wr_data),
+    .spill_wr_rsp     (spill_wr_rsp),
+    .spill_rd_req     (spill_rd_req),
+    .spill_rd_data    (spill_rd_data),
+    .fb_gram          (fb_gram),
+    .fb_weight_job    (fb_weight_job),
+    .fb_weight_stats  (fb_weight_stats),
+    .fb_cmd           (fb_cmd),
+    .fb_done          (fb_done),
+    .soft_done        (soft_done),
     .delta            (delta),
     .llr_in           (llr),
     .llr_out          (llr_port),

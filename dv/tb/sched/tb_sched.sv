@@ -51,6 +51,17 @@ module tb_sched
   zm_stream_if #(.payload_t(zm_demap_pkg::delta_rec_t)) delta (.clk(clk), .rst_n(rst_n));
   zm_stream_if #(.payload_t(llr_beat_t)) llr_in (.clk(clk), .rst_n(rst_n));
   zm_stream_if #(.payload_t(llr_beat_t)) llr_out (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(wr_req_t)) spill_wr_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(wr_data_t)) spill_wr_data (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(logic)) spill_wr_rsp (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_req_t)) spill_rd_req (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(rd_data_t)) spill_rd_data (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) fb_gram (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(weight_job_t)) fb_weight_job (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(weight_stats_t)) fb_weight_stats (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_cmd_t)) fb_cmd (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_done_t)) fb_done (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(eq_done_t)) soft_done (.clk(clk), .rst_n(rst_n));
 
   logic        release_valid;
   region_t     release_region;
@@ -70,6 +81,8 @@ module tb_sched
   logic        ev_in_stall;
   logic        slot_cycles_valid;
   logic [31:0] slot_cycles;
+  logic        feedback_burst;
+  logic [63:0] spill_base = 64'h4000_0000;
   logic        cpl_room;
   bit          cpl_refuse = 1'b0;
 
@@ -108,6 +121,19 @@ module tb_sched
       .mf_done          (mf_done),
       .eq_cmd           (eq_cmd),
       .eq_done          (eq_done),
+      .spill_base       (spill_base),
+      .feedback_burst   (feedback_burst),
+      .spill_wr_req     (spill_wr_req),
+      .spill_wr_data    (spill_wr_data),
+      .spill_wr_rsp     (spill_wr_rsp),
+      .spill_rd_req     (spill_rd_req),
+      .spill_rd_data    (spill_rd_data),
+      .fb_gram          (fb_gram),
+      .fb_weight_job    (fb_weight_job),
+      .fb_weight_stats  (fb_weight_stats),
+      .fb_cmd           (fb_cmd),
+      .fb_done          (fb_done),
+      .soft_done        (soft_done),
       .delta            (delta),
       .llr_in           (llr_in),
       .llr_out          (llr_out),
@@ -148,6 +174,8 @@ module tb_sched
     int unsigned prb_count;
     logic [15:0] mask;
     logic [63:0] modulation;
+    int unsigned passes;
+    int          passes_done;
   } expect_t;
 
   expect_t     expected [int];
@@ -174,7 +202,8 @@ module tb_sched
                                   input int unsigned prb_start, input int unsigned prb_count,
                                   input int unsigned layers, input logic [13:0] mask,
                                   input bit last, input status_e field_status,
-                                  input status_e outcome, input bit expect_it = 1'b1);
+                                  input status_e outcome, input bit expect_it = 1'b1,
+                                  input int unsigned passes = 1);
     ul_desc_t               desc;
     zm_dma_pkg::desc_item_t item;
     expect_t                job;
@@ -186,7 +215,7 @@ module tb_sched
     desc.prb_start       = 9'(prb_start);
     desc.prb_count       = 9'(prb_count);
     desc.num_layers      = 5'(layers);
-    desc.passes          = 3'd1;
+    desc.passes          = 3'(passes);
     desc.granule         = 4'(tag % 2 == 0 ? 4 : 12);
     desc.symbol_mask     = mask;
     desc.chan_exp        = 8'(tag);
@@ -205,6 +234,10 @@ module tb_sched
     job.mask       = 16'(mask);
     job.modulation = desc.modulation;
     job.blocks     = job.queued ? layers * $countones(mask) : 0;
+    job.passes     = passes;
+    // A failed job counts the non-final passes it finished, which only the
+    // scenario knows, so -1 takes any of them
+    job.passes_done = outcome == ST_OK ? int'(passes) : passes == 1 ? 0 : -1;
     if (expect_it) expected[tag] = job;
   endfunction
 
@@ -228,6 +261,8 @@ module tb_sched
     job.layers    = 0;
     job.prb_count = 0;
     job.mask      = '0;
+    job.passes    = 0;
+    job.passes_done = 0;
     expected[tag] = job;
   endfunction
 
@@ -539,38 +574,108 @@ module tb_sched
   end
 
   // --------------------------------------------------------------------------
-  // Equalizer and demapper model: each command gives its blocks in order
+  // Equalizer and demapper model: a final command gives its blocks in order,
+  // a non-final one its Delta records and soft rows
   // --------------------------------------------------------------------------
   eq_cmd_t     eq_queue[$];
   eq_cmd_t     eq_done_queue[$];
+  eq_cmd_t     fb_done_queue[$];
+  eq_cmd_t     soft_queue[2][$];
   llr_beat_t   llr_queue[$];
   bit          llr_last_queue[$];
+  zm_demap_pkg::delta_rec_t delta_queue[$];
+  bit          soft_sent[int];
+  bit          fb_stats_sent[int];
+  int unsigned fb_done_pending;
+  int unsigned fb_commands = 0;
+  int unsigned soft_records = 0;
+  logic [2:0]  fb_pass_now;
+  logic        fb_buffer_now;
+
+  function automatic int pass_key(input int unsigned tag, input int unsigned symbol,
+                                  input int unsigned pass);
+    return int'(tag) * 64 + int'(symbol) * 4 + int'(pass);
+  endfunction
 
   function automatic int unsigned block_beats(input eq_cmd_t command, input int unsigned layer);
     int unsigned bytes = 12 * int'(command.prb_count) * int'(command.modulation[4*layer+:4]);
     return (bytes + 63) / 64;
   endfunction
 
+  // Delta_p of a layer after a pass at the job's last symbol, with the layer
+  // scale and completion field that the model gives for it
+  // (sched_scales.py). Every other symbol sends 1.0, which only a record
+  // taken at the wrong symbol would use.
+  logic [55:0] scale_table[256 * 48];
+  bit          scales_loaded = 1'b0;
+
   initial begin
-    eq_cmd.ready  = 1'b0;
-    eq_done.valid = 1'b0;
-    eq_done.last  = 1'b1;
-    forever begin
-      @(posedge clk);
-      if (eq_cmd.valid && eq_cmd.ready) begin
-        automatic eq_cmd_t command = eq_cmd.data;
-        if (!expected.exists(command.tag)) begin
-          fail($sformatf("command of unknown tag %0d", command.tag));
-        end else if (command.num_layers != 5'(expected[command.tag].layers) ||
-                     command.prb_count != 9'(expected[command.tag].prb_count) ||
-                     command.modulation != expected[command.tag].modulation ||
-                     !command.final_pass || command.pass != 0) begin
-          fail($sformatf("tag %0d command fields", command.tag));
+    automatic int file = $fopen("scales.hex", "r");
+    if (file != 0) begin
+      $fclose(file);
+      $readmemh("scales.hex", scale_table);
+      scales_loaded = 1'b1;
+    end
+  end
+
+  function automatic logic [55:0] scale_entry(input int unsigned tag, input int unsigned layer,
+                                              input int unsigned pass);
+    return scale_table[tag * 48 + pass * 16 + layer];
+  endfunction
+
+  function automatic ufloat_t delta_value(input int unsigned tag, input int unsigned layer,
+                                          input int unsigned pass, input bit last);
+    ufloat_t value;
+    value.mant = 16'h8000;
+    value.exp  = 8'sd0;
+    if (last && scales_loaded) begin
+      value.mant = scale_entry(tag, layer, pass)[55:40];
+      value.exp  = scale_entry(tag, layer, pass)[39:32];
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned last_symbol_of(input logic [15:0] mask);
+    int unsigned symbol = 0;
+    for (int s = 0; s < NumSymbol; s++) if (mask[s]) symbol = s;
+    return symbol;
+  endfunction
+
+  int unsigned commands_seen[int];
+
+  task automatic take_command(input eq_cmd_t command, input int lane);
+    automatic int key = pass_key(command.tag, 0, command.pass);
+    commands_seen[key] = commands_seen.exists(key) ? commands_seen[key] + 1 : 1;
+    if (!expected.exists(command.tag)) begin
+      fail($sformatf("command of unknown tag %0d", command.tag));
+      return;
+    end
+    begin
+      automatic expect_t job = expected[command.tag];
+      if (command.num_layers != 5'(job.layers) || command.prb_count != 9'(job.prb_count) ||
+          command.modulation != job.modulation || int'(command.pass) >= int'(job.passes)) begin
+        fail($sformatf("tag %0d command fields", command.tag));
+      end
+      if ((lane == 0) != (command.pass == 0)) fail($sformatf("tag %0d pass on the wrong port", command.tag));
+      if (job.status == ST_OK && command.final_pass != (int'(command.pass) == int'(job.passes) - 1)) begin
+        fail($sformatf("tag %0d pass %0d final_pass %0d", command.tag, command.pass,
+                       command.final_pass));
+      end
+      if (!command.erasure) begin
+        automatic int r = region_index(command.buffer, command.symbol);
+        if (!written[r]) fail($sformatf("command on region %0d, which holds no symbol", r));
+        readers[r]++;
+      end
+      if (lane == 1 && !command.erasure) begin
+        if (!fb_stats_sent.exists(pass_key(command.tag, 0, command.pass))) begin
+          fail($sformatf("tag %0d pass %0d command before its figures", command.tag, command.pass));
         end
-        if (!command.erasure) begin
-          readers[region_index(command.buffer, command.symbol)]++;
+        if (!soft_sent.exists(pass_key(command.tag, command.symbol, command.pass - 1))) begin
+          fail($sformatf("tag %0d symbol %0d pass %0d command before the soft rows of pass %0d",
+                         command.tag, command.symbol, command.pass, command.pass - 1));
         end
-        eq_done_queue.push_back(command);
+      end
+      if (command.final_pass) begin
         for (int l = 0; l < int'(command.num_layers); l++) begin
           automatic int unsigned beats = block_beats(command, l);
           for (int b = 0; b < beats; b++) begin
@@ -587,28 +692,226 @@ module tb_sched
             llr_last_queue.push_back(b == beats - 1);
           end
         end
+      end else begin
+        soft_queue[lane].push_back(command);
+        if (!command.erasure) begin
+          automatic bit last = int'(command.symbol) == last_symbol_of(job.mask);
+          for (int l = 0; l < int'(command.num_layers); l++) begin
+            automatic zm_demap_pkg::delta_rec_t record;
+            record.tag    = command.tag;
+            record.symbol = command.symbol;
+            record.layer  = 4'(l);
+            record.pass   = command.pass;
+            record.delta  = delta_value(command.tag, l, command.pass, last);
+            delta_queue.push_back(record);
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic void command_done(input eq_cmd_t command);
+    if (!command.erasure && command.final_pass) begin
+      readers[region_index(command.buffer, command.symbol)]--;
+    end
+  endfunction
+
+  initial begin
+    eq_cmd.ready  = 1'b0;
+    eq_done.valid = 1'b0;
+    eq_done.last  = 1'b1;
+    fb_cmd.ready  = 1'b0;
+    fb_done.valid = 1'b0;
+    fb_done.last  = 1'b1;
+    fb_done_pending = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && eq_cmd.valid && eq_cmd.ready) begin
+        take_command(eq_cmd.data, 0);
+        eq_done_queue.push_back(eq_cmd.data);
+      end
+      if (rst_n && fb_cmd.valid && fb_cmd.ready) begin
+        take_command(fb_cmd.data, 1);
+        fb_commands++;
+        fb_done_queue.push_back(fb_cmd.data);
+        fb_done_pending++;
       end
       if (eq_done.valid && eq_done.ready) eq_done.valid <= 1'b0;
       if ((!eq_done.valid || eq_done.ready) && eq_done_queue.size() != 0 && chance(25)) begin
         automatic eq_cmd_t command = eq_done_queue.pop_front();
-        if (!command.erasure) readers[region_index(command.buffer, command.symbol)]--;
+        command_done(command);
         eq_done.valid       <= 1'b1;
         eq_done.data.tag    <= command.tag;
         eq_done.data.buffer <= command.buffer;
         eq_done.data.symbol <= command.symbol;
         eq_done.data.pass   <= command.pass;
       end
+      if (fb_done.valid && fb_done.ready) fb_done.valid <= 1'b0;
+      if ((!fb_done.valid || fb_done.ready) && fb_done_queue.size() != 0 && chance(25)) begin
+        automatic eq_cmd_t command = fb_done_queue.pop_front();
+        command_done(command);
+        fb_done_pending--;
+        fb_done.valid       <= 1'b1;
+        fb_done.data.tag    <= command.tag;
+        fb_done.data.buffer <= command.buffer;
+        fb_done.data.symbol <= command.symbol;
+        fb_done.data.pass   <= command.pass;
+      end
       eq_cmd.ready <= rst_n && chance(50);
-      if (!rst_n) eq_done.valid <= 1'b0;
+      fb_cmd.ready <= rst_n && chance(50);
+      if (!rst_n) begin
+        eq_done.valid <= 1'b0;
+        fb_done.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Soft rows of both lanes on one port, each lane in command order, after
+  // a delay that may let a later lane overtake
+  int unsigned soft_delay = 0;
+  int unsigned soft_wait = 30;
+
+  initial begin
+    soft_done.valid = 1'b0;
+    soft_done.last  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (soft_done.valid && soft_done.ready) soft_done.valid <= 1'b0;
+      if ((!soft_done.valid || soft_done.ready) && soft_delay != 0) begin
+        soft_delay--;
+      end else if (!soft_done.valid || soft_done.ready) begin
+        automatic int lane = chance(50) ? 1 : 0;
+        if (soft_queue[lane].size() == 0) lane = 1 - lane;
+        if (soft_queue[lane].size() != 0) begin
+          automatic eq_cmd_t command = soft_queue[lane].pop_front();
+          if (!command.erasure) readers[region_index(command.buffer, command.symbol)]--;
+          soft_sent[pass_key(command.tag, command.symbol, command.pass)] = 1'b1;
+          soft_records++;
+          soft_done.valid       <= 1'b1;
+          soft_done.data.tag    <= command.tag;
+          soft_done.data.buffer <= command.buffer;
+          soft_done.data.symbol <= command.symbol;
+          soft_done.data.pass   <= command.pass;
+          soft_delay = $urandom_range(soft_wait, 0);
+        end
+      end
+      if (!rst_n) soft_done.valid <= 1'b0;
+    end
+  end
+
+  // The layer scales come from the Delta of the job's last symbol in the
+  // previous pass, 1.0 above the job's layers
+  task automatic check_scales(input weight_job_t record);
+    if (!scales_loaded) begin
+      fail("no scales.hex to check the layer scales against");
+    end else begin
+      for (int l = 0; l < MaxLayer; l++) begin
+        automatic logic [15:0] scale = l < int'(record.num_layers) ?
+            scale_entry(record.tag, l, record.pass - 1)[31:16] : 16'h8000;
+        if (record.layer_scale[l] != scale) begin
+          fail($sformatf("tag %0d pass %0d layer %0d scale %h, expected %h", record.tag,
+                         record.pass, l, record.layer_scale[l], scale));
+        end
+      end
+    end
+    if (record.buffer != fb_buffer_now && fb_jobs.size() != 0) begin
+      fail($sformatf("tag %0d record of buffer %0d while buffer %0d is in its feedback run",
+                     record.tag, record.buffer, fb_buffer_now));
+    end
+    fb_buffer_now = record.buffer;
+    fb_pass_now   = 3'(record.pass);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Feedback weights: one figures record per job record, in order
+  // --------------------------------------------------------------------------
+  weight_job_t   fb_jobs[$];
+  int unsigned   fb_stats_delay = 0;
+  int unsigned   fb_records[int];
+
+  function automatic weight_stats_t pass_stats(input int unsigned tag, input logic buffer,
+                                               input int unsigned pass);
+    weight_stats_t stats = '0;
+    stats.tag            = 8'(tag);
+    stats.buffer         = buffer;
+    stats.pass           = 2'(pass);
+    stats.singular_count = 16'(tag + 1 + 3 * pass);
+    stats.residual_count = 16'(tag + 2 + 3 * pass);
+    stats.fallback_count = 16'(tag + 5 + 3 * pass);
+    for (int l = 0; l < MaxLayer; l++) begin
+      stats.kappa[l]     = 16'(tag * 256 + l + 4096 * pass);
+      stats.gamma[l]     = 16'(tag * 256 + l + 16 + 4096 * pass);
+      stats.sinr_log2[l] = 16'(tag * 256 + l + 32 + 4096 * pass);
+    end
+    return stats;
+  endfunction
+
+  initial begin
+    fb_weight_job.ready   = 1'b0;
+    fb_weight_stats.valid = 1'b0;
+    fb_weight_stats.last  = 1'b1;
+    fb_gram.ready         = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && fb_weight_job.valid && fb_weight_job.ready) begin
+        automatic weight_job_t record = fb_weight_job.data;
+        automatic int key = pass_key(record.tag, 0, record.pass);
+        if (!expected.exists(record.tag) || int'(record.pass) >= int'(expected[record.tag].passes) ||
+            record.pass == 0) begin
+          fail($sformatf("feedback job record of tag %0d pass %0d", record.tag, record.pass));
+        end
+        if (fb_records.exists(key)) fail($sformatf("second record of tag %0d pass %0d", record.tag, record.pass));
+        fb_records[key] = 1;
+        foreach (fb_done_queue[c]) begin
+          if (fb_done_queue[c].pass != record.pass || fb_done_queue[c].buffer != record.buffer) begin
+            fail($sformatf("tag %0d pass %0d record before the previous pass has its fb_done",
+                           record.tag, record.pass));
+            break;
+          end
+        end
+        if (fb_done.valid && (fb_done.data.pass != record.pass || fb_done.data.buffer != record.buffer)) begin
+          fail($sformatf("tag %0d pass %0d record before the previous pass has its fb_done",
+                         record.tag, record.pass));
+        end
+        if (!feedback_burst && fb_jobs.size() != 0) fail("feedback_burst low with records waiting");
+        check_scales(record);
+        fb_jobs.push_back(record);
+      end
+      if (fb_weight_stats.valid && fb_weight_stats.ready) fb_weight_stats.valid <= 1'b0;
+      if ((!fb_weight_stats.valid || fb_weight_stats.ready) && fb_jobs.size() != 0) begin
+        if (fb_stats_delay == 0) begin
+          automatic weight_job_t record = fb_jobs.pop_front();
+          fb_weight_stats.valid <= 1'b1;
+          fb_weight_stats.data  <= pass_stats(record.tag, record.buffer, record.pass);
+          fb_stats_sent[pass_key(record.tag, 0, record.pass)] = 1'b1;
+          fb_stats_delay = $urandom_range(40, 5);
+        end else begin
+          fb_stats_delay--;
+        end
+      end
+      fb_weight_job.ready <= rst_n && chance(50);
+      if (!rst_n) fb_weight_stats.valid <= 1'b0;
+    end
+  end
+
+  initial begin
+    delta.valid  = 1'b0;
+    delta.last   = 1'b1;
+    delta.data   = '0;
+    forever begin
+      @(posedge clk);
+      if (delta.valid && delta.ready) delta.valid <= 1'b0;
+      if ((!delta.valid || delta.ready) && delta_queue.size() != 0 && chance(60)) begin
+        delta.valid <= 1'b1;
+        delta.data  <= delta_queue.pop_front();
+      end
+      if (!rst_n) delta.valid <= 1'b0;
     end
   end
 
   initial begin
     llr_in.valid = 1'b0;
     llr_in.last  = 1'b0;
-    delta.valid  = 1'b0;
-    delta.last   = 1'b1;
-    delta.data   = '0;
     forever begin
       @(posedge clk);
       if (llr_in.valid && llr_in.ready) llr_in.valid <= 1'b0;
@@ -619,6 +922,21 @@ module tb_sched
       end
       if (!rst_n) llr_in.valid <= 1'b0;
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Spill memory, unused while the spill is not built
+  // --------------------------------------------------------------------------
+  initial begin
+    spill_wr_req.ready  = 1'b0;
+    spill_wr_data.ready = 1'b0;
+    spill_wr_rsp.valid  = 1'b0;
+    spill_wr_rsp.last   = 1'b1;
+    spill_wr_rsp.data   = 1'b0;
+    spill_rd_req.ready  = 1'b0;
+    spill_rd_data.valid = 1'b0;
+    spill_rd_data.last  = 1'b0;
+    spill_rd_data.data  = '0;
   end
 
   // --------------------------------------------------------------------------
@@ -663,7 +981,9 @@ module tb_sched
             fail($sformatf("tag %0d error bit %0d on a block with erasure %0d", tag, user.error,
                            user.erasure));
           end
-          if (user.pass != 0) fail("block with a pass other than 0");
+          if (job.status == ST_OK && int'(user.pass) != int'(job.passes) - 1) begin
+            fail($sformatf("tag %0d block of pass %0d", tag, user.pass));
+          end
           blocks[tag]++;
           next_layer[tag]++;
           if (next_layer[tag] == job.layers) begin
@@ -697,27 +1017,54 @@ module tb_sched
             fail($sformatf("tag %0d record after %0d of %0d blocks", tag, seen, job.blocks));
           end
           if (job.status == ST_OK && !job.empty) begin
-            if (rec.passes_done != 1) fail($sformatf("tag %0d passes_done", tag));
-            if (rec.singular_count != 16'(tag + 1) || rec.residual_count != 16'(tag + 2) ||
-                rec.fallback_count != 16'(tag + 5)) begin
+            // Counts summed over the passes, figures of the final pass
+            automatic weight_stats_t last = pass_stats(tag, 1'b0, job.passes - 1);
+            automatic int unsigned sums[3] = '{0, 0, 0};
+            for (int p = 0; p < int'(job.passes); p++) begin
+              automatic weight_stats_t stats = pass_stats(tag, 1'b0, p);
+              sums[0] += stats.singular_count;
+              sums[1] += stats.residual_count;
+              sums[2] += stats.fallback_count;
+            end
+            for (int c = 0; c < 3; c++) if (sums[c] > 65535) sums[c] = 65535;
+            if (rec.passes_done != 3'(job.passes)) begin
+              fail($sformatf("tag %0d passes_done %0d, expected %0d", tag, rec.passes_done, job.passes));
+            end
+            if (rec.singular_count != 16'(sums[0]) || rec.residual_count != 16'(sums[1]) ||
+                rec.fallback_count != 16'(sums[2])) begin
               fail($sformatf("tag %0d counts", tag));
             end
             for (int l = 0; l < MaxLayer; l++) begin
-              if (rec.kappa[16*l+:16] != 16'(tag * 256 + l) ||
-                  rec.gamma[16*l+:16] != 16'(tag * 256 + l + 16) ||
-                  rec.sinr_log2[16*l+:16] != 16'(tag * 256 + l + 32)) begin
+              if (rec.kappa[16*l+:16] != last.kappa[l] || rec.gamma[16*l+:16] != last.gamma[l] ||
+                  rec.sinr_log2[16*l+:16] != last.sinr_log2[l]) begin
                 fail($sformatf("tag %0d layer %0d figures", tag, l));
               end
             end
-          end else if (rec.passes_done != 0) begin
+          end else if (job.passes_done >= 0 ? int'(rec.passes_done) != job.passes_done :
+                       int'(rec.passes_done) >= int'(job.passes)) begin
             fail($sformatf("tag %0d passes_done %0d", tag, rec.passes_done));
           end
           // A job that reached its weights reports Delta_p = 1 on its own
           // layers; an ended job may or may not have reached them
           first_pass_delta = '0;
           for (int l = 0; l < int'(job.layers); l++) first_pass_delta[16*l+:16] = 16'hffff;
-          if (job.status == ST_OK && !job.empty) begin
+          if (job.status == ST_OK && !job.empty && job.passes == 1) begin
             if (rec.delta != first_pass_delta) fail($sformatf("tag %0d delta", tag));
+          end else if (job.status == ST_OK && !job.empty) begin
+            for (int l = 0; l < MaxLayer; l++) begin
+              automatic logic [15:0] field = l < int'(job.layers) ?
+                  scale_entry(tag, l, job.passes - 2)[15:0] : 16'h0000;
+              if (rec.delta[16*l+:16] != field) begin
+                fail($sformatf("tag %0d layer %0d delta %h, expected %h", tag, l,
+                               rec.delta[16*l+:16], field));
+              end
+            end
+          end else if (job.passes > 1) begin
+            // A failed job reports the Delta of the last pass it equalized,
+            // which depends on when it failed, and zero above its layers
+            for (int l = int'(job.layers); l < MaxLayer; l++) begin
+              if (rec.delta[16*l+:16] != 0) fail($sformatf("tag %0d delta above its layers", tag));
+            end
           end else if (rec.delta != '0 && rec.delta != first_pass_delta) begin
             fail($sformatf("tag %0d delta", tag));
           end
@@ -1284,6 +1631,15 @@ module tb_sched
     store_queue.delete();
     mf_queue.delete();
     eq_done_queue.delete();
+    fb_done_queue.delete();
+    soft_queue[0].delete();
+    soft_queue[1].delete();
+    delta_queue.delete();
+    fb_jobs.delete();
+    soft_sent.delete();
+    fb_stats_sent.delete();
+    fb_records.delete();
+    fb_done_pending = 0;
     llr_queue.delete();
     llr_last_queue.delete();
     row_count = 0;
@@ -1307,7 +1663,9 @@ module tb_sched
       if (ul_desc.ready || cpl.valid || noise_req.valid || chan_req.valid || gram_req.valid ||
           gram_rows.valid || weight_job.valid || slot_answer.valid || slot_query.ready ||
           mf_req.valid || eq_cmd.valid || llr_out.valid || llr_in.ready || release_valid ||
-          flush_done) begin
+          flush_done || fb_weight_job.valid || fb_cmd.valid || fb_gram.valid ||
+          spill_wr_req.valid || spill_wr_data.valid || spill_rd_req.valid || feedback_burst ||
+          fb_done.ready || soft_done.ready || delta.ready || fb_weight_stats.ready) begin
         fail("port active in reset");
       end
     end
@@ -1346,6 +1704,258 @@ module tb_sched
     repeat (6000) @(posedge clk);
     send_slot(120);
     wait_records();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Feedback passes
+  // --------------------------------------------------------------------------
+  // One two-pass slot with jobs of both waveforms, a cleared symbol, a
+  // single-layer job and a job that ends on symbol 9
+  task automatic scenario_two_pass();
+    add_job(200, 50, 0, 3, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(201, 50, 3, 2, 1, 14'h3ff7, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(202, 50, 5, 1, NUM_LAYER, 14'h0301, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    send_slot(50);
+    wait_records();
+    check_feedback_records();
+  endtask
+
+  // Three- and four-pass jobs in one slot, then a four-pass slot alone
+  task automatic scenario_multi_pass();
+    add_job(210, 51, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 3);
+    add_job(211, 51, 2, 1, 1, 14'h2000, 1'b1, ST_OK, ST_OK, 1'b1, 4);
+    add_job(212, 52, 0, 2, 3, 14'h0ff0, 1'b1, ST_OK, ST_OK, 1'b1, 4);
+    repeat (3000) @(posedge clk);
+    send_slot(51);
+    send_slot(52);
+    wait_records();
+    check_feedback_records();
+  endtask
+
+  // One-, two- and four-pass jobs in one slot beside an empty-slot
+  // descriptor, then a single-pass slot whose first pass overlaps the
+  // feedback passes of the first
+  task automatic scenario_mixed_passes();
+    add_job(220, 53, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 1);
+    add_job(221, 53, 2, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(222, 53, 4, 1, 2, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 4);
+    add_job(223, 54, 0, 3, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    add_empty(224, 55, ST_OK);
+    repeat (3000) @(posedge clk);
+    send_slot(53);
+    send_slot(54);
+    send_slot(55);
+    wait_records();
+    check_feedback_records();
+  endtask
+
+  // Every job took one feedback record per pass after its first
+  task automatic check_feedback_records();
+    foreach (expected[tag]) begin
+      if (expected[tag].status == ST_OK && !expected[tag].empty) begin
+        for (int p = 1; p < int'(expected[tag].passes); p++) begin
+          if (!fb_records.exists(pass_key(tag, 0, p))) begin
+            fail($sformatf("tag %0d has no feedback record of pass %0d", tag, p));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Slot n has a three-pass job on symbol 13 only and slot n+1 a two-pass
+  // job on every symbol, with soft rows returned late, so every command
+  // of a later pass waits for the soft rows of its symbol
+  task automatic scenario_soft_order();
+    soft_wait = 400;
+    add_job(230, 56, 0, 1, 2, 14'h2000, 1'b1, ST_OK, ST_OK, 1'b1, 3);
+    add_job(231, 57, 0, 4, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    send_slot(56);
+    send_slot(57);
+    wait_records();
+    check_feedback_records();
+  endtask
+
+  // Three slots of 32 two-pass jobs fill the queue of 96 jobs
+  task automatic scenario_queue_two_pass();
+    for (int n = 0; n < 3; n++) begin
+      for (int j = 0; j < 32; j++) begin
+        add_job(n * 32 + j, 72 + n, 3 * j, 3, 1 + (j % 2), 14'h0401 << (j % 3), j == 31,
+                ST_OK, ST_OK, 1'b1, 2);
+      end
+    end
+    repeat (12000) @(posedge clk);
+    send_slot(72);
+    send_slot(73);
+    send_slot(74);
+    wait_records();
+    check_feedback_records();
+  endtask
+
+  task automatic wait_commands(input int unsigned tag, input int unsigned pass,
+                               input int unsigned count);
+    int unsigned started = cycle;
+    while (!(commands_seen.exists(pass_key(tag, 0, pass)) &&
+             commands_seen[pass_key(tag, 0, pass)] >= count)) begin
+      if (cycle - started > 100000) begin
+        fail($sformatf("tag %0d never sent %0d commands in pass %0d", tag, count, pass));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_feedback_record(input int unsigned tag, input int unsigned pass);
+    int unsigned started = cycle;
+    while (!fb_records.exists(pass_key(tag, 0, pass))) begin
+      if (cycle - started > 100000) begin
+        fail($sformatf("tag %0d has no feedback record of pass %0d", tag, pass));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic abort_one(input int unsigned tag);
+    abort_tag       <= 8'(tag);
+    abort_tag_valid <= 1'b1;
+    @(posedge clk);
+    abort_tag_valid <= 1'b0;
+  endtask
+
+  // A two-pass job aborted at symbol 6 of its first pass sends nothing more
+  // in that pass and all its blocks as erasures in pass 1, beside a job
+  // that goes on
+  task automatic scenario_abort_first_pass();
+    add_job(240, 60, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(241, 60, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    expected[240].passes_done = 0;
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(60);
+      begin
+        wait_commands(240, 0, 6);
+        abort_one(240);
+      end
+    join
+    wait_records();
+    if (commands_seen[pass_key(240, 0, 0)] > 6 + CmdDepth) begin
+      fail($sformatf("tag 240 sent %0d first-pass commands after its abort",
+                     commands_seen[pass_key(240, 0, 0)]));
+    end
+    if (commands_seen[pass_key(240, 0, 1)] != 14) fail("tag 240 did not send 14 erasures in pass 1");
+  endtask
+
+  // Aborts in the second pass: a three-pass job once its feedback record is
+  // sent (during its re-inversion), a two-pass job after four feedback
+  // commands, and a two-pass job of the next slot while it is queued
+  task automatic scenario_abort_feedback();
+    soft_wait = 60;
+    add_job(250, 61, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 3);
+    add_job(251, 61, 2, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(252, 61, 4, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 3);
+    add_job(253, 62, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    expected[250].passes_done = 1;
+    expected[251].passes_done = 1;
+    expected[253].passes_done = 0;
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(61);
+      begin
+        wait_feedback_record(250, 1);
+        abort_one(250);
+        wait_commands(251, 1, 4);
+        abort_one(251);
+        abort_one(253);
+      end
+    join
+    send_slot(62);
+    wait_records();
+    if (fb_records.exists(pass_key(250, 0, 2))) fail("tag 250 took a record in pass 2");
+    if (commands_seen[pass_key(250, 0, 1)] > CmdDepth + 1) begin
+      fail($sformatf("tag 250 sent %0d commands in the pass of its abort",
+                     commands_seen[pass_key(250, 0, 1)]));
+    end
+    if (commands_seen[pass_key(250, 0, 2)] != 14) fail("tag 250 did not send 14 erasures in pass 2");
+  endtask
+
+  // ABORT_ALL while slot 63 is in its second pass and slot 64 in its first
+  task automatic scenario_abort_all_feedback();
+    add_job(160, 63, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 3);
+    add_job(161, 63, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(162, 64, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(163, 65, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(63);
+      begin
+        wait_commands(160, 1, 3);
+        fork
+          send_slot(64);
+          begin
+            wait_commands(162, 0, 2);
+            abort_all <= 1'b1;
+            @(posedge clk);
+            abort_all <= 1'b0;
+          end
+        join
+      end
+    join
+    for (int tag = 160; tag < 163; tag++) wait_record(tag, 100000);
+    send_slot(65);
+    wait_records();
+  endtask
+
+  // Flush while slot 66 is in its second pass, then a two-pass slot
+  task automatic scenario_flush_feedback();
+    add_job(170, 66, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(171, 66, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 4);
+    add_job(172, 67, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(66);
+      begin
+        wait_commands(170, 1, 5);
+        flush_req <= 1'b1;
+        while (!flush_done) @(posedge clk);
+        flush_req <= 1'b0;
+        repeat (2) @(posedge clk);
+        foreach (expected[tag]) begin
+          if (!records.exists(tag)) fail($sformatf("flush_done before the record of tag %0d", tag));
+        end
+      end
+    join
+    wait_records();
+    add_job(173, 68, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    send_slot(68);
+    wait_records();
+  endtask
+
+  // Reset while slot 69 is in its second pass, then two-pass slots again
+  task automatic scenario_reset_feedback();
+    add_job(176, 69, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 3);
+    add_job(177, 69, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(69);
+      begin
+        wait_commands(176, 1, 4);
+        @(posedge clk);
+      end
+    join_any
+    disable fork;
+    reset_engine();
+    commands_seen.delete();
+    add_job(176, 70, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(178, 70, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 3);
+    add_job(179, 71, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    send_slot(70);
+    send_slot(71);
+    wait_records();
+    check_feedback_records();
   endtask
 
   task automatic scenario_job_count();
@@ -1412,6 +2022,16 @@ module tb_sched
       "idle_stream": scenario_idle_stream();
       "record_order": scenario_record_order();
       "refused_offer": scenario_refused_offer();
+      "two_pass": scenario_two_pass();
+      "multi_pass": scenario_multi_pass();
+      "mixed_passes": scenario_mixed_passes();
+      "soft_order": scenario_soft_order();
+      "queue_two_pass": scenario_queue_two_pass();
+      "abort_first_pass": scenario_abort_first_pass();
+      "abort_feedback": scenario_abort_feedback();
+      "abort_all_feedback": scenario_abort_all_feedback();
+      "flush_feedback": scenario_flush_feedback();
+      "reset_feedback": scenario_reset_feedback();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
@@ -1422,6 +2042,8 @@ module tb_sched
       foreach (blocks[tag]) block_total += blocks[tag];
       $display("%0d records, %0d blocks, %0d dropped slots, %0d input errors, %0d cycles",
                record_count, block_total, drops, input_errors, cycle);
+      $display("%0d feedback records, %0d feedback commands, %0d soft records", fb_records.size(),
+               fb_commands, soft_records);
     end
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
