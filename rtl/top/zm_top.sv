@@ -774,21 +774,6 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  // The feedback side of zm_dfe waits for its feedback context, so a job of
-  // two or more passes stops at its first feedback record
-  assign fb_gram.ready         = 1'b0;
-  assign fb_weight_job.ready   = 1'b0;
-  assign fb_weight_stats.valid = 1'b0;
-  assign fb_weight_stats.last  = 1'b0;
-  assign fb_weight_stats.data  = '0;
-  assign fb_cmd.ready          = 1'b0;
-  assign fb_done.valid         = 1'b0;
-  assign fb_done.last          = 1'b0;
-  assign fb_done.data          = '0;
-  assign soft_done.valid       = 1'b0;
-  assign soft_done.last        = 1'b0;
-  assign soft_done.data        = '0;
-
   zm_sched #(
     .NUM_ANT  (NUM_ANT),
     .NUM_LAYER(NUM_LAYER)
@@ -852,65 +837,6 @@ module zm_top
     .slot_cycles_valid(slot_cycles_valid),
     .slot_cycles      (slot_cycles)
   );
-
-  // --------------------------------------------------------------------------
-  // Feedback control between zm_sched and zm_dfe
-  // --------------------------------------------------------------------------
-  zm_stream_if #(.payload_t(weight_job_t)) fb_weight_job (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) fb_gram (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(weight_stats_t)) fb_weight_stats (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(eq_cmd_t)) fb_cmd (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(eq_done_t)) fb_done (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(eq_done_t)) soft_done (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  assign fb_weight_job.valid  = 1'b0;
-  assign fb_weight_job.last   = 1'b0;
-  assign fb_weight_job.data   = '0;
-  assign fb_gram.valid        = 1'b0;
-  assign fb_gram.last         = 1'b0;
-  assign fb_gram.data         = '0;
-  assign fb_weight_stats.ready = 1'b0;
-  assign fb_cmd.valid         = 1'b0;
-  assign fb_cmd.last          = 1'b0;
-  assign fb_cmd.data          = '0;
-  assign fb_done.ready        = 1'b0;
-  assign soft_done.ready      = 1'b0;
-
-  logic unused_feedback;
-  assign unused_feedback = ^{
-    fb_weight_stats.valid,
-    fb_weight_stats.last,
-    fb_weight_stats.data,
-    fb_done.valid,
-    fb_done.last,
-    fb_done.data,
-    soft_done.valid,
-    soft_done.last,
-    soft_done.data
-  };
 
   zm_dfe #(
     .NUM_ANT  (NUM_ANT),
