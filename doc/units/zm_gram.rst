@@ -16,8 +16,8 @@ A granule is one channel estimate per antenna, so its table holds NUM_ANT rows
 of 16 layers. Rows are taken one per cycle. Each row of an uplink job is scaled
 by its antenna weight d_a = 1/sigma_a^2 and rounded back to 16 bits, then both
 the weighted row and the plain row are placed in a slot register of eight
-antennas. There are three slots, so the array still holds two antenna groups
-of work while the loader reads the noise table of a new uplink job. The array multiplies eight antennas by E entries per cycle
+antennas. There are three slots, so the loader can fill one while the array
+works on two. The array multiplies eight antennas by E entries per cycle
 (E = NUM_ANT/8), sums over the eight antennas in an adder tree and adds the
 result into an accumulator bank. A granule takes NG x NUM_ANT/8 cycles, with NG
 = NE/E entry groups and NE = L(L+1)/2 entries for L = NUM_LAYER layers.
@@ -45,9 +45,15 @@ cycle, each entry is rounded to 16 bits with the matrix exponent and the beat
 is queued for the output. Read-out takes NG + 2 cycles, so a bank is free again
 long before the next granule but one needs it.
 
-The noise table is read once per uplink job. Its NUM_ANT variances pass four
-per cycle through four zm_recip instances, and the weights stay in a table
-until the next uplink job starts. The downlink path bypasses the weighting and writes no
+The noise table is read once per uplink job. Uplink noise beats and rows are
+taken from ``ul_rows`` one per cycle ahead of the loader, the noise beats into
+a queue of NUM_ANT/16 beats and the rows into a queue of 32 rows. The
+NUM_ANT variances pass four per cycle from the noise queue through four
+zm_recip instances into one of two weight tables. Two uplink jobs are held at
+once, each with its own weight table, so the weights of the next job are
+computed while the rows of the current one are still weighted. The loader
+takes an uplink row from the row queue only when the weights of its job are
+complete. The downlink path bypasses the weighting and writes no
 channel store words.
 
 2. Ports
@@ -111,9 +117,12 @@ row holds layer l in bits 32l+31 to 32l, real part in the low half. Layers at
 or above ``num_layers`` or ``NUM_LAYER`` are replaced by zero on entry.
 
 Rows are consumed strictly in the order of the client's accepted requests, so
-a source can present rows before, with or after its request. A request is
-accepted when the client has no job in progress, or in the cycle that takes
-the last row of its current job.
+a source can present rows before, with or after its request. A downlink
+request is accepted when the client has no job in progress, or in the cycle
+that takes the last row of its current job. An uplink request is accepted
+when no uplink beat of an earlier job remains to be taken from ``ul_rows``, or
+in the cycle that takes the last row of the job before it, and when at most
+one earlier uplink job is still being loaded.
 
 3.3 Gram beats
 --------------
@@ -274,18 +283,21 @@ int16 range is compared after clamping.
 5.1 Arbitration
 ---------------
 
-Arbitration is per granule. A client requests when it holds a job and its row
-stream is valid. ``zm_wrr_arb`` grants the first-pass context (index 0) ahead
+Arbitration is per granule. The downlink requests when it holds a job and its
+row stream is valid. The first-pass context requests when it holds a job and
+that job has a row in the row queue or a beat offered on ``ul_rows``.
+``zm_wrr_arb`` grants the first-pass context (index 0) ahead
 of the downlink (index 1) and gives the downlink one of every N grants while
 it waits, with N = ``dl_share``. Its ``suspend`` input is tied low. The grant
 is taken when the loader is idle, and the loader then takes that client's rows
-for one whole granule, preceded by the noise beats when the granule is the
-first of an uplink job.
+for one whole granule. An uplink granule waits for the weights of its job
+before its first row.
 
 5.2 Back-pressure
 -----------------
 
-Row input stalls when the next slot register is still in use by the array, or
+Uplink beats are not taken from ``ul_rows`` while the queue they go to is
+full. Row input to the loader stalls when the next slot register is still in use by the array, or
 when the store queue (four words) has no room for the word that a row would
 complete. The array stalls at the start of a granule until its accumulator
 bank is free. Read-out stops when the four-beat output queue has no room, and
@@ -300,20 +312,27 @@ A row reaches its slot 6 cycles after it is taken (5 weighting stages and the
 slot write). Slot issue to accumulator write takes 8 stages: operand select,
 two multiplier stages, product rounding, three adder tree levels and the
 accumulator add. Read-out then spends one cycle on the exponent, NG cycles on
-the reads and two on quantization before a beat enters the output queue. A new
-uplink job spends NUM_ANT/4 cycles on its noise beats plus the reciprocal's
-latency (10 cycles) before its first row. In the large build this is hidden
-behind the two antenna groups that the array still holds, so jobs of a single
-granule also run at 136 cycles per granule. In the small build it is not
-hidden, and back-to-back uplink jobs of one granule take 52 cycles per granule
-instead of 36.
+the reads and two on quantization before a beat enters the output queue.
+
+The weights of a job are complete NUM_ANT/4 + 11 cycles after its first noise
+beat is taken (four variances per cycle, the reciprocal's latency of 10 cycles
+and the count). Taking a job from ``ul_rows`` costs NUM_ANT/16 cycles for the
+noise beats and NUM_ANT cycles per granule for the rows, 34 cycles for a job of
+one granule in the small build and 68 in the large one, which is within the
+36 and 136 cycles that the array spends on a granule. The weights of the next
+job are computed while the loader still weights the rows of the current job
+from the row queue, so back-to-back uplink jobs of one granule run at the
+array's rate in both builds (``gram_perf_short_large``,
+``gram_perf_short_small``). Before the two weight tables, the noise beats and
+the reciprocal's latency stalled the loader for 20 cycles per job, and jobs of
+one granule took 52 cycles per granule in the small build.
 
 5.4 Reset
 ---------
 
-Reset returns every control register to idle, empties both contexts, the slot
-registers, the accumulator banks and all queues, and clears the weight table's
-zero flags. The request and row streams are not ready while ``rst_n`` is low.
+Reset returns every control register to idle, empties all three job entries,
+the slot registers, the accumulator banks and all queues, and clears the zero
+flags of both weight tables. The request and row streams are not ready while ``rst_n`` is low.
 A request can be accepted in the first cycle after reset. Nothing of a job in
 progress at reset is sent afterwards.
 
@@ -370,8 +389,7 @@ grants in a row and one downlink grant in a row (any number when N = 1).
 ---------
 
 The tests below are in ``dv/tb/gram/tests.list`` and were run with
-``python3 dv/scripts/run_tests.py -k gram_``. All of them passed except
-gram_perf_short_small, which is listed as a known issue.
+``python3 dv/scripts/run_tests.py -k gram_``.
 
 =======================  =======  ==============================================================
 Test                     Build    Contents
@@ -393,7 +411,7 @@ gram_reset_small         32/8     As above
 gram_perf_large          64/16    One uplink job of 120 granules, no gaps or back-pressure
 gram_perf_small          32/8     As above
 gram_perf_short_large    64/16    Thirty uplink jobs of one granule each, no gaps
-gram_perf_short_small    32/8     As above, a listed known issue (52 cycles per granule)
+gram_perf_short_small    32/8     As above
 gram_slot_large          64/16    Two uplink jobs in one buffer, granule 4 on PRBs 0 to 9 and
                                   granule 12 on PRBs 10 to 19, and two in the other buffer
 gram_slot_small          32/8     As above
@@ -419,7 +437,7 @@ Figure                          Build  Target  Measured
 Cycles per granule, long job    64/16  136     136.00 (``-k gram_perf_large``)
 Cycles per granule, long job    32/8   36      36.00 (``-k gram_perf_small``)
 Cycles per granule, short jobs  64/16  136     136.00 (``-k gram_perf_short_large``)
-Cycles per granule, short jobs  32/8   36      52.00 (``-k gram_perf_short_small``)
+Cycles per granule, short jobs  32/8   36      36.00 (``-k gram_perf_short_small``)
 ==============================  =====  ======  =========================================
 
 Across all tests, the largest Gram error was 0.99 of its bound and the

@@ -35,11 +35,14 @@ module zm_gram #(
   localparam int unsigned Ul = 0;
   localparam int unsigned Dl = 1;
 
-  typedef enum logic [1:0] {
-    LOAD_IDLE  = 2'd0,
-    LOAD_NOISE = 2'd1,
-    LOAD_RECIP = 2'd2,
-    LOAD_ROWS  = 2'd3
+  // Uplink rows wait here while the weights of their job are computed
+  localparam int unsigned RowQueueDepth = 32;
+  localparam int unsigned QueueRowWidth = NUM_LAYER * CplxWidth;
+  localparam int unsigned NoiseBeatWidth = (NoiseBeats > 1) ? $clog2(NoiseBeats) : 1;
+
+  typedef enum logic {
+    LOAD_IDLE = 1'b0,
+    LOAD_ROWS = 1'b1
   } load_state_e;
 
   typedef struct packed {
@@ -53,73 +56,233 @@ module zm_gram #(
     gram_done_t                done;
   } side_t;
 
+  typedef struct packed {
+    logic                     error;
+    logic [QueueRowWidth-1:0] data;
+  } queued_row_t;
+
+  typedef struct packed {
+    logic                      table_index;
+    logic [NoiseBeatWidth-1:0] beat;
+    logic                      error;
+    logic [AxiDataWidth-1:0]   data;
+  } noise_beat_t;
+
   // --------------------------------------------------------------------------
-  // Job contexts, one per client
+  // Job contexts, two uplink entries used in turn and one downlink
   // --------------------------------------------------------------------------
   gram_req_t                    request       [2];
+  logic      [             1:0] req_accept;
   logic      [             1:0] ctx_valid;
   logic      [             1:0] ctx_release;
-  logic      [             1:0] req_accept;
-  logic      [GranuleWidth-1:0] ctx_granule   [2];
-  logic      [GranuleWidth-1:0] ctx_left      [2];
-  logic      [GranuleWidth-1:0] ctx_step      [2];
-  gram_req_t                    ctx           [2];
-  logic                         noise_pending;
-  logic                         noise_error;
+  gram_req_t                    ul_job        [2];
+  logic      [             1:0] ul_job_valid;
+  logic      [GranuleWidth-1:0] ul_granule    [2];
+  logic      [GranuleWidth-1:0] ul_left       [2];
+  logic                         alloc_entry;
+  logic                         issue_entry;
+  gram_req_t                    dl_job;
+  logic                         dl_job_valid;
+  logic      [GranuleWidth-1:0] dl_granule;
+  logic      [GranuleWidth-1:0] dl_left;
+  logic      [GranuleWidth-1:0] ul_step;
+
+  logic                         take_active;
+  logic                         take_last_row;
 
   assign request[Ul] = ul_req.data;
   assign request[Dl] = dl_req.data;
 
-  // A new job is taken in the cycle that issues the previous job's last row
-  assign ul_req.ready = rst_n && (!ctx_valid[Ul] || ctx_release[Ul]);
-  assign dl_req.ready = rst_n && (!ctx_valid[Dl] || ctx_release[Dl]);
+  // An uplink job is taken while the other entry is in use, in the cycle that
+  // takes the last row of the job before it
+  assign ul_req.ready = rst_n && !ul_job_valid[alloc_entry] && (!take_active || take_last_row);
+  assign dl_req.ready = rst_n && (!dl_job_valid || ctx_release[Dl]);
   assign req_accept[Ul] = ul_req.valid && ul_req.ready;
   assign req_accept[Dl] = dl_req.valid && dl_req.ready;
 
-  load_state_e                   state;
-  logic                          client;
-  logic        [AntIdxWidth-1:0] antenna;
-  logic                          row_issue;
-  logic                          granule_end;
+  assign ctx_valid[Ul] = ul_job_valid[issue_entry];
+  assign ctx_valid[Dl] = dl_job_valid;
 
-  assign granule_end = row_issue && antenna == AntIdxWidth'(NUM_ANT - 1);
+  load_state_e                    state;
+  logic                           client;
+  logic        [ AntIdxWidth-1:0] antenna;
+  logic                           row_issue;
+  logic                           granule_end;
+  logic        [GranuleWidth-1:0] granules_left;
+
+  assign granules_left = (client == 1'(Dl)) ? dl_left : ul_left[issue_entry];
+  assign granule_end   = row_issue && antenna == AntIdxWidth'(NUM_ANT - 1);
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      ctx_release[c] = granule_end && client == 1'(c) && ctx_left[c] == GranuleWidth'(1);
+      ctx_release[c] = granule_end && client == 1'(c) && granules_left == GranuleWidth'(1);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctx_valid <= '0;
+      ul_job_valid <= '0;
+      dl_job_valid <= 1'b0;
+      alloc_entry  <= 1'b0;
+      issue_entry  <= 1'b0;
     end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (req_accept[c]) begin
-          ctx_valid[c] <= 1'b1;
-        end else if (ctx_release[c]) begin
-          ctx_valid[c] <= 1'b0;
-        end
+      if (req_accept[Ul]) begin
+        ul_job_valid[alloc_entry] <= 1'b1;
+        alloc_entry <= ~alloc_entry;
+      end
+      if (ctx_release[Ul]) begin
+        ul_job_valid[issue_entry] <= 1'b0;
+        issue_entry <= ~issue_entry;
+      end
+      if (req_accept[Dl]) begin
+        dl_job_valid <= 1'b1;
+      end else if (ctx_release[Dl]) begin
+        dl_job_valid <= 1'b0;
       end
     end
   end
 
   // Slot granules count four subcarriers, so an uplink granule of 12 steps by three
-  assign ctx_step[Ul] = (ctx[Ul].granule == 4'd12) ? GranuleWidth'(3) : GranuleWidth'(1);
-  assign ctx_step[Dl] = GranuleWidth'(1);
+  assign ul_step = (ul_job[issue_entry].granule == 4'd12) ? GranuleWidth'(3) : GranuleWidth'(1);
+
+  // The accepted entry is never the one being issued
+  always_ff @(posedge clk) begin
+    if (req_accept[Ul]) begin
+      ul_job[alloc_entry]     <= request[Ul];
+      ul_granule[alloc_entry] <= request[Ul].first_granule;
+      ul_left[alloc_entry]    <= request[Ul].num_granules;
+    end
+    if (granule_end && client == 1'(Ul)) begin
+      ul_granule[issue_entry] <= ul_granule[issue_entry] + ul_step;
+      ul_left[issue_entry]    <= ul_left[issue_entry] - 1'b1;
+    end
+    if (req_accept[Dl]) begin
+      dl_job     <= request[Dl];
+      dl_granule <= request[Dl].first_granule;
+      dl_left    <= request[Dl].num_granules;
+    end else if (granule_end && client == 1'(Dl)) begin
+      dl_granule <= dl_granule + GranuleWidth'(1);
+      dl_left    <= dl_left - 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Uplink stream, noise beats and rows taken ahead of the loader
+  // --------------------------------------------------------------------------
+  logic                             take_entry;
+  logic                             take_noise;
+  logic        [NoiseBeatWidth-1:0] take_beat;
+  logic        [  GranuleWidth-1:0] take_left;
+  logic        [   AntIdxWidth-1:0] take_antenna;
+  logic                             noise_take;
+  logic                             row_take;
+  logic                             noise_room;
+  logic                             row_room;
+  noise_beat_t                      noise_push;
+
+  assign noise_take = take_active && take_noise && ul_rows.valid && noise_room;
+  assign row_take = take_active && !take_noise && ul_rows.valid && row_room;
+  assign take_last_row = row_take && take_antenna == AntIdxWidth'(NUM_ANT - 1)
+                      && take_left == GranuleWidth'(1);
+  assign ul_rows.ready = rst_n && (noise_take || row_take);
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
-      if (req_accept[c]) begin
-        ctx[c]         <= request[c];
-        ctx_granule[c] <= request[c].first_granule;
-        ctx_left[c]    <= request[c].num_granules;
-      end else if (granule_end && client == 1'(c)) begin
-        ctx_granule[c] <= ctx_granule[c] + ctx_step[c];
-        ctx_left[c]    <= ctx_left[c] - 1'b1;
+    if (!rst_n) begin
+      take_active <= 1'b0;
+    end else if (req_accept[Ul]) begin
+      take_active <= 1'b1;
+    end else if (take_last_row) begin
+      take_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept[Ul]) begin
+      take_entry   <= alloc_entry;
+      take_noise   <= 1'b1;
+      take_beat    <= '0;
+      take_left    <= request[Ul].num_granules;
+      take_antenna <= '0;
+    end else if (noise_take) begin
+      take_beat <= take_beat + 1'b1;
+      if (take_beat == NoiseBeatWidth'(NoiseBeats - 1)) begin
+        take_noise <= 1'b0;
+      end
+    end else if (row_take) begin
+      take_antenna <= take_antenna + 1'b1;
+      if (take_antenna == AntIdxWidth'(NUM_ANT - 1)) begin
+        take_left <= take_left - 1'b1;
       end
     end
   end
+
+  rd_data_t ul_rows_data;
+  rd_data_t dl_rows_data;
+
+  assign ul_rows_data = ul_rows.data;
+  assign dl_rows_data = dl_rows.data;
+
+  assign noise_push.table_index = take_entry;
+  assign noise_push.beat = take_beat;
+  assign noise_push.error = ul_rows_data.error;
+  assign noise_push.data = ul_rows_data.data;
+
+  // Noise beats, fed to the reciprocals four variances per cycle
+  logic                                   noise_valid;
+  noise_beat_t                            noise_head;
+  logic        [                     1:0] noise_word;
+  logic                                   noise_pop;
+  logic        [$clog2(NoiseBeats+1)-1:0] unused_noise_count;
+
+  zm_fifo #(
+      .WIDTH($bits(noise_beat_t)),
+      .DEPTH(NoiseBeats)
+  ) u_noise_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (noise_take),
+      .in_ready (noise_room),
+      .in_data  (noise_push),
+      .out_valid(noise_valid),
+      .out_ready(noise_pop),
+      .out_data (noise_head),
+      .count    (unused_noise_count)
+  );
+
+  assign noise_pop = noise_valid && noise_word == 2'd3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      noise_word <= '0;
+    end else if (noise_valid) begin
+      noise_word <= noise_word + 1'b1;
+    end
+  end
+
+  // Rows of uplink jobs
+  logic                                      row_valid;
+  logic                                      row_pop;
+  queued_row_t                               row_push;
+  queued_row_t                               row_head;
+  logic        [$clog2(RowQueueDepth+1)-1:0] unused_row_count;
+
+  assign row_push.error = ul_rows_data.error;
+  assign row_push.data  = ul_rows_data.data[QueueRowWidth-1:0];
+
+  zm_fifo #(
+      .WIDTH($bits(queued_row_t)),
+      .DEPTH(RowQueueDepth)
+  ) u_row_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (row_take),
+      .in_ready (row_room),
+      .in_data  (row_push),
+      .out_valid(row_valid),
+      .out_ready(row_pop),
+      .out_data (row_head),
+      .count    (unused_row_count)
+  );
 
   // --------------------------------------------------------------------------
   // Arbitration per granule
@@ -127,8 +290,11 @@ module zm_gram #(
   logic [1:0] arb_request;
   logic [1:0] arb_grant;
   logic       advance;
+  logic       ul_pending;
 
-  assign arb_request[Ul] = ctx_valid[Ul] && ul_rows.valid;
+  // An uplink job requests as soon as its noise beats or rows are offered
+  assign ul_pending      = row_valid || (take_active && take_entry == issue_entry && ul_rows.valid);
+  assign arb_request[Ul] = ctx_valid[Ul] && ul_pending;
   assign arb_request[Dl] = ctx_valid[Dl] && dl_rows.valid;
   assign advance         = (state == LOAD_IDLE) && (arb_grant != '0);
 
@@ -148,85 +314,50 @@ module zm_gram #(
   // --------------------------------------------------------------------------
   // Loader
   // --------------------------------------------------------------------------
-  localparam int unsigned NoiseBeatWidth = (NoiseBeats > 1) ? $clog2(NoiseBeats) : 1;
+  logic        [             1:0] weights_done;
+  logic signed [             7:0] table_exp_max[2];
+  logic signed [             7:0] exp_max;
+  logic        [             1:0] noise_error;
+  logic        [SlotIdxWidth-1:0] fill_slot;
+  logic        [     MaxSlot-1:0] slot_free;
+  logic                           store_credit;
+  logic                           rows_valid;
+  rd_data_t                       rows_data;
+  logic                           slot_ok;
+  logic                           store_ok;
 
-  logic        [               1:0] noise_word;
-  logic        [NoiseBeatWidth-1:0] noise_beat;
-  logic                             noise_issue;
-  logic                             noise_start;
-  logic                             noise_done;
-  logic signed [               7:0] exp_max;
-  logic        [  SlotIdxWidth-1:0] fill_slot;
-  logic        [       MaxSlot-1:0] slot_free;
-  logic                             store_credit;
-  logic                             rows_valid;
-  rd_data_t                         rows_data;
-  logic                             slot_ok;
-  logic                             store_ok;
+  always_comb begin
+    rows_data = dl_rows_data;
+    if (client == 1'(Ul)) begin
+      rows_data       = '0;
+      rows_data.data  = AxiDataWidth'(row_head.data);
+      rows_data.error = row_head.error;
+    end
+  end
 
-  rd_data_t                         ul_rows_data;
-  rd_data_t                         dl_rows_data;
-
-  assign ul_rows_data = ul_rows.data;
-  assign dl_rows_data = dl_rows.data;
-  assign rows_valid = (client == 1'(Dl)) ? dl_rows.valid : ul_rows.valid;
-  assign rows_data = (client == 1'(Dl)) ? dl_rows_data : ul_rows_data;
-
-  assign noise_start = advance && arb_grant[Ul] && noise_pending;
-  assign noise_issue = (state == LOAD_NOISE) && ul_rows.valid;
+  assign rows_valid = (client == 1'(Dl)) ? dl_rows.valid : row_valid && weights_done[issue_entry];
+  assign exp_max = table_exp_max[issue_entry];
 
   assign slot_ok = antenna[2:0] != 3'd0 || slot_free[fill_slot];
   assign store_ok = client == 1'(Dl) || antenna[1:0] != 2'd3 || store_credit;
   assign row_issue = (state == LOAD_ROWS) && rows_valid && slot_ok && store_ok;
 
-  assign ul_rows.ready = rst_n && ((noise_issue && noise_word == 2'd3)
-                                || (row_issue && client == 1'(Ul)));
+  assign row_pop = row_issue && client == 1'(Ul);
   assign dl_rows.ready = rst_n && row_issue && client == 1'(Dl);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state         <= LOAD_IDLE;
-      client        <= 1'b0;
-      antenna       <= '0;
-      noise_word    <= '0;
-      noise_beat    <= '0;
-      noise_pending <= 1'b0;
-      fill_slot     <= '0;
+      state     <= LOAD_IDLE;
+      client    <= 1'b0;
+      antenna   <= '0;
+      fill_slot <= '0;
     end else begin
-      if (req_accept[Ul]) begin
-        noise_pending <= 1'b1;
-      end else if (noise_start) begin
-        noise_pending <= 1'b0;
-      end
-
       case (state)
         LOAD_IDLE: begin
           if (advance) begin
             client  <= arb_grant[Dl];
             antenna <= '0;
-            if (noise_start) begin
-              state      <= LOAD_NOISE;
-              noise_word <= '0;
-              noise_beat <= '0;
-            end else begin
-              state <= LOAD_ROWS;
-            end
-          end
-        end
-        LOAD_NOISE: begin
-          if (noise_issue) begin
-            noise_word <= noise_word + 1'b1;
-            if (noise_word == 2'd3) begin
-              noise_beat <= noise_beat + 1'b1;
-              if (noise_beat == NoiseBeatWidth'(NoiseBeats - 1)) begin
-                state <= LOAD_RECIP;
-              end
-            end
-          end
-        end
-        LOAD_RECIP: begin
-          if (noise_done) begin
-            state <= LOAD_ROWS;
+            state   <= LOAD_ROWS;
           end
         end
         LOAD_ROWS: begin
@@ -246,10 +377,12 @@ module zm_gram #(
   end
 
   always_ff @(posedge clk) begin
-    if (noise_start) begin
-      noise_error <= 1'b0;
-    end else if (noise_issue && noise_word == 2'd3) begin
-      noise_error <= noise_error | ul_rows_data.error;
+    for (int t = 0; t < 2; t++) begin
+      if (req_accept[Ul] && alloc_entry == 1'(t)) begin
+        noise_error[t] <= 1'b0;
+      end else if (noise_valid && noise_word == 2'd0 && noise_head.table_index == 1'(t)) begin
+        noise_error[t] <= noise_error[t] | noise_head.error;
+      end
     end
   end
 
@@ -262,12 +395,10 @@ module zm_gram #(
   logic signed [            7:0] weight_exp;
   logic                          weight_zero;
 
-  assign noise_antenna = AntIdxWidth'({noise_beat, noise_word, 2'd0});
+  assign noise_antenna = AntIdxWidth'({noise_head.beat, noise_word, 2'd0});
 
-  // Four variances per cycle keep the noise phase shorter than the two slots
-  // that the array still holds when a job of one granule ends
   for (genvar i = 0; i < 4; i++) begin : g_variance
-    assign noise_variance[i] = ul_rows_data.data[(4*noise_word+i)*32+:$bits(ufloat_t)];
+    assign noise_variance[i] = noise_head.data[(4*noise_word+i)*32+:$bits(ufloat_t)];
   end
 
   zm_gram_noise #(
@@ -275,12 +406,15 @@ module zm_gram #(
   ) u_noise (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (noise_start),
-      .in_valid      (noise_issue),
+      .start         (req_accept[Ul]),
+      .start_table   (alloc_entry),
+      .in_valid      (noise_valid),
+      .in_table      (noise_head.table_index),
       .in_antenna    (noise_antenna),
       .in_variance   (noise_variance),
-      .done          (noise_done),
-      .exp_max       (exp_max),
+      .done          (weights_done),
+      .exp_max       (table_exp_max),
+      .lookup_table  (issue_entry),
       .lookup_antenna(antenna),
       .lookup_mant   (weight_mant),
       .lookup_exp    (weight_exp),
@@ -302,11 +436,12 @@ module zm_gram #(
 
   logic                           unused_fields;
 
-  assign unused_fields = ^{rows_data.tag, job.num_granules, job.first_granule, job.granule};
+  assign unused_fields = ^{rows_data.tag, job.num_granules, job.first_granule, job.granule,
+                           unused_noise_count, unused_row_count};
 
-  assign job = ctx[client];
-  assign granule = ctx_granule[client];
-  assign job_last = ctx_left[client] == GranuleWidth'(1) && antenna == AntIdxWidth'(NUM_ANT - 1);
+  assign job = (client == 1'(Dl)) ? dl_job : ul_job[issue_entry];
+  assign granule = (client == 1'(Dl)) ? dl_granule : ul_granule[issue_entry];
+  assign job_last = granules_left == GranuleWidth'(1) && antenna == AntIdxWidth'(NUM_ANT - 1);
 
   always_comb begin
     if (client == 1'(Dl)) begin
@@ -329,7 +464,7 @@ module zm_gram #(
   end
 
   always_comb begin
-    claim_tag.error      = (client == 1'(Ul)) && noise_error;
+    claim_tag.error      = (client == 1'(Ul)) && noise_error[issue_entry];
     claim_tag.num_layers = job.num_layers;
     claim_tag.buffer     = job.buffer;
     claim_tag.granule    = granule;

@@ -18,7 +18,7 @@ module zm_gram_checker (
     input logic          store_req,
     input logic          store_gnt,
     input logic          row_issue,
-    input logic [   1:0] state,
+    input logic          state,
     input logic          readout_push,
     input logic          readout_room,
     input logic          store_push,
@@ -26,7 +26,14 @@ module zm_gram_checker (
     input logic          ul_accept,
     input logic          ul_empty_job,
     input logic          dl_accept,
-    input logic          dl_empty_job
+    input logic          dl_empty_job,
+    input logic          ul_row_issue,
+    input logic          ul_weights_done,
+    input logic          ul_entry_busy,
+    input logic          noise_push,
+    input logic          noise_room,
+    input logic          queue_push,
+    input logic          queue_room
 );
 
   // --------------------------------------------------------------------------
@@ -60,8 +67,20 @@ module zm_gram_checker (
   // --------------------------------------------------------------------------
   // Loader and queue credits
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n) row_issue |-> state == 2'd3)
+  assert property (@(posedge clk) disable iff (!rst_n) row_issue |-> state)
   else $error("zm_gram: row taken outside the row state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ul_row_issue |-> ul_weights_done)
+  else $error("zm_gram: uplink row issued before the weights of its job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ul_accept |-> !ul_entry_busy)
+  else $error("zm_gram: uplink job accepted into an entry in use");
+
+  assert property (@(posedge clk) disable iff (!rst_n) noise_push |-> noise_room)
+  else $error("zm_gram: noise beat pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_room)
+  else $error("zm_gram: uplink row pushed into a full queue");
 
   assert property (@(posedge clk) disable iff (!rst_n) readout_push |-> readout_room)
   else $error("zm_gram: Gram beat pushed into a full queue");
@@ -77,28 +96,35 @@ module zm_gram_checker (
 endmodule
 
 bind zm_gram zm_gram_checker u_zm_gram_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ul_req_ready (ul_req.ready),
-    .dl_req_ready (dl_req.ready),
-    .ul_rows_ready(ul_rows.ready),
-    .dl_rows_ready(dl_rows.ready),
-    .gram_valid   (gram_out.valid),
-    .gram_ready   (gram_out.ready),
-    .gram_data    (1024'(gram_out.data)),
-    .spill_valid  (spill_out.valid),
-    .spill_ready  (spill_out.ready),
-    .spill_data   (1024'(spill_out.data)),
-    .store_req    (chan_store.req),
-    .store_gnt    (chan_store.gnt),
-    .row_issue    (row_issue),
-    .state        (state),
-    .readout_push (u_readout.stage2_valid),
-    .readout_room (u_readout.fifo_in_ready),
-    .store_push   (u_store.push),
-    .store_room   (u_store.fifo_in_ready),
-    .ul_accept    (req_accept[0]),
-    .ul_empty_job (request[0].num_granules == '0),
-    .dl_accept    (req_accept[1]),
-    .dl_empty_job (request[1].num_granules == '0)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ul_req_ready   (ul_req.ready),
+    .dl_req_ready   (dl_req.ready),
+    .ul_rows_ready  (ul_rows.ready),
+    .dl_rows_ready  (dl_rows.ready),
+    .gram_valid     (gram_out.valid),
+    .gram_ready     (gram_out.ready),
+    .gram_data      (1024'(gram_out.data)),
+    .spill_valid    (spill_out.valid),
+    .spill_ready    (spill_out.ready),
+    .spill_data     (1024'(spill_out.data)),
+    .store_req      (chan_store.req),
+    .store_gnt      (chan_store.gnt),
+    .row_issue      (row_issue),
+    .state          (state),
+    .readout_push   (u_readout.stage2_valid),
+    .readout_room   (u_readout.fifo_in_ready),
+    .store_push     (u_store.push),
+    .store_room     (u_store.fifo_in_ready),
+    .ul_accept      (req_accept[0]),
+    .ul_empty_job   (request[0].num_granules == '0),
+    .dl_accept      (req_accept[1]),
+    .dl_empty_job   (request[1].num_granules == '0),
+    .ul_row_issue   (row_issue && client == 1'b0),
+    .ul_weights_done(weights_done[issue_entry]),
+    .ul_entry_busy  (ul_job_valid[alloc_entry]),
+    .noise_push     (noise_take),
+    .noise_room     (u_noise_queue.in_ready),
+    .queue_push     (row_take),
+    .queue_room     (u_row_queue.in_ready)
 );
