@@ -178,12 +178,19 @@ compared after clamping.
 
 The read sequencer issues one channel store word and one sample beat per
 cycle, and one exponent word at the start of each PRB. It waits for a credit
-of the data queue that the read will fill: eight channel store words, four
+of the data queue that the read will fill: sixteen channel store words, four
 sample beats for each of the four REs of a group, and two exponent words.
 These depths keep the array at full rate for a store read latency of up to
 four cycles. Sample beats are read in the order (g, RE 0), (g, RE 1), (g, RE
 2), (g, RE 3) for g = 0 to A-1, which is the order in which the array needs
 them.
+
+A channel store word is used only when the sample beats of its four REs have
+arrived, so its credit returns L + 6 cycles after its read is issued, where L
+is the slot store read latency. The slot store of zm_ingest answers in 4
+cycles, so the channel queue needs 10 credits for one word per cycle. With 8
+credits the array ran at 8 words in every 10 cycles, which is 5 cycles per RE
+in the large build and 2.5 in the small one.
 
 The array starts a group only when a result bank is free, and it takes a new
 exponent word at the first group of each PRB. Writes pass through a four-entry
@@ -212,8 +219,11 @@ rounded top bits. An all-zero RE is written as zeros with k = -15.
 -------------
 
 The testbench (``dv/tb/mf``) drives requests from a file and models the three
-stores as in-order read ports with a latency of two cycles and random grant
-stalls. A Python generator writes the requests, the store images and the
+stores as in-order read ports with random grant stalls. Their read latencies
+are the parameters ``SLOT_LATENCY``, ``EXP_LATENCY`` and ``CHAN_LATENCY``, two
+cycles unless a test sets them. The rate tests set them to the latencies of
+the stores at the top level, 4 cycles for the slot store and the exponent
+store and 1 cycle for the channel store. A Python generator writes the requests, the store images and the
 expected inputs, and a numpy script checks every written row against the
 bound of section 4, the normalization, zero layers above the build, one write
 per expected row and no other, and the completion beats in request order. The
@@ -253,6 +263,12 @@ mf_reset_large             64/16    Reset during a job, then a request in the fi
 mf_reset_small             32/8     As above
 mf_perf_large              64/16    One job of 40 PRBs, no stalls
 mf_perf_small              32/8     As above
+mf_rate_g4_large           64/16    Two jobs of 270 and 3 PRBs with granule 4 on symbols 0 and
+                                    1, back to back with no stalls, store latencies of the top
+                                    level
+mf_rate_g12_large          64/16    As above with granule 12
+mf_rate_g4_small           32/8     As mf_rate_g4_large
+mf_rate_g12_small          32/8     As mf_rate_g12_large
 mf_chan_store_large        64/16    Channel store at 8 granules per bank, 20,000 cycles of
                                     random reads and writes on both banks against a model
 mf_chan_store_small        32/8     As above
@@ -270,15 +286,24 @@ mf_from_gram_slot_small    32/8     As above
 7.3 Measured figures
 --------------------
 
-The throughput was measured by the perf tests between the first and the last
-of 480 writes.
+The throughput was measured between the first and the last write, over 480
+writes in the perf tests and 6,552 in the rate tests. The target is one
+sample beat of 16 antennas per cycle, the input rate of the build, which is 4
+cycles per RE in the large build and 2 in the small one.
 
-=====================  =====  ======  ==================================
-Figure                 Build  Target  Measured
-=====================  =====  ======  ==================================
-Cycles per RE          64/16  4       3.98 (``-k mf_perf_large``)
-Cycles per RE          32/8   4       1.99 (``-k mf_perf_small``)
-=====================  =====  ======  ==================================
+=========================  =====  ======  ==================================
+Figure                     Build  Target  Measured
+=========================  =====  ======  ==================================
+Cycles per RE              64/16  4       3.98 (``-k mf_perf_large``)
+Cycles per RE              32/8   2       1.99 (``-k mf_perf_small``)
+Cycles per RE, granule 4   64/16  4       4.00 (``-k mf_rate_g4_large``)
+Cycles per RE, granule 12  64/16  4       4.00 (``-k mf_rate_g12_large``)
+Cycles per RE, granule 4   32/8   2       2.00 (``-k mf_rate_g4_small``)
+Cycles per RE, granule 12  32/8   2       2.00 (``-k mf_rate_g12_small``)
+=========================  =====  ======  ==================================
+
+With a channel queue of 8 words, the rate tests of the small build measured
+2.50 cycles per RE for both granules.
 
 The largest error across the unit tests was 0.95 of the bound. The slot store
 and the exponent store are zm_ingest's, and the unit tests check the views of

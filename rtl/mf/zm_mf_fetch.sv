@@ -39,8 +39,10 @@ module zm_mf_fetch #(
 
   localparam int unsigned Words = NUM_ANT / RowsPerWord;
   localparam int unsigned WordWidth = $clog2(Words);
-  // Deep enough for full rate with up to four cycles of store read latency
-  localparam int unsigned ChanDepth = 8;
+  // Deep enough for full rate with up to four cycles of store read latency.
+  // A channel word waits in its queue until the sample beats of its group
+  // arrive, so its credit returns after the sample latency plus six cycles.
+  localparam int unsigned ChanDepth = 16;
   localparam int unsigned SampleDepth = 4;
   localparam int unsigned ExpDepth = 2;
   localparam int unsigned GroupDepth = 4;

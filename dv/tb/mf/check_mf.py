@@ -152,7 +152,8 @@ def main():
             fail("no throughput figure")
         else:
             figure = perf[1] / perf[0]
-            target = 4
+            # One sample beat of 16 antennas per cycle
+            target = ant // 16
             print(f"check_mf: {figure:.2f} cycles per resource element over {perf[0]}, "
                   f"target {target}")
             if figure > target:

@@ -42,6 +42,7 @@ def main():
     parser.add_argument("--layers", type=int, default=16)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--stall", type=int, default=20)
+    parser.add_argument("--granule", type=int, choices=(4, 12), default=4)
     options = parser.parse_args()
     rng = np.random.default_rng(options.seed)
     ant, top = options.ant, options.layers
@@ -55,6 +56,11 @@ def main():
         specs = [(0, 0, 3, 4, 0x3FFF, (0, 13)), (1, 272, 1, 12, 0x3FFF, (7,))]
     elif options.case == "perf":
         specs = [(0, 10, 40, 4, 0x3FFF, (3,))]
+        settings.update(req_gap=0, gnt_stall=0, done_stall=0)
+    elif options.case == "rate":
+        # The PRBs of one slot in two jobs over two symbols, as the top level runs them
+        specs = [(0, 0, 270, options.granule, 0x3FFF, (0, 1)),
+                 (0, 270, 3, options.granule, 0x3FFF, (0, 1))]
         settings.update(req_gap=0, gnt_stall=0, done_stall=0)
     elif options.case == "reset":
         specs = [(0, 0, 6, 4, 0x3FFF, (1,)), (1, 30, 3, 12, 0x3FFF, (2, 4))]
@@ -134,7 +140,7 @@ def main():
     np.savez("jobs.npz", **arrays)
     with open("jobs.json", "w") as handle:
         json.dump({"ant": ant, "layers": top, "restart": restart, "jobs": meta,
-                   "perf": options.case == "perf"}, handle)
+                   "perf": options.case in ("perf", "rate")}, handle)
 
 
 if __name__ == "__main__":

@@ -7,12 +7,14 @@ module tb_mf
   import zm_gram_pkg::*;
   import zm_mf_pkg::*;
 #(
-    parameter int unsigned NUM_ANT   = 64,
-    parameter int unsigned NUM_LAYER = 16
+    parameter int unsigned NUM_ANT      = 64,
+    parameter int unsigned NUM_LAYER    = 16,
+    parameter int unsigned SLOT_LATENCY = 2,
+    parameter int unsigned EXP_LATENCY  = 2,
+    parameter int unsigned CHAN_LATENCY = 2
 );
 
   localparam int unsigned MaxReq = 256;
-  localparam int unsigned Latency = 2;
 
   logic                              clk;
   logic                              rst_n;
@@ -201,12 +203,12 @@ module tb_mf
   // --------------------------------------------------------------------------
   // Store models, in-order reads after a fixed latency
   // --------------------------------------------------------------------------
-  logic        [     Latency-1:0] slot_pipe;
-  logic        [     Latency-1:0] exp_pipe;
-  logic        [     Latency-1:0] chan_pipe;
-  logic        [AxiDataWidth-1:0] slot_data  [Latency];
-  logic        [ExpWordWidth-1:0] exp_data   [Latency];
-  logic        [  StoreWidth-1:0] chan_data  [Latency];
+  logic        [SLOT_LATENCY-1:0] slot_pipe;
+  logic        [ EXP_LATENCY-1:0] exp_pipe;
+  logic        [CHAN_LATENCY-1:0] chan_pipe;
+  logic        [AxiDataWidth-1:0] slot_data  [SLOT_LATENCY];
+  logic        [ExpWordWidth-1:0] exp_data   [ EXP_LATENCY];
+  logic        [  StoreWidth-1:0] chan_data  [CHAN_LATENCY];
   int unsigned                    missing;
 
   // Write grant held low for write_hold cycles in every 2 * write_hold
@@ -223,15 +225,22 @@ module tb_mf
   end
 
   always @(posedge clk) begin
-    slot_pipe <= {slot_pipe[Latency-2:0], slot_rd.req && slot_rd.gnt};
-    exp_pipe <= {exp_pipe[Latency-2:0], exp_rd.req && exp_rd.gnt};
-    chan_pipe <= {chan_pipe[Latency-2:0], chan_rd.req && chan_rd.gnt};
+    slot_pipe[0] <= slot_rd.req && slot_rd.gnt;
+    exp_pipe[0]  <= exp_rd.req && exp_rd.gnt;
+    chan_pipe[0] <= chan_rd.req && chan_rd.gnt;
     slot_data[0] <= slot_mem.exists(int'(slot_rd.addr)) ? slot_mem[int'(slot_rd.addr)] : 'x;
-    exp_data[0] <= exp_mem.exists(int'(exp_rd.addr)) ? exp_mem[int'(exp_rd.addr)] : 'x;
+    exp_data[0]  <= exp_mem.exists(int'(exp_rd.addr)) ? exp_mem[int'(exp_rd.addr)] : 'x;
     chan_data[0] <= chan_mem.exists(int'(chan_rd.addr)) ? chan_mem[int'(chan_rd.addr)] : 'x;
-    for (int s = 1; s < Latency; s++) begin
+    for (int s = 1; s < SLOT_LATENCY; s++) begin
+      slot_pipe[s] <= slot_pipe[s-1];
       slot_data[s] <= slot_data[s-1];
-      exp_data[s]  <= exp_data[s-1];
+    end
+    for (int s = 1; s < EXP_LATENCY; s++) begin
+      exp_pipe[s] <= exp_pipe[s-1];
+      exp_data[s] <= exp_data[s-1];
+    end
+    for (int s = 1; s < CHAN_LATENCY; s++) begin
+      chan_pipe[s] <= chan_pipe[s-1];
       chan_data[s] <= chan_data[s-1];
     end
     if (rst_n && slot_rd.req && slot_rd.gnt && !slot_mem.exists(int'(slot_rd.addr))) missing++;
@@ -239,12 +248,12 @@ module tb_mf
     if (rst_n && chan_rd.req && chan_rd.gnt && !chan_mem.exists(int'(chan_rd.addr))) missing++;
   end
 
-  assign slot_rd.rvalid = slot_pipe[Latency-1];
-  assign exp_rd.rvalid  = exp_pipe[Latency-1];
-  assign chan_rd.rvalid = chan_pipe[Latency-1];
-  assign slot_rd.rdata  = slot_data[Latency-1];
-  assign exp_rd.rdata   = exp_data[Latency-1];
-  assign chan_rd.rdata  = chan_data[Latency-1];
+  assign slot_rd.rvalid = slot_pipe[SLOT_LATENCY-1];
+  assign exp_rd.rvalid  = exp_pipe[EXP_LATENCY-1];
+  assign chan_rd.rvalid = chan_pipe[CHAN_LATENCY-1];
+  assign slot_rd.rdata  = slot_data[SLOT_LATENCY-1];
+  assign exp_rd.rdata   = exp_data[EXP_LATENCY-1];
+  assign chan_rd.rdata  = chan_data[CHAN_LATENCY-1];
   assign mf_wr.rvalid   = 1'b0;
   assign mf_wr.rdata    = '0;
 
