@@ -93,8 +93,8 @@ module zm_gram #(
   assign request[Ul] = ul_req.data;
   assign request[Dl] = dl_req.data;
 
-  // An uplink job is taken while the other entry is in use, in the cycle that
-  // takes the last row of the job before it
+  // An uplink job needs a free entry, and the stream may hold no beat of an
+  // earlier job except the last row taken in the same cycle
   assign ul_req.ready = rst_n && !ul_job_valid[alloc_entry] && (!take_active || take_last_row);
   assign dl_req.ready = rst_n && (!dl_job_valid || ctx_release[Dl]);
   assign req_accept[Ul] = ul_req.valid && ul_req.ready;
@@ -197,7 +197,13 @@ module zm_gram #(
   end
 
   always_ff @(posedge clk) begin
-    if (req_accept[Ul]) begin
+    if (!rst_n) begin
+      take_entry   <= 1'b0;
+      take_noise   <= 1'b0;
+      take_beat    <= '0;
+      take_left    <= '0;
+      take_antenna <= '0;
+    end else if (req_accept[Ul]) begin
       take_entry   <= alloc_entry;
       take_noise   <= 1'b1;
       take_beat    <= '0;
@@ -436,8 +442,8 @@ module zm_gram #(
 
   logic                           unused_fields;
 
-  assign unused_fields = ^{rows_data.tag, job.num_granules, job.first_granule, job.granule,
-                           unused_noise_count, unused_row_count};
+  assign unused_fields = ^{rows_data.tag, ul_rows_data.tag, job.num_granules, job.first_granule,
+                           job.granule, unused_noise_count, unused_row_count};
 
   assign job = (client == 1'(Dl)) ? dl_job : ul_job[issue_entry];
   assign granule = (client == 1'(Dl)) ? dl_granule : ul_granule[issue_entry];
