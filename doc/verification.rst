@@ -1095,14 +1095,13 @@ one beat per cycle with 4 stall cycles, and ``CNT_IN_STALL`` read 12, equal to t
 The LLRs of consecutive slots left 229,320 cycles apart, which is 5 cycles per RE, while the input
 brings a slot every 183,460 cycles. The last-LLR latency therefore grows by 45,860 cycles per slot,
 and over 8 slots sent at this rate it would pass the 491,520-cycle limit. At the 245,760-cycle
-slot period the first pass keeps up. The stage counters of the run show zm_mf's requests waiting
-for most of the run and the slot-store port busy with antenna-beat reads and mf write-backs, so
-the fifth cycle per RE is thought to be the write-back.
+slot period the first pass keeps up. These large-build figures were measured before the
+change to zm_mf described below, and the large build has not been measured since.
 
-The same test on the small build (``top_full_load_small``, 2 slots, seed 141, run by
-``make test-long``) gave the figures below.
+Before that change, the same test on the small build (``top_full_load_small``, 2 slots, seed
+141, run by ``make test-long``) gave the figures below.
 
-.. table:: Full-load figures, small build, 2 slots
+.. table:: Full-load figures, small build, 2 slots, before the change to zm_mf
 
    ====  =========  =======  ======  =======  =========  =========  ========  ============
    Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
@@ -1115,6 +1114,47 @@ The same test on the small build (``top_full_load_small``, 2 slots, seed 141, ru
 Both builds were measured after the weight queue between the corner turn and DFT #0 was deepened
 from 8 to 32 blocks (zm_dfe specification). With 8 blocks the large build left a slot every
 294,182 cycles and the small build every 183,484.
+
+The fifth cycle per RE was in zm_mf. A channel store word waits in its data queue until the
+sample beats of its group have come back from the slot store, whose read latency at the top level
+is 4 cycles, so each credit of the channel queue returned 10 cycles after its read was issued.
+With 8 credits the array took 8 channel words in every 10 cycles, which is 5 cycles per RE in
+the large build and 2.5 in the small one. The zm_mf unit tests modelled a store latency of 2
+cycles, at which 8 credits are just enough, so ``mf_perf_large`` showed 3.98 cycles per RE. The
+rate tests ``mf_rate_g4_small`` and ``mf_rate_g12_small`` run zm_mf with the store latencies of
+the top level on one slot's PRBs, and measured 2.50 cycles per RE with 8 credits. The channel
+queue now has 16 credits (zm_mf specification, section 5), and the rate tests of both builds and
+both granules measure the input rate of the build (zm_mf specification, section 7.3). The
+slot-store write-back of mf does not share a port with the antenna-beat reads, as every field of a
+slot-store row is a bank of its own (zm_ingest specification, section 3.1).
+
+After the change, the same small-build test (``top_full_load_small``, 2 slots, seed 141) gave the
+figures below. It was run with ``python3 dv/scripts/run_tests.py --long -k
+'^top_full_load_small$'`` and passed.
+
+.. table:: Full-load figures, small build, 2 slots, after the change to zm_mf
+
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
+                    period   stall   period
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   0     169        91,732   4       \-       91,900     144,398    52,498    224 of 224
+   1     91,901     \-       4       97,440   183,632    241,838    58,206    224 of 224
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+
+The output period fell from 114,660 to 97,440 cycles and the last-LLR latency of slot 0 from
+70,140 to 52,498 cycles, and ``CNT_IN_STALL`` read 8, equal to the port count. The output period
+is still 5,708 cycles above the input period, so the latency still grows by that much per slot.
+The stage counters of the run locate the rest. The output of DFT #0 was refused by demap lane 0 in
+11,424 cycles, which is 408 cycles in each of the 28 job symbols of the two slots. A lane admits a
+final-pass block only while 405 words of its 810-word block store are free (zm_demap
+specification, section 5). The 270-PRB job's last layer block holds 405 words until it has left
+on ``m_axis_llr``, and the first layer block of the 3-PRB job takes 5 of the other 405, so the
+second layer block of the 3-PRB job waits about 408 cycles for the large block to leave. DFT #0
+has no spare cycle at the full input rate, since 4 samples per cycle is exactly the input rate
+in both builds, so every refused cycle adds to the output period. This account follows from the
+rule and the counts and was not traced in a waveform. The admission rule has not been changed.
+The large build was not run after the change to zm_mf.
 
 7.2 SINR accuracy
 -----------------

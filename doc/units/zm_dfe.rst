@@ -838,7 +838,9 @@ reader thus offered blocks only about half of the time. With the weight
 queue of 32 blocks the same test gave 114,660 cycles between the last LLRs of
 the two slots, last-LLR latencies of 70,140 and 93,068 cycles, and no cycle
 in which the first RE of a command waited for turn buffer rows. The
-large-build figure was not measured with the 32-block queue.
+large-build figure was not measured with the 32-block queue. Both figures
+predate the deeper channel queue of zm_mf, and the figures after it are in the
+Verification Plan, section 7.1.
 
 9.3 Coverage limits
 -------------------

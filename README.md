@@ -115,18 +115,21 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|---|---|
 | zm_dft samples per cycle in and out, 192 mixed blocks | both | 4.000 / 4.000 | `dft_rate` |
 | zm_gram cycles per granule | large / small | 136.00 / 36.00 | `gram_perf_large`, `gram_perf_small` |
+| zm_gram cycles per granule, back-to-back uplink jobs of one granule | large / small | 136.00 / 36.00 | `gram_perf_short_large`, `gram_perf_short_small` |
 | zm_inv initiation interval, 220 inversions | large | 32.00 cycles | `inv_rate` |
 | zm_mf cycles per RE | large / small | 3.98 / 1.99 | `mf_perf_large`, `mf_perf_small` |
+| zm_mf cycles per RE, one slot's PRBs with the store latencies of the top level, granule 4 / 12 | large | 4.00 / 4.00 | `mf_rate_g4_large`, `mf_rate_g12_large` |
+| zm_mf cycles per RE, one slot's PRBs with the store latencies of the top level, granule 4 / 12 | small | 2.00 / 2.00 | `mf_rate_g4_small`, `mf_rate_g12_small` |
 | zm_dfe equalized REs per cycle, 600 REs | large / small | 1.000 / 1.000 | `dfe_rate_large`, `dfe_rate_small` |
 | zm_prec REs per cycle | large / small | 0.2500 / 0.5000 | `prec_rate_large`, `prec_slot14_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
-| Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots | `make measure-throughput` |
-| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 181,665, 227,525, 273,385 cycles over 3 slots | `make measure-throughput` |
-| Loaded single-pass slots at the full input rate, LLR output period | small | 114,660 cycles over 2 slots | `top_full_load_small` (`make test-long`) |
-| Last LLR after the slot's last input beat | small | 70,140 and 93,068 cycles | `top_full_load_small` |
+| Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots, before the change to the zm_mf channel queue | `make measure-throughput` |
+| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 181,665, 227,525, 273,385 cycles over 3 slots, before the change to the zm_mf channel queue | `make measure-throughput` |
+| Loaded single-pass slots at the full input rate, LLR output period | small | 97,440 cycles over 2 slots, against an input period of 91,732 | `top_full_load_small` (`make test-long`) |
+| Last LLR after the slot's last input beat | small | 52,498 and 58,206 cycles | `top_full_load_small` |
 | First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB | `make measure-sinr` |
-| zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps | `make synth UNIT=zm_mf BUILD=large` |
+| zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
 
 ## Known issues
 
@@ -135,7 +138,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The feedback passes, the Gram spill and the buffer hand-over that two passes need at full load (R23) are specified in the unit documents and their review is rows R33 to R40 of the design review, but none of it is built |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
-| Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
+| Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain and precoder sum rate not measured | They need the feedback passes and the downlink |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
@@ -146,7 +149,6 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` above the ten-minute aim | A clean-clone `.ci/run` of commit 476ced4, with an empty HOME on the 8-core, 24 GB machine and nothing else running, took 59 minutes 23 seconds: 386 model self-tests, 271 RTL tests passed with one known failure, and 28 mutants killed with 2 waived. `make mutants` ended about 32 minutes into the run and `make test` ran to the end. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 8 to 19 minutes each (`top_abort_large` 1,158 s). Ten small-build top-level cases were added since the previous measurement of 49 minutes 21 seconds. The figure is above the 20 minutes asked for the present checks and the ten-minute aim |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
-| `gram_perf_short_small` fails (known) | Back-to-back one-granule uplink jobs in the small build take 52 cycles per granule against 36, because the noise-table read of the next job is not hidden |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
