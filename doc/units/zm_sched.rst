@@ -725,8 +725,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                              record in pass 2 and sends 14 erasures there), of a two-pass job after
                              four feedback commands and of a queued two-pass job (review row R37,
                              without the reload)
-   sched_abort_all_feedback  ``ABORT_ALL`` with one slot in its second pass and the next in its
-                             first, then a two-pass slot
+   sched_abort_all_feedback  ``ABORT_ALL`` with one slot in its second pass and the next queued or
+                             in its first, then a two-pass slot
    sched_flush_feedback      Flush in a feedback pass, ``flush_done`` after every record, then a
                              two-pass slot
    sched_reset_feedback      Reset in a feedback pass, then two-pass and three-pass slots with a

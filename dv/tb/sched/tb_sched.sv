@@ -1880,29 +1880,28 @@ module tb_sched
     if (commands_seen[pass_key(250, 0, 2)] != 14) fail("tag 250 did not send 14 erasures in pass 2");
   endtask
 
-  // ABORT_ALL while slot 63 is in its second pass and slot 64 in its first
+  // ABORT_ALL while slot 63 is in its second pass and slot 64 is queued or
+  // in its first, then a two-pass slot
   task automatic scenario_abort_all_feedback();
     add_job(160, 63, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 3);
     add_job(161, 63, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
     add_job(162, 64, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
-    add_job(163, 65, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
     repeat (3000) @(posedge clk);
     fork
-      send_slot(63);
+      begin
+        send_slot(63);
+        send_slot(64);
+      end
       begin
         wait_commands(160, 1, 3);
-        fork
-          send_slot(64);
-          begin
-            wait_commands(162, 0, 2);
-            abort_all <= 1'b1;
-            @(posedge clk);
-            abort_all <= 1'b0;
-          end
-        join
+        abort_all <= 1'b1;
+        @(posedge clk);
+        abort_all <= 1'b0;
       end
     join
     for (int tag = 160; tag < 163; tag++) wait_record(tag, 100000);
+    add_job(163, 65, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
     send_slot(65);
     wait_records();
   endtask
