@@ -639,7 +639,9 @@ has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. The seeds with which they pass are stated in section 10.
+``sched_large_basic`` and ``sched_large_two_pass``. All thirty-seven pass with
+the default seed, and the thirty-five small-build tests also with seeds 3 and
+17. Other seeds have not been run on this version.
 
 .. table:: Tests
 
