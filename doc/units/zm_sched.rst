@@ -639,7 +639,9 @@ has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic``. The seeds with which they pass are stated in section 10.
+``sched_large_basic`` and ``sched_large_two_pass``. All thirty-seven pass with
+the default seed, and the thirty-five small-build tests also with seeds 3 and
+17. Other seeds have not been run on this version.
 
 .. table:: Tests
 
@@ -725,8 +727,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
                              record in pass 2 and sends 14 erasures there), of a two-pass job after
                              four feedback commands and of a queued two-pass job (review row R37,
                              without the reload)
-   sched_abort_all_feedback  ``ABORT_ALL`` with one slot in its second pass and the next in its
-                             first, then a two-pass slot
+   sched_abort_all_feedback  ``ABORT_ALL`` with one slot in its second pass and the next queued or
+                             in its first, then a two-pass slot
    sched_flush_feedback      Flush in a feedback pass, ``flush_done`` after every record, then a
                              two-pass slot
    sched_reset_feedback      Reset in a feedback pass, then two-pass and three-pass slots with a
