@@ -55,9 +55,7 @@ Gram bank               Flops, upper triangle                 4,096
 X operand registers     Flops, 2 entries of X and scalars     about 11,000
 ======================  ====================================  =============
 
-The feedback context of section 8 is built beside the first-pass context,
-except the soft return of section 8.6, whose ports are idle until it is
-placed in the unit.
+The feedback context of section 8 is built beside the first-pass context.
 
 The parameters are given in the table below.
 
@@ -535,9 +533,7 @@ The feedback context runs passes 1 to 3 of one slot at a time, beside the
 first-pass context of the next slot, with the algorithm of the Zlarin-MIMO
 Algorithm Specification, section 5. It adds the parts below to the unit. The
 array is shared with the first pass, and the stats path is a second instance
-of the first-pass one. Parts 1 to 4 are built. Part 5 is not built yet, so
-``soft_in``, ``soft_dft_out`` and ``soft_wr`` take nothing and ``soft_dft_in``
-and ``soft_done`` send nothing.
+of the first-pass one.
 
 1. The feedback feed writes the reloaded Gram of every granule into the
    feedback G bank and sends the inverter requests of each feedback pass from
@@ -774,10 +770,9 @@ one soft beat per cycle, so a lane is never held by it for more than the
 rows of one command.
 
 The soft return is built as the module ``zm_dfe_soft`` with its checker
-``zm_dfe_soft_checker`` and is tested on its own (section 9.4). It is not yet
-instantiated in zm_dfe. Its ports are listed below, with ``soft_in``,
-``soft_dft_in``, ``soft_dft_out``, ``soft_wr`` and ``soft_done`` as in section
-8.2.
+``zm_dfe_soft_checker``, tested on its own (section 9.4) and placed in zm_dfe.
+Its ports are listed below, with ``soft_in``, ``soft_dft_in``,
+``soft_dft_out``, ``soft_wr`` and ``soft_done`` as in section 8.2.
 
 ================  =========  ===============================  ==============================================
 Port              Direction  Payload                          Use
@@ -787,7 +782,9 @@ Port              Direction  Payload                          Use
 ================  =========  ===============================  ==============================================
 
 zm_dfe forwards every non-final command of a lane, erasures included, to its
-``cmd_lane`` port, where a queue holds four. A soft beat waits on ``soft_in``
+``cmd_lane`` port, where a queue holds four. A command is taken from
+``eq_cmd`` or ``fb_cmd`` only in a cycle in which its equalizer queues and,
+for a non-final command, that port can take it. A soft beat waits on ``soft_in``
 until the command of its lane is present, so a lane's command must be sent
 before its blocks, or the blocks of the other lane behind it wait as well.
 
@@ -852,8 +849,8 @@ must drop. Equalizer commands are sent once every stats record has left, as
 section 2.6 requires.
 
 The expected requests, stats records, completion records, transform blocks
-and demapper blocks come from the bit-true model
-``dv/model/zm_model/dfe.py``, which follows sections 3 to 5, and
+and demapper blocks of the first pass come from the bit-true reference
+``dv/tb/dfe/dfe_ref.py``, which follows sections 3 to 5, and
 ``dv/tb/dfe/dfe_check.py`` compares every beat bit for bit, including
 ``last``. It also requires every reported gamma of an active layer to lie
 within 2^-10 of 1 (16,384 plus or minus 16). The testbench has a cycle
@@ -861,8 +858,30 @@ watchdog, runs with random initial state, and carries the stream and RAM
 port checkers and ``zm_dfe_checker``. A reset in mid-traffic restarts every
 input, and only the outputs after it are compared.
 
+The feedback tests add ``dv/tb/dfe/dfe_fb_gen.py``. It draws the jobs of one
+slot on one buffer, sends the Gram beats of pass 1 with some downlink beats
+among them, and for each pass draws the layer scales (512, 1.0 or between),
+puts the double-precision inverse of S G S + I into zm_inv's result format
+and draws soft means near the QPSK points for every RE, with random values in
+the lanes at or above the layer count. The testbench orders the inputs as
+zm_sched would. The records of a pass wait for every ``fb_done`` of the
+passes before it, the commands of a pass for every ``fb_weight_stats`` record
+up to that pass, and a feedback result only after its request row, while
+the results of both contexts share ``inv_resp`` a whole granule at a time.
+``fb_mf_rd`` and ``soft_rd`` grant and stall on their own. The soft means of
+a pass are read from a separate image per pass. An echo stands in for zm_dft
+#2 and zm_dft #1, and every demapper block of a non-final pass comes back on
+``soft_in`` with its samples as means. The expected requests follow section
+8.3, and the expected feedback stats records and blocks come from the
+feedback functions of the bit-true model ``dv/model/zm_model/dfe.py``
+(``feedback_statistics`` and ``feedback_equalize``), which was written from
+sections 8.4 and 8.5 apart from this unit. The check compares the five
+feedback streams and the ``soft_done`` records bit for bit and applies the
+gamma bound to the feedback stats as well.
+
 The tests are listed in ``dv/tb/dfe/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k dfe_``. All sixteen passed.
+``python3 dv/scripts/run_tests.py -k "^dfe_(?!soft)"``. The results of the
+last run are given after the table.
 
 =======================  =====  ==============================================================
 Test                     Build  Contents
@@ -890,6 +909,17 @@ dfe_dfts_offset_small    32/8   As above on PRBs 2 to 271, with the tag index co
 dfe_with_dft_small       32/8   Six jobs of up to 12 PRBs with zm_dft in place of the echo,
                                 the demapper blocks of DFT-spread jobs checked against the
                                 bit-true model of zm_dft
+dfe_fb_ofdm_small        32/8   Three OFDM jobs in two feedback passes, no first-pass traffic
+dfe_fb_dfts_small        32/8   Three DFT-spread jobs in two feedback passes
+dfe_fb_low_scale_small   32/8   Two jobs in three feedback passes with every active s_p = 512
+                                (rho near 1)
+dfe_fb_both_small        32/8   Four first-pass jobs and three jobs in two feedback passes at
+                                the same time
+dfe_fb_reset_small       32/8   Two first-pass jobs and two feedback jobs, reset at cycle 900
+                                during the feedback passes, then the whole sequence again
+dfe_fb_rate_small        32/8   One OFDM feedback job of 50 PRBs with granule 4, no stalls
+dfe_fb_both_rate_small   32/8   The same job beside a first-pass OFDM job of 50 PRBs
+dfe_fb_random_large      64/16  Three first-pass jobs and two jobs in two feedback passes
 =======================  =====  ==============================================================
 
 Every generated mf word carries random values in the lanes at or above the
@@ -935,9 +965,11 @@ large-build figure was not measured with the 32-block queue.
 
 Apart from dfe_with_dft_small, the unit tests use the echo in place of
 zm_dft, and all of them use inverter results formed in double precision, so
-the joint behaviour with zm_inv is left to the top-level tests. Layer scales other than 1.0 and jobs of more than one
-pass are not exercised, because the feedback context is not part of this
-version. The expected values come from the bit-true model of this
+the joint behaviour with zm_inv is left to the top-level tests. The feedback tests use echoes for zm_dft #1 and #2, soft means
+drawn at random rather than from the demapper, and inverses formed in double
+precision, and they check the ``soft_done`` records but not the soft rows
+written. The feedback context has not run at the top level, where its ports
+are tied off. The expected values come from the bit-true model of this
 specification, so a misreading shared by the model and the RTL would not be
 found by these tests.
 
@@ -1007,4 +1039,6 @@ Longest hold, two lanes         8      Rows of one command (3,264)  3,777 cycles
 ==============================  =====  ===========================  ==================================
 
 In the rate tests every ``soft_done`` record left in the cycle of its last row
-write. The soft return has not been run inside zm_dfe or at the top level.
+write. Inside zm_dfe, the feedback tests of section 9.1 return every block of
+a non-final pass to ``soft_in`` and compare the ``soft_done`` records, but not
+the rows written. The soft return has not been run at the top level.

@@ -44,7 +44,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
 | zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact in both modes, top (Neumann mode in `top_neumann_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
-| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn) | Built, unit tests, bit exact, top. Feedback context not built |
+| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top (first pass). The feedback context and the soft return are tied off at the top |
 | zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (#0). #1 and #2 wait for the feedback context |
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (lane 0) |
 | zm_sched (queue, validation, slot binding, first-pass sequencing, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Feedback passes and Gram spill not built |
@@ -132,7 +132,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe has no feedback context, DFT instances #1 and #2 are idle, and the Gram spill is not written. The feedback passes, the Gram spill and the buffer hand-over that two passes need at full load (R23) are specified in the unit documents and their review is rows R33 to R40 of the design review, but none of it is built |
+| Feedback passes not built | zm_sched runs the first pass of every job as its final pass, whatever the descriptor's `passes` field says, and reports `passes_done` = 1 and Delta as 0xffff (review row R28). zm_dfe's feedback context and soft return are built and unit tested but tied off at the top, DFT instances #1 and #2 are idle, and the Gram spill is not written. The feedback passes, the Gram spill and the buffer hand-over that two passes need at full load (R23) are specified in the unit documents and their review is rows R33 to R40 of the design review, and of it only the zm_dfe part is built |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
