@@ -922,6 +922,11 @@ dfe_fb_both_rate_small   32/8   The same job beside a first-pass OFDM job of 50 
 dfe_fb_random_large      64/16  Three first-pass jobs and two jobs in two feedback passes
 =======================  =====  ==============================================================
 
+In the last run, ``python3 dv/scripts/run_tests.py -k "^dfe_.*_small$" -j 2``,
+all eighteen small-build tests of this testbench passed. The seven large-build
+tests, ``dfe_fb_random_large`` among them, were not run after the feedback
+context was added.
+
 Every generated mf word carries random values in the lanes at or above the
 job's layer count, which the unit must ignore.
 
@@ -945,7 +950,17 @@ Equalizer REs per cycle     64/16  1       1.000, 600 REs in 600 cycles
                                            (``-k dfe_rate_large``)
 Equalizer REs per cycle     32/8   1       1.000, 600 REs in 600 cycles
                                            (``-k dfe_rate_small``)
+Feedback REs per cycle      32/8   0.5     0.500, 600 REs in 1,199 cycles
+                                           (``-k dfe_fb_rate_small``)
 ==========================  =====  ======  ======================================
+
+With both contexts busy (``-k dfe_fb_both_rate_small``, one first-pass and
+one feedback OFDM job of 50 PRBs, no stalls), the first-pass rows took 1,195
+cycles for 600 REs (0.502 per cycle) and the feedback rows 1,489 cycles
+(0.403 per cycle). Each window includes cycles in which the other context had
+finished, so neither figure is the shared rate of section 8.5. The first-pass
+rate tests run with the feedback context idle. The large-build figures were
+not measured again after the feedback context was added.
 
 At the top level, the small-build full-load test (``top_full_load_small``,
 two slots of a 270-PRB and a 3-PRB DFT-spread job, seed 141) was run with the
