@@ -44,7 +44,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
 | zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact in both modes, top (Neumann mode in `top_neumann_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
-| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn) | Built, unit tests, bit exact, top. Feedback context not built |
+| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top (first pass). The feedback context and the soft return are tied off at the top |
 | zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (#0). #1 and #2 wait for the feedback context |
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (lane 0) |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top (first pass). Feedback passes in unit tests only. Gram spill, reload and buffer hand-over not built |
