@@ -11,3 +11,4 @@ rtl/if/zm_mem_checker.sv
 -f rtl/prec/prec_checkers.f
 -f rtl/dfe/dfe_checkers.f
 -f rtl/sched/sched_checkers.f
+-f rtl/dlw/dlw_checkers.f

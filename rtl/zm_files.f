@@ -10,4 +10,5 @@
 -f rtl/prec/prec.f
 -f rtl/sched/sched.f
 -f rtl/dfe/dfe.f
+-f rtl/dlw/dlw.f
 rtl/top/zm_top.sv

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+# ============================================================================
+# dlw_check.py : zm_dlw order, counts and accuracy checks
+# ============================================================================
+"""Check the dumps of tb_dlw against the job records, the table rows and the
+inverter results that zm_dlw took, in double precision. With --bitexact the
+weight rows and done records are compared with the bit-true model instead."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+ACCURACY = 2.0**-10
+
+RESP_FIELDS = [
+    ("fallback", 1), ("client", 2), ("job", 8), ("granule", 10), ("slot_buf", 1), ("row", 4),
+    ("row_exp", 8), ("diag", 24), ("singular_count", 5), ("ill_conditioned", 1),
+    ("residual", 24), ("x_row", 512),
+]
+WEIGHT_FIELDS = [
+    ("kind", 1), ("tag", 8), ("slot_num", 8), ("prb_start", 9), ("prb_count", 9),
+    ("num_layers", 5), ("aborted", 1), ("prb", 9), ("antenna", 6), ("exponent", 4),
+    ("row", 512),
+]
+DONE_FIELDS = [
+    ("tag", 8), ("slot_num", 8), ("error", 1), ("singular_count", 16), ("residual_count", 16),
+    ("fallback_count", 16),
+]
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def lanes(word, count):
+    out = np.zeros(count, dtype=complex)
+    for lane in range(count):
+        part = (word >> (32 * lane)) & 0xFFFFFFFF
+        out[lane] = signed(part & 0xFFFF, 16) + 1j * signed(part >> 16, 16)
+    return out
+
+
+def read_dump(path, tag, after):
+    lines = []
+    for raw in pathlib.Path(path).read_text().splitlines():
+        words = raw.split()
+        if not words or words[0] != tag:
+            raise SystemExit(f"{path}: cannot parse '{raw}'")
+        if int(words[1]) > after:
+            lines.append(words)
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--bitexact", action="store_true")
+    args = parser.parse_args()
+
+    setup = json.loads(pathlib.Path("jobs.json").read_text())
+    ant, max_layers = setup["ant"], setup["layers"]
+    config = setup["config"]
+    rows = [int(line, 16) for line in pathlib.Path("rows.hex").read_text().split()]
+    reset_cycle = 0
+    prbs_cycles = None
+    for raw in pathlib.Path("events.txt").read_text().splitlines():
+        words = raw.split()
+        if words[0] == "R":
+            reset_cycle = int(words[1])
+        elif words[0] == "P":
+            prbs_cycles = (int(words[1]), int(words[2]))
+    jobs = setup["jobs"][config.get("restart_job", 0) if reset_cycle else 0:]
+
+    results = [unpack(RESP_FIELDS, int(w[2], 16)) for w in read_dump("inv.txt", "X", reset_cycle)]
+    weights = [(int(w[2]), unpack(WEIGHT_FIELDS, int(w[3], 16)))
+               for w in read_dump("weights.txt", "W", reset_cycle)]
+    dones = [unpack(DONE_FIELDS, int(w[2], 16)) for w in read_dump("done.txt", "D", reset_cycle)]
+    failures = []
+
+    def fail(text):
+        if len(failures) < 10:
+            print("MISMATCH", text)
+        failures.append(text)
+
+    # Results after a reset belong to PRBs started after it, in order
+    result_index = 0
+    if reset_cycle:
+        # Drop results still in flight from before the reset: they name older tags
+        first_tag = jobs[0]["tag"] if jobs else 0
+        while result_index < len(results) and results[result_index]["job"] != first_tag:
+            result_index += 1
+
+    beat = 0
+    worst = 0.0
+    if args.bitexact:
+        sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+        try:
+            from zm_model import dlw as model
+        except ImportError as error:
+            print(f"dlw_check: bit-true model not available ({error})")
+            print("TEST FAILED")
+            return 1
+
+    for number, job in enumerate(jobs):
+        layers = job["num_layers"]
+        powers = np.array(job["powers"][:layers], dtype=float) / 2.0**14
+        if beat >= len(weights):
+            fail(f"job {job['tag']:#x}: no job record")
+            break
+        record = weights[beat][1]
+        beat += 1
+        expect = dict(kind=1, tag=job["tag"], slot_num=job["slot_num"],
+                      prb_start=job["prb_start"], prb_count=job["prb_count"],
+                      num_layers=layers, aborted=job.get("expect_aborted", 0))
+        for name, value in expect.items():
+            if record[name] != value:
+                fail(f"job {job['tag']:#x}: record {name} {record[name]} expected {value}")
+        singular = residual = fallback = 0
+        job_rows = []
+        job_results = []
+        for n in range(job["prb_count"]):
+            xrows = results[result_index:result_index + max_layers]
+            result_index += max_layers
+            if len(xrows) < max_layers:
+                fail(f"job {job['tag']:#x} PRB {n}: result missing")
+                break
+            job_results.append(xrows)
+            singular += xrows[-1]["singular_count"]
+            residual += xrows[-1]["ill_conditioned"]
+            fallback += xrows[-1]["fallback"]
+            x = np.zeros((max_layers, max_layers), dtype=complex)
+            exps = np.zeros(max_layers)
+            for entry in xrows:
+                exps[entry["row"]] = signed(entry["row_exp"], 8)
+            for entry in xrows:
+                p = entry["row"]
+                values = lanes(entry["x_row"], max_layers)
+                for q in range(p, max_layers):
+                    x[p, q] = values[q] * 2.0**(exps[p] + exps[q] - 15)
+                    x[q, p] = np.conj(x[p, q])
+            x = x[:layers, :layers]
+            first = job["first_row"] + n * ant
+            h = np.array([lanes(rows[first + a], max_layers)[:layers] for a in range(ant)])
+            w = np.conj(h) @ x
+            f_ideal = w * np.sqrt(powers)[None, :]
+            norm = np.linalg.norm(f_ideal)
+            if norm > 0:
+                f_ideal /= norm
+            f_seen = np.zeros((ant, layers), dtype=complex)
+            exponent = None
+            prb_rows = []
+            for a in range(ant):
+                if beat >= len(weights):
+                    fail(f"job {job['tag']:#x} PRB {n}: row {a} missing")
+                    break
+                row = weights[beat][1]
+                beat += 1
+                prb_rows.append(row)
+                if row["kind"] != 0 or row["prb"] != job["prb_start"] + n or row["antenna"] != a:
+                    fail(f"job {job['tag']:#x} PRB {n}: beat {beat - 1} is not row {a}")
+                    continue
+                if exponent is None:
+                    exponent = row["exponent"]
+                elif row["exponent"] != exponent:
+                    fail(f"job {job['tag']:#x} PRB {n}: exponent changes within the PRB")
+                values = lanes(row["row"], 16)
+                if np.any(values[layers:] != 0):
+                    fail(f"job {job['tag']:#x} PRB {n}: lanes above the layer count not zero")
+                f_seen[a] = values[:layers] * 2.0**-(15 + row["exponent"])
+            job_rows.append(prb_rows)
+            if norm > 0 and exponent is not None:
+                error = np.linalg.norm(f_seen - f_ideal)
+                worst = max(worst, error)
+                if error > ACCURACY:
+                    fail(f"job {job['tag']:#x} PRB {n}: relative error {error:.3e}")
+                top = np.max(np.abs(np.concatenate([f_seen.real.ravel(), f_seen.imag.ravel()])))
+                top *= 2.0**(15 + exponent)
+                if exponent not in (0, 15) and not 16384 <= top <= 32767:
+                    fail(f"job {job['tag']:#x} PRB {n}: largest weight {top} with exponent "
+                         f"{exponent}")
+        if number >= len(dones):
+            fail(f"job {job['tag']:#x}: no done record")
+            continue
+        done = dones[number]
+        expect = dict(tag=job["tag"], slot_num=job["slot_num"], error=job.get("error", 0),
+                      singular_count=singular, residual_count=residual, fallback_count=fallback)
+        for name, value in expect.items():
+            if done[name] != value:
+                fail(f"job {job['tag']:#x}: done {name} {done[name]} expected {value}")
+        if args.bitexact:
+            predicted = model.job_weights(job, [[rows[job["first_row"] + n * ant + a]
+                                                 for a in range(ant)]
+                                                for n in range(job["prb_count"])],
+                                          job_results, ant=ant, layers=max_layers)
+            for n, prb_rows in enumerate(job_rows):
+                for a, row in enumerate(prb_rows):
+                    if predicted[n][a] != (row["exponent"], row["row"]):
+                        fail(f"job {job['tag']:#x} PRB {n} antenna {a}: model differs")
+
+    # last flags
+    last_flags = [int(w[2]) for w in read_dump("weights.txt", "W", reset_cycle)]
+    expected_last = []
+    for job in jobs:
+        count = 1 + job["prb_count"] * ant
+        expected_last += [0] * (count - 1) + [job["last_in_slot"]]
+    if last_flags != expected_last[:len(last_flags)]:
+        fail("last flags differ from the slot ends")
+    if beat != len(weights):
+        fail(f"{len(weights) - beat} weight beats beyond the expected ones")
+    if len(dones) != len(jobs):
+        fail(f"{len(dones)} done records for {len(jobs)} jobs")
+    if prbs_cycles:
+        print(f"dlw_check: {prbs_cycles[0]} PRBs in {prbs_cycles[1]} cycles after the first, "
+              f"{(prbs_cycles[1] + 1) / prbs_cycles[0]:.2f} cycles per PRB")
+    print(f"dlw_check: {len(jobs)} jobs, worst relative error {worst:.3e} against {ACCURACY:.3e}")
+    if failures or beat == 0:
+        print(f"TEST FAILED ({len(failures)} mismatches)")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+rtl/dlw/zm_dlw_checker.sv

@@ -1,0 +1,180 @@
+// ============================================================================
+// zm_dlw_issue.sv : PRB reservations, channel reads and row copies
+// ============================================================================
+
+module zm_dlw_issue
+  import zm_pkg::*;
+  import zm_dlw_pkg::*;
+#(
+    parameter int unsigned NUM_ANT   = 64,
+    parameter int unsigned NUM_LAYER = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     [NumJobSlot-1:0] job_valid,
+    input dlw_job_t [NumJobSlot-1:0] job_record,
+    input logic     [NumJobSlot-1:0] job_slot_first,
+    input logic     [           1:0] free_buffers,
+
+    zm_stream_if.source chan_req,
+    zm_stream_if.sink   chan_data,
+    zm_stream_if.source gram_req,
+    zm_stream_if.source gram_rows,
+
+    // Reservations returned by the later stages
+    input logic slot_release,
+    input logic bank_release,
+    input logic slot_record_taken,
+
+    // H store writes
+    output logic                                  h_wr_en,
+    output logic [$clog2(NumPrbSlot*NUM_ANT)-1:0] h_wr_addr,
+    output logic [       NUM_LAYER*CplxWidth-1:0] h_wr_data,
+
+    output prb_meta_t [  NumPrbSlot-1:0] slot_meta,
+    output logic                         gram_issued,
+    output logic                         row_error,
+    output logic      [JobSlotWidth-1:0] row_error_job
+);
+
+  localparam int unsigned AntIndexWidth = $clog2(NUM_ANT);
+  localparam int unsigned SlotCountWidth = $clog2(NumPrbSlot + 1);
+  localparam int unsigned RowCountWidth = $clog2(NumPrbSlot * NUM_ANT + 1);
+  localparam int unsigned RowBytes = AxiDataWidth / 8;
+
+  // --------------------------------------------------------------------------
+  // Issue of one PRB
+  // --------------------------------------------------------------------------
+  logic     [  JobSlotWidth-1:0] job_q;
+  logic     [      PrbWidth-1:0] prb_index_q;
+  logic     [  PrbSlotWidth-1:0] slot_tail_q;
+  logic     [SlotCountWidth-1:0] slots_used_q;
+  logic     [               1:0] banks_used_q;
+  logic     [               1:0] slots_waiting_q;
+  logic                          chan_pending_q;
+  logic                          gram_pending_q;
+  logic                          start;
+  logic                          first_prb;
+  logic                          slot_gate;
+  dlw_job_t                      job;
+
+  assign job = job_record[job_q];
+  assign first_prb = prb_index_q == '0;
+  assign slot_gate = !(first_prb && job_slot_first[job_q]) ||
+      (free_buffers != '0 && slots_waiting_q == '0);
+  assign start = job_valid[job_q] && !chan_pending_q && !gram_pending_q &&
+      slots_used_q < SlotCountWidth'(NumPrbSlot) && banks_used_q < 2'(NumGramBank) && slot_gate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_q           <= '0;
+      prb_index_q     <= '0;
+      slot_tail_q     <= '0;
+      slots_used_q    <= '0;
+      banks_used_q    <= '0;
+      slots_waiting_q <= '0;
+      chan_pending_q  <= 1'b0;
+      gram_pending_q  <= 1'b0;
+    end else begin
+      if (start) begin
+        chan_pending_q <= 1'b1;
+        gram_pending_q <= 1'b1;
+        slot_tail_q    <= slot_tail_q + PrbSlotWidth'(1);
+        if (prb_index_q == job.prb_count - PrbWidth'(1)) begin
+          prb_index_q <= '0;
+          job_q       <= job_q + JobSlotWidth'(1);
+        end else begin
+          prb_index_q <= prb_index_q + PrbWidth'(1);
+        end
+      end else begin
+        if (chan_req.valid && chan_req.ready) chan_pending_q <= 1'b0;
+        if (gram_req.valid && gram_req.ready) gram_pending_q <= 1'b0;
+      end
+      slots_used_q <= slots_used_q + SlotCountWidth'(start) - SlotCountWidth'(slot_release);
+      banks_used_q <= banks_used_q + 2'(start) - 2'(bank_release);
+      slots_waiting_q <= slots_waiting_q + 2'(start && first_prb && job_slot_first[job_q]) -
+          2'(slot_record_taken);
+    end
+  end
+
+  // Request payloads
+  rd_req_t                chan_req_q;
+  zm_gram_pkg::gram_req_t gram_req_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      chan_req_q.addr <= job.chan_addr +
+          AxiAddrWidth'(prb_index_q) * AxiAddrWidth'(NUM_ANT * RowBytes);
+      chan_req_q.beats <= 8'(NUM_ANT);
+      chan_req_q.tag <= job.tag;
+      gram_req_q.granule <= '0;
+      gram_req_q.num_granules <= GranuleWidth'(1);
+      gram_req_q.first_granule <= GranuleWidth'(job.prb_start + prb_index_q);
+      gram_req_q.chan_exp <= job.chan_exp;
+      gram_req_q.num_layers <= job.num_layers;
+      gram_req_q.buffer <= 1'b0;
+      gram_req_q.job_tag <= job.tag;
+      slot_meta[slot_tail_q] <= '{
+          job: job_q,
+          prb: job.prb_start + prb_index_q,
+          first: first_prb,
+          last: prb_index_q == job.prb_count - PrbWidth'(1),
+          num_layers: job.num_layers
+      };
+    end
+  end
+
+  assign chan_req.valid = rst_n && chan_pending_q;
+  assign chan_req.last  = 1'b1;
+  assign chan_req.data  = chan_req_q;
+  assign gram_req.valid = rst_n && gram_pending_q;
+  assign gram_req.last  = 1'b1;
+  assign gram_req.data  = gram_req_q;
+  assign gram_issued    = gram_req.valid && gram_req.ready;
+
+  // --------------------------------------------------------------------------
+  // Rows to zm_gram and the H store
+  // --------------------------------------------------------------------------
+  // Rows without a read outstanding are taken and dropped
+  logic [RowCountWidth-1:0] rows_due_q;
+  logic [ PrbSlotWidth-1:0] row_slot_q;
+  logic [AntIndexWidth-1:0] row_antenna_q;
+  logic                     row_expected;
+  logic                     row_take;
+
+  assign row_expected    = rows_due_q != '0;
+  assign gram_rows.valid = rst_n && chan_data.valid && row_expected;
+  assign gram_rows.last  = chan_data.last;
+  assign gram_rows.data  = chan_data.data;
+  assign chan_data.ready = rst_n && (row_expected ? gram_rows.ready : 1'b1);
+  assign row_take        = chan_data.valid && chan_data.ready && row_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_due_q    <= '0;
+      row_slot_q    <= '0;
+      row_antenna_q <= '0;
+    end else begin
+      rows_due_q <= rows_due_q +
+          ((chan_req.valid && chan_req.ready) ? RowCountWidth'(NUM_ANT) : '0) -
+          RowCountWidth'(row_take);
+      if (row_take) begin
+        row_antenna_q <= row_antenna_q + AntIndexWidth'(1);
+        if (row_antenna_q == AntIndexWidth'(NUM_ANT - 1)) begin
+          row_slot_q <= row_slot_q + PrbSlotWidth'(1);
+        end
+      end
+    end
+  end
+
+  assign h_wr_en       = row_take;
+  assign h_wr_addr     = {row_slot_q, row_antenna_q};
+  assign h_wr_data     = chan_data.data.data[NUM_LAYER*CplxWidth-1:0];
+  assign row_error     = row_take && chan_data.data.error;
+  assign row_error_job = slot_meta[row_slot_q].job;
+
+  logic unused_fields;
+  assign unused_fields = ^{chan_data.data.tag, chan_data.data.data, job};
+
+endmodule
