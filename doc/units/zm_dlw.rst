@@ -32,8 +32,10 @@ The work of one PRB passes through six parts in order.
    layers per cycle with L complex multipliers each, and writes the rows
    into one half of the W store.
 6. The output stage reads the W rows of a PRB twice. The first pass sums the
-   column energies, and after the norm and the layer gains are formed (one
-   zm_rsqrt), the second pass scales every row and sends it to zm_prec.
+   column energies, and after the norm and the layer gains are formed
+   through a zm_rsqrt, the second pass scales every row and sends it to
+   zm_prec. The square roots of the layer powers are formed once per job
+   through a second zm_rsqrt in the job table.
 
 Every part runs concurrently on different PRBs. Work enters the unit only
 when every store that it will need is reserved (section 6.1), so zm_dlw never
@@ -56,8 +58,8 @@ X store                 8 PRBs x 16 rows, 520 bits              66,560
 W store                 2 PRBs x 64 rows, 1,024 bits            131,072
 Gram banks              Flops, 2 x 136 entries of 32 bits       8,704
 X operand registers     Flops, 2 x 16 x 16 entries of 32 bits   16,384
-Job table               Flops, 4 job records with counts        about 2,000
-Output queue            zm_fifo, 8 weight beats                 4,576
+Job table               Flops, 4 job records with powers        about 5,000
+Output queue            zm_fifo, 8 x 576, RAM                   4,608
 ======================  ======================================  =============
 
 In the small build the H store holds 8 x 32 rows of 256 bits, the X store 8
@@ -408,9 +410,9 @@ the exponent e. zm_prec reads the weight as F_al = f_al 2^-(15 + e).
 
 The arithmetic above has no derived error bound. The unit testbench compares
 the delivered F with the double-precision F formed from the same H, the
-delivered X (as X_lk = x_lk 2^(e_l + e_k - 15)), alpha and P, and requires
-the Frobenius norm of the difference, relative to the norm of F, to stay
-within 2^-10. The figures measured are in section 9.3.
+delivered X (as X_lk = x_lk 2^(e_l + e_k - 15)) and P, and requires the
+Frobenius norm of the difference, relative to the norm of F (which is 1), to
+stay within 2^-10. The figures measured are in section 9.3.
 
 5. Scope of the norm
 ====================
@@ -468,9 +470,9 @@ needs NUM_ANT L / 4 cycles per PRB: 256 in the large build and 64 in the small
 one. The operand register of the next PRB is loaded in L cycles while the
 array works on the current one. The output stage needs NUM_ANT cycles for
 each of its two passes and the norm and gains between them, so one PRB takes
-about 2 NUM_ANT + 40 cycles there. This is below the W array in the large
-build. In the small build the output stage sets the rate. The figures
-measured are in section 9.3.
+about 2 NUM_ANT + 35 cycles there. This is below the W array in the large
+build. In the small build the output stage sets the rate, and the unit
+misses the rate of the W array (section 9.3).
 
 6.4 Reset
 ---------
@@ -546,8 +548,8 @@ first.
 File             Line format
 ===============  ===========================================================
 ``jobs.hex``     One ``dlw_job_t`` per line, as offered on ``job_in``
-``rows.hex``     The table rows, one 512-bit row per line, PRB by PRB of
-                 each job in job order
+``rows.hex``     The table rows, PRB by PRB of each job in job order, one
+                 per line as the ``error`` bit followed by the 512-bit row
 ``inv.txt``      ``X cycle beat``, every ``inv_resp_t`` that zm_dlw took
 ``weights.txt``  ``W cycle last beat``, every ``weight_beat_t`` on
                  ``weight_out``
@@ -558,18 +560,90 @@ File             Line format
 
 The checker requires every job record and every row of every job exactly
 once, in the order of section 2.6, with ``last`` on the final row of each
-slot, the done records in job order, and the accuracy of section 4.9. The
-bit-exact comparison of every weight row and done record with the bit-true
-model of sections 4.1 to 4.8, given the dumped inverter results and the
-rows, is the test's second check.
+slot, the done records in job order with the counts of the dumped inverter
+results, the largest weight of each PRB in [16384, 32767] unless its
+exponent is 0 or 15, and the accuracy of section 4.9. It also compares every
+weight beat and done record bit for bit with the bit-true model
+``dv/model/zm_model/dlw.py``, which is written from sections 2 and 4 and is
+given the same rows and the dumped inverter results. The testbench has a
+cycle watchdog, runs with random initial state, and carries the stream
+checkers of every interface and the bound checkers of the three units. It
+also fails when ``gram_out`` or ``result`` is ever held by zm_dlw. A reset in
+mid-traffic resets all three units and restarts the job records at the
+first job of a later slot, and only the outputs after it are checked.
 
 9.2 Tests
 ---------
 
 The tests are listed in ``dv/tb/dlw/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k dlw_``.
+``python3 dv/scripts/run_tests.py -k dlw_``. The generator draws Rayleigh
+channels with parts of about 2^12 (``chan_exp`` -12) and puts random values in
+the lanes at or above the layer count, which the unit must ignore. Unless a
+test says otherwise, alpha is 0.01 times the layer count, the layer powers are
+drawn from 0.25 to 2.0, and the inputs have 10% to 20% gaps and the outputs
+30% back-pressure.
+
+=========================  =====  ==============================================================
+Test                       Build  Contents
+=========================  =====  ==============================================================
+dlw_random_small           32/8   Three slots of one or two jobs with 1 to L layers, 1 to 3
+dlw_random_large           64/16  PRBs, exact and Neumann modes with 1 to 4 factors, a row
+                                  with ``error``, an abort of the first job before its record
+dlw_exact_large            64/16  Jobs of 16, 8 and 1 layers in exact mode
+dlw_neumann_small          32/8   Neumann mode with 1 to 4 factors at L/4 layers, then L layers
+dlw_neumann_large          64/16  with 3 factors
+dlw_twins_small            32/8   Two users with identical channels and alpha = 0, exact mode,
+dlw_twins_large            64/16  then Neumann mode with 2 factors, ``pivot_min`` 16'h0040
+dlw_powers_small           32/8   Powers of 0.25 and 3.75 in turn, a layer of zero power,
+dlw_powers_large           64/16  powers of 3.99, two layers with alpha = 0
+dlw_backpressure_small     32/8   As dlw_random with 40% gaps and 70% back-pressure on
+dlw_backpressure_large     64/16  ``weight_out`` and ``done_out``
+dlw_reset_small            32/8   Reset of all three units in mid-traffic, then the jobs of the
+dlw_reset_large            64/16  last two slots, offered from the first cycle after the reset
+dlw_rate_small             32/8   One job of 40 PRBs with L layers, no gaps or back-pressure,
+dlw_rate_large             64/16  the cycles per PRB against the rate of the W array
+=========================  =====  ==============================================================
 
 9.3 Measured figures
 --------------------
 
-No figure has been measured yet.
+The figures below were measured by the tests named, run with
+``python3 dv/scripts/run_tests.py -k dlw_``, which prints them in each
+test's check log. Every test passed except dlw_rate_small, which is listed as
+a known issue because it misses its rate.
+
+==========================================  =====  ======  ====================================
+Figure                                      Build  Target  Measured
+==========================================  =====  ======  ====================================
+Cycles per PRB, 40 PRBs of 16 layers        64/16  256     252.15 (``-k dlw_rate_large``)
+Cycles per PRB, 40 PRBs of 8 layers         32/8   64      98.30 (``-k dlw_rate_small``)
+Largest relative Frobenius error of F       both   2^-10   1.9e-4 (``-k dlw_twins_small``),
+                                                           at most 7.8e-5 in the other tests
+Weight beats and done records that differ   both   0       0 in every test
+from the bit-true model
+==========================================  =====  ======  ====================================
+
+The cycles per PRB are counted from the first to the last weight row of the
+job, so they include no start-up latency. In the large build the W array sets
+the rate, and the output stage and the reservations keep up with it. In the
+small build each PRB spends about 98 cycles in the output stage (two passes
+of 32 rows, the norm steps with the inverse square root, and the pipeline
+drain), against 64 in the W array.
+
+In the tests with identical users, zm_inv clamped one pivot and flagged the
+residual in every PRB, so the done records carried a singular count and a
+residual count of one per PRB, and every test ended without a watchdog.
+
+9.4 Coverage limits
+-------------------
+
+The tests drive zm_dlw with zm_gram and zm_inv but without zm_dma_regs,
+zm_sched and zm_prec, whose places are taken by the testbench, so the
+connection at the top and the ``free_buffers`` of the real zm_prec are not
+exercised. No uplink traffic shares zm_gram or zm_inv in these tests, so the
+arbitration against the uplink is covered only by the zm_gram and zm_inv
+tests. An abort is tested only before the job's record is offered, and a
+``tag.error`` of a Gram beat only through a channel row with ``error``. The
+bit-true model and the RTL are both written from this specification, so a
+misreading shared by both would not be found, and the double-precision check
+of section 4.9 bounds only the size of such a difference.

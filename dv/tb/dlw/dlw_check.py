@@ -2,9 +2,10 @@
 # ============================================================================
 # dlw_check.py : zm_dlw order, counts and accuracy checks
 # ============================================================================
-"""Check the dumps of tb_dlw against the job records, the table rows and the
-inverter results that zm_dlw took, in double precision. With --bitexact the
-weight rows and done records are compared with the bit-true model instead."""
+"""Check the dumps of tb_dlw: order, counts and last flags from the job
+records, accuracy against double precision from the table rows and the
+inverter results that zm_dlw took, and every weight beat and done record
+against the bit-true model given the same rows and inverter results."""
 
 import argparse
 import json
@@ -63,8 +64,9 @@ def read_dump(path, tag, after):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--bitexact", action="store_true")
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--target", type=float, default=0.0,
+                        help="largest cycles per PRB that the rate test accepts")
     args = parser.parse_args()
 
     setup = json.loads(pathlib.Path("jobs.json").read_text())
@@ -82,8 +84,9 @@ def main():
     jobs = setup["jobs"][config.get("restart_job", 0) if reset_cycle else 0:]
 
     results = [unpack(RESP_FIELDS, int(w[2], 16)) for w in read_dump("inv.txt", "X", reset_cycle)]
-    weights = [(int(w[2]), unpack(WEIGHT_FIELDS, int(w[3], 16)))
-               for w in read_dump("weights.txt", "W", reset_cycle)]
+    weight_lines = read_dump("weights.txt", "W", reset_cycle)
+    weights = [(int(w[1]), unpack(WEIGHT_FIELDS, int(w[3], 16))) for w in weight_lines]
+    weights_last = [int(w[2]) for w in weight_lines]
     dones = [unpack(DONE_FIELDS, int(w[2], 16)) for w in read_dump("done.txt", "D", reset_cycle)]
     failures = []
 
@@ -102,14 +105,12 @@ def main():
 
     beat = 0
     worst = 0.0
-    if args.bitexact:
-        sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
-        try:
-            from zm_model import dlw as model
-        except ImportError as error:
-            print(f"dlw_check: bit-true model not available ({error})")
-            print("TEST FAILED")
-            return 1
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+    from zm_model import dlw as model
+    job_words = [int(line, 16) for line in pathlib.Path("jobs.hex").read_text().split()]
+    first_job = config.get("restart_job", 0) if reset_cycle else 0
+    result_words = [int(w[2], 16) for w in read_dump("inv.txt", "X", reset_cycle)]
+    compared = 0
 
     for number, job in enumerate(jobs):
         layers = job["num_layers"]
@@ -197,18 +198,31 @@ def main():
         for name, value in expect.items():
             if done[name] != value:
                 fail(f"job {job['tag']:#x}: done {name} {done[name]} expected {value}")
-        if args.bitexact:
-            predicted = model.job_weights(job, [[rows[job["first_row"] + n * ant + a]
-                                                 for a in range(ant)]
-                                                for n in range(job["prb_count"])],
-                                          job_results, ant=ant, layers=max_layers)
-            for n, prb_rows in enumerate(job_rows):
-                for a, row in enumerate(prb_rows):
-                    if predicted[n][a] != (row["exponent"], row["row"]):
-                        fail(f"job {job['tag']:#x} PRB {n} antenna {a}: model differs")
+        # Bit-true model with the inverter results that zm_dlw took
+        words = result_words[(result_index - job["prb_count"] * max_layers) * 1:result_index]
+        results_in = [model.result_from_beats(words[n * max_layers:(n + 1) * max_layers],
+                                              max_layers)
+                      for n in range(len(words) // max_layers)]
+        if len(results_in) == job["prb_count"]:
+            record_model = model.Job.from_word(job_words[first_job + number])
+            record_model.aborted = job.get("expect_aborted", 0)
+            table = rows[job["first_row"]:job["first_row"] + job["prb_count"] * ant]
+            expected, done_model, _ = model.job_beats(record_model, table, ant, max_layers,
+                                                      results=results_in)
+            done_model["error"] = job.get("error", 0)
+            start = beat - len(expected)
+            for offset, want in enumerate(expected):
+                seen = dict(weights[start + offset][1])
+                seen["last"] = weights_last[start + offset]
+                if not model.beats_match(want, seen):
+                    fail(f"job {job['tag']:#x}: beat {offset} differs from the bit-true model")
+                compared += 1
+            for name, value in done_model.items():
+                if done[name] != value:
+                    fail(f"job {job['tag']:#x}: done {name} {done[name]} model {value}")
 
     # last flags
-    last_flags = [int(w[2]) for w in read_dump("weights.txt", "W", reset_cycle)]
+    last_flags = weights_last
     expected_last = []
     for job in jobs:
         count = 1 + job["prb_count"] * ant
@@ -220,10 +234,16 @@ def main():
     if len(dones) != len(jobs):
         fail(f"{len(dones)} done records for {len(jobs)} jobs")
     if prbs_cycles:
-        print(f"dlw_check: {prbs_cycles[0]} PRBs in {prbs_cycles[1]} cycles after the first, "
-              f"{(prbs_cycles[1] + 1) / prbs_cycles[0]:.2f} cycles per PRB")
-    print(f"dlw_check: {len(jobs)} jobs, worst relative error {worst:.3e} against {ACCURACY:.3e}")
-    if failures or beat == 0:
+        rate = (prbs_cycles[1] + 1) / prbs_cycles[0]
+        print(f"dlw_check: {prbs_cycles[0]} PRBs, {rate:.2f} cycles per PRB from the first to "
+              f"the last weight row")
+        if args.target and rate > args.target:
+            fail(f"{rate:.2f} cycles per PRB against the target of {args.target:.0f}")
+    elif args.target:
+        fail("no rate figure in events.txt")
+    print(f"dlw_check: {len(jobs)} jobs, worst relative error {worst:.3e} against {ACCURACY:.3e}, "
+          f"{compared} beats compared with the bit-true model")
+    if failures or beat == 0 or compared != beat:
         print(f"TEST FAILED ({len(failures)} mismatches)")
         return 1
     print("TEST PASSED")
