@@ -616,7 +616,7 @@ a known issue because it misses its rate.
 Figure                                      Build  Target  Measured
 ==========================================  =====  ======  ====================================
 Cycles per PRB, 40 PRBs of 16 layers        64/16  256     252.15 (``-k dlw_rate_large``)
-Cycles per PRB, 40 PRBs of 8 layers         32/8   64      98.30 (``-k dlw_rate_small``)
+Cycles per PRB, 40 PRBs of 8 layers         32/8   64      99.28 (``-k dlw_rate_small``)
 Largest relative Frobenius error of F       both   2^-10   1.9e-4 (``-k dlw_twins_small``),
                                                            at most 7.8e-5 in the other tests
 Weight beats and done records that differ   both   0       0 in every test
@@ -626,7 +626,7 @@ from the bit-true model
 The cycles per PRB are counted from the first to the last weight row of the
 job, so they include no start-up latency. In the large build the W array sets
 the rate, and the output stage and the reservations keep up with it. In the
-small build each PRB spends about 98 cycles in the output stage (two passes
+small build each PRB spends about 99 cycles in the output stage (two passes
 of 32 rows, the norm steps with the inverse square root, and the pipeline
 drain), against 64 in the W array.
 

@@ -170,16 +170,22 @@ module zm_dlw_array
   end
 
   // Column shifts against the largest active exponent
-  logic signed [7:0] load_exp_max;
+  logic signed [          7:0]      load_exp_max;
+  logic        [NUM_LAYER-1:0][7:0] load_exp_masked;
 
-  always_comb begin
-    load_exp_max = -8'sd128;
-    for (int k = 0; k < NUM_LAYER; k++) begin
-      if (LayerCntWidth'(k) < load_layers && signed'(row_exp[load_buffer_q][k]) > load_exp_max) begin
-        load_exp_max = signed'(row_exp[load_buffer_q][k]);
-      end
-    end
+  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_exp_mask
+    assign load_exp_masked[k] = (LayerCntWidth'(k) < load_layers) ? row_exp[load_buffer_q][k] :
+        8'h80;
   end
+
+  zm_max_tree #(
+      .COUNT (NUM_LAYER),
+      .WIDTH (8),
+      .SIGNED(1'b1)
+  ) u_exp_max (
+      .values (load_exp_masked),
+      .maximum(load_exp_max)
+  );
 
   always_ff @(posedge clk) begin
     if (fix_q) begin

@@ -313,8 +313,38 @@ module zm_dlw_out
   wide_exp_t   [NUM_LAYER-1:0]                       gain_exp_q;
   logic        [NUM_LAYER-1:0][          31:0]       bound_q;
   logic        [          3:0]                       weight_exp_q;
-  logic signed [NUM_LAYER-1:0][ShiftWidth-1:0]       out_shift_q;
+  logic        [NUM_LAYER-1:0][ShiftWidth-1:0]       out_shift_q;
   logic                                              gain_stage;
+  wide_exp_t   [NUM_LAYER-1:0]                       position_q;
+  wide_exp_t   [NUM_LAYER-1:0]                       term_exp_masked;
+  wide_exp_t                                         term_exp_max;
+  wide_exp_t                                         position_max;
+
+  // Absent terms sit at the floor of the maximum trees, below any exponent
+  // that a term can have
+  localparam wide_exp_t ExpFloor = {1'b1, {(WideExpWidth - 1) {1'b0}}};
+
+  for (genvar l = 0; l < NUM_LAYER; l++) begin : g_term_mask
+    assign term_exp_masked[l] = term_valid_q[l] ? term_exp_q[l] : ExpFloor;
+  end
+
+  zm_max_tree #(
+      .COUNT (NUM_LAYER),
+      .WIDTH (WideExpWidth),
+      .SIGNED(1'b1)
+  ) u_term_max (
+      .values (term_exp_masked),
+      .maximum(term_exp_max)
+  );
+
+  zm_max_tree #(
+      .COUNT (NUM_LAYER),
+      .WIDTH (WideExpWidth),
+      .SIGNED(1'b1)
+  ) u_position_max (
+      .values (position_q),
+      .maximum(position_max)
+  );
 
   for (genvar l = 0; l < NUM_LAYER; l++) begin : g_active
     assign active[l] = LayerCntWidth'(l) < meta.num_layers;
@@ -336,7 +366,7 @@ module zm_dlw_out
 
   assign rsqrt_in_valid = scalar_active && step_q == StepWidth'(NormStep + 1);
   assign gain_stage     = scalar_active && step_q == StepWidth'(WaitStep) && rsqrt_out_valid;
-  assign scalar_done    = scalar_active && step_q == StepWidth'(WaitStep + 5);
+  assign scalar_done    = scalar_active && step_q == StepWidth'(WaitStep + 6);
 
   always_ff @(posedge clk) begin
     if (scalar_active) begin
@@ -374,17 +404,7 @@ module zm_dlw_out
 
       // 3: largest exponent
       if (step_q == StepWidth'(3)) begin
-        wide_exp_t largest;
-        logic      found;
-        largest = '0;
-        found   = 1'b0;
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          if (term_valid_q[l] && (!found || term_exp_q[l] > largest)) begin
-            largest = term_exp_q[l];
-            found   = 1'b1;
-          end
-        end
-        norm_exp_q <= largest;
+        norm_exp_q <= term_exp_max;
       end
 
       // 4: aligned terms
@@ -454,32 +474,28 @@ module zm_dlw_out
         end
       end
       if (step_q == StepWidth'(WaitStep + 3)) begin
-        wide_exp_t top;
-        logic      found;
-        top   = '0;
-        found = 1'b0;
         for (int l = 0; l < NUM_LAYER; l++) begin
-          wide_exp_t position;
-          position = wide_exp_t'(msb32(bound_q[l])) + gain_exp_q[l];
-          if (active[l] && bound_q[l] != '0 && (!found || position > top)) begin
-            top   = position;
-            found = 1'b1;
-          end
-        end
-        if (!found || top >= wide_exp_t'(14)) begin
-          weight_exp_q <= '0;
-        end else if (top <= -wide_exp_t'(1)) begin
-          weight_exp_q <= 4'd15;
-        end else begin
-          weight_exp_q <= 4'(wide_exp_t'(14) - top);
+          position_q[l] <= (active[l] && bound_q[l] != '0) ?
+              wide_exp_t'(msb32(bound_q[l])) + gain_exp_q[l] : ExpFloor;
         end
       end
       if (step_q == StepWidth'(WaitStep + 4)) begin
+        if (position_max == ExpFloor || position_max >= wide_exp_t'(14)) begin
+          weight_exp_q <= '0;
+        end else if (position_max <= -wide_exp_t'(1)) begin
+          weight_exp_q <= 4'd15;
+        end else begin
+          weight_exp_q <= 4'(wide_exp_t'(14) - position_max);
+        end
+      end
+      if (step_q == StepWidth'(WaitStep + 5)) begin
         for (int l = 0; l < NUM_LAYER; l++) begin
           wide_exp_t amount;
           amount = -(gain_exp_q[l] + wide_exp_t'(weight_exp_q));
-          if (amount < -wide_exp_t'(16)) begin
-            out_shift_q[l] <= -ShiftWidth'(16);
+          // A non-zero product is at least 2^15, so it saturates at every
+          // shift up to zero and the shift is clamped there
+          if (amount < wide_exp_t'(0)) begin
+            out_shift_q[l] <= '0;
           end else if (amount > wide_exp_t'(47)) begin
             out_shift_q[l] <= ShiftWidth'(47);
           end else begin
@@ -509,8 +525,8 @@ module zm_dlw_out
   // --------------------------------------------------------------------------
   logic signed [NUM_LAYER-1:0][32:0] scaled_re_q;
   logic signed [NUM_LAYER-1:0][32:0] scaled_im_q;
-  logic signed [NUM_LAYER-1:0][48:0] half_re_q;
-  logic signed [NUM_LAYER-1:0][48:0] half_im_q;
+  logic signed [NUM_LAYER-1:0][33:0] half_re_q;
+  logic signed [NUM_LAYER-1:0][33:0] half_im_q;
   cplx16_t     [NUM_LAYER-1:0]       weight_q;
   logic                              weight_valid_q;
   read_token_t                       weight_token_q;
@@ -523,22 +539,22 @@ module zm_dlw_out
     assign row_active[l] = LayerCntWidth'(l) < info_meta[read_token_q[5].half].num_layers;
   end
 
-  // First rounding step: shift to one bit above the result, or exact left
-  function automatic logic signed [48:0] shift_step(logic signed [32:0] value,
-                                                    logic signed [ShiftWidth-1:0] amount);
-    if (amount <= 0) begin
-      shift_step = 49'(value) <<< (-amount + 1);
+  // First rounding step: shift to one bit above the result
+  function automatic logic signed [33:0] shift_step(logic signed [32:0] value,
+                                                    logic [ShiftWidth-1:0] amount);
+    if (amount == '0) begin
+      shift_step = 34'(value) <<< 1;
     end else begin
-      shift_step = 49'(value) >>> (amount - 1);
+      shift_step = 34'(value) >>> (amount - ShiftWidth'(1));
     end
   endfunction
 
-  function automatic logic signed [15:0] round_sat16(logic signed [48:0] half);
-    logic signed [48:0] rounded;
-    rounded = (half + 49'sd1) >>> 1;
-    if (rounded > 49'sd32767) begin
+  function automatic logic signed [15:0] round_sat16(logic signed [33:0] half);
+    logic signed [33:0] rounded;
+    rounded = (half + 34'sd1) >>> 1;
+    if (rounded > 34'sd32767) begin
       round_sat16 = 16'sh7fff;
-    end else if (rounded < -49'sd32768) begin
+    end else if (rounded < -34'sd32768) begin
       round_sat16 = -16'sh8000;
     end else begin
       round_sat16 = rounded[15:0];
@@ -552,8 +568,8 @@ module zm_dlw_out
         scaled_im_q[l] <= -(33'(w_q[l].im) * signed'(33'(gain_mant_q[l])));
       end
       if (read_valid_q[4] && read_token_q[4].rows) begin
-        half_re_q[l] <= shift_step(signed'(scaled_re_q[l]), signed'(out_shift_q[l]));
-        half_im_q[l] <= shift_step(signed'(scaled_im_q[l]), signed'(out_shift_q[l]));
+        half_re_q[l] <= shift_step(signed'(scaled_re_q[l]), out_shift_q[l]);
+        half_im_q[l] <= shift_step(signed'(scaled_im_q[l]), out_shift_q[l]);
       end
       if (read_valid_q[5] && read_token_q[5].rows) begin
         weight_q[l].re <= row_active[l] ? round_sat16(signed'(half_re_q[l])) : '0;
