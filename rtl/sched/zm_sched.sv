@@ -238,6 +238,11 @@ module zm_sched
   logic                  reader_take;
   logic                  reader_leave;
   logic                  table_error_valid;
+  logic                  spill_write_error_valid;
+  logic [  JobWidth-1:0] spill_write_error_job;
+  logic                  spill_read_error_valid;
+  logic [  JobWidth-1:0] spill_read_error_job;
+  logic                  spill_busy;
   logic [  JobWidth-1:0] table_error_job;
   logic                  tables_busy;
 
@@ -305,11 +310,10 @@ module zm_sched
     end
   end
 
-  assign store_job        = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
-  assign stats_job        = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
-  assign gram_done.ready  = rst_n;
-  assign gram_spill.ready = rst_n;
-  assign delta.ready      = rst_n;
+  assign store_job       = owner_job[gram_done.data.buffer][gram_done.data.job_tag];
+  assign stats_job       = owner_job[weight_stats.data.buffer][weight_stats.data.tag];
+  assign gram_done.ready = rst_n;
+  assign delta.ready     = rst_n;
 
   // --------------------------------------------------------------------------
   // Weight figures of every pass
@@ -851,22 +855,44 @@ module zm_sched
   );
 
   // --------------------------------------------------------------------------
-  // Spill and reload, not built
+  // Spill and reload
   // --------------------------------------------------------------------------
-  assign spill_wr_req.valid = 1'b0;
-  assign spill_wr_req.last = 1'b0;
-  assign spill_wr_req.data = '0;
-  assign spill_wr_data.valid = 1'b0;
-  assign spill_wr_data.last = 1'b0;
-  assign spill_wr_data.data = '0;
-  assign spill_wr_rsp.ready = rst_n;
-  assign spill_rd_req.valid = 1'b0;
-  assign spill_rd_req.last = 1'b0;
-  assign spill_rd_req.data = '0;
-  assign spill_rd_data.ready = rst_n;
-  assign fb_gram.valid = 1'b0;
-  assign fb_gram.last = 1'b0;
-  assign fb_gram.data = '0;
+  logic                spill_job_keep;
+  logic [JobWidth-1:0] spill_job;
+
+  assign spill_job = owner_job[gram_spill.data.tag.buffer][gram_spill.data.tag.job_tag];
+  assign spill_job_keep = job_valid[spill_job] && job_passes[spill_job] >= PassWidth'(2) &&
+                          !job_failed[spill_job];
+
+  zm_sched_spill #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) u_spill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .spill_base       (spill_base),
+      .set_take_valid   (owner_found && !(&owned)),
+      .set_take_entry   (owner_entry),
+      .gram_spill       (gram_spill),
+      .beat_keep        (spill_job_keep),
+      .beat_job         (spill_job),
+      .beat_entry       (job_entry[spill_job]),
+      .spill_wr_req     (spill_wr_req),
+      .spill_wr_data    (spill_wr_data),
+      .spill_wr_rsp     (spill_wr_rsp),
+      .write_error_valid(spill_write_error_valid),
+      .write_error_job  (spill_write_error_job),
+      .reload_valid     (fb_announce_valid),
+      .reload_job       (fb_announce_job),
+      .reload_entry     (fb_entry),
+      .reload_rec       (fb_weight_job.data),
+      .spill_rd_req     (spill_rd_req),
+      .spill_rd_data    (spill_rd_data),
+      .fb_gram          (fb_gram),
+      .read_error_valid (spill_read_error_valid),
+      .read_error_job   (spill_read_error_job),
+      .busy             (spill_busy)
+  );
 
   // --------------------------------------------------------------------------
   // LLR stream and records
@@ -965,7 +991,9 @@ module zm_sched
       if (live && status_next[j] == ST_OK) begin
         if (missing_now[entry]) status_next[j] = ST_SLOT_MISSING;
         else if (corrupt_now[entry]) status_next[j] = ST_INPUT_ERROR;
-        else if (table_error_valid && table_error_job == JobWidth'(j)) begin
+        else if ((table_error_valid && table_error_job == JobWidth'(j)) ||
+                 (spill_write_error_valid && spill_write_error_job == JobWidth'(j)) ||
+                 (spill_read_error_valid && spill_read_error_job == JobWidth'(j))) begin
           status_next[j] = ST_AXI_ERROR;
         end else if ((abort_all || flush_rise || (abort_tag_valid && abort_tag == tag)) &&
                      !finished) begin
@@ -1251,16 +1279,13 @@ module zm_sched
   end
 
   assign sched_idle = !(|job_valid) && !intake_busy && !out_busy && !tables_busy && !seq_busy &&
-                      !fb_busy;
+                      !fb_busy && !spill_busy;
 
   logic unused_inputs;
   assign unused_inputs = ^{enable, seq_busy, slot_event.slot_num, gram_done.last, weight_stats.last,
-                           weight_stats.data.pass, weight_stats.data.buffer, gram_spill.data,
-                           gram_spill.last, delta.data.delta, delta.last, slot_query.last,
+                           weight_stats.data.pass, weight_stats.data.buffer, delta.data.delta, delta.last, slot_query.last,
                            newest_age[6:0], fb_stage.tag, fb_stage.buffer, fb_stage.pass,
                            fb_weight_stats.last, soft_done.data.tag, soft_done.data.buffer,
-                           soft_done.data.symbol, soft_done.last, spill_base, spill_wr_rsp.valid,
-                           spill_wr_rsp.data, spill_wr_rsp.last, spill_rd_data.valid,
-                           spill_rd_data.data, spill_rd_data.last};
+                           soft_done.data.symbol, soft_done.last};
 
 endmodule

@@ -179,6 +179,7 @@ module tb_sched
   } expect_t;
 
   expect_t     expected [int];
+  int unsigned expected_prb_start [int];
   int unsigned records  [int];
   status_e     extra_rejects [int];
   int unsigned blocks   [int];
@@ -239,6 +240,7 @@ module tb_sched
     // scenario knows, so -1 takes any of them
     job.passes_done = outcome == ST_OK ? int'(passes) : passes == 1 ? 0 : -1;
     if (expect_it) expected[tag] = job;
+    expected_prb_start[tag] = prb_start;
   endfunction
 
   function automatic void add_empty(input int unsigned tag, input int unsigned slot,
@@ -355,13 +357,89 @@ module tb_sched
     return NoiseBeats + int'(request.num_granules) * NUM_ANT;
   endfunction
 
+  // Gram beats of every uplink granule on gram_spill, entries random
+  localparam int unsigned GramEntries = NUM_LAYER * (NUM_LAYER + 1) / 2;
+  localparam int unsigned GramPerBeat = NUM_ANT / 8;
+  localparam int unsigned GramBeats = GramEntries / GramPerBeat;
+  localparam int unsigned RecordBeats = 9;
+
+  typedef logic [RecordBeats*AxiDataWidth-1:0] spill_record_t;
+
+  zm_gram_pkg::gram_beat_t spill_beats[$];
+  zm_gram_pkg::gram_beat_t sent_beats[int][$];
+  spill_record_t           sent_record[int];
+  int unsigned             unit_tag[int];
+
+  function automatic int gram_key(input int unsigned tag, input int unsigned unit);
+    return int'(tag) * 4096 + int'(unit);
+  endfunction
+
+  // Record layout of the Interface Specification, section 9.7
+  function automatic spill_record_t pack_record(input zm_gram_pkg::gram_beat_t beats[$]);
+    spill_record_t record = '0;
+    foreach (beats[b]) begin
+      for (int i = 0; i < GramPerBeat; i++) begin
+        automatic int n = b * GramPerBeat + i;
+        record[AxiDataWidth*(n/16)+32*(n%16)+:32] = beats[b].entry[i];
+      end
+    end
+    record[AxiDataWidth*8+256+:8] = beats[0].exp;
+    return record;
+  endfunction
+
+  function automatic void queue_spill_beats(input zm_gram_pkg::gram_req_t request);
+    for (int n = 0; n < int'(request.num_granules); n++) begin
+      automatic int unsigned unit = request.first_granule + n * (request.granule == 4'd12 ? 3 : 1);
+      automatic zm_gram_pkg::gram_beat_t beats[$];
+      automatic logic signed [7:0] exp = 8'($urandom);
+      for (int b = 0; b < GramBeats; b++) begin
+        automatic zm_gram_pkg::gram_beat_t beat = '0;
+        beat.tag.error      = 1'b0;
+        beat.tag.num_layers = request.num_layers;
+        beat.tag.buffer     = request.buffer;
+        beat.tag.granule    = 10'(unit);
+        beat.tag.job_tag    = request.job_tag;
+        beat.tag.client     = CLIENT_FIRSTPASS;
+        beat.exp            = exp;
+        beat.beat           = 5'(b);
+        for (int i = 0; i < GramPerBeat; i++) beat.entry[i] = $urandom;
+        beats.push_back(beat);
+        spill_beats.push_back(beat);
+      end
+    end
+  endfunction
+
+  initial begin
+    gram_spill.valid = 1'b0;
+    gram_spill.last  = 1'b0;
+    gram_spill.data  = '0;
+    forever begin
+      @(posedge clk);
+      if (gram_spill.valid && gram_spill.ready) begin
+        automatic zm_gram_pkg::gram_beat_t beat = gram_spill.data;
+        automatic int key = gram_key(beat.tag.job_tag, beat.tag.granule);
+        if (beat.beat == 0) sent_beats[key] = {};
+        sent_beats[key].push_back(beat);
+        if (beat.beat == GramBeats - 1) begin
+          sent_record[key] = pack_record(sent_beats[key]);
+          unit_tag[beat.tag.granule] = beat.tag.job_tag;
+        end
+        gram_spill.valid <= 1'b0;
+      end
+      if ((!gram_spill.valid || gram_spill.ready) && spill_beats.size() != 0 && chance(60)) begin
+        automatic zm_gram_pkg::gram_beat_t beat = spill_beats.pop_front();
+        gram_spill.valid <= 1'b1;
+        gram_spill.data  <= beat;
+        gram_spill.last  <= beat.beat == GramBeats - 1;
+      end
+      if (!rst_n) gram_spill.valid <= 1'b0;
+    end
+  end
+
   initial begin
     gram_req.ready   = 1'b0;
     gram_rows.ready  = 1'b0;
     weight_job.ready = 1'b0;
-    gram_spill.valid = 1'b0;
-    gram_spill.last  = 1'b0;
-    gram_spill.data  = '0;
     row_count        = 0;
     forever begin
       @(posedge clk);
@@ -403,6 +481,7 @@ module tb_sched
             automatic zm_gram_pkg::gram_done_t done;
             automatic weight_stats_t stats;
             void'(gram_jobs.pop_front());
+            queue_spill_beats(request);
             row_count = 0;
             done.job_tag        = request.job_tag;
             done.buffer         = request.buffer;
@@ -850,7 +929,6 @@ module tb_sched
     fb_weight_job.ready   = 1'b0;
     fb_weight_stats.valid = 1'b0;
     fb_weight_stats.last  = 1'b1;
-    fb_gram.ready         = 1'b0;
     forever begin
       @(posedge clk);
       if (rst_n && fb_weight_job.valid && fb_weight_job.ready) begin
@@ -878,7 +956,9 @@ module tb_sched
         fb_jobs.push_back(record);
       end
       if (fb_weight_stats.valid && fb_weight_stats.ready) fb_weight_stats.valid <= 1'b0;
-      if ((!fb_weight_stats.valid || fb_weight_stats.ready) && fb_jobs.size() != 0) begin
+      // zm_dfe answers a pass-1 record once its Gram beats have arrived
+      if ((!fb_weight_stats.valid || fb_weight_stats.ready) && fb_jobs.size() != 0 &&
+          (fb_jobs[0].pass != 1 || reload_complete(fb_jobs[0].tag))) begin
         if (fb_stats_delay == 0) begin
           automatic weight_job_t record = fb_jobs.pop_front();
           fb_weight_stats.valid <= 1'b1;
@@ -925,19 +1005,227 @@ module tb_sched
   end
 
   // --------------------------------------------------------------------------
-  // Spill memory, unused while the spill is not built
+  // Spill memory
   // --------------------------------------------------------------------------
+  // Writes are checked against the Gram beats sent on gram_spill and reads
+  // against the records written. spill_write_error_tag and
+  // spill_read_error_tag inject one error on the first granule of that job.
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned tag;
+    int unsigned due;
+  } spill_read_t;
+
+  logic [AxiDataWidth-1:0] spill_mem[logic [63:0]];
+  wr_req_t                 spill_writes[$];
+  logic [AxiDataWidth-1:0] spill_write_beats[$];
+  int unsigned             spill_rsp_due[$];
+  bit                      spill_rsp_error[$];
+  spill_read_t             spill_reads[$];
+  int unsigned             spill_read_beat;
+  int                      spill_write_error_tag = -1;
+  int                      spill_read_error_tag = -1;
+  int unsigned             spill_set[int];
+  int unsigned             reload_unit[int];
+  int unsigned             reload_end[int];
+  int unsigned             reload_step[int];
+  int unsigned             reloaded[int];
+  int unsigned             spill_write_count;
+  zm_gram_pkg::gram_beat_t reload_beats[$];
+
+  function automatic logic [63:0] spill_addr(input int unsigned set, input int unsigned unit);
+    return spill_base + 64'(set) * 64'h8_0000 + 64'(576 * unit);
+  endfunction
+
+  // A feedback record of pass 1 opens the job's reload
+  always @(posedge clk) begin
+    if (rst_n && fb_weight_job.valid && fb_weight_job.ready && fb_weight_job.data.pass == 1) begin
+      automatic weight_job_t record = fb_weight_job.data;
+      reload_step[record.tag] = record.granule == 4'd12 ? 3 : 1;
+      reload_unit[record.tag] = 3 * record.prb_start;
+      reload_end[record.tag]  = 3 * (record.prb_start + record.prb_count);
+      reloaded[record.tag]    = 0;
+    end
+  end
+
   initial begin
     spill_wr_req.ready  = 1'b0;
     spill_wr_data.ready = 1'b0;
     spill_wr_rsp.valid  = 1'b0;
     spill_wr_rsp.last   = 1'b1;
     spill_wr_rsp.data   = 1'b0;
+    spill_read_beat     = 0;
+    spill_write_count   = 0;
+    forever begin
+      @(posedge clk);
+      if (spill_wr_req.valid && spill_wr_req.ready) spill_writes.push_back(spill_wr_req.data);
+      if (spill_wr_data.valid && spill_wr_data.ready) begin
+        if (spill_wr_data.data.strb != '1) fail("spill write with a partial strobe");
+        if (spill_wr_data.last != (spill_write_beats.size() == RecordBeats - 1)) begin
+          fail("spill write last flag");
+        end
+        spill_write_beats.push_back(spill_wr_data.data.data);
+      end
+      if (spill_writes.size() != 0 && spill_write_beats.size() >= RecordBeats) begin
+        automatic wr_req_t request = spill_writes.pop_front();
+        automatic logic [63:0] offset = request.addr - spill_base;
+        automatic int unsigned set = int'(offset >> 19);
+        automatic int unsigned unit = int'(offset[18:0]) / 576;
+        automatic spill_record_t record;
+        automatic bit error = 1'b0;
+        for (int b = 0; b < RecordBeats; b++) begin
+          record[AxiDataWidth*b+:AxiDataWidth] = spill_write_beats.pop_front();
+        end
+        spill_write_count++;
+        if (request.beats != 8'(RecordBeats) || set > 2 || int'(offset[18:0]) % 576 != 0) begin
+          fail($sformatf("spill write to %h of %0d beats", request.addr, request.beats));
+        end else if (!unit_tag.exists(unit)) begin
+          fail($sformatf("spill write of granule %0d that has no Gram", unit));
+        end else begin
+          automatic int unsigned tag = unit_tag[unit];
+          if (!expected.exists(tag) || expected[tag].passes < 2) begin
+            fail($sformatf("spill write of single-pass tag %0d", tag));
+          end
+          if (record != sent_record[gram_key(tag, unit)]) begin
+            fail($sformatf("tag %0d granule %0d spill record differs from its Gram", tag, unit));
+          end
+          if (spill_set.exists(tag) && spill_set[tag] != set) begin
+            fail($sformatf("tag %0d spilled to sets %0d and %0d", tag, spill_set[tag], set));
+          end
+          spill_set[tag] = set;
+          error = int'(tag) == spill_write_error_tag && unit == reload_first(tag);
+          for (int b = 0; b < RecordBeats; b++) begin
+            spill_mem[request.addr+64'(64*b)] = record[AxiDataWidth*b+:AxiDataWidth];
+          end
+        end
+        spill_rsp_due.push_back(cycle + $urandom_range(60, 4));
+        spill_rsp_error.push_back(error);
+      end
+      if (spill_wr_rsp.valid && spill_wr_rsp.ready) spill_wr_rsp.valid <= 1'b0;
+      if ((!spill_wr_rsp.valid || spill_wr_rsp.ready) && spill_rsp_due.size() != 0 &&
+          spill_rsp_due[0] <= cycle) begin
+        void'(spill_rsp_due.pop_front());
+        spill_wr_rsp.valid <= 1'b1;
+        spill_wr_rsp.data  <= spill_rsp_error.pop_front();
+      end
+      spill_wr_req.ready  <= rst_n && chance(50);
+      spill_wr_data.ready <= rst_n && chance(70);
+      if (!rst_n) begin
+        spill_wr_rsp.valid <= 1'b0;
+        spill_writes.delete();
+        spill_write_beats.delete();
+        spill_rsp_due.delete();
+        spill_rsp_error.delete();
+      end
+    end
+  end
+
+  function automatic int unsigned reload_first(input int unsigned tag);
+    return 3 * expected_prb_start[tag];
+  endfunction
+
+  // Reads in ascending granule unit from the set the job was written to
+  initial begin
     spill_rd_req.ready  = 1'b0;
     spill_rd_data.valid = 1'b0;
     spill_rd_data.last  = 1'b0;
     spill_rd_data.data  = '0;
+    forever begin
+      @(posedge clk);
+      if (spill_rd_req.valid && spill_rd_req.ready) begin
+        automatic rd_req_t request = spill_rd_req.data;
+        automatic int unsigned tag = request.tag;
+        automatic spill_read_t read;
+        if (!reload_unit.exists(tag) || reload_unit[tag] >= reload_end[tag]) begin
+          fail($sformatf("reload read of tag %0d without its pass-1 record or past its end", tag));
+        end else begin
+          if (!spill_set.exists(tag)) fail($sformatf("reload of tag %0d that was not spilled", tag));
+          else if (request.addr != spill_addr(spill_set[tag], reload_unit[tag])) begin
+            fail($sformatf("tag %0d reload read at %h, expected granule %0d of set %0d", tag,
+                           request.addr, reload_unit[tag], spill_set[tag]));
+          end
+          if (request.beats != 8'(RecordBeats)) fail("reload read length");
+          reload_unit[tag] += reload_step[tag];
+        end
+        read.addr = request.addr;
+        read.tag  = tag;
+        read.due  = cycle + $urandom_range(80, 10);
+        spill_reads.push_back(read);
+      end
+      if (spill_rd_data.valid && spill_rd_data.ready) spill_rd_data.valid <= 1'b0;
+      if ((!spill_rd_data.valid || spill_rd_data.ready) && spill_reads.size() != 0 &&
+          spill_reads[0].due <= cycle && chance(70)) begin
+        automatic spill_read_t read = spill_reads[0];
+        automatic logic [63:0] addr = read.addr + 64'(64 * spill_read_beat);
+        if (!spill_mem.exists(addr)) fail($sformatf("reload of %h that was never written", addr));
+        spill_rd_data.valid      <= 1'b1;
+        spill_rd_data.data.data  <= spill_mem.exists(addr) ? spill_mem[addr] : '0;
+        spill_rd_data.data.tag   <= 8'(read.tag);
+        spill_rd_data.data.error <= int'(read.tag) == spill_read_error_tag &&
+                                    read.addr == spill_addr(spill_set[read.tag],
+                                                            reload_first(read.tag)) &&
+                                    spill_read_beat == 4;
+        spill_rd_data.last       <= spill_read_beat == RecordBeats - 1;
+        spill_read_beat++;
+        if (spill_read_beat == RecordBeats) begin
+          spill_read_beat = 0;
+          void'(spill_reads.pop_front());
+        end
+      end
+      spill_rd_req.ready <= rst_n && chance(50);
+      if (!rst_n) begin
+        spill_rd_data.valid <= 1'b0;
+        spill_reads.delete();
+        spill_read_beat = 0;
+      end
+    end
   end
+
+  // Reloaded beats carry the Gram of the first pass unchanged
+  initial begin
+    fb_gram.ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && fb_gram.valid && fb_gram.ready) begin
+        automatic zm_gram_pkg::gram_beat_t beat = fb_gram.data;
+        automatic int key = gram_key(beat.tag.job_tag, beat.tag.granule);
+        if (beat.tag.client != CLIENT_FEEDBACK) fail("reloaded beat without CLIENT_FEEDBACK");
+        if (!sent_beats.exists(key) || int'(beat.beat) >= sent_beats[key].size()) begin
+          fail($sformatf("reloaded beat of tag %0d granule %0d that was never sent",
+                         beat.tag.job_tag, beat.tag.granule));
+        end else begin
+          automatic zm_gram_pkg::gram_beat_t sent = sent_beats[key][beat.beat];
+          sent.tag.client = CLIENT_FEEDBACK;
+          sent.tag.error  = beat.tag.error;
+          if (beat != sent) begin
+            fail($sformatf("tag %0d granule %0d reloaded beat %0d differs from its Gram",
+                           beat.tag.job_tag, beat.tag.granule, beat.beat));
+          end
+        end
+        if (fb_gram.last != (beat.beat == GramBeats - 1)) fail("reloaded beat last flag");
+        if (beat.beat == GramBeats - 1) reloaded[beat.tag.job_tag]++;
+      end
+      fb_gram.ready <= rst_n && chance(70);
+    end
+  end
+
+  function automatic int unsigned reload_count(input int unsigned tag);
+    return (reload_end[tag] - 3 * expected_prb_start[tag]) / reload_step[tag];
+  endfunction
+
+  function automatic bit reload_complete(input int unsigned tag);
+    return reload_end.exists(tag) && reloaded[tag] == reload_count(tag);
+  endfunction
+
+  // Every job that took a pass-1 record got all its granules back
+  task automatic check_reloads();
+    foreach (reload_end[tag]) begin
+      automatic int unsigned count = reload_count(tag);
+      if (reloaded[tag] != count) begin
+        fail($sformatf("tag %0d reloaded %0d granules of %0d", tag, reloaded[tag], count));
+      end
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // LLR output and completion checks
@@ -1643,6 +1931,16 @@ module tb_sched
     llr_queue.delete();
     llr_last_queue.delete();
     row_count = 0;
+    spill_beats.delete();
+    sent_beats.delete();
+    sent_record.delete();
+    unit_tag.delete();
+    spill_mem.delete();
+    spill_set.delete();
+    reload_unit.delete();
+    reload_end.delete();
+    reload_step.delete();
+    reloaded.delete();
     expected.delete();
     records.delete();
     blocks.delete();
@@ -1748,6 +2046,67 @@ module tb_sched
     send_slot(55);
     wait_records();
     check_feedback_records();
+  endtask
+
+  // One two-pass slot beside a single-pass job, every Gram spilled and
+  // reloaded
+  task automatic scenario_spill_reload();
+    add_job(150, 80, 0, 3, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(151, 80, 3, 2, NUM_LAYER, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 1);
+    add_job(152, 80, 5, 2, 1, 14'h0ff7, 1'b1, ST_OK, ST_OK, 1'b1, 3);
+    repeat (3000) @(posedge clk);
+    send_slot(80);
+    wait_records();
+    check_feedback_records();
+    check_reloads();
+    if (spill_write_count != 9 + 6) begin
+      fail($sformatf("%0d spill writes, expected 15", spill_write_count));
+    end
+    if (spill_set[150] != 0 || spill_set[152] != 0) fail("first entry not in spill set 0");
+  endtask
+
+  // Four two-pass slots back to back take spill sets 0, 1, 2 and 0
+  task automatic scenario_spill_wrap();
+    for (int n = 0; n < 4; n++) begin
+      add_job(160 + 2 * n, 81 + n, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+      add_job(161 + 2 * n, 81 + n, 2, 3, 1, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    end
+    repeat (4000) @(posedge clk);
+    for (int n = 0; n < 4; n++) send_slot(81 + n);
+    wait_records();
+    check_feedback_records();
+    check_reloads();
+    for (int n = 0; n < 4; n++) begin
+      if (spill_set[160+2*n] != n % 3 || spill_set[161+2*n] != n % 3) begin
+        fail($sformatf("slot %0d spilled to set %0d, expected %0d", 81 + n, spill_set[160+2*n],
+                       n % 3));
+      end
+    end
+  endtask
+
+  // A spill write error fails its job, which is never reloaded
+  task automatic scenario_spill_write_error();
+    spill_write_error_tag = 171;
+    add_job(170, 85, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(171, 85, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_AXI_ERROR, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    send_slot(85);
+    wait_records();
+    check_feedback_records();
+    check_reloads();
+    if (reload_end.exists(171)) fail("tag 171 reloaded after its spill write failed");
+  endtask
+
+  // A reload read error fails its job, and every beat of it is still sent
+  task automatic scenario_spill_read_error();
+    spill_read_error_tag = 173;
+    add_job(172, 86, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(173, 86, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_AXI_ERROR, 1'b1, 3);
+    repeat (3000) @(posedge clk);
+    send_slot(86);
+    wait_records();
+    check_reloads();
+    if (!reload_end.exists(173)) fail("tag 173 took no reload");
   endtask
 
   // Every job took one feedback record per pass after its first
@@ -2031,6 +2390,10 @@ module tb_sched
       "abort_all_feedback": scenario_abort_all_feedback();
       "flush_feedback": scenario_flush_feedback();
       "reset_feedback": scenario_reset_feedback();
+      "spill_reload": scenario_spill_reload();
+      "spill_wrap": scenario_spill_wrap();
+      "spill_write_error": scenario_spill_write_error();
+      "spill_read_error": scenario_spill_read_error();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
