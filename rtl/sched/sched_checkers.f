@@ -1,1 +1,2 @@
 rtl/sched/zm_sched_checker.sv
+rtl/sched/zm_sched_spill_checker.sv

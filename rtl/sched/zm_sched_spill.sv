@@ -262,6 +262,7 @@ module zm_sched_spill
   reload_t                        reload_in;
   reload_t                        head;
   logic                           head_valid;
+  logic                           reload_room;
   logic                           head_take;
   read_state_e                    read_state;
   reload_t                        current;
@@ -295,7 +296,7 @@ module zm_sched_spill
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (reload_valid && reload_rec.pass == 2'd1),
-      .in_ready (),
+      .in_ready (reload_room),
       .in_data  (reload_in),
       .out_valid(head_valid),
       .out_ready(head_take),
