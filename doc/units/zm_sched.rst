@@ -28,20 +28,24 @@ The unit is built from the modules below, listed in compile order in
    zm_sched_seq            Slot binding, first-pass sequencing, region release
    zm_sched_delta          Delta table, layer scales and Delta fields
    zm_sched_fb             Feedback-pass sequencing of one slot entry
+   zm_sched_spill          Gram spill writes, spill sets and the pass-1 Gram reload
    zm_sched_out            LLR stream, block counts, completion records
    zm_sched                Unit top level, job state, abort and flush
    zm_sched_checker        Bound assertions
+   zm_sched_spill_checker  Bound assertions of the spill and reload
    ======================  ==================================================================
 
 The present version runs every job for the number of passes its ``passes``
 field gives, with the feedback passes, layer scales and completion fields of
-section 8. Three parts of section 8 are not built. No Gram spill is written
-and no Gram is reloaded, so the beats of zm_gram's ``spill_out`` are taken and
-discarded, the spill ports stay idle and a ``fb_weight_job`` record of pass 1
-is followed by no beat on ``fb_gram``. Spill sets are not taken, so the Gram
-request of a multi-pass job does not wait for one. An entry keeps its buffer
-until it retires, as section 3.3 states, instead of handing it over after its
-first pass (section 8.6), and regions record no owner entry.
+section 8, and it writes the Gram spill and reloads it in pass 1 (sections
+8.3 and 8.4). Two parts of section 8 are not built. The Gram request of a
+multi-pass job does not wait for its spill set to be freed (section 8.4). An
+entry keeps its buffer until it retires, as section 3.3 states, instead of
+handing it over after its first pass (section 8.6), and regions record no
+owner entry. While entries keep their buffers until they retire, at most two
+entries hold spill sets at a time, so the third set is always free when an
+entry takes it and the missing wait cannot let a Gram overwrite one that is
+still to be reloaded.
 
 2. Interfaces
 =============
@@ -108,7 +112,7 @@ through.
    ``gram_req``      source   ``zm_gram_pkg::gram_req_t``       One request per job
    ``gram_rows``     source   ``rd_data_t``                     Noise beats, then channel rows, per job
    ``gram_done``     sink     ``zm_gram_pkg::gram_done_t``      Channel store complete for one job
-   ``gram_spill``    sink     ``zm_gram_pkg::gram_beat_t``      Taken and discarded, section 8.4
+   ``gram_spill``    sink     ``zm_gram_pkg::gram_beat_t``      Gram beats to be spilled, section 8.4
    ``weight_job``    source   ``weight_job_t``                  Job announcement to zm_dfe
    ``weight_stats``  sink     ``weight_stats_t``                Job figures from zm_dfe
    ``slot_query``    sink     ``zm_ingest_pkg::slot_query_t``   Slot number of a slot start
@@ -542,6 +546,28 @@ P >= 2 is sent only when its entry holds a set and the previous owner of that
 set has freed it, so zm_gram never waits for ``spill_out`` and the downlink
 Grams are never held behind it.
 
+The spill and reload are built in ``zm_sched_spill`` as described below.
+
+* Spill writes. A job's beats are kept or dropped by the decision taken on
+  beat 0 of each granule. The beats are written into one record register of
+  NE entries, and after beat NG - 1 the write request and the 9 data beats
+  are sent from it. The record's address is formed in the two cycles after
+  beat 0, as a 32-bit add and a carry add. Beat 0 of the next granule waits
+  until the request and the last data beat have left, which is never long
+  because a granule takes NG x NUM_ANT/8 cycles in zm_gram.
+* Responses. A 32-entry queue holds the job and entry of every request sent,
+  and responses are matched to it in order. Each entry counts its records from
+  beat 0 until their responses, so a record still being assembled also holds
+  back the reload.
+* Reload. A ``fb_weight_job`` record of pass 1 queues the job (32 entries).
+  The head job is taken once its entry has no spill write outstanding, and one
+  read is sent for each granule unit u from 3 ``prb_start`` to
+  3 (``prb_start`` + ``prb_count``) - 1 in steps of 1 or 3 for granules of 4
+  or 12 subcarriers. Up to four reads are outstanding. The 9 beats of a record
+  are gathered in a register, and its NG Gram beats are then sent with
+  ``tag.error`` set when a beat of the record carried ``error``, ``last`` on
+  beat NG - 1, and ``num_layers``, ``buffer`` and ``job_tag`` of the job.
+
 8.5 Failure and abort in a feedback run
 ---------------------------------------
 
@@ -622,7 +648,16 @@ demapper model that turns every final command into its blocks. For the
 feedback passes a zm_dfe model answers ``fb_weight_job`` with
 ``fb_weight_stats`` and every command with its done record, every non-final
 command with a ``soft_done`` of its lane after a random delay, and a Delta
-record per layer and symbol. The model checks that a command with data of a
+record per layer and symbol, and it answers a ``fb_weight_job`` record of
+pass 1 only after all the job's reloaded granules have arrived. The zm_gram
+model sends the NG beats of every granule with random entries on
+``gram_spill``. A spill memory takes the writes and reads with random
+readiness and latency, checks every written record against the record
+packed from the beats sent as the Interface Specification, section 9.7, lays
+it out, checks that the reads of a job follow its pass-1 record in ascending
+granule unit in the set it was written to, and returns the stored beats. A
+response or a read beat with an error can be injected on the first granule of
+one job. Every reloaded beat is compared with the Gram beat sent. The model checks that a command with data of a
 feedback pass follows the job's figures of the pass and the soft rows of its
 symbol in the previous pass, that a feedback record follows the done records
 of the previous pass and that every command reads a written region. The
@@ -639,9 +674,10 @@ has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All thirty-seven pass with
-the default seed, and the thirty-five small-build tests also with seeds 3 and
-17. Other seeds have not been run on this version.
+``sched_large_basic`` and ``sched_large_two_pass``. All forty-one pass with
+the default seed, and the four spill tests also with seeds 3 and 17. The
+other small-build tests were last run with seeds 3 and 17 before the spill
+was built. Other seeds have not been run on this version.
 
 .. table:: Tests
 
@@ -733,6 +769,16 @@ the default seed, and the thirty-five small-build tests also with seeds 3 and
                              two-pass slot
    sched_reset_feedback      Reset in a feedback pass, then two-pass and three-pass slots with a
                              reused tag
+   sched_spill_reload        Two- and three-pass jobs beside a single-pass job. Every spill record
+                             is checked against the Gram beats sent, only the multi-pass jobs are
+                             written, the first entry uses set 0 and every reloaded beat equals
+                             the beat sent
+   sched_spill_wrap          Four two-pass slots back to back take sets 0, 1, 2 and 0, and every
+                             job is reloaded from its own set
+   sched_spill_write_error   A write response with the error flag fails its job with
+                             ``AXI_ERROR``, which then takes no reload
+   sched_spill_read_error    A reload beat with ``error`` fails its three-pass job with
+                             ``AXI_ERROR``, and every granule of it is still sent on ``fb_gram``
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
@@ -741,13 +787,16 @@ builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 10. Limits of this version
 ==========================
 
-The following is not built or not verified. The Gram spill and reload
-(sections 8.3 and 8.4, Interface Specification section 9.7), the spill sets
-and the buffer hand-over with region owners (section 8.6) are not built, as
-section 1 states, so spill write and reload read errors do not arise and the
-review rows R23, R35, R36 and R39 stay open. A ``fb_weight_job`` record that
-has been sent is answered as section 8.3 states, but without its reload. The
-feedback passes are verified only against the task models of the unit
+The following is not built or not verified. The wait of a multi-pass Gram
+request for a freed spill set (section 8.4) and the buffer hand-over with
+region owners (section 8.6) are not built, as section 1 states, and the
+review rows R23, R35, R36 and R39 stay open. The spill and
+reload are verified against the task models of the unit testbench only, and
+not with zm_dma_regs and zm_dfe. A spill write error or reload read error
+during a flush and a reset with spill writes or reloads in flight are not
+covered by a test. The record register of the reload is filled and emptied in
+turn, so a granule takes 9 + NG cycles at least, and the spill record
+register holds NE entries as flops in both directions. The feedback passes are verified only against the task models of the unit
 testbench, because zm_top ties the feedback ports of zm_dfe until its feedback
 context exists. There a job of two or more passes stops at its first feedback
 record. The first pass with the real units is covered by the top-level tests.
