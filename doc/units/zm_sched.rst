@@ -675,9 +675,8 @@ has a command, and that the stream sources hold their payload.
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
 ``sched_large_basic`` and ``sched_large_two_pass``. All forty-one pass with
-the default seed, and the four spill tests also with seeds 3 and 17. The
-other small-build tests were last run with seeds 3 and 17 before the spill
-was built. Other seeds have not been run on this version.
+the default seed and with seeds 3 and 17. Other seeds have not been run on
+this version.
 
 .. table:: Tests
 
