@@ -38,14 +38,12 @@ The unit is built from the modules below, listed in compile order in
 The present version runs every job for the number of passes its ``passes``
 field gives, with the feedback passes, layer scales and completion fields of
 section 8, and it writes the Gram spill and reloads it in pass 1 (sections
-8.3 and 8.4). Two parts of section 8 are not built. The Gram request of a
-multi-pass job does not wait for its spill set to be freed (section 8.4). An
-entry keeps its buffer until it retires, as section 3.3 states, instead of
-handing it over after its first pass (section 8.6), and regions record no
-owner entry. While entries keep their buffers until they retire, at most two
-entries hold spill sets at a time, so the third set is always free when an
-entry takes it and the missing wait cannot let a Gram overwrite one that is
-still to be reloaded.
+8.3 and 8.4). One part of section 8 is not built. An entry keeps its buffer
+until it retires, as section 3.3 states, instead of handing it over after its
+first pass (section 8.6), and regions record no owner entry. While entries
+keep their buffers until they retire, at most two entries hold spill sets at
+a time, so the wait of a multi-pass job's table reads for a freed set
+(section 8.4), which is built, never arises and is not covered by a test.
 
 2. Interfaces
 =============
@@ -786,9 +784,9 @@ builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 10. Limits of this version
 ==========================
 
-The following is not built or not verified. The wait of a multi-pass Gram
-request for a freed spill set (section 8.4) and the buffer hand-over with
-region owners (section 8.6) are not built, as section 1 states, and the
+The following is not built or not verified. The buffer hand-over with region
+owners (section 8.6) is not built, as section 1 states, so the wait for a
+freed spill set never arises in a test, and the
 review rows R23, R35, R36 and R39 stay open. The spill and
 reload are verified against the task models of the unit testbench only, and
 not with zm_dma_regs and zm_dfe. A spill write error or reload read error

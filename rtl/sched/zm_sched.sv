@@ -232,6 +232,8 @@ module zm_sched
   logic [  PosWidth-1:0] reader_position;
   logic                  reader_here;
   logic                  reader_valid;
+  logic [  NumEntry-1:0] set_free;
+  logic [  NumEntry-1:0] set_blocked;
   logic [  JobWidth-1:0] reader_job;
   logic                  reader_skip;
   logic                  reader_ready;
@@ -253,7 +255,9 @@ module zm_sched
   // an older entry that still waits to retire and must not read it twice.
   assign reader_here = entry_state[reader_entry] != ENTRY_FREE && !entry_read[reader_entry];
   assign reader_valid = reader_here && reader_position != entry_count[reader_entry] &&
-                        (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST);
+                        (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST) &&
+                        !(set_blocked[reader_entry] && !reader_skip &&
+                          job_passes[reader_job] >= PassWidth'(2));
   assign reader_skip  = !entry_owns[reader_entry] || job_status[reader_job] != ST_OK ||
                         job_empty[reader_job];
   assign reader_take = reader_valid && reader_ready;
@@ -873,6 +877,8 @@ module zm_sched
       .spill_base       (spill_base),
       .set_take_valid   (owner_found && !(&owned)),
       .set_take_entry   (owner_entry),
+      .set_free         (set_free),
+      .set_blocked      (set_blocked),
       .gram_spill       (gram_spill),
       .beat_keep        (spill_job_keep),
       .beat_job         (spill_job),
@@ -1158,6 +1164,14 @@ module zm_sched
       retire[e] = entry_state[e] != ENTRY_FREE && entry_sequenced[e] && entry_read[e] &&
                   !(|entry_jobs(EntryWidth'(e)));
       retire_count += (EntryWidth + 1)'(retire[e]);
+    end
+  end
+
+  // An entry frees its spill set once it has no feedback pass left
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      set_free[e] = retire[e] || lost_now[e] || (fb_run_end && fb_entry == EntryWidth'(e)) ||
+                    (seq_done && seq_current == EntryWidth'(e) && !entry_feedback[e]);
     end
   end
 

@@ -15,8 +15,10 @@ module zm_sched_spill
     input logic [AxiAddrWidth-1:0] spill_base,
 
     // Spill sets
-    input logic                  set_take_valid,
-    input logic [EntryWidth-1:0] set_take_entry,
+    input  logic                  set_take_valid,
+    input  logic [EntryWidth-1:0] set_take_entry,
+    input  logic [  NumEntry-1:0] set_free,
+    output logic [  NumEntry-1:0] set_blocked,
 
     // Gram beats and the job that owns them
           zm_stream_if.sink                  gram_spill,
@@ -98,6 +100,34 @@ module zm_sched_spill
 
   always_ff @(posedge clk) begin
     if (set_take_valid) entry_set[set_take_entry] <= next_set;
+  end
+
+  // An entry holds its set until it has no feedback pass left, and a newer
+  // entry that takes the same set meanwhile is blocked until then
+  logic [NumEntry-1:0] set_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_held    <= '0;
+      set_blocked <= '0;
+    end else begin
+      for (int e = 0; e < NumEntry; e++) begin
+        if (set_free[e]) set_held[e] <= 1'b0;
+        for (int f = 0; f < NumEntry; f++) begin
+          if (set_free[f] && set_held[f] && entry_set[f] == entry_set[e]) set_blocked[e] <= 1'b0;
+        end
+      end
+      if (set_take_valid) begin
+        set_held[set_take_entry]    <= 1'b1;
+        set_blocked[set_take_entry] <= 1'b0;
+        for (int f = 0; f < NumEntry; f++) begin
+          if (set_held[f] && !set_free[f] && entry_set[f] == next_set &&
+              EntryWidth'(f) != set_take_entry) begin
+            set_blocked[set_take_entry] <= 1'b1;
+          end
+        end
+      end
+    end
   end
 
   // --------------------------------------------------------------------------

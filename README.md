@@ -132,7 +132,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not built at the top | zm_sched sequences the feedback passes with their layer scales, soft-row ordering, aborts and completion fields, tested against task models in `dv/tb/sched`. zm_dfe has no feedback context, so zm_top ties its feedback ports: a job of two or more passes stops at its first feedback record at the top level. DFT instances #1 and #2 are idle. zm_sched writes the Gram spill and reloads it in pass 1 (tested against task models only), but a multi-pass Gram request does not wait for a freed spill set, and zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass (R23, R35, R36, R39 open) |
+| Feedback passes not built at the top | zm_sched sequences the feedback passes with their layer scales, soft-row ordering, aborts and completion fields, tested against task models in `dv/tb/sched`. zm_dfe has no feedback context, so zm_top ties its feedback ports: a job of two or more passes stops at its first feedback record at the top level. DFT instances #1 and #2 are idle. zm_sched writes the Gram spill and reloads it in pass 1 (tested against task models only; the wait for a freed spill set is built but never arises), and keeps an entry's buffer until the entry retires instead of handing it over after its first pass (R23, R35, R36, R39 open) |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. The LLRs of consecutive slots leave 229,320 cycles apart, so the first pass needs 5 cycles per RE against 4 input beats, and the last-LLR latency grows by 45,860 cycles per slot (181,665 to 273,385). Over 8 such slots it would pass the 491,520-cycle limit, while at the 245,760-cycle slot period the first pass keeps up. The fifth cycle per RE is thought to be the mf write-back sharing the slot-store port with the four antenna-beat reads, which the cycle budget of the plan does not count. The small build shows the same ratio (114,660 cycles per slot against an input period of 91,732). Both figures were measured after the corner turn's weight queue was deepened from 8 to 32 blocks, which was the earlier limit (294,182 cycles per slot before) |
