@@ -200,8 +200,11 @@ the feedback sections of zm_dfe, zm_sched, zm_dft, zm_demap and zm_ingest) was r
 same way before any of it is built. The cases worked through were two back-to-back two-pass slots
 at full load, four passes, an abort in pass 0, a spill write error, a flush in mid-spill, a
 single-pass slot n+1 beside a two-pass slot n, a layer with rho near 1 and a reset in a feedback
-pass. The specification was fixed for every finding, and every row is open for verification
-because nothing of it is built.
+pass. The specification was fixed for every finding. The zm_sched, zm_dfe and soft-return parts
+are now built and covered by their unit tests, and the top-level cases named in the table exist in
+the test lists. Those cases cannot finish yet, because no multi-pass job completes at the top level
+(README, known issues), so "Not built yet" in the last column means that the top-level run of the
+row is still missing.
 
 The two-pass budget was recomputed with the specified rules. The feedback pass of slot n starts when
 the last Delta record of its first pass is in, at about L + 22,700. Re-inversion is limited by the

@@ -11,8 +11,12 @@ The uplink first pass runs end to end at the top level: descriptors from the rin
 noise tables over AXI, antenna samples on `s_axis_ul`, LLR blocks on `m_axis_llr` and completion
 records in the completion ring, bit exact against the reference model in both builds. Each job
 inverts exactly or with a Neumann series of 1 to 4 factors that falls back to the exact inverse
-when its residual is above the bound. zm_sched sequences the feedback passes, but zm_dfe's feedback context, the Gram spill and the downlink weights are not built yet, so the engine is not complete (see Known
-issues).
+when its residual is above the bound. The feedback passes are built in zm_sched and zm_dfe and
+wired at the top level, with DFT instances #1 and #2, demapper lane 1 and the soft-symbol field of
+the slot store, but zm_sched does not yet spill and reload the first-pass Gram, so a job of two or
+more passes stops at its first feedback re-inversion at the top level. zm_dlw, the downlink weight
+unit, is built and unit tested but not placed at the top. The engine is therefore not complete
+(see Known issues).
 
 ## Block diagram
 
@@ -40,17 +44,17 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 |---|---|
 | Package, unit interfaces, stream and RAM-port checkers | Built, `base_layouts` |
 | Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, maximum tree, reciprocal, inverse square root) | Built, unit tests (the maximum tree through the zm_inv and zm_mf tests), recip and rsqrt bit exact |
-| zm_ingest (antenna stream, slot store, exponent store, framing) | Built, unit tests, top |
+| zm_ingest (antenna stream, slot store, exponent store, framing, feedback mf read port) | Built, unit tests, top |
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
 | zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact in both modes, top (Neumann mode in `top_neumann_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
-| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top (first pass). The feedback context and the soft return are tied off at the top |
-| zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (#0). #1 and #2 wait for the feedback context |
-| zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (lane 0) |
+| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top (first pass). The feedback context and the soft return are wired at the top but carry no data there until the Gram reload exists |
+| zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (#0). #1 and #2 are wired to the feedback context and tested with it in `dfe_soft_*` and `dfe_fb_*` |
+| zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (lane 0). Lane 1 and the soft output are wired to zm_dfe |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top (first pass). Feedback passes in unit tests only. Gram spill, reload and buffer hand-over not built |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
 | zm_prec (downlink precoding apply, slot handling) | Built, unit tests, placed at the top, no weights yet |
-| zm_dlw | Not built |
+| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Not placed at the top. Small build below rate (`dlw_rate_small`) |
 
 ## Documents
 
@@ -152,13 +156,13 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not built at the top | zm_sched sequences the feedback passes with their layer scales, soft-row ordering, aborts and completion fields, tested against task models in `dv/tb/sched`. zm_dfe has no feedback context, so zm_top ties its feedback ports: a job of two or more passes stops at its first feedback record at the top level. DFT instances #1 and #2 are idle. zm_sched writes no Gram spill and reloads none, takes no spill set, and keeps an entry's buffer until the entry retires instead of handing it over after its first pass (R23, R35, R36, R39 open) |
+| Multi-pass jobs stop at the top level | zm_sched sequences the feedback passes (layer scales, re-inversion requests, soft-row ordering, aborts, completion fields) and zm_dfe's feedback context and soft return are built, unit tested bit exact against the bit-true model, and wired at the top level. zm_sched does not yet write the Gram spill or reload it, so pass 1 of a job of two or more passes waits for its reloaded Gram beats in zm_dfe, and the job never completes at the top level. Before this version such a job ran as a single pass. zm_sched also keeps an entry's buffer until the entry retires instead of handing it over after its first pass (review rows R23, R35, R36, R39 open). No multi-pass job has run at the top level |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
-| Downlink weights not built | zm_dlw does not exist, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
+| Downlink not connected | zm_dlw is built with its unit tests, but it is not placed in zm_top, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes, which the RTL does not run yet |
-| Feedback cases known to fail | The top-level cases of the feedback passes (`doc/verification.rst`, section 4.3) are in `dv/tb/top/tests.list` with `known="feedback passes not built at the top level"` and have not been run on the RTL. Their large-build twins carry `group="full"`, which the runner of this version treats as a default-group test. No case resets the engine during a feedback pass |
+| Feedback cases known to fail, outside `make ci` | The 18 small-build top-level cases of the feedback passes (`doc/verification.rst`, section 4.3) and their 4 large-build twins are in the `full` group with `known` set, because each multi-pass job stops at its first feedback re-inversion and the case runs to the 200,000-cycle watchdog (over 6 processor-minutes each). They move back into `make ci` once they can finish. No case resets the engine during a feedback pass |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. zm_dlw has no RTL, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
@@ -171,5 +175,9 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
-| Mutant rows of zm_dlw | The table's 30 rows cover every built unit; rows for zm_dlw are added when it passes its own tests |
+| Mutant rows of the feedback logic of zm_sched | Rows M31 to M36 were drawn for zm_dlw, the feedback feed and fetch of zm_dfe and the soft return. No row has been drawn on the new modules zm_sched_fb and zm_sched_delta yet |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
+| `dlw_rate_small` fails (known) | The small build of zm_dlw takes 99.28 cycles per PRB against 64, because its output stage reads each PRB twice with the norm between the two reads. The large build meets its rate (252.15 against 256 cycles per PRB, `dlw_rate_large`) |
+| `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
+| Feedback gain of a layer with rho near 1 | A probe of the bit-true model found that for a layer at Delta_p = 2^-12 that shares its channel with another layer, 1 - X_pp is about 2^-12 of a 16-bit X_pp, so the feedback gain came out with up to 25% error, and in one of six draws X_pp rounded to 1.0, which saturates the gain and gives zero LLRs. `kappa` saturates at 8.0 whenever g_p is below 1/8. The formats of Algorithm Specification section 6 have to carry 1 - X_pp with its own exponent to fix it |
+| Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 975 lines) are past the 600 lines of logic at which a module is split |
