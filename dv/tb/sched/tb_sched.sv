@@ -850,6 +850,22 @@ module tb_sched
   int unsigned soft_delay = 0;
   int unsigned soft_wait = 30;
 
+  // With soft_hold, lane 1 is held until more soft rows are owed than the
+  // scheduler may have outstanding, or until 2,000 cycles pass without a new one
+  bit          soft_hold = 1'b0;
+  int unsigned soft_idle = 0;
+  int unsigned soft_owed = 0;
+
+  always @(posedge clk) begin
+    if (soft_queue[1].size() > soft_owed) soft_idle <= 0;
+    else soft_idle <= soft_idle + 1;
+    soft_owed <= soft_queue[1].size();
+  end
+
+  function automatic bit lane1_open();
+    return !soft_hold || soft_queue[1].size() > 16 || soft_idle >= 2000;
+  endfunction
+
   initial begin
     soft_done.valid = 1'b0;
     soft_done.last  = 1'b1;
@@ -859,8 +875,8 @@ module tb_sched
       if ((!soft_done.valid || soft_done.ready) && soft_delay != 0) begin
         soft_delay--;
       end else if (!soft_done.valid || soft_done.ready) begin
-        automatic int lane = chance(50) ? 1 : 0;
-        if (soft_queue[lane].size() == 0) lane = 1 - lane;
+        automatic int lane = (chance(50) && lane1_open()) ? 1 : 0;
+        if (soft_queue[lane].size() == 0 && (lane == 1 || lane1_open())) lane = 1 - lane;
         if (soft_queue[lane].size() != 0) begin
           automatic eq_cmd_t command = soft_queue[lane].pop_front();
           if (!command.erasure) readers[region_index(command.buffer, command.symbol)]--;
@@ -2122,6 +2138,18 @@ module tb_sched
     end
   endtask
 
+  // Two three-pass jobs on every symbol whose soft rows of pass 1 are held
+  // back, so the non-final commands of the pass queue up to the limit
+  task automatic scenario_soft_backlog();
+    soft_hold = 1'b1;
+    add_job(240, 58, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 3);
+    add_job(241, 58, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 3);
+    repeat (3000) @(posedge clk);
+    send_slot(58);
+    wait_records();
+    check_feedback_records();
+  endtask
+
   // Slot n has a three-pass job on symbol 13 only and slot n+1 a two-pass
   // job on every symbol, with soft rows returned late, so every command
   // of a later pass waits for the soft rows of its symbol
@@ -2384,6 +2412,7 @@ module tb_sched
       "multi_pass": scenario_multi_pass();
       "mixed_passes": scenario_mixed_passes();
       "soft_order": scenario_soft_order();
+      "soft_backlog": scenario_soft_backlog();
       "queue_two_pass": scenario_queue_two_pass();
       "abort_first_pass": scenario_abort_first_pass();
       "abort_feedback": scenario_abort_feedback();
