@@ -672,8 +672,9 @@ has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All forty-one pass with
-the default seed and with seeds 3 and 17. Other seeds have not been run on
+``sched_large_basic`` and ``sched_large_two_pass``. The first forty-one pass with
+the default seed and with seeds 3 and 17. ``sched_soft_backlog`` was added
+later and passes with the default seed. Other seeds have not been run on
 this version.
 
 .. table:: Tests
@@ -754,6 +755,8 @@ this version.
    sched_large_two_pass      As sched_two_pass in the large build
    sched_soft_order          A three-pass job on symbol 13 only beside a two-pass slot, with soft
                              rows returned up to 400 cycles late (review row R34)
+   sched_soft_backlog        Two three-pass jobs on every symbol whose pass-1 soft rows are held
+                             until more are owed than the sequencer may have outstanding
    sched_abort_first_pass    A two-pass job aborted at symbol 6 of its first pass: no further
                              command in that pass and 14 erasures in pass 1 (review row R38)
    sched_abort_feedback      Abort of a three-pass job once its pass-1 record is sent (it takes no

@@ -11,12 +11,13 @@ The uplink first pass runs end to end at the top level: descriptors from the rin
 noise tables over AXI, antenna samples on `s_axis_ul`, LLR blocks on `m_axis_llr` and completion
 records in the completion ring, bit exact against the reference model in both builds. Each job
 inverts exactly or with a Neumann series of 1 to 4 factors that falls back to the exact inverse
-when its residual is above the bound. The feedback passes are built in zm_sched and zm_dfe and
-wired at the top level, with DFT instances #1 and #2, demapper lane 1 and the soft-symbol field of
-the slot store, but zm_sched does not yet spill and reload the first-pass Gram, so a job of two or
-more passes stops at its first feedback re-inversion at the top level. zm_dlw, the downlink weight
-unit, is built and unit tested but not placed at the top. The engine is therefore not complete
-(see Known issues).
+when its residual is above the bound. The feedback passes run at the top level: zm_sched spills
+the first-pass Gram and reloads it, re-inverts every granule with the layer scales of the pass and
+sequences the feedback context of zm_dfe, whose soft means return through DFT instance #1 into the
+slot store while its equalized blocks go through DFT instance #2 to demapper lane 1. A two-pass
+OFDM job and a two-pass DFT-spread slot of 270 and 3 PRBs give LLRs and completion records bit
+exact against the reference model in the small build. zm_dlw, the downlink weight unit, is built
+and unit tested but not placed at the top, so the engine is not complete (see Known issues).
 
 ## Block diagram
 
@@ -48,10 +49,10 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
 | zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact in both modes, top (Neumann mode in `top_neumann_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
-| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top (first pass). The feedback context and the soft return are wired at the top but carry no data there until the Gram reload exists |
-| zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (#0). #1 and #2 are wired to the feedback context and tested with it in `dfe_soft_*` and `dfe_fb_*` |
-| zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (lane 0). Lane 1 and the soft output are wired to zm_dfe |
-| zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top (first pass). Feedback passes in unit tests only. Gram spill, reload and buffer hand-over not built |
+| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top |
+| zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (all three) |
+| zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (both lanes) |
+| zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass not built |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
 | zm_prec (downlink precoding apply, slot handling) | Built, unit tests, placed at the top, no weights yet |
 | zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Not placed at the top. Small build below rate (`dlw_rate_small`) |
@@ -78,11 +79,21 @@ packages these use and runs `make ci`.
 
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
-test, every small-build top-level case and one large-build top-level case, `top_multi_job_large`,
-which carries a loaded multi-job slot. `make test-full` runs the model self-tests and every test
-of every list. It adds the `full` group, which holds the other large-build top-level cases, and
-the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
+test, every small-build top-level case except the feedback cases named in the known issues, and
+one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job slot.
+`make test-full` runs the model self-tests and every test of every list. It adds the `full` group,
+which holds the other large-build top-level cases and the feedback cases not yet run with the Gram
+spill, and the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
 `make test-long` runs the `long` group alone. A test keeps its `known` flag in either group.
+
+Runs of this version, 2026-12-21, on the RTL of commit 10967b6 (later commits change only tests,
+the mutant table and documents): the default group of the RTL tests passed with 319 passed and
+0 failed, with `dfe_soft_hold_small` and `dlw_rate_small` as known failures, in 54 minutes on the
+8-core machine with other runs beside it (346 processor-minutes, of which 252 are simulation).
+`make lint` and `make elab` passed on both builds. Mutant rows M37 to M40 were run on this tree and
+killed, and rows M01 to M36 on the tree before the Gram spill was merged. `make test-full` was not
+run in full. Of its `full` group only `top_abort_all_feedback_small` and `top_flush_feedback_small`
+ran, and both failed as known issues.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -141,6 +152,9 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_mf cycles per RE, one slot's PRBs with the store latencies of the top level, granule 4 / 12 | small | 2.00 / 2.00 | `mf_rate_g4_small`, `mf_rate_g12_small` |
 | zm_dfe equalized REs per cycle, 600 REs | large / small | 1.000 / 1.000 | `dfe_rate_large`, `dfe_rate_small` |
 | zm_prec REs per cycle | large / small | 0.2500 / 0.5000 | `prec_rate_large`, `prec_slot14_small` |
+| zm_dfe feedback REs per cycle, feedback context alone | small | 0.500 | `dfe_fb_rate_small` |
+| zm_dfe soft return, soft beats per cycle with the write port always granted | large / small | 1.000 / 1.000 | `dfe_soft_rate_large`, `dfe_soft_rate_small` |
+| zm_dlw cycles per PRB, 40 PRBs (target 256 / 64) | large / small | 252.15 / 99.28 | `dlw_rate_large`, `dlw_rate_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
 | Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots, before the change to the zm_mf channel queue | `make measure-throughput` |
@@ -156,26 +170,25 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Multi-pass jobs stop at the top level | zm_sched sequences the feedback passes (layer scales, re-inversion requests, soft-row ordering, aborts, completion fields) and zm_dfe's feedback context and soft return are built, unit tested bit exact against the bit-true model, and wired at the top level. zm_sched does not yet write the Gram spill or reload it, so pass 1 of a job of two or more passes waits for its reloaded Gram beats in zm_dfe, and the job never completes at the top level. Before this version such a job ran as a single pass. zm_sched also keeps an entry's buffer until the entry retires instead of handing it over after its first pass (review rows R23, R35, R36, R39 open). No multi-pass job has run at the top level |
+| Feedback passes verified at the top level in two cases only | `top_two_pass_ofdm_64qam_small` and `top_two_pass_dfts_full_small` pass bit exact. The other 16 small-build feedback cases (three and four passes, mixed passes, back-to-back slots, rho near 1, identical users, antenna extremes, aborts, flush, spill and reload errors, the cases of review rows R34 and R39) and the 4 large-build twins were written before the Gram spill existed and have not been run on the RTL with it. They are in the `full` group with `known` set. Two of them were run with the spill and fail: `top_abort_all_feedback_small` and `top_flush_feedback_small` end with exit code 1, which has not been analysed. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. No case resets the engine during a feedback pass |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink not connected | zm_dlw is built with its unit tests, but it is not placed in zm_top, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
-| Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes, which the RTL does not run yet |
-| Feedback cases known to fail, outside `make ci` | The 18 small-build top-level cases of the feedback passes (`doc/verification.rst`, section 4.3) and their 4 large-build twins are in the `full` group with `known` set, because each multi-pass job stops at its first feedback re-inversion and the case runs to the 200,000-cycle watchdog (over 6 processor-minutes each). They move back into `make ci` once they can finish. No case resets the engine during a feedback pass |
+| Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in two top-level cases, but the BER sweep was not simulated on the RTL |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. zm_dlw has no RTL, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
 | zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` above the ten-minute aim | A clean-clone `.ci/run` of commit 476ced4, with an empty HOME on the 8-core, 24 GB machine and nothing else running, took 59 minutes 23 seconds: 386 model self-tests, 271 RTL tests passed with one known failure, and 28 mutants killed with 2 waived. `make mutants` ended about 32 minutes into the run and `make test` ran to the end. The large top-level testbench takes about 42 processor-minutes of C++ compile, and the large-build cases 8 to 19 minutes each (`top_abort_large` 1,158 s). Ten small-build top-level cases were added since the previous measurement of 49 minutes 21 seconds. The figure is above the 20 minutes asked for the present checks and the ten-minute aim. Since that run, the large-build top-level cases other than `top_multi_job_large` (`top_reset`, `top_registers`, `top_apb_reset`, `top_reset_stream`, `top_ofdm_256qam_large`, `top_dfts_3240_large`, `top_abort_large` and `top_mixed_large`) have moved from `make test` to the `full` group of `make test-full`, and the C++ compiles go through ccache, which the later mutants of each testbench reuse. No clean-clone run has been made since |
+| `make ci` not shown to fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. No clean-clone `.ci/run` and no two-core run were made of this version. A `make ci` of the tree before the Gram spill was merged, on the 8-core machine with a top-level build of the final tree running beside it, passed `make lint`, both elaborations (the large build ended 18 minutes into the run), the model self-tests (445 passed, 3 expected failures) and `make mutants` (36 rows, 34 killed and 2 waived, 70 processor-minutes, ended 52 minutes into the run), and was stopped after 62 minutes with its RTL tests still running. The RTL tests of the final tree are measured in the test section above. The large top-level testbench takes 46 processor-minutes of C++ compile and the small one about 31, the top-level simulations 4 to 12 processor-minutes each, and the whole run several hundred processor-minutes, so two cores cannot hold 100 minutes without cutting the compile and simulation time of the top-level testbenches |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
-| Mutant rows of the feedback logic of zm_sched | Rows M31 to M36 were drawn for zm_dlw, the feedback feed and fetch of zm_dfe and the soft return. No row has been drawn on the new modules zm_sched_fb and zm_sched_delta yet |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Rows M01 to M36 were last run before the Gram spill was merged into zm_sched |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | `dlw_rate_small` fails (known) | The small build of zm_dlw takes 99.28 cycles per PRB against 64, because its output stage reads each PRB twice with the norm between the two reads. The large build meets its rate (252.15 against 256 cycles per PRB, `dlw_rate_large`) |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
