@@ -385,9 +385,6 @@ module zm_top
   assign ul_samples.data  = '{user: ul_user_t'(s_axis_ul_tuser), data: s_axis_ul_tdata};
   assign s_axis_ul_tready = ul_samples.ready;
 
-
-  // Soft symbols and the second mf port serve the feedback context
-
   // --------------------------------------------------------------------------
   // Gram unit, channel store and matched filter
   // --------------------------------------------------------------------------
@@ -618,7 +615,7 @@ module zm_top
     .result        (inv_result)
   );
 
-  // Requests come from zm_sched and zm_dlw, results go to the weight stores
+  // Downlink requests wait for zm_dlw
   assign inv_downlink.valid  = 1'b0;
   assign inv_downlink.last   = 1'b0;
   assign inv_downlink.data   = '0;
@@ -645,7 +642,6 @@ module zm_top
       .in_stream (dft_in[number]),
       .out_stream(dft_out[number])
     );
-
   end
 
   // --------------------------------------------------------------------------
@@ -685,8 +681,6 @@ module zm_top
     .soft_out   (soft_symbols),
     .delta_out  (delta)
   );
-
-  // Equalized symbols arrive with zm_dfe, soft symbols and Delta go to zm_sched
 
   assign m_axis_llr_tvalid    = llr_port.valid;
   assign m_axis_llr_tdata     = llr_port.data.llr;
