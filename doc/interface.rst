@@ -162,9 +162,13 @@ A ``tlast`` on any beat other than subcarrier 3,275, a missing ``tlast`` on subc
 slot start in the middle of a slot is a framing error. The slot is marked corrupt and its jobs
 complete with status ``INPUT_ERROR``. Blocks of symbols before the error that are already in
 flight are completed normally, and every block not yet sent is sent as an erasure with ``error``
-set (section 5.3). The ``InputErr`` interrupt status bit is set. Beats are then consumed and dropped up to the next slot
-start, which begins a new slot normally. Beats that arrive before any slot start are dropped in
-the same way.
+set (section 5.3). The ``InputErr`` interrupt status bit is set. Beats are then consumed and
+dropped up to the next slot start, which begins a new slot normally. Beats that arrive before any
+slot start are dropped in the same way.
+
+A slot start in the middle of a slot ends the current slot with the framing error above, and the
+beat that carries it is the first beat of the new slot. The new slot is bound as section 4.2 gives
+and is not lost. A ``tlast`` error on that same beat belongs to the new slot.
 
 5. LLR stream
 =============
