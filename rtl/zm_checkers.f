@@ -12,3 +12,4 @@ rtl/if/zm_mem_checker.sv
 -f rtl/dfe/dfe_checkers.f
 -f rtl/sched/sched_checkers.f
 -f rtl/dlw/dlw_checkers.f
+-f rtl/sched/sched_dl_checkers.f

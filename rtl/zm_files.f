@@ -12,3 +12,4 @@
 -f rtl/dfe/dfe.f
 -f rtl/dlw/dlw.f
 rtl/top/zm_top.sv
+-f rtl/sched/sched_dl.f

@@ -108,6 +108,16 @@ module zm_top
     .rst_n(rst_n)
   );
 
+  zm_stream_if #(.payload_t(cpl_rec_t)) ul_cpl (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(cpl_rec_t)) dl_cpl (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
   zm_stream_if #(.payload_t(rd_req_t)) chan_req (
     .clk  (clk),
     .rst_n(rst_n)
@@ -173,8 +183,14 @@ module zm_top
   logic [15:0]             pivot_min;
   logic [3:0]              dl_share;
   logic                    flush_done;
+  logic                    ul_flush_done;
   logic                    cpl_room;
   logic                    sched_idle;
+  logic                    dl_idle;
+  logic                    engine_idle;
+  logic                    dl_job_done;
+  logic                    dl_abort_valid;
+  logic [TagWidth-1:0]     dl_abort_tag;
   logic                    dl_error_event;
   logic                    sched_slot_drop;
   logic                    sched_input_err;
@@ -254,7 +270,7 @@ module zm_top
     .abort_tag        (abort_tag),
     .flush_req        (flush_req),
     .flush_done       (flush_done),
-    .sched_idle       (sched_idle),
+    .sched_idle       (engine_idle),
     .spill_base       (spill_base),
     .resid_bound      (resid_bound),
     .pivot_min        (pivot_min),
@@ -263,18 +279,13 @@ module zm_top
     .ev_input_err     (sched_input_err),
     .ev_dl_err        (dl_error_event),
     .ev_ul_job_done   (ul_job_done),
-    .ev_dl_job_done   (1'b0),
+    .ev_dl_job_done   (dl_job_done),
     .ev_in_stall      (sched_in_stall),
     .slot_cycles_valid(slot_cycles_valid),
     .slot_cycles      (slot_cycles)
   );
 
-  // Downlink descriptors wait for zm_dlw
-  assign dl_desc.ready      = 1'b0;
-  assign dl_chan_req.valid  = 1'b0;
-  assign dl_chan_req.last   = 1'b0;
-  assign dl_chan_req.data   = '0;
-  assign dl_chan_data.ready = 1'b0;
+  assign engine_idle = sched_idle && dl_idle;
 
   // --------------------------------------------------------------------------
   // Antenna stream and slot store
@@ -489,13 +500,24 @@ module zm_top
     .done   (mf_done)
   );
 
-  // Requests come from zm_sched, table rows through it from the AXI side
-  assign gram_dl_req.valid     = 1'b0;
-  assign gram_dl_req.last      = 1'b0;
-  assign gram_dl_req.data      = '0;
-  assign gram_dl_rows.valid    = 1'b0;
-  assign gram_dl_rows.last     = 1'b0;
-  assign gram_dl_rows.data     = '0;
+  // Gram beats of every client go to zm_dfe and zm_dlw, and each keeps its own
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_firstpass (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_downlink (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  assign gram_firstpass.valid = gram_out.valid && gram_downlink.ready;
+  assign gram_firstpass.last  = gram_out.last;
+  assign gram_firstpass.data  = gram_out.data;
+  assign gram_downlink.valid  = gram_out.valid && gram_firstpass.ready;
+  assign gram_downlink.last   = gram_out.last;
+  assign gram_downlink.data   = gram_out.data;
+  assign gram_out.ready       = gram_firstpass.ready && gram_downlink.ready;
 
   // --------------------------------------------------------------------------
   // Downlink precoding
@@ -523,6 +545,7 @@ module zm_top
   logic [1:0] prec_free_buffers;
   logic [SlotNumWidth-1:0] prec_query_slot;
   logic       prec_slot_seen;
+  logic       prec_query_queued;
   logic       prec_framing_error;
   logic       prec_slot_discard;
 
@@ -536,10 +559,10 @@ module zm_top
     .dl_in        (dl_symbols),
     .dliq_out     (dl_samples),
     .event_out    (prec_events),
-    .abort_valid  (abort_tag_valid),
-    .abort_tag    (abort_tag),
+    .abort_valid  (dl_abort_valid),
+    .abort_tag    (dl_abort_tag),
     .query_slot   (prec_query_slot),
-    .query_queued (1'b0),
+    .query_queued (prec_query_queued),
     .free_buffers (prec_free_buffers),
     .slot_seen    (prec_slot_seen),
     .framing_error(prec_framing_error),
@@ -556,13 +579,6 @@ module zm_top
   assign m_axis_dliq_tdata  = dl_samples.data.data;
   assign m_axis_dliq_tuser  = dl_samples.data.user;
   assign dl_samples.ready   = m_axis_dliq_tready;
-
-  // Weights come from zm_dlw and job events go to zm_sched; until zm_sched
-  // queues downlink jobs, every downlink slot start finds no job
-  assign prec_weights.valid = 1'b0;
-  assign prec_weights.last  = 1'b0;
-  assign prec_weights.data  = '0;
-  assign prec_events.ready  = 1'b0;
 
   assign dl_error_event     = prec_framing_error || prec_slot_discard;
 
@@ -615,10 +631,98 @@ module zm_top
     .result        (inv_result)
   );
 
-  // Downlink requests wait for zm_dlw
-  assign inv_downlink.valid  = 1'b0;
-  assign inv_downlink.last   = 1'b0;
-  assign inv_downlink.data   = '0;
+  // Results of every client go to zm_dfe and zm_dlw, and each keeps its own
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_equalizer (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_weights (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  assign inv_equalizer.valid = inv_result.valid && inv_weights.ready;
+  assign inv_equalizer.last  = inv_result.last;
+  assign inv_equalizer.data  = inv_result.data;
+  assign inv_weights.valid   = inv_result.valid && inv_equalizer.ready;
+  assign inv_weights.last    = inv_result.last;
+  assign inv_weights.data    = inv_result.data;
+  assign inv_result.ready    = inv_equalizer.ready && inv_weights.ready;
+
+  // --------------------------------------------------------------------------
+  // Downlink weights and downlink control
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_dlw_pkg::dlw_job_t)) dlw_job (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_dlw_pkg::dlw_done_t)) dlw_done (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_dlw #(
+    .NUM_ANT  (NUM_ANT),
+    .NUM_LAYER(NUM_LAYER)
+  ) u_dlw (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .job_in      (dlw_job),
+    .chan_req    (dl_chan_req),
+    .chan_data   (dl_chan_data),
+    .gram_req    (gram_dl_req),
+    .gram_rows   (gram_dl_rows),
+    .gram_in     (gram_downlink),
+    .inv_req     (inv_downlink),
+    .inv_in      (inv_weights),
+    .weight_out  (prec_weights),
+    .done_out    (dlw_done),
+    .free_buffers(prec_free_buffers),
+    .abort_valid (dl_abort_valid),
+    .abort_tag   (dl_abort_tag)
+  );
+
+  logic weight_job_taken;
+
+  assign weight_job_taken = prec_weights.valid && prec_weights.ready &&
+                            prec_weights.data.kind == zm_prec_pkg::WEIGHT_JOB;
+
+  zm_sched_dl u_sched_dl (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .dl_desc         (dl_desc),
+    .job_out         (dlw_job),
+    .dlw_done        (dlw_done),
+    .prec_event      (prec_events),
+    .weight_job_taken(weight_job_taken),
+    .weight_job_tag  (prec_weights.data.job.tag),
+    .head_start      (dl_symbols.valid && dl_symbols.data.user.slot_start),
+    .query_slot      (prec_query_slot),
+    .query_queued    (prec_query_queued),
+    .slot_seen       (prec_slot_seen),
+    .cpl             (dl_cpl),
+    .cpl_room        (cpl_room),
+    .abort_all       (abort_all),
+    .abort_tag_valid (abort_tag_valid),
+    .abort_tag       (abort_tag),
+    .abort_out_valid (dl_abort_valid),
+    .abort_out_tag   (dl_abort_tag),
+    .flush_req       (flush_req),
+    .ul_flush_done   (ul_flush_done),
+    .flush_done      (flush_done),
+    .dl_idle         (dl_idle),
+    .ev_dl_job_done  (dl_job_done)
+  );
+
+  zm_sched_dl_merge u_cpl_merge (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ul_cpl(ul_cpl),
+    .dl_cpl(dl_cpl),
+    .cpl   (cpl)
+  );
 
   // --------------------------------------------------------------------------
   // DFT instances: #0 first-pass IDFT, #1 soft-symbol DFT, #2 feedback IDFT
@@ -694,9 +798,6 @@ module zm_top
   // --------------------------------------------------------------------------
   logic unused_outputs;
   assign unused_outputs = ^{
-    prec_free_buffers,
-    prec_slot_seen,
-    prec_query_slot,
     slot_query.valid,
     slot_query.last,
     slot_query.data,
@@ -775,7 +876,7 @@ module zm_top
     .clk              (clk),
     .rst_n            (rst_n),
     .ul_desc          (ul_desc),
-    .cpl              (cpl),
+    .cpl              (ul_cpl),
     .cpl_room         (cpl_room),
     .noise_req        (noise_req),
     .noise_data       (noise_data),
@@ -822,7 +923,7 @@ module zm_top
     .abort_tag_valid  (abort_tag_valid),
     .abort_tag        (abort_tag),
     .flush_req        (flush_req),
-    .flush_done       (flush_done),
+    .flush_done       (ul_flush_done),
     .sched_idle       (sched_idle),
     .ev_slot_drop     (sched_slot_drop),
     .ev_input_err     (sched_input_err),
@@ -839,9 +940,9 @@ module zm_top
     .clk            (clk),
     .rst_n          (rst_n),
     .weight_job     (weight_job),
-    .gram_in        (gram_out),
+    .gram_in        (gram_firstpass),
     .inv_req        (inv_firstpass),
-    .inv_resp       (inv_result),
+    .inv_resp       (inv_equalizer),
     .weight_stats   (weight_stats),
     .eq_cmd         (eq_cmd),
     .eq_done        (eq_done),

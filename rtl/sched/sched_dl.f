@@ -1,0 +1,2 @@
+rtl/sched/zm_sched_dl.sv
+rtl/sched/zm_sched_dl_merge.sv

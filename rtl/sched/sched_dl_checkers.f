@@ -1,0 +1,1 @@
+rtl/sched/zm_sched_dl_checker.sv
