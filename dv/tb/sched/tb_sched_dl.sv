@@ -1,0 +1,517 @@
+// ============================================================================
+// tb_sched_dl.sv : downlink job queue testbench with partner models
+// ============================================================================
+
+module tb_sched_dl
+  import zm_pkg::*;
+  import zm_dlw_pkg::dlw_job_t;
+  import zm_dlw_pkg::dlw_done_t;
+  import zm_prec_pkg::prec_event_t;
+  import zm_prec_pkg::slot_older;
+;
+
+  logic        clk = 1'b0;
+  logic        rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+  string       test_name;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Streams and the unit
+  // --------------------------------------------------------------------------
+  zm_stream_if #(.payload_t(zm_dma_pkg::desc_item_t)) dl_desc (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(dlw_job_t)) job_out (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(dlw_done_t)) dlw_done (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(prec_event_t)) prec_event (.clk(clk), .rst_n(rst_n));
+  zm_stream_if #(.payload_t(cpl_rec_t)) cpl (.clk(clk), .rst_n(rst_n));
+
+  logic                    weight_job_taken;
+  logic [    TagWidth-1:0] weight_job_tag;
+  logic                    head_start;
+  logic [SlotNumWidth-1:0] query_slot;
+  logic                    query_queued;
+  logic                    slot_seen;
+  logic                    abort_all;
+  logic                    abort_tag_valid;
+  logic [    TagWidth-1:0] abort_tag;
+  logic                    abort_out_valid;
+  logic [    TagWidth-1:0] abort_out_tag;
+  logic                    flush_req;
+  logic                    ul_flush_done;
+  logic                    flush_done;
+  logic                    dl_idle;
+  logic                    ev_dl_job_done;
+
+  zm_sched_dl u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dl_desc         (dl_desc),
+      .job_out         (job_out),
+      .dlw_done        (dlw_done),
+      .prec_event      (prec_event),
+      .weight_job_taken(weight_job_taken),
+      .weight_job_tag  (weight_job_tag),
+      .head_start      (head_start),
+      .query_slot      (query_slot),
+      .query_queued    (query_queued),
+      .slot_seen       (slot_seen),
+      .cpl             (cpl),
+      .cpl_room        (1'b1),
+      .abort_all       (abort_all),
+      .abort_tag_valid (abort_tag_valid),
+      .abort_tag       (abort_tag),
+      .abort_out_valid (abort_out_valid),
+      .abort_out_tag   (abort_out_tag),
+      .flush_req       (flush_req),
+      .ul_flush_done   (ul_flush_done),
+      .flush_done      (flush_done),
+      .dl_idle         (dl_idle),
+      .ev_dl_job_done  (ev_dl_job_done)
+  );
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Descriptor source
+  // --------------------------------------------------------------------------
+  zm_dma_pkg::desc_item_t desc_queue[$];
+
+  function automatic zm_dma_pkg::desc_item_t make_desc(int tag, int slot, int prb_start,
+                                                       int prb_count, bit last,
+                                                       status_e status = ST_OK);
+    dl_desc_t desc;
+    desc                 = '0;
+    desc.desc_type       = DESC_DL_JOB;
+    desc.tag             = 8'(tag);
+    desc.slot_num        = 8'(slot);
+    desc.last_in_slot    = last;
+    desc.inv_mode        = INV_EXACT;
+    desc.prb_start       = 9'(prb_start);
+    desc.prb_count       = 9'(prb_count);
+    desc.num_layers      = 5'd4;
+    desc.neumann_factors = 3'd1;
+    desc.alpha_mant      = 16'h8000;
+    desc.alpha_exp       = -8'sd4;
+    desc.chan_exp        = 8'sd2;
+    desc.layer_power     = {16{16'h4000}};
+    desc.chan_addr       = 64'h1000_0000 + 64'(tag) * 64'h1_0000;
+    return '{status: status, desc: desc};
+  endfunction
+
+  task automatic post(int tag, int slot, int prb_start, int prb_count, bit last,
+                      status_e status = ST_OK);
+    desc_queue.push_back(make_desc(tag, slot, prb_start, prb_count, last, status));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dl_desc.valid <= 1'b0;
+    end else begin
+      if (dl_desc.valid && dl_desc.ready) dl_desc.valid <= 1'b0;
+      if ((!dl_desc.valid || dl_desc.ready) && desc_queue.size() != 0) begin
+        dl_desc.valid <= 1'b1;
+        dl_desc.data  <= desc_queue.pop_front();
+      end
+    end
+  end
+
+  assign dl_desc.last = 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Weight unit model: takes jobs, loads their records, sends done records
+  // --------------------------------------------------------------------------
+  bit       dlw_stall;
+  dlw_job_t dlw_jobs     [$];
+  dlw_job_t taken_jobs   [$];
+  bit       error_tags   [int];
+  int       aborted_tags [int];
+  dlw_job_t loaded_jobs  [$];
+
+  assign job_out.ready = rst_n && !dlw_stall;
+
+  always @(posedge clk) begin
+    if (rst_n && job_out.valid && job_out.ready) begin
+      dlw_jobs.push_back(job_out.data);
+      taken_jobs.push_back(job_out.data);
+    end
+    if (rst_n && abort_out_valid) aborted_tags[int'(abort_out_tag)] = cycle;
+  end
+
+  initial begin
+    dlw_job_t job;
+    weight_job_taken = 1'b0;
+    weight_job_tag   = '0;
+    dlw_done.valid   = 1'b0;
+    dlw_done.last    = 1'b1;
+    dlw_done.data    = '0;
+    forever begin
+      @(posedge clk);
+      if (dlw_jobs.size() != 0 && !dlw_stall) begin
+        job = dlw_jobs.pop_front();
+        repeat (3) @(posedge clk);
+        weight_job_taken <= 1'b1;
+        weight_job_tag   <= job.tag;
+        @(posedge clk);
+        weight_job_taken <= 1'b0;
+        loaded_jobs.push_back(job);
+        repeat (2) @(posedge clk);
+        dlw_done.valid               <= 1'b1;
+        dlw_done.data.tag            <= job.tag;
+        dlw_done.data.slot_num       <= job.slot_num;
+        dlw_done.data.error          <= error_tags.exists(int'(job.tag));
+        dlw_done.data.singular_count <= 16'(job.tag);
+        dlw_done.data.residual_count <= 16'(job.tag) + 16'd1;
+        dlw_done.data.fallback_count <= 16'd2;
+        do @(posedge clk); while (!dlw_done.ready);
+        dlw_done.valid <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Precoder model: slot starts and completion events
+  // --------------------------------------------------------------------------
+  prec_event_t event_queue[$];
+
+  assign prec_event.last = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prec_event.valid <= 1'b0;
+    end else begin
+      if (prec_event.valid && prec_event.ready) prec_event.valid <= 1'b0;
+      if ((!prec_event.valid || prec_event.ready) && event_queue.size() != 0) begin
+        prec_event.valid <= 1'b1;
+        prec_event.data  <= event_queue.pop_front();
+      end
+    end
+  end
+
+  // A slot start waits while jobs of it or of an older slot are still to be
+  // loaded, then the loaded jobs of older slots end as SLOT_MISSING and those
+  // of the slot itself as OK, or ABORTED when they were aborted
+  task automatic start_slot(int slot, output bit loaded_all);
+    dlw_job_t kept[$];
+    @(negedge clk);
+    head_start = 1'b1;
+    query_slot = 8'(slot);
+    @(posedge clk);
+    while (query_queued) @(posedge clk);
+    @(negedge clk);
+    slot_seen = 1'b1;
+    @(negedge clk);
+    slot_seen  = 1'b0;
+    head_start = 1'b0;
+    loaded_all = 1'b1;
+    foreach (dlw_jobs[i]) begin
+      if (dlw_jobs[i].slot_num == 8'(slot) || slot_older(dlw_jobs[i].slot_num, 8'(slot))) begin
+        loaded_all = 1'b0;
+      end
+    end
+    foreach (loaded_jobs[i]) begin
+      if (loaded_jobs[i].slot_num == 8'(slot) || slot_older(loaded_jobs[i].slot_num, 8'(slot))) begin
+        event_queue.push_back('{
+            tag: loaded_jobs[i].tag,
+            slot_num: loaded_jobs[i].slot_num,
+            status: aborted_tags.exists(int'(loaded_jobs[i].tag)) ? ST_ABORTED :
+                    loaded_jobs[i].slot_num == 8'(slot) ? ST_OK : ST_SLOT_MISSING
+        });
+      end else begin
+        kept.push_back(loaded_jobs[i]);
+      end
+    end
+    loaded_jobs = kept;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Records
+  // --------------------------------------------------------------------------
+  cpl_rec_t    records   [$];
+  int unsigned job_done_events;
+
+  assign cpl.ready = rst_n && (cycle % 3 != 0);
+
+  always @(posedge clk) begin
+    if (rst_n && cpl.valid && cpl.ready) records.push_back(cpl.data);
+    if (rst_n && ev_dl_job_done) job_done_events++;
+  end
+
+  task automatic expect_record(int tag, status_e status, int timeout = 200);
+    int found;
+    found = -1;
+    for (int t = 0; t < timeout && found < 0; t++) begin
+      foreach (records[i]) begin
+        if (found < 0 && records[i].tag == 8'(tag)) found = i;
+      end
+      if (found < 0) @(posedge clk);
+    end
+    if (found < 0) begin
+      fail($sformatf("no record for tag %0d, expected %s", tag, status.name()));
+      return;
+    end
+    if (records[found].status != status) begin
+      fail($sformatf("tag %0d ended %s, expected %s", tag, records[found].status.name(),
+                     status.name()));
+    end
+    if (records[found].desc_type != DESC_DL_CPL) begin
+      fail($sformatf("tag %0d record type %0h", tag, records[found].desc_type));
+    end
+    if (status == ST_OK && (records[found].singular_count != 16'(tag) ||
+                            records[found].residual_count != 16'(tag) + 16'd1 ||
+                            records[found].fallback_count != 16'd2)) begin
+      fail($sformatf("tag %0d counts %0d %0d %0d", tag, records[found].singular_count,
+                     records[found].residual_count, records[found].fallback_count));
+    end
+    records.delete(found);
+  endtask
+
+  task automatic expect_job(int tag, bit last);
+    int found;
+    found = -1;
+    foreach (taken_jobs[i]) if (found < 0 && taken_jobs[i].tag == 8'(tag)) found = i;
+    if (found < 0) begin
+      fail($sformatf("job %0d never reached the weight unit", tag));
+      return;
+    end
+    if (taken_jobs[found].last_in_slot != last) begin
+      fail($sformatf("job %0d last_in_slot %0b, expected %0b", tag,
+                     taken_jobs[found].last_in_slot, last));
+    end
+    if (taken_jobs[found].chan_addr != 64'h1000_0000 + 64'(tag) * 64'h1_0000 ||
+        taken_jobs[found].alpha.mant != 16'h8000 || taken_jobs[found].alpha.exp != -8'sd4) begin
+      fail($sformatf("job %0d fields differ from its descriptor", tag));
+    end
+    taken_jobs.delete(found);
+  endtask
+
+  task automatic expect_no_job(int tag);
+    foreach (taken_jobs[i]) begin
+      if (taken_jobs[i].tag == 8'(tag)) fail($sformatf("aborted job %0d was sent", tag));
+    end
+  endtask
+
+  // Inputs of the unit change on the falling edge
+  task automatic set_stall(bit value);
+    @(negedge clk);
+    dlw_stall = value;
+  endtask
+
+  task automatic settle(int cycles = 60);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic pulse_abort(int tag, bit every);
+    @(negedge clk);
+    abort_all       = every;
+    abort_tag_valid = !every;
+    abort_tag       = 8'(tag);
+    @(negedge clk);
+    abort_all       = 1'b0;
+    abort_tag_valid = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+  task automatic scenario_basic();
+    bit loaded;
+    post(1, 10, 0, 10, 1'b0);
+    post(2, 10, 10, 10, 1'b1);
+    post(3, 11, 0, 273, 1'b0);
+    settle();
+    expect_job(1, 1'b0);
+    expect_job(2, 1'b1);
+    if (taken_jobs.size() != 0) fail("the open slot 11 was sent before it closed");
+    start_slot(10, loaded);
+    if (!loaded) fail("slot 10 started before its weights were loaded");
+    expect_record(1, ST_OK);
+    expect_record(2, ST_OK);
+    // Slot 11 closes at its own slot start
+    start_slot(11, loaded);
+    if (!loaded) fail("slot 11 started before its weights were loaded");
+    expect_job(3, 1'b1);
+    expect_record(3, ST_OK);
+  endtask
+
+  task automatic scenario_reject();
+    bit loaded;
+    post(3, 12, 0, 0, 1'b0, ST_REJ_PRB);
+    post(4, 12, 0, 5, 1'b0);
+    post(4, 12, 100, 5, 1'b0);
+    post(5, 12, 3, 4, 1'b0);
+    post(6, 12, 10, 2, 1'b1);
+    post(7, 12, 20, 1, 1'b0);
+    post(8, 11, 0, 1, 1'b0);
+    settle();
+    expect_record(3, ST_REJ_PRB);
+    expect_record(4, ST_REJ_DUPLICATE);
+    expect_record(5, ST_REJ_OVERLAP);
+    expect_record(7, ST_REJ_LAST);
+    expect_record(8, ST_REJ_SLOT_DONE);
+    start_slot(12, loaded);
+    expect_record(4, ST_OK);
+    expect_record(6, ST_OK);
+    expect_job(4, 1'b0);
+    expect_job(6, 1'b1);
+    post(9, 12, 40, 1, 1'b1);
+    for (int j = 0; j < MaxJobPerSlot; j++) post(100 + j, 14, j, 1, 1'b0);
+    post(140, 14, 100, 1, 1'b0);
+    settle(300);
+    expect_record(9, ST_REJ_SLOT_DONE);
+    expect_record(140, ST_REJ_JOB_COUNT);
+    start_slot(14, loaded);
+    if (!loaded) fail("slot 14 started before its weights were loaded");
+    for (int j = 0; j < MaxJobPerSlot; j++) begin
+      expect_job(100 + j, j == MaxJobPerSlot - 1);
+      expect_record(100 + j, ST_OK, 400);
+    end
+  endtask
+
+  task automatic scenario_abort();
+    bit loaded;
+    // Job 19 is offered when the weight unit stalls, and job 20 behind it is
+    // aborted in the queue
+    set_stall(1'b1);
+    post(19, 16, 8, 4, 1'b0);
+    post(20, 16, 0, 4, 1'b0);
+    post(21, 16, 4, 4, 1'b1);
+    settle(20);
+    pulse_abort(20, 1'b0);
+    expect_record(20, ST_ABORTED);
+    set_stall(1'b0);
+    settle();
+    expect_no_job(20);
+    expect_job(19, 1'b0);
+    expect_job(21, 1'b1);
+    start_slot(16, loaded);
+    expect_record(19, ST_OK);
+    expect_record(21, ST_OK);
+    // Abort of every job while one is in the weight unit
+    post(22, 17, 0, 4, 1'b1);
+    settle();
+    pulse_abort(0, 1'b1);
+    expect_record(22, ST_ABORTED, 20);
+    if (!aborted_tags.exists(22)) fail("ABORT_ALL was not passed on for tag 22");
+    expect_job(22, 1'b1);
+    start_slot(17, loaded);
+    settle();
+    if (records.size() != 0) fail("a second record was written for an aborted job");
+  endtask
+
+  task automatic scenario_axi();
+    bit loaded;
+    error_tags[30] = 1'b1;
+    post(30, 18, 0, 8, 1'b0);
+    post(31, 18, 8, 8, 1'b1);
+    settle();
+    if (!aborted_tags.exists(30)) fail("the job with a failed channel read was not aborted");
+    if (aborted_tags.exists(31)) fail("a job without an error was aborted");
+    start_slot(18, loaded);
+    expect_record(30, ST_AXI_ERROR);
+    expect_record(31, ST_OK);
+    expect_job(30, 1'b0);
+    expect_job(31, 1'b1);
+  endtask
+
+  task automatic scenario_missing();
+    bit loaded;
+    set_stall(1'b1);
+    post(40, 20, 0, 8, 1'b1);
+    post(41, 21, 0, 8, 1'b1);
+    settle(20);
+    fork
+      start_slot(21, loaded);
+      begin
+        settle(30);
+        set_stall(1'b0);
+      end
+    join
+    if (!loaded) fail("slot 21 started before the older slot 20 was loaded");
+    expect_record(40, ST_SLOT_MISSING);
+    expect_record(41, ST_OK);
+    post(42, 20, 20, 8, 1'b1);
+    settle();
+    expect_record(42, ST_REJ_SLOT_DONE);
+  endtask
+
+  task automatic scenario_flush();
+    bit loaded;
+    set_stall(1'b1);
+    post(50, 24, 0, 8, 1'b0);
+    post(51, 24, 8, 8, 1'b1);
+    settle(20);
+    @(negedge clk);
+    flush_req = 1'b1;
+    settle(10);
+    @(negedge clk);
+    ul_flush_done = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b0;
+    for (int t = 0; t < 200 && !flush_done; t++) @(posedge clk);
+    if (!flush_done) fail("flush did not complete");
+    @(negedge clk);
+    flush_req = 1'b0;
+    expect_record(50, ST_ABORTED);
+    expect_record(51, ST_ABORTED);
+    // Job 50 was offered when the flush began, so it is sent and aborted by
+    // tag, and job 51 behind it is dropped
+    set_stall(1'b0);
+    settle();
+    expect_job(50, 1'b0);
+    expect_no_job(51);
+    if (!aborted_tags.exists(50)) fail("the flush was not passed on for tag 50");
+    if (dl_idle) fail("idle while job 50 is still in the weight unit");
+    start_slot(24, loaded);
+    settle();
+    if (!dl_idle) fail("not idle after the flushed job left the precoder");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    rst_n           = 1'b0;
+    dlw_stall       = 1'b0;
+    head_start      = 1'b0;
+    query_slot      = '0;
+    slot_seen       = 1'b0;
+    abort_all       = 1'b0;
+    abort_tag_valid = 1'b0;
+    abort_tag       = '0;
+    flush_req       = 1'b0;
+    ul_flush_done   = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    case (test_name)
+      "basic":   scenario_basic();
+      "reject":  scenario_reject();
+      "abort":   scenario_abort();
+      "axi":     scenario_axi();
+      "missing": scenario_missing();
+      "flush":   scenario_flush();
+      default:   fail({"unknown test ", test_name});
+    endcase
+    settle();
+    foreach (records[i]) begin
+      fail($sformatf("unexpected record for tag %0d, %s", records[i].tag,
+                     records[i].status.name()));
+    end
+    $display("%0d job done events, %0d cycles", job_done_events, cycle);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule
