@@ -374,6 +374,17 @@ inverses computed. When the queue is full the ring is not read further. At most 
 then taken from the ring, 96 in the queue and two in validation, and all of them count as taken
 jobs for ``CTRL.ABORT_TAG`` and ``CTRL.ABORT_ALL`` (section 13.1).
 
+A downlink descriptor goes through the checks ``REJ_TYPE``, ``REJ_PRB``, ``REJ_LAYERS``,
+``REJ_FACTORS``, ``REJ_DUPLICATE``, ``REJ_OVERLAP``, ``REJ_LAST``, ``REJ_JOB_COUNT`` and
+``REJ_SLOT_DONE`` in that order. The DFT-spread rule of ``REJ_PRB`` does not apply. Its tag is
+checked against the downlink jobs only, so an uplink and a downlink job may hold the same tag, and
+``CTRL.ABORT_TAG`` then aborts both. The engine hands the jobs of a downlink slot on in ring order
+and one slot after the other (section 11.3), so a downlink slot that is followed in the ring by a
+descriptor of another slot is closed. A descriptor of a closed slot is rejected with ``REJ_LAST``,
+and a descriptor of a slot older than the newest queued downlink slot, or not newer than the
+newest downlink slot start, is rejected with ``REJ_SLOT_DONE``. The downlink queue holds 64 jobs,
+two slots of 32, from the descriptor until the completion record is handed to the completion ring.
+
 9.4 Downlink job descriptor
 ---------------------------
 
@@ -532,6 +543,17 @@ The weights of a downlink slot are computed into one of two weight buffers. A do
 shared Gram unit and inverter only while it holds a free weight buffer, so it never stalls the
 uplink. The buffer is released when the slot's last symbol has been precoded.
 
+The weights are computed slot by slot in ring order. A downlink slot is closed by a descriptor with
+``last_in_slot``, by a descriptor of another slot or by the slot's own slot start on
+``s_axis_dl``, so a slot start also finds the weights of a slot whose last descriptor lacked the
+flag. A downlink job whose channel table read fails completes as ``AXI_ERROR``, and its slot is
+sent as zeros with ``error`` set as for an aborted job (section 6). Its other jobs complete as
+``INPUT_ERROR``.
+
+A downlink completion record carries ``desc_type`` 0x91, the tag, slot number and status, and the
+singular, residual and fallback counts summed over the job's PRBs. ``passes_done`` and the
+per-layer fields are zero.
+
 12. Errors
 ==========
 
@@ -581,6 +603,10 @@ For an aborted job, blocks of a final pass that are already in flight finish, al
 passes is dropped, every block not yet sent is sent as an erasure behind the job's last in-flight
 block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
 reader has drained. An abort of a tag that matches no job has no effect.
+
+An aborted downlink job completes as ``ABORTED`` at once. Its weights, when their computation has
+begun, are still computed into a weight buffer, and the rest of its slot is sent as zeros with
+``error`` set (section 6).
 
 13.2 Flush
 ----------

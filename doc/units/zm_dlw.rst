@@ -88,7 +88,7 @@ Port              Direction  Payload                         Use
 ================  =========  ==============================  =======================================================
 ``clk``           input      ``logic``                       Clock
 ``rst_n``         input      ``logic``                       Synchronous active-low reset
-``job_in``        sink       ``dlw_job_t``                   Downlink job records from zm_sched
+``job_in``        sink       ``dlw_job_t``                   Downlink job records from zm_sched_dl
 ``chan_req``      source     ``zm_pkg::rd_req_t``            Channel table reads, to ``dl_chan_req`` of zm_dma_regs
 ``chan_data``     sink       ``zm_pkg::rd_data_t``           Their rows, from ``dl_chan_data``
 ``gram_req``      source     ``zm_gram_pkg::gram_req_t``     Requests to zm_gram's ``dl_req``
@@ -109,6 +109,11 @@ when both are ready. Both are always ready outside reset. ``last`` is set on
 the final beat of every request and result, on every job record of
 ``done_out`` and on the final weight beat of a downlink slot. The unit ignores
 ``last`` on ``job_in``, ``gram_in`` and ``inv_in`` and counts beats instead.
+
+In zm_top, ``gram_in`` and ``inv_in`` share ``gram_out`` of zm_gram and
+``result`` of zm_inv with zm_dfe, and a beat is taken when both units are
+ready. ``abort_valid`` and ``abort_tag`` come from zm_sched_dl, and
+``done_out`` goes to it.
 
 2.2 Job record
 --------------
@@ -638,7 +643,8 @@ residual count of one per PRB, and every test ended without a watchdog.
 -------------------
 
 The tests drive zm_dlw with zm_gram and zm_inv but without zm_dma_regs,
-zm_sched and zm_prec, whose places are taken by the testbench, so the
+zm_sched_dl and zm_prec, whose places are taken by the testbench. zm_dlw is
+placed in zm_top, but no top-level case carries downlink traffic yet, so the
 connection at the top and the ``free_buffers`` of the real zm_prec are not
 exercised. No uplink traffic shares zm_gram or zm_inv in these tests, so the
 arbitration against the uplink is covered only by the zm_gram and zm_inv

@@ -37,6 +37,11 @@ The bound checkers are in ``rtl/dma_regs/dma_regs_checkers.f``.
 2.1 Parameters and flat ports
 -----------------------------
 
+In zm_top, ``flush_done`` comes from zm_sched_dl, which pulses it once its own jobs and the
+pulse of zm_sched are done, and ``cpl`` from ``zm_sched_dl_merge``, which joins the uplink and
+downlink records (zm_sched_dl specification, sections 8.3 and 9). ``dl_desc`` goes to zm_sched_dl
+and ``dl_chan_req`` and ``dl_chan_data`` to zm_dlw.
+
 The parameters ``NUM_ANT`` and ``NUM_LAYER`` only reach ``VERSION`` and the layer check. The APB
 ports (``apb_*``), the AXI4 manager ports (``m_axi_*``) and ``irq`` have the names and widths of
 the ``zm_top`` ports and connect to them directly. The other flat ports go to the scheduler and the
@@ -54,7 +59,7 @@ input units and are listed below.
    ``flush_req``          1      out   High from the ``CTRL.FLUSH`` write until the flush is complete
    ``flush_done``         1      in    One-cycle pulse from the scheduler once it has aborted every job
                                        and handed on every completion record of the flush
-   ``sched_idle``         1      in    Scheduler holds no job (``STATUS.IDLE``)
+   ``sched_idle``         1      in    Scheduler holds no uplink or downlink job (``STATUS.IDLE``)
    ``cpl_room``           1      out   The completion ring takes a record offered on ``cpl`` in this
                                        cycle (section 5.2)
    ``spill_base``         64     out   ``SPILL_BASE``, bits 5:0 zero

@@ -81,6 +81,16 @@ and its first weight beat has not yet been taken. ``slot_seen`` marks the cycle
 in which the slot start at the head is resolved, and ``query_slot`` then holds
 its number, so the scheduler can expire queued jobs of older slots.
 
+In zm_top, ``weight_in`` comes from zm_dlw, ``free_buffers`` goes to zm_dlw,
+and ``event_out``, ``query_slot``, ``query_queued`` and ``slot_seen`` connect
+to zm_sched_dl. ``abort_valid`` and ``abort_tag`` come from zm_sched_dl, which
+passes ``CTRL.ABORT_TAG`` on and adds aborts by tag for ``CTRL.ABORT_ALL``,
+a flush and a failed channel read. zm_sched_dl holds ``query_queued`` high
+also for jobs of slots older than ``query_slot``, so that their buffers are
+loaded and released as ``SLOT_MISSING`` before the slot start is decided
+(zm_sched_dl specification, section 7). ``framing_error`` and
+``slot_discard`` set ``INT_STATUS.DlErr``.
+
 3. Formats
 ==========
 

@@ -1,0 +1,353 @@
+=====================================================
+zm_sched_dl: downlink job control
+=====================================================
+
+1. Design
+=========
+
+zm_sched_dl is the downlink half of the scheduler. It takes the downlink
+descriptors that zm_dma_regs has fetched and checked field by field, applies
+the checks that need the queue, and hands the accepted jobs to zm_dlw in slot
+order. It follows every job through zm_dlw and zm_prec and writes one
+completion record per descriptor. It also passes aborts on to zm_dlw and
+zm_prec, answers zm_prec's question whether a slot still has weights to come,
+and takes part in the flush.
+
+The unit holds a job table of 64 entries, two slots of 32 jobs, which is what
+the two weight buffers of zm_prec can hold. An entry is taken when a
+descriptor is accepted and freed when its record has been written and zm_dlw
+and zm_prec have reported on the job. The descriptor itself waits in a queue
+of 32 jobs (``zm_fifo`` in RAM) until zm_dlw takes it. The newest job waits in
+a holding register in front of the queue until it is known whether it is the
+last job of its slot (section 4).
+
+The weight-buffer credit of the Interface Specification, section 11.3, is kept
+by zm_dlw, which starts the work of a slot only while ``free_buffers`` of
+zm_prec is not zero (zm_dlw specification, section 6.2). zm_sched_dl does not
+duplicate it.
+
+``zm_sched_dl_merge`` joins the records of zm_sched and zm_sched_dl on the
+one record port of zm_dma_regs (section 8.3).
+
+2. Ports
+========
+
+The ports of zm_sched_dl are listed below. Streams are ``zm_stream_if``.
+
+====================  =========  ===========================  ===============================================
+Port                  Direction  Type                         Use
+====================  =========  ===========================  ===============================================
+``clk``               input      ``logic``                    Clock
+``rst_n``             input      ``logic``                    Synchronous active-low reset
+``dl_desc``           sink       ``zm_dma_pkg::desc_item_t``  Downlink descriptors with their field status
+``job_out``           source     ``zm_dlw_pkg::dlw_job_t``    Job records to ``job_in`` of zm_dlw
+``dlw_done``          sink       ``zm_dlw_pkg::dlw_done_t``   Done records of zm_dlw
+``prec_event``        sink       ``zm_prec_pkg::prec_event_t``  Completion events of zm_prec
+``weight_job_taken``  input      ``logic``                    zm_prec takes a job record on ``weight_in``
+``weight_job_tag``    input      8 bits                       Tag of that job record
+``head_start``        input      ``logic``                    The head of ``s_axis_dl`` is a slot start
+``query_slot``        input      8 bits                       ``query_slot`` of zm_prec
+``query_queued``      output     ``logic``                    ``query_queued`` of zm_prec
+``slot_seen``         input      ``logic``                    ``slot_seen`` of zm_prec
+``cpl``               source     ``cpl_rec_t``                Downlink completion records
+``cpl_room``          input      ``logic``                    The completion ring can take a record
+``abort_all``         input      ``logic``                    ``CTRL.ABORT_ALL`` pulse
+``abort_tag_valid``   input      ``logic``                    ``CTRL.ABORT_TAG`` pulse
+``abort_tag``         input      8 bits                       Tag of that abort
+``abort_out_valid``   output     ``logic``                    Abort to zm_dlw and zm_prec
+``abort_out_tag``     output     8 bits                       Tag of that abort
+``flush_req``         input      ``logic``                    Flush in progress
+``ul_flush_done``     input      ``logic``                    ``flush_done`` pulse of zm_sched
+``flush_done``        output     ``logic``                    ``flush_done`` pulse to zm_dma_regs
+``dl_idle``           output     ``logic``                    No downlink job is held
+``ev_dl_job_done``    output     ``logic``                    One pulse per record written
+====================  =========  ===========================  ===============================================
+
+At the top level ``weight_job_taken`` is a handshake on zm_prec's
+``weight_in`` with ``kind`` WEIGHT_JOB, and ``head_start`` is
+``s_axis_dl_tvalid`` with the ``slot_start`` bit of ``s_axis_dl_tuser``.
+``STATUS.IDLE`` is ``dl_idle`` and the idle output of zm_sched together.
+
+3. Queue and validation
+=======================
+
+3.1 Checks
+----------
+
+One descriptor is validated at a time, in two register stages, so the second
+stage always sees every job accepted before it. zm_dma_regs has already
+checked the fields (``REJ_TYPE``, ``REJ_PRB``, ``REJ_LAYERS``,
+``REJ_FACTORS``, zm_dma_regs specification, section 4), and a descriptor that
+failed there keeps that status. The checks below follow in the order given,
+and the first one that fails gives the status.
+
+A job is live from its acceptance until its completion record is handed to
+the record port. The tail slot is the slot of the newest accepted job, from its
+acceptance until a slot start of that number or a newer one is decided. The
+newest started slot is the newest number of all slot starts that zm_prec has
+decided.
+
+=====================  ====================================================================
+Status                 The descriptor is rejected when
+=====================  ====================================================================
+``REJ_DUPLICATE``      a live downlink job, or the record being offered, has the same tag
+``REJ_OVERLAP``        its PRB range overlaps that of a live job of the same slot number
+``REJ_LAST``           its slot is the tail slot and the tail slot is closed (section 4)
+``REJ_JOB_COUNT``      its slot is the tail slot and the tail slot has 32 jobs
+``REJ_SLOT_DONE``      its slot number is not newer than the newest started slot, or it is
+                       older than the tail slot
+=====================  ====================================================================
+
+Slot numbers are compared as in the zm_prec specification, section 5.2. s is
+older than n when (n - s) mod 256 lies in 1 to 127, and n is then newer than s.
+The tags of downlink jobs are checked against downlink jobs only. A host that
+gives an uplink and a downlink job the same tag has both aborted by one
+``CTRL.ABORT_TAG``.
+
+A decision waits while a slot start at the head closes the tail slot and in
+the cycle in which a decided slot start moves the newest started slot, so a
+descriptor never races the slot start of its own slot.
+
+3.2 Acceptance
+--------------
+
+An accepted descriptor takes the lowest free entry of the table, and its job
+goes into the holding register. It is accepted only when an entry is free and
+the holding register is empty or can pass its job into the queue in the same
+cycle. Otherwise ``dl_desc`` is not ready, and the ring is not read further.
+A rejected descriptor is held until its record is loaded into the record
+register (section 8).
+
+4. Slots and the job records
+============================
+
+The last job of a slot is the one that closes it. The tail slot closes in the
+first of the following cases.
+
+* The accepted descriptor has ``last_in_slot`` set.
+* A descriptor of another slot is accepted.
+* ``head_start`` is high and ``query_slot`` is the tail slot or a newer slot.
+
+The job in the holding register is pushed into the queue when its slot closes
+or when the next job is accepted, with ``last_in_slot`` set when its slot has
+closed. The queue therefore holds the jobs in acceptance order, which is slot
+order, with the flag on exactly the last job of each slot, as zm_dlw requires
+(zm_dlw specification, section 2.2).
+
+The job record copies ``tag``, ``slot_num``, ``inv_mode``,
+``neumann_factors``, ``prb_start``, ``prb_count``, ``num_layers``,
+``chan_exp``, ``layer_power`` and ``chan_addr`` from the descriptor.
+``alpha`` is ``alpha_mant`` with exponent ``alpha_exp``. ``aborted`` is zero,
+because an aborted job is either dropped before zm_dlw or aborted there by tag
+(section 9).
+
+5. Weight buffers
+=================
+
+zm_dlw reserves its stores and issues the channel read of a slot's first PRB
+only while zm_prec has a FREE weight buffer, and its requests to zm_gram and
+zm_inv follow from those reads. A downlink job therefore requests the shared
+units only while it holds a free weight buffer, which is review row R9. A slot
+whose weights are all taken by zm_prec holds its buffer until zm_prec releases
+it.
+
+6. Channel reads and AXI errors
+===============================
+
+The channel table of each PRB is read by zm_dlw on the downlink channel port
+of zm_dma_regs (zm_dlw specification, section 2.3). A read that received
+SLVERR or DECERR sets ``error`` on its beats, and zm_dlw reports it in the
+job's done record. zm_sched_dl then marks the job as ``AXI_ERROR``, which is
+its final status unless it was aborted before, and sends an abort with the
+job's tag to zm_prec. zm_prec fails the job's slot, so its symbols leave as
+zeros with ``error`` set, and the other jobs of that slot complete as
+``INPUT_ERROR``. The done record comes after the job's last weight row, so a
+slot whose start is accepted in the few cycles between the two sends those
+first positions with the job's weights before the abort takes effect.
+
+7. Slot starts and missing slots
+================================
+
+``query_queued`` is high while the table holds a job of ``query_slot`` or of
+an older slot whose job record zm_prec has not yet taken, except an aborted
+job that will be dropped before zm_dlw. zm_prec then keeps a slot start at
+its head waiting (zm_prec specification, section 5.2). The jobs of older
+slots therefore reach their weight buffers first and are released by zm_prec
+as ``SLOT_MISSING``, and then the weights of the new slot are used, which is
+the rule of the Interface Specification, section 6, and review row R17. A
+slot start that finds neither a held buffer nor such a job is discarded by
+zm_prec and counted as a downlink error.
+
+Every ``slot_seen`` with a ``query_slot`` newer than the newest started slot
+moves the newest started slot, and from then on a descriptor of that slot or
+an older one is rejected with ``REJ_SLOT_DONE``.
+
+8. Completion records
+=====================
+
+8.1 Ending a job
+----------------
+
+A job ends when both its zm_dlw done record and its zm_prec event have
+arrived, or at once when it is aborted. Its status is the first one reached,
+in the order below.
+
+================  ===============================================================
+Status            Reached when
+================  ===============================================================
+``ABORTED``       An abort names the job, or ``ABORT_ALL`` or a flush begins, before
+                  the job has ended or reached ``AXI_ERROR``
+``AXI_ERROR``     Its done record carries ``error``
+event status      The zm_prec event arrives (``OK``, ``SLOT_MISSING``,
+                  ``INPUT_ERROR`` or ``ABORTED``)
+================  ===============================================================
+
+Done records and events are matched with the job by tag. A job whose record
+was written on an abort still waits for its done record and event in the
+table, and these are matched to it ahead of any later job with the same tag,
+because zm_dlw and zm_prec report in the order in which they took the jobs.
+
+8.2 Record
+----------
+
+The record follows the Interface Specification, section 9.5, with the fields
+below. Every other field is zero.
+
+====================  ===================================================================
+Field                 Value
+====================  ===================================================================
+``desc_type``         0x91
+``tag``               Tag of the descriptor
+``slot_num``          Slot number of the descriptor
+``status``            Section 8.1, or the rejection status of section 3.1
+``singular_count``    ``singular_count`` of the done record, zero without one
+``residual_count``    ``residual_count`` of the done record, zero without one
+``fallback_count``    ``fallback_count`` of the done record, zero without one
+``passes_done``       Zero
+====================  ===================================================================
+
+A pending rejection is loaded into the record register first, and otherwise
+the ended job in the lowest table entry. A record is loaded only while
+``cpl_room`` is high, and it stays offered on ``cpl`` until it is taken.
+``ev_dl_job_done`` pulses one cycle after each record is taken, and
+``CNT_DL_JOBS`` counts these pulses.
+
+8.3 Record merge
+----------------
+
+``zm_sched_dl_merge`` passes one of its two sinks, ``ul_cpl`` from zm_sched
+and ``dl_cpl`` from zm_sched_dl, to its source. A record that has been
+offered keeps the port until it is taken. When both sinks offer a record
+together, the one that did not have the last record goes first. The order
+among uplink records is the one zm_sched gives, which keeps a pending uplink
+rejection ahead of pending uplink job records.
+
+9. Abort and flush
+==================
+
+``CTRL.ABORT_TAG`` reaches zm_dlw and zm_prec through ``abort_out``
+unchanged. ``ABORT_ALL``, a flush and an AXI error abort jobs by tag through
+the same port. Every job that owes such an abort and has been taken by zm_dlw
+gets one, lowest entry first, one per cycle in cycles without a register
+abort.
+
+An aborted job that has not been offered to zm_dlw is dropped from the queue
+without being sent. A job that is being offered when it is aborted is sent,
+because a stream does not withdraw an offer, and is aborted by tag once it is
+in zm_dlw. A job in zm_dlw or zm_prec runs to the end of its slot there as
+the zm_dlw and zm_prec specifications describe, and its slot leaves as zeros
+with ``error`` set.
+
+A descriptor taken from the ring while an abort or a flush is in progress,
+or held in validation when one arrives, is aborted unless validation rejects
+it. Its record is written at once.
+
+A flush aborts every job. The unit's ``flush_done`` pulses once every job has
+been handed to the record port and zm_sched's ``flush_done`` pulse has come.
+Jobs that zm_dlw or zm_prec still hold are not waited for, because zm_dlw's
+channel reads are not issued during a flush. They are finished after it, and
+``dl_idle`` stays low until they have been.
+
+10. Reset
+=========
+
+During reset ``dl_desc``, ``dlw_done`` and ``prec_event`` are not ready and
+no record is offered. Every entry, the holding register, the queue and the
+slot state are cleared, so the first descriptor after reset is checked only
+against the slot starts that follow.
+
+11. Checkers
+============
+
+``zm_sched_dl_checker`` is bound to every ``zm_sched_dl``. The stream rules of
+its ports are checked by ``zm_stream_checker`` and those of its queue by
+``zm_fifo_checker``. The properties are listed below.
+
+========================  ==================================================================
+Property                  Rule
+========================  ==================================================================
+``a_done_owner``          Every done record finds a job taken by zm_dlw with its tag
+``a_event_owner``         Every event finds a job whose record zm_prec took with its tag
+``a_load_owner``          Every job record taken by zm_prec finds a job taken by zm_dlw
+``a_accept_room``         A job is accepted only with a free entry and room in the queue
+``a_slot_jobs``           The tail slot never has more than 32 jobs
+``a_loaded_after_sent``   A job is taken by zm_prec only after zm_dlw took it
+``a_result_after_sent``   A done record or event comes only after zm_dlw took the job
+``a_event_after_load``    An event comes only after zm_prec took the job record
+``a_free_recorded``       A new entry starts without a record written
+``a_record_room``         A record is loaded only while the ring has room
+``a_record_held``         An offered record stays offered until it is taken
+``a_job_held``            An offered job record stays offered until zm_dlw takes it
+========================  ==================================================================
+
+12. Verification
+================
+
+12.1 Testbench
+--------------
+
+``dv/tb/sched/tb_sched_dl.sv`` drives zm_sched_dl alone. A model of zm_dlw
+takes the job records, optionally stalling, reports each one as taken by
+zm_prec and returns a done record with counts derived from the tag and with
+``error`` for chosen tags. A model of zm_prec starts a slot by holding
+``head_start`` until ``query_queued`` falls, pulses ``slot_seen`` and sends
+events, ``SLOT_MISSING`` for loaded jobs of older slots, ``ABORTED`` for jobs
+whose tag was aborted and ``OK`` otherwise. The completion port is stalled
+one cycle in three. The expected records and job flags are written in the
+test from this specification. The testbench has a watchdog.
+
+12.2 Tests
+----------
+
+The tests are in ``dv/tb/sched/tests.list`` and run with
+``python3 dv/scripts/run_tests.py -k '^sched_dl_'``. All six pass.
+
+======================  =========================================================================
+Test                    Content
+======================  =========================================================================
+sched_dl_basic          Two jobs of one slot with ``last_in_slot`` on the second, a third job of
+                        the next slot closed only by its slot start, counts copied to the records
+sched_dl_reject         A field status passed on, ``REJ_DUPLICATE``, ``REJ_OVERLAP``,
+                        ``REJ_LAST``, ``REJ_SLOT_DONE`` for an older slot and for a started slot,
+                        32 jobs of one slot and ``REJ_JOB_COUNT`` for the 33rd
+sched_dl_abort          Abort of a queued job behind an offered one (dropped, record at once),
+                        then ``ABORT_ALL`` with a job in the weight unit (record at once, abort
+                        passed on by tag, no second record when its event comes)
+sched_dl_axi            A done record with ``error``, the abort passed on and ``AXI_ERROR``
+sched_dl_missing        Jobs of slots 20 and 21 and a slot start of 21 while the weight unit
+                        stalls: the start waits for slot 20 to load, which ends ``SLOT_MISSING``,
+                        and a later descriptor of slot 20 is rejected
+sched_dl_flush          Flush with an offered job and a queued one: both recorded ``ABORTED``,
+                        ``flush_done`` after the uplink pulse, the offered job sent and aborted,
+                        the queued one dropped, ``dl_idle`` only after the sent job's event
+======================  =========================================================================
+
+12.3 Coverage limits
+--------------------
+
+The tests drive the unit with models, so the connection to the real zm_dlw,
+zm_prec and zm_dma_regs is exercised only by the top-level cases, and no
+top-level downlink case exists yet. The uplink top-level cases listed in the
+README run with the downlink connected and idle. No test resets the unit
+mid-traffic, fills the 64 entries or offers two records to the merge in one
+cycle.
