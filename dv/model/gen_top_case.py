@@ -17,6 +17,7 @@ sys.path.insert(0, str(HERE))
 
 from zm_ideal import channel as channel_model  # noqa: E402
 from zm_ideal import constellation, quantizer  # noqa: E402
+from gen_dl_case import add_downlink, write_downlink  # noqa: E402
 from zm_model import records, top  # noqa: E402
 from zm_model.memory import (NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory,  # noqa: E402
                              slot_beats)
@@ -500,7 +501,9 @@ def main():
     config, memory, beats, _ = build_case(case, args.build, args.seed)
     result = expected(config, memory, beats, case)
     config["expect_drop_slots"] = result.dropped_slots
+    downlink = add_downlink(case, args.seed, config, memory)
     write_case(args.out, config, memory, beats, result)
+    write_downlink(args.out, downlink)
     print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "
           f"{len(result.completions)} completions, {len(beats)} stream beats")
     return 0
