@@ -418,6 +418,7 @@ module tb_zm_top
   `include "tb_zm_top_registers.svh"
   `include "tb_zm_top_tests.svh"
   `include "tb_zm_top_case.svh"
+  `include "tb_zm_top_downlink.svh"
   `include "tb_zm_top_measure.svh"
 
   initial begin

@@ -471,6 +471,7 @@ record_t     expected_records [$];
 logic        record_matched   [$];
 int unsigned records_received;
 int unsigned job_layers       [int];
+int          dl_job_tags      [int];
 
 function automatic logic [31:0] record_word(input record_t record, input int unsigned word);
   return record[32*word+:32];
@@ -597,7 +598,7 @@ function automatic void check_record(input record_t record);
   // Only records of jobs that ended OK carry figures the model predicts, and
   // those of failed jobs where the case says so
   if (word0[31:24] != 8'h00 && setting("check_failed_words") <= 0) return;
-  if (!job_layers.exists(record_key(word0))) return;
+  if (!job_layers.exists(record_key(word0)) && !dl_job_tags.exists(record_key(word0))) return;
   for (int w = 1; w < CplWords; w++) begin
     logic [31:0] expected = record_word(expected_records[index], w);
     if (record_word(record, w) != expected) begin
@@ -893,6 +894,8 @@ function automatic void configure_models();
     memory.set_write_error(setting("write_error_low"), setting("write_error_high"));
   llr_sink.stall_percent = 100 - int'(setting("llr_ready_percent"));
   ul_source.gap_percent  = int'(setting("ul_gap_percent"));
+  dliq_sink.stall_percent = 100 - int'(setting("dliq_ready_percent"));
+  dl_source.gap_percent   = int'(setting("dl_gap_percent"));
 endfunction
 
 // Descriptors must be queued before their slot starts, or the slot is dropped
@@ -917,18 +920,24 @@ task automatic wait_outputs();
   longint unsigned last_change = cycle;
   longint unsigned last_beats = llr_sink.beats_received;
   int unsigned     last_records = records_received;
-  while ((blocks_received < blocks_expected || records_missing() != 0)
+  longint unsigned last_dliq = dliq_sink.beats_received;
+  while ((blocks_received < blocks_expected || records_missing() != 0 || dliq_outstanding())
          && cycle - last_change < longint'(setting("stall_cycles"))) begin
     @(posedge clk);
-    if (llr_sink.beats_received != last_beats || records_received != last_records) begin
+    if (llr_sink.beats_received != last_beats || records_received != last_records
+        || dliq_sink.beats_received != last_dliq) begin
       last_change  = cycle;
       last_beats   = llr_sink.beats_received;
       last_records = records_received;
+      last_dliq    = dliq_sink.beats_received;
     end
   end
-  if (blocks_received < blocks_expected || records_missing() != 0)
-    fail($sformatf("no output for %0d cycles, %0d of %0d LLR blocks and %0d records missing",
-                   setting("stall_cycles"), blocks_received, blocks_expected, records_missing()));
+  if (blocks_received < blocks_expected || records_missing() != 0 || dliq_outstanding())
+    fail($sformatf(
+         "no output for %0d cycles, %0d of %0d LLR blocks, %0d records and %0d of %0d downlink antenna beats missing",
+         setting("stall_cycles"), blocks_expected - blocks_received, blocks_expected,
+         records_missing(), dliq_expected_count() - dliq_sink.beats_received,
+         dliq_expected_count()));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1014,8 +1023,11 @@ task automatic test_case();
   loaded &= ok;
   load_expect_cpl({folder, "/expect_cpl.txt"}, ok);
   loaded &= ok;
+  load_expect_dliq({folder, "/expect_dliq.txt"}, ok);
+  loaded &= ok;
   if (!loaded) return;
   read_descriptors();
+  read_dl_descriptors();
   max_cycles = longint'(setting("watchdog_cycles"));
   configure_models();
 
@@ -1024,13 +1036,17 @@ task automatic test_case();
   program_engine();
 
   // Stream after the descriptors are queued, unless they are to come late
-  llr_check_enabled = 1'b1;
-  cpl_tail          = '0;
+  llr_check_enabled  = 1'b1;
+  dliq_check_enabled = 1'b1;
+  cpl_tail           = '0;
   collecting        = 1'b1;
   fork
     collect_records();
     abort_at_block();
     flush_at_block();
+    send_downlink(folder);
+    dl_abort_at_beat();
+    dl_flush_at_beat();
     begin
       ok = 1'b1;
       if (setting("desc_after_beats") < 0) begin
@@ -1057,6 +1073,7 @@ task automatic test_case();
   if (ul_beats_total != setting("slots") * SlotSymbols * (NUM_ANT / 16) * Subcarriers)
     fail($sformatf("%0d antenna beats for %0d slots", ul_beats_total, setting("slots")));
   check_final_state();
+  check_downlink_final();
   $display("case: %0d LLR blocks (%0d erasures after an abort), %0d completion records, %0d gamma values checked",
            blocks_received, erasures_after_abort, records_received, gamma_checked);
 endtask
