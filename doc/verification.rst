@@ -774,6 +774,156 @@ that pass, as the zm_dfe specification (section 7) states for X_pp = 1. The ``ka
 feedback pass, fix(kj, 12), saturates at 32,767 whenever g_p is below 1/8, which a small Delta_p
 brings about, so the completion record then reports 8.0.
 
+4.8 Downlink
+------------
+
+The downlink model (``dv/model/zm_model/dltop.py``) predicts every beat of ``m_axis_dliq`` and
+the downlink completion records of a case. It reads the downlink descriptors (Interface
+Specification, section 9.4) and their channel tables from the memory image and runs every PRB
+through the bit-true models of zm_gram, zm_inv and zm_dlw, which give the weight rows, the
+weight exponent and the singular, residual and fallback counts of the job. It then reads the
+beats of ``s_axis_dl`` as zm_prec does (zm_prec specification, section 5) and forms every
+antenna sample with the zm_prec model. A slot start first ends every held job of an older slot
+as ``SLOT_MISSING``. A start with no held job is discarded with its beats up to the next slot
+start. An accepted slot takes its REs in ascending subcarrier order, and a slot start or a wrong
+``tlast`` at an allocated subcarrier fails the slot from that subcarrier on. Every accepted slot
+gives 14 symbols of 3,276 subcarriers in ``NUM_ANT``/16 beats each.
+
+The model also checks the bit-true chain against the double-precision precoder of
+``zm_ideal/precoder.py`` on the same table values. For every PRB without a clamped pivot it
+forms F = W P^(1/2) / ||W P^(1/2)||_F with the exact inverse, or with the Neumann product of the
+job's factor count where zm_inv kept the Neumann result, and compares it with the delivered
+F = f 2^-(15 + e). The samples of each slot are compared with F s in double precision. The case
+generator fails when the relative Frobenius error of F exceeds 2^-6 or the relative error of the
+samples exceeds 2^-5. These loose bounds catch a gross model error only, and the 2^-10 bound of
+the zm_dlw specification is checked by its own self-tests. The generation of ``dl_exact`` (small
+build, seed 301) printed a largest F error of 2.7e-4 and a largest sample error of 6.0e-4.
+
+A case definition with a ``downlink`` section adds a downlink part, drawn from its own random
+generator, so that the uplink stimulus of the case stays the same. The keys of the section are
+given below.
+
+.. table:: Downlink case keys
+
+   =======================  ======================================================================
+   Key                      Meaning
+   =======================  ======================================================================
+   ``jobs``                 Descriptor fields by name as in the Interface Specification, section
+                            9.4. ``alpha`` is a real number in the units of the squared channel
+                            value, ``layer_power`` real numbers repeated over the layers and
+                            ``modulation`` the bits per symbol of every layer of the job.
+                            ``last_in_slot`` is set on the last listed job of each slot
+   ``gain``                 Channel gain of a job, 1 by default. Channels are Rayleigh, one draw
+                            per PRB, with random values in the lanes above the job's layers
+   ``identical_layers``     Pairs of layers of a job that share one channel
+   ``near_identical``       ``[prb, layer, scale]``, the layer is layer 0 of that PRB plus
+                            noise of the given relative size
+   ``slots``                Slot numbers in stream order. ``symbols`` sends only the first n
+                            symbols, ``early_last`` ``[symbol, k]`` sets ``tlast`` on the k-th
+                            allocated RE of a symbol, and ``stray_beats`` sends a slot start of n
+                            beats with no job
+   ``flush_slot``           Slot number during which ``CTRL.FLUSH`` is written
+   ``config``               Extra settings copied into ``config.txt``
+   =======================  ======================================================================
+
+The files and settings that the downlink adds are listed below. Lanes of ``s_axis_dl`` at or
+above a job's layer count carry random values.
+
+.. table:: Downlink case files
+
+   =====================  ====================  ===============================================
+   File                   One line per          Content
+   =====================  ====================  ===============================================
+   ``dl_stream.txt``      Symbol beat           ``USER LAST DATA``, 4 digits, 0 or 1, 128 digits
+   ``expect_dliq.txt``    Antenna beat          ``USER LAST DATA`` in the same form
+   ``expect_cpl.txt``     Completion record     The downlink records follow the uplink ones
+   =====================  ====================  ===============================================
+
+.. table:: Downlink case settings
+
+   ========================  ======================================================================
+   Key                       Meaning
+   ========================  ======================================================================
+   ``dl_desc_count``         Downlink descriptors, the value written to ``DL_RING_TAIL``
+   ``dl_in_beats``           Beats of ``dl_stream.txt``
+   ``dliq_beats``            Beats of ``expect_dliq.txt``
+   ``expect_dl_err``         ``INT_STATUS.DlErr`` at the end, 0 or 1. Not given in abort and flush
+                             cases
+   ``dl_tail_slot``          Downlink slot that may end in zeros with ``error`` from any beat on,
+                             because an abort or a flush fails it at a time of the engine's choosing
+   ``dl_abort_tag``          Tag of the downlink job that is aborted
+   ``dl_abort_after_beats``  ``CTRL.ABORT_TAG`` is written once this many antenna beats have left
+   ``dl_flush_after_beats``  ``CTRL.FLUSH`` is written once this many antenna beats have left
+   ``dl_gap_percent``        Idle cycles inserted before a symbol beat, in percent
+   ``dliq_ready_percent``    Cycles with ``m_axis_dliq_tready`` high, in percent
+   ========================  ======================================================================
+
+The downlink cases are listed below. All of them use the small build, and ``dl_exact`` and
+``dl_with_ul`` have large-build twins.
+
+.. table:: Downlink cases
+
+   ========================  ====================================================================
+   Case                      Content
+   ========================  ====================================================================
+   ``dl_exact``              One slot, one job of every layer over 273 PRBs, exact mode, alpha
+                             0.5, four layer powers, 16QAM
+   ``dl_with_ul``            ``dl_exact`` beside the three single-pass jobs of ``multi_job``, both
+                             outputs checked
+   ``dl_neumann``            Neumann mode with 1 to 4 factors in four jobs, one PRB with two
+                             nearly identical users whose Neumann result falls back
+   ``dl_multi_job``          Two slots of six jobs with 1 to ``NUM_LAYER`` layers, different
+                             powers (one zero), gains and modulations, alpha 0
+   ``dl_identical_users``    Two users with identical channels and alpha 0, exact mode and
+                             Neumann mode with 2 factors, the clamped pivots counted
+   ``dl_ahead``              Three downlink slots posted at once while two uplink slots run, so
+                             the third waits for a weight buffer (R9)
+   ``dl_missing_slot``       Jobs of slots 5 to 7, slot 5 never sent and a stray start of slot 4
+                             before slot 6 (R17)
+   ``dl_framing_error``      ``tlast`` on the sixth RE of symbol 1, then a normal slot (R7)
+   ``dl_slot_mismatch``      A slot cut after 7 symbols by the start of the next slot (R7)
+   ``dl_abort``              Abort of one of two jobs after 30,000 antenna beats with the sink
+                             ready 70% of the time, then the next slot
+   ``dl_flush``              Flush after 30,000 antenna beats of a slot of two jobs
+   ========================  ====================================================================
+
+The specification leaves the points below open, and the model takes the reading given.
+
+.. table:: Readings of the downlink specification
+
+   ==================================  ==============================================================
+   Point                               Reading
+   ==================================  ==============================================================
+   Downlink completion record          Words 1 and 2 carry the singular, residual and fallback counts
+                                       of the job's PRBs, ``passes_done`` is 0 and words 3 to 47 are
+                                       zero. Only the header of a failed job's record is compared
+   Error beats of ``m_axis_dliq``      Zeros with ``error`` from the subcarrier at which the error is
+                                       found (zm_prec specification, section 5.3), not from the start
+                                       of its symbol. Every beat keeps the slot number, the first
+                                       beat of the slot keeps ``slot_start`` and every symbol keeps
+                                       its ``tlast``
+   ``DlErr``                           Set by a discarded slot start and by a framing error. Whether
+                                       an abort or a flush sets it is not checked
+   Abort and flush                     An aborted job ends as ``ABORTED`` and the other jobs of its
+                                       slot as ``INPUT_ERROR``. A flush ends every downlink job as
+                                       ``ABORTED``. A flush with further downlink slots held is not
+                                       tested
+   Older slots at a slot start         A slot start ends every held job of an older slot as
+                                       ``SLOT_MISSING`` before it is accepted or discarded
+   Alpha                               In the units of the squared channel value h 2^chan_exp, as
+                                       zm_dlw passes it to zm_inv as the diagonal load
+   Downlink validation                 Only the checks up to ``REJ_FACTORS`` are modelled. The cases
+                                       hold no descriptor that a queue check would reject
+   Record order                        Downlink and uplink records are matched by type, tag and slot
+                                       in any order
+   ``CNT_DL_JOBS``                     Not checked, because the specification does not say whether
+                                       failed jobs count
+   ==================================  ==============================================================
+
+The testbench starts ``s_axis_dl`` only once ``DL_RING_HEAD`` has reached the downlink descriptor
+count, because a downlink slot start with no queued job is discarded. The model therefore takes
+every job to have its weights before its slot start is decided.
+
 5. Bus-functional models
 ========================
 
@@ -926,6 +1076,17 @@ given.
                                         completion ring halt is expected
    ``check_failed_words``  0            1 compares words 1 to 47 of the records of failed jobs
    ======================  ===========  ============================================================
+
+The settings of the downlink part are given in section 4.8. When ``dl_desc_count`` is not zero,
+the test waits until ``DL_RING_HEAD`` has reached it, at most 400,000 cycles, and then sends
+``dl_stream.txt`` on ``s_axis_dl`` beside the antenna stream. Every ``m_axis_dliq`` beat is
+compared with the next line of ``expect_dliq.txt`` on ``tuser``, ``tlast`` and all 16 lanes, and
+the first mismatches are printed with the symbol, subcarrier, antenna group and lane, the
+expected value and the value seen. A case without ``expect_dliq.txt`` expects no downlink output.
+The test waits for every expected antenna beat as it does for blocks and records, and the stall
+limit counts antenna beats as output. At the end it checks the number of antenna beats, the
+symbol beats taken, ``DL_RING_HEAD`` and ``INT_STATUS.DlErr``. A downlink record is compared word
+by word like an uplink record.
 
 6.3 Checkers
 ------------
@@ -1113,12 +1274,11 @@ The tests below need features that neither the case test nor the bit-true model 
    ==============================  ==============================================================  ==================
    Reset in uplink traffic         Reset in the middle of a slot with jobs, a beat in the first    Reset requirement
                                    cycle after it, rings set up again
-   Downlink reset and flush        Downlink reset, flush and framing error at symbol 6, a          R7, R17
-                                   missing downlink slot
+   Downlink reset                  Reset in the middle of a downlink slot, a slot start in the     R7
+                                   first cycle after it
    Reset in a feedback pass        Reset while a two-pass slot is in its feedback pass and the     Reset requirement
                                    next slot in its first pass, rings set up again
    Spill flush                     Flush in the middle of a spill write                            R8
-   Downlink ahead                  Downlink posted three slots ahead while the uplink runs         R9
    Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
                                    with long write latency
    Slot gap at full job count      A gap of three slots of 32 jobs each, 96 queued jobs            R16

@@ -41,6 +41,8 @@ Module           Unit specification               Content
 ``records.py``   Interface specification          Descriptors, validation, completion records
 ``memory.py``    Interface specification          Beat memory, antenna stream framing
 ``top.py``       Interface specification          Uplink passes of zm_top, Gram spill addresses
+``dltop.py``     Interface specification          Downlink jobs of zm_top and zm_prec slot rules,
+                                                  antenna beats, double-precision check
 ``report.py``    (none)                           Mismatch log and exit status of the checkers
 ===============  ===============================  ===============================================
 
@@ -158,6 +160,12 @@ File                       Comparison
                            powers, weak users, identical users, zero power, zero channel, Neumann
                            mode), the whole chain against the ideal precoder, the weight exponent,
                            beat order, record layouts and files, the apply against float64
+``test_dltop.py``          Downlink descriptor and record layouts, symbol stream framing, slot
+                           outcomes (normal, early ``tlast``, start inside a slot, missing and
+                           stray slots, abort, flush), ignored lanes, weights and samples against
+                           the double-precision RZF precoder, a gross weight error caught, the
+                           fallback and pivot counts of the ``dl_neumann`` and
+                           ``dl_identical_users`` cases
 ``test_top.py``            Descriptor and record layouts, every validation check, X of a generated job
                            against scipy.linalg.inv, the IDFT of sizes 12, 1,500 and 3,240 against
                            numpy.fft within the zm_dft bound, first-pass SINR against the
