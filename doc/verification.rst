@@ -846,6 +846,7 @@ above a job's layer count carry random values.
    ========================  ======================================================================
    ``dl_desc_count``         Downlink descriptors, the value written to ``DL_RING_TAIL``
    ``dl_in_beats``           Beats of ``dl_stream.txt``
+   ``dl_first_jobs``         Descriptors in ring order up to the last job of the first slot sent
    ``dliq_beats``            Beats of ``expect_dliq.txt``
    ``expect_dl_err``         ``INT_STATUS.DlErr`` at the end, 0 or 1. Not given in abort and flush
                              cases
@@ -1078,8 +1079,9 @@ given.
    ======================  ===========  ============================================================
 
 The settings of the downlink part are given in section 4.8. When ``dl_desc_count`` is not zero,
-the test waits until ``DL_RING_HEAD`` has reached it, at most 400,000 cycles, and then sends
-``dl_stream.txt`` on ``s_axis_dl`` beside the antenna stream. Every ``m_axis_dliq`` beat is
+the test waits at most 400,000 cycles until ``DL_RING_HEAD`` has reached it, or has reached
+``dl_first_jobs`` and not moved for 20,000 cycles, for a downlink queue that holds fewer jobs than
+the case posts. It then sends ``dl_stream.txt`` on ``s_axis_dl`` beside the antenna stream. Every ``m_axis_dliq`` beat is
 compared with the next line of ``expect_dliq.txt`` on ``tuser``, ``tlast`` and all 16 lanes, and
 the first mismatches are printed with the symbol, subcarrier, antenna group and lane, the
 expected value and the value seen. A case without ``expect_dliq.txt`` expects no downlink output.

@@ -140,6 +140,7 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
     check_double_precision(result)
 
     config["dl_desc_count"] = len(descs)
+    config["dl_first_jobs"] = first_jobs(section["slots"], descs)
     config["dl_ring_size"] = max(2, 1 << max(1, len(descs) - 1).bit_length())
     config["dl_in_beats"] = len(beats)
     config["dliq_beats"] = len(result.beats)
@@ -169,6 +170,15 @@ def add_downlink(case, build_seed, config, memory):
     config["cpl_ring_size"] = max(config["cpl_ring_size"], 1 << records.bit_length())
     config["watchdog_cycles"] += 4 * len(result.beats) + len(beats)
     return beats, result
+
+
+def first_jobs(slots, descs):
+    """Descriptors in ring order up to the last job of the first slot sent with jobs."""
+    for slot in slots:
+        indices = [index for index, desc in enumerate(descs) if desc.slot_num == slot["slot_num"]]
+        if indices and "stray_beats" not in slot:
+            return max(indices) + 1
+    return len(descs)
 
 
 def check_double_precision(result):

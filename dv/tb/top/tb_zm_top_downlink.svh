@@ -6,11 +6,13 @@ localparam logic [ApbDataWidth-1:0] DlErrMask = 32'h0000_0040;
 localparam logic [DliqUserWidth-1:0] DliqSlotStart = DliqUserWidth'(1 << 8);
 localparam logic [DliqUserWidth-1:0] DliqError = DliqUserWidth'(1 << 9);
 localparam int unsigned DlDescriptorWaitCycles = 400_000;
+localparam int unsigned DlHeadSettleCycles = 20_000;
 localparam int unsigned DliqGroups = NUM_ANT / 16;
 localparam longint unsigned DliqSlotBeats = longint'(SlotSymbols) * Subcarriers * DliqGroups;
 
 initial begin
   settings["dl_in_beats"]          = 0;
+  settings["dl_first_jobs"]        = -1;
   settings["dliq_beats"]           = 0;
   settings["expect_dl_err"]        = -1;
   settings["dl_tail_slot"]         = -1;
@@ -181,7 +183,9 @@ endfunction
 // Symbol stream
 // ----------------------------------------------------------------------------
 // The stream starts once every downlink descriptor has been taken, because a
-// slot start with no queued job would be discarded.
+// slot start with no queued job would be discarded. A downlink queue that
+// holds fewer jobs is accepted once HEAD has passed the jobs of the first
+// slot of the stream and has not moved for DlHeadSettleCycles.
 task automatic send_downlink(input string folder);
   int file;
   int fields;
@@ -191,16 +195,25 @@ task automatic send_downlink(input string folder);
   logic [ApbDataWidth-1:0] head;
   longint unsigned count;
   longint unsigned start;
+  longint unsigned moved;
+  logic [15:0] last_head;
+  longint first_jobs = setting("dl_first_jobs");
 
   if (setting("dl_desc_count") <= 0) return;
-  start = cycle;
+  if (first_jobs < 0) first_jobs = setting("dl_desc_count");
+  start     = cycle;
+  moved     = cycle;
+  last_head = '0;
   do begin
     repeat (100) @(posedge clk);
     reg_read(RegDlRingHead, head);
+    if (head[15:0] != last_head) moved = cycle;
+    last_head = head[15:0];
   end while (longint'(head[15:0]) < setting("dl_desc_count") && !apb.last_timeout
+             && !(longint'(head[15:0]) >= first_jobs && cycle - moved >= DlHeadSettleCycles)
              && cycle - start < DlDescriptorWaitCycles && collecting);
   $display("case: %0d downlink descriptors taken at cycle %0d", head[15:0], cycle);
-  if (longint'(head[15:0]) < setting("dl_desc_count")) begin
+  if (longint'(head[15:0]) < first_jobs) begin
     fail($sformatf("DL_RING_HEAD %0d after %0d cycles, %0d descriptors posted", head[15:0],
                    cycle - start, setting("dl_desc_count")));
     return;
