@@ -27,7 +27,9 @@ seed is common, and each then runs its own post command on its output.
 Verilation, C++ compiles and simulations share job slots through a make
 jobserver, the calling make's when it runs with -j and otherwise one of -j
 slots, so a large model compiles on every slot the small tests leave free.
-Work with the longest time limit starts first.
+Work with the longest time limit starts first, and among simulations the
+one that took longest in an earlier run in this build folder, whose
+processor seconds are kept in build/test/durations.tsv.
 
 Each verilation, compile, pre command, simulation and post command is timed
 in wall and processor seconds, and the times go to build/test/times.tsv and,
@@ -218,10 +220,17 @@ def compiler_cache():
     return ["OBJCACHE=ccache"], environment
 
 
+def make_variables(test):
+    """Make variables of the test's -MAKEFLAGS arguments, such as OPT_FAST=-O1."""
+    words = shlex.split(test.get("args", ""))
+    return [value for flag, value in zip(words, words[1:]) if flag == "-MAKEFLAGS"]
+
+
 def compile_model(key, test, slots):
     folder = BUILD / "obj" / key
     arguments, cache_environment = compiler_cache()
-    command = ["make", "-C", str(folder), "-f", f"V{test['top']}.mk", *arguments, "sim"]
+    command = ["make", "-C", str(folder), "-f", f"V{test['top']}.mk", *arguments,
+               *make_variables(test), "sim"]
     with open(folder / "build.log", "a") as handle:
         run = measured(command, handle, cwd=ROOT, env=dict(slots.make_environment(), **cache_environment))
     record(key, "", "compile", run)
@@ -277,6 +286,27 @@ def simulate(group, key, seed):
             ok, reason = post["code"] == 0, "" if post["code"] == 0 else "post check failed"
         results[test["name"]] = (ok, reason, post_log, time.time() - started)
     return results
+
+
+DURATIONS = BUILD / "durations.tsv"
+
+
+def read_durations():
+    """Processor seconds of each simulation in earlier runs."""
+    durations = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines()[1:]:
+            name, seconds = line.split("\t")
+            durations[name] = float(seconds)
+    return durations
+
+
+def write_durations(durations):
+    for _, simulation, stage, _, cpu in TIMES:
+        if stage == "simulate":
+            durations[simulation] = cpu
+    lines = ["simulation\tcpu"] + [f"{name}\t{durations[name]:.1f}" for name in sorted(durations)]
+    DURATIONS.write_text("\n".join(lines) + "\n")
 
 
 def write_times(groups):
@@ -345,6 +375,12 @@ def main():
     def limit(group):
         return int(group[0].get("timeout", "900"))
 
+    # A simulation not yet timed counts as long as its time limit
+    durations = read_durations()
+
+    def expected(group):
+        return durations.get(group[0]["name"], limit(group))
+
     def weight(key):
         return max(limit(group) for group in groups[key].values()), len(groups[key])
 
@@ -404,7 +440,7 @@ def main():
             schedule(weight(key), "compile", key)
         else:
             for stimulus_group in groups[key].values():
-                schedule((limit(stimulus_group), 0), "simulate", key, stimulus_group)
+                schedule((expected(stimulus_group), 0), "simulate", key, stimulus_group)
 
     for key in groups:
         schedule(weight(key), "verilate", key)
@@ -428,6 +464,7 @@ def main():
         slots.close()
 
     write_times(groups)
+    write_durations(durations)
     passed = sum(1 for t in tests if "known" not in t and results[t["name"]][0])
     failed = sum(1 for t in tests if "known" not in t and not results[t["name"]][0])
     for test in tests:
