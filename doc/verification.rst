@@ -826,8 +826,10 @@ idle cycle before a transfer that follows another in the same step.
 
 ``tb_zm_top`` has the parameters ``NUM_ANT`` and ``NUM_LAYER`` and passes them to ``zm_top``. The
 large build is the default, and the small build is made with
-``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. Both builds are compiled with ``-CFLAGS -O1``, which
-simulates the engine about ten times faster than ``-O0``. The test is selected by
+``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. Both builds compile the code that runs in every cycle
+with ``-O1``, given as ``-MAKEFLAGS OPT_FAST=-O1`` in their arguments, which simulates the engine
+about ten times faster than ``-O0``. The code that Verilator runs only at start-up is compiled with
+``-O0``, the default of the Verilator makefile. The test is selected by
 ``+test=<name>``, the watchdog limit by ``+max_cycles=<n>`` (200,000 by default) and a progress
 line every n cycles by ``+progress=<n>``. The clock period is 2,034 ps.
 

@@ -8,7 +8,8 @@ A list line is ``name key=value ...`` with the keys
 
   top     testbench top module
   f       file list passed to Verilator with -f
-  args    extra Verilator arguments (quoted)
+  args    extra Verilator arguments (quoted), of which each -MAKEFLAGS
+          value, such as OPT_FAST=-O1, also goes to the model's make
   plus    run-time plusargs (quoted)
   pre     command run first in the test's run folder (quoted)
   post    command run last in the run folder, a check that must exit 0 (quoted)

@@ -99,10 +99,15 @@ Each testbench is built once for each set of Verilator arguments, and tests with
 share one simulation and run their own checks on it. The test runner verilates, compiles and
 simulates in separate steps that take their slots from the jobserver, and it starts the work with
 the longest time limit first, so the large top-level testbench is verilated at once and its C++
-compiles on every slot that the shorter tests leave free. The C++ compiles go through ccache when
-it is installed, with the cache in `build/ccache`. The runner takes the wall and processor time of
-every verilation, compile and simulation, writes them to `build/test/times.tsv`, and prints their
-sums per build key and per simulation (`build/test/times.txt`) before its last line.
+compiles on every slot that the shorter tests leave free. Among the simulations, those that took
+the most processor time in an earlier run in the same build folder start first, and the runner
+keeps these times in `build/test/durations.tsv`. The top-level testbenches compile the code that
+runs in every cycle with `-O1` and the code that runs once at start-up with `-O0`, given as
+`-MAKEFLAGS OPT_FAST=-O1` in their arguments, which the runner passes to the model's make. The C++
+compiles go through ccache when it is installed, with the cache in `build/ccache`. The runner
+takes the wall and processor time of every verilation, compile and simulation, writes them to
+`build/test/times.tsv`, and prints their sums per build key and per simulation
+(`build/test/times.txt`) before its last line.
 
 `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy inside
 `build` and runs its test there. The first fault of each testbench runs before the others of that
