@@ -71,6 +71,7 @@ module zm_ingest_frame
   logic                            group_end;
   logic                            symbol_end;
   logic                            new_slot;
+  logic                            slot_begin;
   logic     [     RegionWidth-1:0] release_index;
 
   // --------------------------------------------------------------------------
@@ -107,6 +108,7 @@ module zm_ingest_frame
   end
 
   assign new_slot            = (state == ST_IDLE || state == ST_DISCARD) && ul.valid && ul.data.user.slot_start;
+  assign slot_begin = new_slot || (take && error_start);
 
   assign query.valid = rst_n && state == ST_QUERY;
   assign query.last = 1'b1;
@@ -139,7 +141,7 @@ module zm_ingest_frame
         end
         default: begin
           if (error) begin
-            state <= ST_DISCARD;
+            state <= error_start ? ST_QUERY : ST_DISCARD;
           end else if (store && symbol_end && symbol_q == SymbolWidth'(NumSymbol - 1)) begin
             state <= ST_IDLE;
           end else if (store) begin
@@ -150,9 +152,10 @@ module zm_ingest_frame
     end
   end
 
-  // Slot start beat, kept while the binding is asked for
+  // Slot start beat, kept while the binding is asked for. A slot start that
+  // interrupts a slot ends that slot and is kept in the same way.
   always_ff @(posedge clk) begin
-    if (new_slot) begin
+    if (slot_begin) begin
       hold_beat  <= ul.data;
       hold_last  <= ul.last;
       slot_num_q <= ul.data.user.slot_num;

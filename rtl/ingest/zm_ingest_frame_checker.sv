@@ -14,8 +14,10 @@ module zm_ingest_frame_checker
     input logic                           ul_valid,
     input logic                           ul_ready,
     input logic                           ul_misframed,
+    input logic                           ul_slot_start,
     input logic                           writing,
     input logic                           waiting,
+    input logic                           querying,
     input logic                           discarding,
     input logic                           symbol_start,
     input logic    [     RegionWidth-1:0] region,
@@ -132,6 +134,11 @@ module zm_ingest_frame_checker
   assert property (@(posedge clk) disable iff (!rst_n) waiting |-> !ul_ready)
   else $error("zm_ingest: beat taken while the binding is open");
 
+  a_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writing && ul_valid && ul_ready && ul_slot_start |=> querying)
+  else $error("zm_ingest: slot start inside a slot not queried");
+
   a_credit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       writing && symbol_start && !released[region] && !ul_misframed |-> !ul_ready)
@@ -148,8 +155,10 @@ bind zm_ingest_frame zm_ingest_frame_checker #(
     .ul_valid         (ul.valid),
     .ul_ready         (ul.ready),
     .ul_misframed     (error_start || error_last),
+    .ul_slot_start    (ul.data.user.slot_start),
     .writing          (state == ST_WRITE),
     .waiting          (state == ST_QUERY || state == ST_ANSWER || state == ST_FIRST),
+    .querying         (state == ST_QUERY),
     .discarding       (state == ST_IDLE || state == ST_DISCARD),
     .symbol_start     (symbol_start),
     .region           (region_q),
