@@ -13,6 +13,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ingest_model  # noqa: E402
 
 
+# Stands for the last subcarrier of a group in an error position
+LAST_SC = -1
+
+
 class Slot:
     def __init__(self, num, accept=True, buffer=0, error=None, reset_at=None,
                  stray_before=0, gap=0, release_delay=0, line_rate=False):
@@ -44,7 +48,14 @@ def build_case(case, rng, groups):
                  Slot(34, buffer=1, error=("start_inside", 7, 0, 0)), Slot(35, buffer=1),
                  Slot(36, buffer=0, error=("start_inside", 0, top, 40)), Slot(37, buffer=0),
                  Slot(38, buffer=1, error=("first_last",)), Slot(39, buffer=1),
-                 Slot(40, buffer=0)]
+                 Slot(40, buffer=0, error=("start_inside", 9, min(1, top), LAST_SC)),
+                 Slot(41, buffer=1, error=("first_last",)), Slot(42, buffer=0),
+                 Slot(43, buffer=1, error=("start_inside", 4, 0, 21)),
+                 Slot(44, buffer=0, error=("first_last",)), Slot(45, buffer=1),
+                 Slot(46, buffer=0, error=("start_inside", 0, 0, 1)), Slot(47, buffer=1),
+                 Slot(48, buffer=0, error=("start_inside", 12, top, 0)),
+                 Slot(49, accept=False),
+                 Slot(50, buffer=1, error=("start_inside", 6, 0, 0)), Slot(51, buffer=0)]
     elif case == "backpressure":
         slots = [Slot(50, buffer=0), Slot(51, buffer=1), Slot(52, buffer=0, release_delay=150),
                  Slot(53, buffer=1, release_delay=90)]
@@ -109,8 +120,11 @@ def build_stream(slots, groups, num_sc, rng, checks):
                             last, tail = 1, 20
                         elif kind == "missing_last" and error[1:] == (symbol, group) and last:
                             last, tail = 0, 20
-                        elif kind == "start_inside" and error[1:] == (symbol, group, sc):
-                            start, number, tail = 1, slot.num + 100, 20
+                        elif kind == "start_inside" and error[1:3] == (symbol, group) and (
+                                error[3] == sc or (error[3] == LAST_SC and last)):
+                            # The next slot starts on this beat
+                            tail = 0
+                            break
                         elif kind == "first_last" and start:
                             last, tail = 1, 20
                     beat_mark = 0
@@ -138,6 +152,11 @@ def build_stream(slots, groups, num_sc, rng, checks):
                     break
             if tail == 0:
                 break
+        if slot.error and tail is None:
+            raise SystemExit(f"case error: slot {slot.num} never reaches its error")
+        if slot.error and slot.error[0] == "start_inside" and (
+                index + 1 == len(slots) or slots[index + 1].stray_before):
+            raise SystemExit(f"case error: no slot starts inside slot {slot.num}")
         # The binding round trip is outside the line-rate window, which starts
         # at the first beat of symbol 1
         if slot.line_rate and first_mark and last_mark:

@@ -74,6 +74,13 @@ class Model:
                 self.log.append(("reset",))
                 continue
             beat = entry
+            # A slot start inside a slot ends it and begins the next slot
+            if state == "write" and beat.start:
+                self.events.append((CORRUPT, buffer, slot))
+                if opened:
+                    self.log.append(("return", buffer, symbol))
+                opened = False
+                state = "discard"
             if state in ("idle", "discard"):
                 if beat.start:
                     self.queries.append(beat.slot)
@@ -94,13 +101,6 @@ class Model:
                         self.events.append((STRAY, 0, 0))
                     state = "discard"
                     continue
-            elif beat.start:
-                self.events.append((CORRUPT, buffer, slot))
-                if opened:
-                    self.log.append(("return", buffer, symbol))
-                opened = False
-                state = "discard"
-                continue
             # A beat of an accepted slot
             if beat.last != (sc == self.num_sc - 1):
                 self.events.append((CORRUPT, buffer, slot))
