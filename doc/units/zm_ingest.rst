@@ -176,14 +176,15 @@ IDLE        Out of reset and after the last beat of a slot. A beat without      
 DISCARD     Beats are dropped                                                    1
 QUERY       ``query`` offers the slot number until it is taken                   0
 ANSWER      ``answer`` is taken. Accept gives FIRST, drop gives DISCARD          0
-FIRST       The slot-start beat, kept from IDLE or DISCARD, is written           0
-WRITE       Beats of the bound slot are written                                  see 4.3
+FIRST       The slot-start beat, kept from IDLE, DISCARD or WRITE, is written    0
+WRITE       Beats of the bound slot are written. A slot start gives QUERY        see 4.3
 ==========  ===================================================================  ============
 
 In IDLE and DISCARD a beat with ``slot_start`` set is taken, kept in a
-register and begins the binding in QUERY. The slot-start beat is therefore
-handshaken before the answer, and ``ul.ready`` stays low from the next cycle
-until the beat has been written.
+register and begins the binding in QUERY. In WRITE such a beat first ends the
+bound slot as a framing error (section 6.1) and is then kept in the same way.
+The slot-start beat is therefore handshaken before the answer, and
+``ul.ready`` stays low from the next cycle until the beat has been written.
 
 A bound slot is written in stream order. The beat of group g, subcarrier k of
 symbol s goes to row k of region (b, s), field "antenna group g", and when k
@@ -223,8 +224,9 @@ logic only.
 
 The cost of a slot start is the binding round trip. From the cycle in which the
 slot-start beat is taken, ``query`` is valid in the next cycle, and the second
-beat of the slot can be taken two cycles after the answer. Within a slot the
-unit takes one beat per cycle as long as the regions are released.
+beat of the slot can be taken two cycles after the answer. A slot start inside
+a slot costs the same. Within a slot the unit takes one beat per cycle as long
+as the regions are released.
 
 4.4 Slot events
 ---------------
@@ -315,10 +317,19 @@ so no read granted before a reset returns data after it.
 
 In WRITE and FIRST a beat is misframed when its ``last`` differs from
 (k = N-1), or, in WRITE only, when it carries ``slot_start``. A misframed beat
-is taken, is not written, and raises ``SLOT_CORRUPT`` for the bound slot. The
-state becomes DISCARD, so beats are dropped up to the next slot start. The
-slot start that interrupts a slot is itself dropped, and the following slot
-start is queried normally.
+is taken, is not written into the bound slot, and raises ``SLOT_CORRUPT`` for
+that slot. After a ``last`` error the state becomes DISCARD, so beats are
+dropped up to the next slot start.
+
+A slot start inside a slot is the first beat of the next slot, as the
+Interface Specification, section 4.4, requires. It raises ``SLOT_CORRUPT`` for
+the bound slot in the cycle after it is taken, and the state becomes QUERY, so
+its number is offered in that same cycle and the new slot is bound or dropped
+by the scheduler like any other. Its ``last`` is judged only for the new slot,
+in FIRST, where a ``last`` on this beat raises ``SLOT_CORRUPT`` for the new
+slot after its ``SLOT_ACCEPTED``. The slot-start beat waits in FIRST for the
+region of symbol 0 of its own buffer, not for the region that the interrupted
+slot was about to open.
 
 If the region of the interrupted symbol has received its first beat, it was
 never announced by ``symbol_done``, so the unit sets its released bit again
@@ -371,7 +382,8 @@ checkers assert that a region is opened only while released, that every write
 follows the previous one in group and subcarrier order, that ``symbol_done``
 follows exactly the last beat of the symbol, that a free region takes one beat
 per cycle, that no bank sees two accesses in one cycle and that every request
-address is legal. They also assert that ``fb_mf_rd`` never shares an mf bank
+address is legal. They also assert that a slot start taken in WRITE is offered
+on ``query`` in the next cycle, and that ``fb_mf_rd`` never shares an mf bank
 with another port in one cycle and is granted whenever no first-pass mf access
 of its region is granted. The testbench has a cycle watchdog.
 
@@ -383,8 +395,9 @@ The tests below are in ``dv/tb/ingest/tests.list`` and are run with
 ``NUM_SUBCARRIER`` = 48, and the full tests send real groups of 3,276 beats.
 The full large build instantiates about 5,000 macro models, and it is built
 with ``--output-split-cfuncs 2000`` because its C++ otherwise compiled for
-more than 30 minutes. The eleven tests with N = 48 passed after
-``fb_mf_rd`` was added. The two full tests were not run again since then.
+more than 30 minutes. The eleven tests with N = 48 passed with the slot
+start inside a slot handled as in section 6.1. The two full tests were not run
+again after ``fb_mf_rd`` was added.
 
 =====================  ========  =====  ==================================================================
 Test                   Antennas  N      Contents
@@ -393,9 +406,13 @@ ingest_basic           64        48     Stray beats before the first slot, five 
                                         buffers, mf and soft-symbol traffic on three regions
 ingest_drop            64        48     Dropped slot, repeated slot number answered as drop, stray beats
                                         after a complete slot
-ingest_framing         64        48     Early ``last``, missing ``last``, slot start inside a slot (at a
-                                        symbol boundary and mid-group), ``last`` on the slot-start beat,
-                                        each followed by a good slot
+ingest_framing         64        48     Early ``last``, missing ``last``, ``last`` on the slot-start beat,
+                                        each followed by a good slot. Slot starts inside a slot on the
+                                        first beat of a later symbol and of a later group, on the second
+                                        beat of the slot, mid-group, on the last beat of a group with
+                                        ``last`` and mid-group with ``last``. Each begins the next slot,
+                                        which is complete, corrupt by its ``last`` or dropped, and the
+                                        last one begins the slot that is read back
 ingest_backpressure    64        48     Regions released 150 and 90 cycles late, waits and resumption
 ingest_gaps            64        48     Source gaps on half the beats, slow answers, mf and soft-symbol
                                         traffic on all regions
