@@ -396,8 +396,9 @@ The tests below are in ``dv/tb/ingest/tests.list`` and are run with
 The full large build instantiates about 5,000 macro models, and it is built
 with ``--output-split-cfuncs 2000`` because its C++ otherwise compiled for
 more than 30 minutes. The eleven tests with N = 48 passed with the slot
-start inside a slot handled as in section 6.1. The two full tests were not run
-again after ``fb_mf_rd`` was added.
+start inside a slot handled as in section 6.1, and so did ``ingest_full_small``
+(``--group long``). ``ingest_full_large`` was not run again after ``fb_mf_rd``
+was added.
 
 =====================  ========  =====  ==================================================================
 Test                   Antennas  N      Contents
