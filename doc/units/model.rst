@@ -163,7 +163,9 @@ File                       Comparison
                            numpy.fft within the zm_dft bound, first-pass SINR against the
                            double-precision model, decisions of a 16QAM case, LLR codes of the two
                            low-SNR cases within one code of a double-precision chain on the same
-                           integer inputs, slot binding and failure outcomes of the cases
+                           integer inputs, slot binding and failure outcomes of the cases, the
+                           end of a slot cut by a slot start and the decisions of the blocks
+                           before the cut
 =========================  ============================================================================
 
 Where the specified arithmetic does not meet a bound that its specification

@@ -262,6 +262,8 @@ def build_case(case, build, seed):
     gains = antenna_gains(rng, num_ant, case)
     beats = []
     receiver = {}
+    if "cut_before" in case["slots"][-1]:
+        raise SystemExit("the slot start that cuts a slot must follow it on the stream")
     for slot in case["slots"]:
         number = slot["slot_num"]
         bound = [jobs[index] for index, desc in enumerate(descs)
@@ -278,6 +280,9 @@ def build_case(case, build, seed):
         framing = slot.get("framing_error_beat")
         if framing is not None:
             slot_stream[framing].last ^= 1
+        cut = slot.get("cut_before")
+        if cut is not None:
+            slot_stream = slot_stream[:cut_beat(cut, num_ant)]
         beats.extend(slot_stream)
 
     # tables and descriptors
@@ -326,6 +331,8 @@ def build_case(case, build, seed):
         "slots": len(case["slots"]),
         "watchdog_cycles": 2 * len(beats) + 2_000_000,
     }
+    if any("cut_before" in slot for slot in case["slots"]):
+        config["stream_beats"] = len(beats)
     config.update(case.get("config", {}))
     config.update(post_settings(case, len(descs), beats, num_ant))
     if error_noise is not None:
@@ -353,6 +360,17 @@ def build_case(case, build, seed):
                             if index >= size}
     config["model_late_memory"] = late_memory
     return config, memory, beats, jobs
+
+
+def cut_beat(cut, num_ant):
+    """Index in its slot of the first beat that a slot start cuts off."""
+    groups = num_ant // 16
+    if not 0 <= cut["group"] < groups or not 0 <= cut["subcarrier"] < NUM_SUBCARRIER:
+        raise SystemExit(f"cut_before {cut} lies outside a slot of {num_ant} antennas")
+    index = (cut["symbol"] * groups + cut["group"]) * NUM_SUBCARRIER + cut["subcarrier"]
+    if not 0 < index < NUM_SYMBOL * groups * NUM_SUBCARRIER:
+        raise SystemExit(f"cut_before {cut} lies outside a slot of {num_ant} antennas")
+    return index
 
 
 def spill_record(case, descs, where):

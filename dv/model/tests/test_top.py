@@ -10,7 +10,7 @@ import gen_top_case
 import measure_sinr_top
 from zm_ideal import constellation
 from zm_model import dft, inv, records, top
-from zm_model.memory import Memory, SlotInput, parse_stream
+from zm_model.memory import Memory, SlotInput, parse_stream, slot_beats
 
 
 # ----------------------------------------------------------------------------
@@ -452,3 +452,54 @@ def test_ring_and_queued_abort_cases():
     assert [record.status for record in result.completions] == [
         records.REJ_LAYERS, records.REJ_GRANULE, records.REJ_MOD, records.REJ_PRB,
         records.OK, records.OK, records.OK]
+
+
+# ----------------------------------------------------------------------------
+# Slot start inside a slot
+# ----------------------------------------------------------------------------
+def decisions(block):
+    return (np.frombuffer(block.data, dtype=np.int8) < 0).astype(np.int8)
+
+
+@pytest.mark.parametrize("name,symbol,group,subcarrier", [
+    ("slot_start_inside", 3, 1, 1500),
+    ("slot_start_inside_boundary", 9, 1, 0),
+])
+def test_slot_start_inside_a_slot(name, symbol, group, subcarrier):
+    config, result, jobs = run_case(name)
+    cut, runs = jobs.values()
+    per_slot = 14 * 2 * 3276
+    assert config["stream_beats"] == (2 * symbol + group) * 3276 + subcarrier + per_slot
+    assert result.dropped_slots == 0 and result.input_errors == 1
+    assert statuses(result) == {cut.desc.tag: records.INPUT_ERROR, runs.desc.tag: records.OK}
+    check_block_set(result, [cut.desc, runs.desc])
+    for block in result.blocks:
+        job = cut if block.tag == cut.desc.tag else runs
+        if block.tag == cut.desc.tag and block.symbol >= symbol:
+            assert block.erasure and block.error and not any(block.data)
+        else:
+            assert not block.erasure and not block.error
+            assert np.array_equal(decisions(block), job.bits[block.symbol, block.layer])
+
+
+def test_slot_start_ends_the_open_slot():
+    num_ant = 32
+    zeros = (np.zeros((14, 3276, num_ant, 2), np.int64), np.zeros((14, 273, num_ant), np.int64))
+    first = slot_beats(5, *zeros, num_ant)
+    second = slot_beats(6, *zeros, num_ant)
+    third = slot_beats(7, *zeros, num_ant)
+
+    # a start in group 0 of symbol 2, and a tlast error on the start of slot 7
+    third[0].last = 1
+    beats = first[:4 * 3276 + 17] + second[:100] + third + slot_beats(8, *zeros, num_ant)
+    slots = parse_stream(beats, num_ant)
+    assert [slot.slot_num for slot in slots] == [5, 6, 7, 8]
+    assert [slot.corrupt for slot in slots] == [True, True, True, False]
+    assert [slot.error_symbol for slot in slots] == [2, 0, 0, None]
+    assert slots[3].complete
+
+    # a start after a tlast error finds the slot already ended
+    first[50].last = 1
+    slots = parse_stream(first[:3276] + second, num_ant)
+    assert [slot.error_symbol for slot in slots] == [0, None]
+    assert slots[1].complete and not slots[1].corrupt

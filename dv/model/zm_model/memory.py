@@ -75,6 +75,12 @@ class SlotInput:
     exponents: np.ndarray
     corrupt: bool = False
     complete: bool = False
+    error_symbol: int = None
+
+    def fail(self, position, groups):
+        """Mark a framing error whose first missing beat is at position."""
+        self.corrupt = True
+        self.error_symbol = position // (NUM_SUBCARRIER * groups)
 
 
 def slot_beats(slot_num, samples, exponents, num_ant):
@@ -99,7 +105,12 @@ def slot_beats(slot_num, samples, exponents, num_ant):
 
 
 def parse_stream(beats, num_ant):
-    """Slots of the antenna stream with framing errors marked (interface section 4.4)."""
+    """Slots of the antenna stream with framing errors marked (interface section 4.4).
+
+    A slot start inside a slot ends the open slot with a framing error, and
+    its beat is the first beat of the new slot, whose own tlast check it
+    then meets.
+    """
     groups = num_ant // 16
     per_slot = NUM_SYMBOL * groups * NUM_SUBCARRIER
     slots = []
@@ -109,7 +120,7 @@ def parse_stream(beats, num_ant):
         slot_start = beat.user >> 64 & 1
         if slot_start:
             if current is not None and not current.complete and not current.corrupt:
-                current.corrupt = True
+                current.fail(position, groups)
             current = SlotInput(beat.user >> 65 & 0xFF,
                                 np.zeros((NUM_SYMBOL, NUM_SUBCARRIER, num_ant, 2), np.int64),
                                 np.zeros((NUM_SYMBOL, NUM_PRB, num_ant), np.int64))
@@ -122,7 +133,7 @@ def parse_stream(beats, num_ant):
         group = position // NUM_SUBCARRIER % groups
         symbol = position // (NUM_SUBCARRIER * groups)
         if beat.last != int(subcarrier == NUM_SUBCARRIER - 1):
-            current.corrupt = True
+            current.fail(position, groups)
             continue
         raw = np.frombuffer(beat.data.to_bytes(64, "little"), dtype="<i2").reshape(16, 2)
         current.samples[symbol, subcarrier, 16 * group:16 * group + 16] = raw
@@ -132,6 +143,6 @@ def parse_stream(beats, num_ant):
         position += 1
         if position == per_slot:
             current.complete = True
-    if current is not None and not current.complete:
-        current.corrupt = True
+    if current is not None and not current.complete and not current.corrupt:
+        current.fail(position, groups)
     return slots

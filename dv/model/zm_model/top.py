@@ -191,6 +191,19 @@ def erasure_blocks(desc, error, pass_number=0):
     return blocks
 
 
+def framing_blocks(desc, settings, weights, slot):
+    """Blocks of a single-pass job whose slot has a framing error.
+
+    Blocks of the symbols before the error are those of a normal run, since
+    the ones in flight complete, and the scoreboard takes any tail of them
+    as erasures. From the error's symbol on every block is an erasure.
+    """
+    normal, _ = first_pass(desc, settings, weights, slot)
+    erased = erasure_blocks(desc, error=True)
+    return [block if block.symbol < slot.error_symbol else erasure
+            for block, erasure in zip(normal, erased)]
+
+
 def matched_symbol(desc, weights, slot, symbol):
     """mf field (m_re, m_im, exp_mf) of the job's REs on one symbol."""
     c_re, c_im, exp_c = weights[:3]
@@ -547,6 +560,9 @@ def run(settings, memory, beats):
             if desc.desc_type != records.DESC_UL_JOB:
                 status = records.INPUT_ERROR if slot.corrupt else records.OK
                 completions.append(completion(desc, records.ABORTED if aborted else status))
+            elif slot.corrupt and desc.passes == 1 and weights[id(desc)] is not None:
+                blocks.extend(framing_blocks(desc, settings, weights[id(desc)][:4], slot))
+                completions.append(completion(desc, records.INPUT_ERROR))
             elif slot.corrupt:
                 # the slot fails its jobs during their first pass
                 fail_job(desc, records.INPUT_ERROR, error=True,
