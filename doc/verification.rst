@@ -279,7 +279,9 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
                            ``late`` posts it after the last slot or after the flush. Descriptors
                            are listed in that posting order
    ``slots``               Slot numbers in stream order, ``framing_error_beat`` inverts ``tlast``
-                           on that beat of the slot
+                           on that beat of the slot, and ``cut_before`` (``symbol``, ``group``
+                           and ``subcarrier``) ends the slot's beats just before that beat, so
+                           that the next slot start cuts the slot
    ``snr_db``              SNR per layer and antenna, 30 by default
    ``adc_bits``            Quantize every antenna with a mid-rise converter of this many bits
    ``gain_spread_db``      Range of the random antenna gains, 6 by default
@@ -372,6 +374,7 @@ which is kept full on purpose.
                            written for multi-pass cases without an abort or a flush
    ``stall_cycles``        1,500,000 in multi-pass cases, whose first LLR block leaves only in
                            the final pass
+   ``stream_beats``        Beats of ``ul_stream.txt``, written when a slot of the case is cut
    ======================  ========================================================================
 
 A slot start with no queued job is dropped, so the descriptors of a slot must be in the engine's
@@ -482,6 +485,15 @@ samples within int16.
                              record must be written first once the ring is freed
    ``mixed``                 QPSK to 256QAM over the layers of an OFDM job and of two DFT-       30 dB
                              spread jobs in one slot, granules 4 and 12
+   ``slot_start_inside``     The start of slot 71 cuts slot 70 at subcarrier 1,500 of group 1    20 dB
+                             of symbol 3. The OFDM job of slot 70 on PRBs 200 and 201 ends as
+                             ``INPUT_ERROR``, and the DFT-spread job of slot 71 runs. In
+                             ``slot_start_inside_boundary`` the start of slot 76 cuts slot 75
+                             where group 1 of symbol 9 would begin, the DFT-spread job of slot
+                             75 ends as ``INPUT_ERROR``, and the OFDM job of slot 76 runs. Both
+                             end with ``InputErr`` alone in ``INT_STATUS``
+   ``reset_feedback_after``  A one-pass OFDM job on 3 PRBs with the tag and slot number of the   24 dB
+                             ``two_pass_ofdm_64qam`` job, run after a reset that cuts that job
    ========================  ==================================================================  ======
 
 At 20 dB and 30 dB nearly every LLR code saturates at 127 in magnitude, because the
@@ -551,7 +563,10 @@ blocks of a normal run. The received blocks of such a tag must be a leading part
 (possibly empty) followed, for every remaining block, by an erasure block of the same symbol,
 layer and length with ``erasure`` set, ``error`` clear and all bytes zero. Jobs of later slots
 that a flush removes from the queue, and a job that the abort reaches while it is queued, are
-listed as erasures only.
+listed as erasures only. A job whose record the model gives as ``INPUT_ERROR`` is compared in the
+same way, except that its erasures must have ``error`` set and the ``pass`` of the listed block.
+The model lists normal blocks for such a job only on the symbols before its slot's framing error
+(section 4.5), so a block of the error's symbol or later must be an erasure in any case.
 
 Completion records are matched by tag and slot number, and their order is free. Word 0 is
 compared in every record. The other words are compared as given below.
@@ -606,11 +621,26 @@ Where the specifications leave a point open, the model takes the reading below.
                                    job exists when the error returns. Whether the failed job still
                                    binds its slot is not specified, so the case puts a second job
                                    into the same slot
-   Framing error and blocks in     Section 4.4 of the Interface Specification makes every block of
-   flight                          the slot an erasure, section 5.3 lets blocks in flight finish.
-                                   The case puts the error into the first group of symbol 0, where
-                                   both readings agree
-   Slot start inside a slot        Marks the open slot corrupt and starts a new slot. No case uses it
+   Framing error and blocks in     Section 4.4 of the Interface Specification completes the blocks of
+   flight                          symbols before the error that are in flight and sends the rest as
+                                   erasures with ``error`` set. The model lists the normal blocks of
+                                   a one-pass job on the symbols before the error and erasures from
+                                   the error's symbol on, and the comparison takes any tail of the
+                                   normal blocks as erasures. A multi-pass job has no final-pass
+                                   block in flight during the slot's stream, so every block of it is
+                                   an erasure, sent in pass 1
+   Symbol of a framing error       The symbol of the first beat that the slot misses or that is
+                                   wrong. A symbol whose beats are all in before the error counts as
+                                   before it, and the symbol that the error cuts counts as failed even
+                                   where the job's own subcarriers of it have arrived. The cases put
+                                   the cut slot's job on subcarriers after the cut, so that they do
+                                   not depend on the second point
+   Slot start inside a slot        Ends the open slot with a framing error at the beat that carries
+                                   the start, and that beat is the first beat of a new slot, which is
+                                   bound as any other start and meets its own ``tlast`` check. A
+                                   stream that ends inside a slot marks the slot corrupt in the same
+                                   way, although the engine cannot tell, so the generator refuses a
+                                   cut last slot
    Empty-slot descriptor           Only ``desc_type`` is checked statically. It counts as a job of its
                                    slot for ``REJ_DUPLICATE``, ``REJ_LAST`` and ``REJ_JOB_COUNT`` and
                                    never overlaps
@@ -925,6 +955,8 @@ given.
    ``write_error_spill``   0            1 when the write error is on a Gram spill record, so no
                                         completion ring halt is expected
    ``check_failed_words``  0            1 compares words 1 to 47 of the records of failed jobs
+   ``stream_beats``        none         Antenna beats expected in the stream, in place of the
+                                        beats of ``slots`` whole slots
    ======================  ===========  ============================================================
 
 6.3 Checkers
@@ -955,6 +987,9 @@ which is bound to ``zm_top`` and so runs in every top-level test.
                                 ``CTRL.ABORT_ALL`` the same holds for every tag. The ``pass`` of
                                 these erasures is not compared, because it is the pass that the
                                 abort reaches
+   Framing-error tag            For a tag whose expected record is ``INPUT_ERROR``, the blocks
+                                after the first erasure must be erasures of the expected symbol,
+                                layer, pass and length with ``error`` set, in the expected order
    Completion ring halt         Only a case with a write error may halt the ring, once. While it
                                 is halted, ``CPL_HALTED`` is set, ``ERR_DETAIL`` is 0x8000011e,
                                 ``ERR_ADDR_LO`` is the failing entry and ``CPL_RING_HEAD`` stays
@@ -1018,6 +1053,16 @@ in 2.3 s and ``top_registers`` in 3.2 s.
                              taken, registers are back at their reset values, and the
                              slot after the reset is dropped and counted alone with
                              ``SlotDrop`` and ``irq`` set
+   ``top_reset_feedback``    The case ``two_pass_ofdm_64qam`` (seed 231) runs until 56   Reset requirement,
+                             of its 112 final-pass blocks have left, which places the    Interface sections 2
+                             reset inside the second pass, and ``rst_n`` is held low     and 13.3
+                             for 16 cycles. The blocks before the reset are compared
+                             with the model, and no record may have arrived. Every
+                             register is then at its reset value, and for 2,000 cycles
+                             no LLR beat, AXI request or ``irq`` appears. The engine is
+                             programmed again and runs ``reset_feedback_after`` (seed
+                             232), whose job reuses the lost job's tag and slot number,
+                             as a full case test with a fresh memory image
    ``top_slot_drop``         Case test of the hand-made case ``slot_drop`` (two slots    R5, Interface section
                              numbered 7 with no descriptor, 5% input gaps). Both are     4.2
                              dropped, ``CNT_DROP_SLOTS`` is 2, ``INT_STATUS`` is
@@ -1061,6 +1106,8 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``slot_done``
    ``table_error``                                 Small       AXI read error on a table
    ``framing_error``                               Small       Antenna framing error
+   ``slot_start_inside``,                          Small       Slot start inside a slot, in a group
+   ``slot_start_inside_boundary``                              and on a group boundary
    ``abort``                                       Both        R6, abort under LLR backpressure
    ``tables_late``                                 Small       R3, tables later than one slot
                                                                period
@@ -1115,8 +1162,9 @@ The tests below need features that neither the case test nor the bit-true model 
                                    cycle after it, rings set up again
    Downlink reset and flush        Downlink reset, flush and framing error at symbol 6, a          R7, R17
                                    missing downlink slot
-   Reset in a feedback pass        Reset while a two-pass slot is in its feedback pass and the     Reset requirement
-                                   next slot in its first pass, rings set up again
+   Reset in overlapping passes     Reset while a two-pass slot is in its feedback pass and the     Reset requirement
+                                   next slot in its first pass. ``top_reset_feedback`` resets a
+                                   lone two-pass slot only
    Spill flush                     Flush in the middle of a spill write                            R8
    Downlink ahead                  Downlink posted three slots ahead while the uplink runs         R9
    Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
@@ -1172,8 +1220,12 @@ test of zm_sched does.
                                                                         ``top_full_load`` counts the stalls
    4.4      ``tlast`` on a wrong beat marks the slot corrupt, jobs      ``top_framing_error``
             ``INPUT_ERROR`` with erasures, the next slot runs
-   4.4      Missing ``tlast``, slot start inside a slot, beats before   Not covered
-            any slot start, ``InputErr``
+   4.4      A slot start inside a slot ends the slot as a framing       ``top_slot_start_inside``,
+            error, blocks of earlier symbols may finish, the rest are   ``top_slot_start_inside_boundary``
+            erasures with ``error``, and the start begins a new slot
+            that runs
+   4.4      Missing ``tlast``, a ``tlast`` error on the beat of a slot  Not covered
+            start, beats before any slot start, ``InputErr``
    9.1      Ring entry layout, 64-byte descriptors, 192-byte records    Every case test
    9.2      Every uplink descriptor field of a single-pass job          The OFDM, DFT-spread, ``symbol_mask``
                                                                         and ``mixed`` case tests
@@ -1229,6 +1281,8 @@ test of zm_sched does.
    13.2     Flush of the idle engine keeps the registers                ``top_registers``
    13.3     Reset                                                       ``top_reset``, ``top_apb_reset``,
                                                                         ``top_reset_stream``
+   13.3     Reset during a feedback pass loses the job, then a job of   ``top_reset_feedback``
+            the same tag and slot number runs
    14       Inverter and Gram priorities, downlink share                Not covered
    14       Order within a job across the two demapper lanes            ``top_multi_job``, ``top_mixed``
    14       Uplink and downlink records in end order                    Not covered
@@ -1238,8 +1292,10 @@ test of zm_sched does.
    14       Two aborts of one job, abort in the cycle of completion,    Not covered
             abort between a slot start and its binding
    14       Every job of a slot aborted before its slot start           ``top_abort_empties_slot``
-   14       Framing error while blocks of the slot are in flight        Not covered, ``top_framing_error``
-                                                                        puts the error before any block
+   14       Framing error while blocks of the slot are in flight        ``top_slot_start_inside``,
+                                                                        ``top_slot_start_inside_boundary``
+                                                                        accept either outcome for the
+                                                                        blocks before the error
    =======  ==========================================================  ========================================
 
 7. Measurements

@@ -419,6 +419,7 @@ module tb_zm_top
   `include "tb_zm_top_tests.svh"
   `include "tb_zm_top_case.svh"
   `include "tb_zm_top_measure.svh"
+  `include "tb_zm_top_reset.svh"
 
   initial begin
     string test;
@@ -433,6 +434,7 @@ module tb_zm_top
       "reset_stream": test_reset_stream();
       "case": test_case();
       "measure": test_measure();
+      "reset_feedback": test_reset_feedback();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 

@@ -65,6 +65,7 @@ initial begin
   settings["expect_err_addr"]    = -1;
   settings["write_error_spill"]  = 0;
   settings["check_failed_words"] = 0;
+  settings["stream_beats"]       = -1;
 end
 
 function automatic longint setting(input string key);
@@ -340,13 +341,17 @@ endtask
 byte unsigned current_bytes       [$];
 logic         llr_check_enabled;
 logic         tag_erased          [256];
+logic         tag_input_error     [256];
 int unsigned  erasures_after_abort;
+int unsigned  erasures_after_framing;
 
 initial begin
   blocks_received      = 0;
   llr_mismatches       = 0;
   erasures_after_abort = 0;
+  erasures_after_framing = 0;
   foreach (tag_erased[tag]) tag_erased[tag] = 1'b0;
+  foreach (tag_input_error[tag]) tag_input_error[tag] = 1'b0;
   llr_check_enabled = 1'b0;
   ul_beats_total    = 0;
 end
@@ -382,6 +387,24 @@ function automatic void check_block(input llr_user_t user);
   end
 
   expected = expected_blocks[expected_order[user.tag].pop_front()];
+
+  // Blocks of a job whose slot had a framing error that were not in flight
+  // leave as erasures with error set
+  if (tag_input_error[user.tag] && (user.erasure || tag_erased[user.tag]) && !expected.erasure)
+  begin
+    tag_erased[user.tag] = 1'b1;
+    if (user.symbol != expected.symbol || user.layer != expected.layer || !user.erasure
+        || !user.error || user.pass != expected.pass || current_bytes.size() != expected.nbytes)
+    begin
+      llr_error($sformatf(
+                "tag %0d: block symbol %0d layer %0d pass %0d erasure %0d error %0d %0d bytes after the framing error, expected an erasure with error of symbol %0d layer %0d pass %0d %0d bytes",
+                user.tag, user.symbol, user.layer, user.pass, user.erasure, user.error,
+                current_bytes.size(), expected.symbol, expected.layer, expected.pass,
+                expected.nbytes));
+    end
+    erasures_after_framing++;
+    return;
+  end
 
   // Blocks of an aborted or flushed job that were not in flight leave as
   // erasures of a normal block's symbol, layer and length
@@ -518,6 +541,7 @@ task automatic load_expect_cpl(input string path, output logic ok);
     end
     expected_records.push_back(record);
     record_matched.push_back(1'b0);
+    if (record[7:0] == 8'h81 && record[31:24] == 8'h03) tag_input_error[record[15:8]] = 1'b1;
   end
   $fclose(file);
   $display("case: %0d expected completion records", expected_records.size());
@@ -1054,9 +1078,13 @@ task automatic test_case();
 
   check_llr_complete();
   if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
-  if (ul_beats_total != setting("slots") * SlotSymbols * (NUM_ANT / 16) * Subcarriers)
+  if (setting("stream_beats") >= 0) begin
+    if (ul_beats_total != setting("stream_beats"))
+      fail($sformatf("%0d antenna beats, expected %0d", ul_beats_total, setting("stream_beats")));
+  end else if (ul_beats_total != setting("slots") * SlotSymbols * (NUM_ANT / 16) * Subcarriers)
     fail($sformatf("%0d antenna beats for %0d slots", ul_beats_total, setting("slots")));
   check_final_state();
-  $display("case: %0d LLR blocks (%0d erasures after an abort), %0d completion records, %0d gamma values checked",
-           blocks_received, erasures_after_abort, records_received, gamma_checked);
+  $display("case: %0d LLR blocks (%0d erasures after an abort, %0d after a framing error), %0d completion records, %0d gamma values checked",
+           blocks_received, erasures_after_abort, erasures_after_framing, records_received,
+           gamma_checked);
 endtask
