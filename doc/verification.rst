@@ -654,9 +654,14 @@ Where the specifications leave a point open, the model takes the reading below.
                                    an older slot as ``SLOT_MISSING`` with erasures. Any other dropped
                                    slot start changes nothing but the drop counter and ``SlotDrop``
    Newest number after reset       Until a slot start has been accepted or has advanced it, every
-                                   number counts as newer. No case depends on this, because in every
-                                   case that drops a following slot start an accepted slot comes
-                                   first
+                                   number counts as newer. No case test depends on this, because in
+                                   every case that drops a following slot start an accepted slot
+                                   comes first. Section 4.2 of the Interface Specification says that
+                                   a reset forgets the previous number, and section 2 that it loses
+                                   every job, but neither names the newest number. The model reads
+                                   it as forgotten too, and ``top_reset_feedback`` depends on that,
+                                   because its job after the reset has the slot number and tag of
+                                   the job that the reset lost
    Full queue                      A descriptor that would be queued waits in the ring while the
                                    queue holds 96 jobs or four slots and its slot is not among them.
                                    A queued slot counts until its slot start is handled, which is
