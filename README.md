@@ -178,7 +178,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in two top-level cases, but the BER sweep was not simulated on the RTL |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. zm_dlw is not placed at the top level, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
-| Slot start inside a slot | Interface Specification section 4.4 now ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, which the reference model follows. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job. `top_slot_start_inside_small` fails (known). The job of the cut slot ends as `INPUT_ERROR` with its 112 blocks as the model lists them and `InputErr` is set, but the slot that the early start begins is lost. Its job sends no block and no record, and `CNT_DROP_SLOTS` stays 0, so zm_ingest still drops the beat that carries the start. The run of `top_slot_start_inside_boundary_small` had not ended when this was written |
+| Slot start inside a slot | Interface Specification section 4.4 now ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, which the reference model follows. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job. Both fail (known) in the same way. The job of the cut slot ends as `INPUT_ERROR` with its 112 blocks as the model lists them and `InputErr` is set, but the slot that the early start begins is lost. Its job sends no block and no record, and `CNT_DROP_SLOTS` stays 0, so zm_ingest still drops the beat that carries the start. The blocks of the symbols before the cut left normal in both runs, so the erasure tail that the comparison allows for them was not exercised |
 | zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
