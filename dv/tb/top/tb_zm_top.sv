@@ -420,6 +420,7 @@ module tb_zm_top
   `include "tb_zm_top_case.svh"
   `include "tb_zm_top_downlink.svh"
   `include "tb_zm_top_measure.svh"
+  `include "tb_zm_top_reset.svh"
 
   initial begin
     string test;
@@ -434,6 +435,7 @@ module tb_zm_top
       "reset_stream": test_reset_stream();
       "case": test_case();
       "measure": test_measure();
+      "reset_feedback": test_reset_feedback();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 
