@@ -44,4 +44,20 @@
   assign instance.rvalid = port``_rvalid; \
   assign instance.rdata  = port``_rdata;
 
+// ----------------------------------------------------------------------------
+// RAM port answered by the unit
+// ----------------------------------------------------------------------------
+`define ZM_FLAT_MEM_RESPONDER(instance, port, addr_width, data_width) \
+  zm_mem_if #(.ADDR_WIDTH(addr_width), .DATA_WIDTH(data_width)) instance ( \
+      .clk  (clk), \
+      .rst_n(rst_n) \
+  ); \
+  assign instance.req    = port``_req; \
+  assign instance.write  = port``_write; \
+  assign instance.addr   = port``_addr; \
+  assign instance.wdata  = port``_wdata; \
+  assign port``_gnt      = instance.gnt; \
+  assign port``_rvalid   = instance.rvalid; \
+  assign port``_rdata    = instance.rdata;
+
 `endif
