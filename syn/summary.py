@@ -28,6 +28,24 @@ def read_stat(path):
     return int(cells.group(1) or cells.group(2)), area
 
 
+def read_macros(path, libs):
+    """Count of each macro in a cell report and its area from the Liberty views."""
+    text = Path(path).read_text()
+    counts = {}
+    for count, name in re.findall(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$", text, re.MULTILINE):
+        counts[name] = counts.get(name, 0) + int(count)
+    areas = {}
+    for lib in libs:
+        if Path(lib).name.startswith("fake"):
+            lib_text = Path(lib).read_text()
+            cell = find(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", lib_text, f"cell in {lib}").group(1)
+            areas[cell] = float(find(r"^\s*area\s*:\s*([\d.]+)", lib_text, f"area in {lib}").group(1))
+    for name in counts:
+        if name not in areas:
+            raise ReportError(f"no Liberty view of macro {name}")
+    return {name: (count, areas[name]) for name, count in counts.items()}
+
+
 def read_time(path):
     """Peak memory in kB and wall-clock time in seconds of one measured command."""
     text = Path(path).read_text()
@@ -72,10 +90,12 @@ def main():
                         metavar=("CELL", "STAT", "TIME", "TIMING", "TIMING_TIME"),
                         help="leaf block synthesized once, with its reports")
     parser.add_argument("--leaf-counts", help="instances of each leaf in the unit")
+    parser.add_argument("--libs", default="", help="Liberty files of the run, for macro areas")
     args = parser.parse_args()
 
     try:
         cells, area = read_stat(args.stat)
+        macros = read_macros(args.stat, args.libs.split())
         peak_kb, seconds = read_time(args.time)
         timing_kb, timing_seconds = read_time(args.timing_time)
         slack, tns, start, end, arrival = read_timing(args.timing)
@@ -86,6 +106,9 @@ def main():
             if name not in counts:
                 raise ReportError(f"no instance count of {name}")
             leaf_cells, leaf_area = read_stat(stat)
+            for macro, (count, macro_area) in read_macros(stat, args.libs.split()).items():
+                known = macros.get(macro, (0, macro_area))[0]
+                macros[macro] = (known + counts[name] * count, macro_area)
             cells += counts[name] * (leaf_cells - 1)
             area += counts[name] * leaf_area
             leaf_kb, leaf_seconds = read_time(time)
@@ -103,11 +126,16 @@ def main():
         print(f"summary: {args.unit}-{args.build}: {error}", file=sys.stderr)
         return 1
 
+    macro_area = sum(count * each for count, each in macros.values())
+    macro_list = ", ".join(f"{count} {name}" for name, (count, _) in sorted(macros.items()))
     rows = [
         ("unit", args.unit),
         ("build", args.build),
         ("cells", f"{cells}"),
         ("area_um2", f"{area:.1f}"),
+        ("logic_area_um2", f"{area - macro_area:.1f}"),
+        ("macro_area_um2", f"{macro_area:.1f}"),
+        ("macros", macro_list or "none"),
         ("peak_memory_mb", f"{peak_kb / 1024:.0f}"),
         ("run_time_s", f"{seconds:.0f}"),
         ("timing_memory_mb", f"{timing_kb / 1024:.0f}"),

@@ -191,7 +191,7 @@ main() {
   python3 "$repo/syn/summary.py" --unit "$unit" --build "$build" --stat "$stat" \
     --time "$work/$unit-$build/time.txt" --timing "$work/timing.rpt" \
     --timing-time "$work/$unit-$build.sta_time.txt" \
-    "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" | tee "$work/summary.txt"
+    "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" --libs "$lib_files" | tee "$work/summary.txt"
 }
 
 main "$@"
