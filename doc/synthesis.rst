@@ -17,7 +17,9 @@ A unit with interface ports is synthesized inside a shell with flat ports
 and connects its signals to ports of the same name, so it holds no logic and the ports
 of the netlist are those of the unit. The shells share one macro per kind of port
 (``syn/zm_flat_ports.svh``), which declares the interface and ties each of its
-signals to the shell port ``<port>_<signal>``.
+signals to the shell port ``<port>_<signal>``. A shell port takes the name of the unit
+port, with ``rd``, ``wr``, ``fb``, ``exp`` and ``ant`` written out as ``read``,
+``write``, ``feedback``, ``exponent`` and ``antenna``.
 
 The files of the synthesis are listed below.
 
@@ -33,8 +35,7 @@ syn/bind_leaves.py      Leaf instances of the unit bound to their runs
 syn/sta.tcl             Setup timing of the unit at the slow corner
 syn/summary.py          Figures of one unit
 syn/zm_flat_ports.svh   Interfaces tied to flat ports, shared by the shells
-syn/zm_inv_flat.sv      Flat-port shell of ``zm_inv``
-syn/zm_mf_flat.sv       Flat-port shell of ``zm_mf``
+syn/zm_<unit>_flat.sv   Flat-port shell of one unit, for every unit but ``zm_top``
 ======================  ============================================================
 
 2. Leaf Blocks
@@ -57,6 +58,9 @@ Unit    Leaf block               Instances   Parameter sets
 zm_mf   ``zm_cmul``              256         One, conjugated first operand
 zm_inv  ``zm_inv_product_lane``  32          One, an output column of a product engine
 zm_inv  ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
+zm_gram ``zm_cmul``              64          One, conjugated first operand
+zm_prec ``zm_cmul``              256         One, plain operands
+zm_dlw  ``zm_cmul``              64          One, plain operands
 ======  =======================  ==========  =============================================
 
 The cell count and area of the unit add the figures of one leaf netlist for each of
@@ -91,7 +95,9 @@ The flow is asked for the netlist (``1_2_yosys.v``) and not for its database, wh
 is a layout input and whose reader takes no parameters on a black-box instance. The
 command fails when a flow run, a timing run or the summary fails. A flow run
 is stopped, and the command fails, when the resident memory of its processes exceeds
-12 GB (``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB.
+12 GB (``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB. The
+runs of section 6.1 other than ``zm_mf`` were made with a limit of 7 GB
+(``ZM_MEMORY_LIMIT_KB=7000000``).
 
 The summary holds the fields below.
 
@@ -100,6 +106,9 @@ Field                     Meaning
 ========================  ==========================================================
 cells                     Standard cells and macros of the unit
 area_um2                  Cell and macro area from the Liberty views
+logic_area_um2            Standard-cell area, without the macros
+macro_area_um2            Macro area from the macro Liberty views
+macros                    Count of each macro
 peak_memory_mb            Largest resident memory of one flow process
 run_time_s                Wall-clock time of the flow runs
 timing_memory_mb          Largest resident memory of one timing run
@@ -175,20 +184,38 @@ port or an output, and is reported.
 6.1 Full-size units
 -------------------
 
-The figures of ``zm_mf`` below were measured with ``make synth UNIT=zm_mf
-BUILD=large``, in the background while other builds shared the machine. Cells and
-area count every leaf instance. The memory is the largest resident set of one
-process, and the run time is the wall-clock time of the flow runs, without the
-timing. ``zm_inv`` did not reach a netlist (section 6.3).
+Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, one run at
+a time, in the background while other builds shared the machine. The runs of
+``zm_dma_regs`` and the later units were made on the RTL of commit dce911b with a
+memory limit of 7 GB. The figures of ``zm_mf`` come from an earlier run, on RTL before
+its channel queue was deepened from 8 to 16 words, and were not repeated.
 
-=======  ===========  ==========  ===========  ========  ===================
-Unit     Cells        Area (mm2)  Peak memory  Run time  Worst setup slack
-=======  ===========  ==========  ===========  ========  ===================
-zm_mf    2,513,275    0.319       1.9 GB       32 min    +394 ps
-=======  ===========  ==========  ===========  ========  ===================
+Cells and area count every leaf instance. The logic area is that of the standard cells
+and the macro area that of the RAM macros, both from the Liberty views. The memory is
+the largest resident set of one flow process, and the run time is the wall-clock time
+of the flow runs, without the timing. The figures are listed below.
 
-The leaf blocks of both units were synthesized and timed on their own. Their figures
-are listed below, for one instance.
+===========  ===========  ================  =======================  ===========  ===========  ========  =================
+Unit         Cells        Logic area (um2)  Macros                   Macro area   Peak memory  Run time  Worst setup slack
+                                                                     (um2)
+===========  ===========  ================  =======================  ===========  ===========  ========  =================
+zm_dma_regs  111,725      15,541.1          32 fakeregfile_128x64    8,806.0      0.4 GB       6.1 min   -880.2 ps
+zm_mf        2,513,275    Not recorded      Not recorded             Not recorded 1.9 GB       32 min    +394 ps
+===========  ===========  ================  =======================  ===========  ===========  ========  =================
+
+The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
+together. Over the units measured on commit dce911b, the sum is 111,725 cells,
+15,541.1 um2 of logic and 8,806.0 um2 of macros. The units that did not reach figures
+are listed below with the point at which their run stopped.
+
+============  =====================================================================
+Unit          State
+============  =====================================================================
+zm_sched      Running
+============  =====================================================================
+
+The leaf blocks were synthesized and timed on their own. Their figures are listed
+below, for one instance.
 
 =====================  ========  ==========  =========  =========  ===================
 Leaf block             Cells     Area (um2)  Instances  Run time   Own worst slack
@@ -202,10 +229,28 @@ zm_inv_ldl_lane        9,828     1,179.4     256        1.8 min    +703 ps
 21 GB of memory available. The whole command took 33 minutes, of which the timing runs
 took 1.5 minutes at a peak of 1.4 GB. An earlier run of the same RTL, made with a
 version of the script that asked the flow for its database as well, wrote the same
-cell count, area and worst slack.
+cell count, area and worst slack. The runs on commit dce911b were made with a load
+average of 2 to 22 on the eight cores. The timing of ``zm_dma_regs`` took 28 seconds
+at a peak of 0.4 GB.
 
 6.2 Worst paths
 ---------------
+
+The worst setup path of ``zm_dma_regs`` misses the clock by 880 ps. It runs through
+the read-out arbitration of the reorder buffer in ``zm_dma_rd_mgr``
+(``u_dma_regs.u_rd``) and ends at the count of an order queue
+(``g_order[1].u_order.count``). It starts at a register that synthesis left unnamed,
+and 23 cells of logic, the eligibility of each client, the round-robin pick, the
+selection of the picked slot and of its beat count, reach the reorder-RAM read address
+(``rob_rd_addr``) at 1,078 ps. One unbuffered inverter drives that address bit to 37
+loads with 164 fF, the address pins of the 32 register-file macros among them, and
+takes 1,058 ps. The address then feeds the last-beat compare, the order-queue pop and
+the queue count, which arrive at 2,906 ps. The total negative slack is -134.3 ns, and
+the 20 worst endpoints are all order-queue counts. Without the unbuffered net and
+the slow edge it hands to the next gate, the cells of the path add up to about
+1,450 ps, so the path depends on how well placement buffers the address net. Placement
+has not been run. A pick made one cycle ahead into a registered read address would
+take the address net off the path.
 
 The worst setup path of ``zm_mf`` starts at a register that synthesis left unnamed
 and ends at side data register 2038 of the channel RAM in ``zm_mf_fetch``
