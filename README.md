@@ -139,7 +139,7 @@ The unit figures below were measured in simulation by the named tests, which `ma
 (the zm_ingest line rate by `make test-long`). The target figures and the synthesis figures were
 measured by the make targets named in the table, outside the per-landing run. The synthesis
 figures are those of the netlist before placement, timed at the slow corner against the
-2,034 ps clock (`doc/synthesis.rst`). Only zm_mf has been synthesized in full.
+2,034 ps clock (`doc/synthesis.rst`, section 6). The runs of this version were made on the RTL of commit dce911b, and the zm_mf run on earlier RTL.
 
 | Figure | Build | Measured | Test or target |
 |---|---|---|---|
@@ -165,6 +165,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Uncoded BER per pass, bit-true model against the double-precision IB-DFE, Eb/N0 at BER 1e-2 and 1e-3 (target within 0.5 dB at every pass, pass 2 below pass 1) | small | passes 1 to 4 within 0.01 dB, pass 2 5.94 dB and 8.75 dB against pass 1 6.76 dB and 10.20 dB | `make measure-iteration` |
 | Exact-mode sum rate against ideal ZF, bit-true model, 200 i.i.d. Rayleigh PRBs, 20 and 30 dB (target within 1%) | large / small | 0.9998 to 1.0002 / 0.9999 to 1.0002 | `make measure-precoder` |
 | zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
+| zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 111,725 cells, 15,541.1 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), -880.2 ps from the reorder read-out pick through the unbuffered read address to an order-queue count, 0.4 GB, 6.1 min | `make synth UNIT=zm_dma_regs BUILD=large` |
+| Synthesis sum over the units of commit dce911b with figures | large | zm_dma_regs: 111,725 cells, 15,541.1 µm² of logic, 8,806.0 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 
 ## Known issues
 
