@@ -200,18 +200,20 @@ Unit         Cells        Logic area (um2)  Macros                   Macro area 
                                                                      (um2)
 ===========  ===========  ================  =======================  ===========  ===========  ========  =================
 zm_dma_regs  111,725      15,541.1          32 fakeregfile_128x64    8,806.0      0.4 GB       6.1 min   -880.2 ps
+zm_sched     295,547      40,418.4          39 fakeregfile_128x64    10,732.3     1.3 GB       61 min    +126.2 ps
 zm_mf        2,513,275    Not recorded      Not recorded             Not recorded 1.9 GB       32 min    +394 ps
 ===========  ===========  ================  =======================  ===========  ===========  ========  =================
 
 The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
-together. Over the units measured on commit dce911b, the sum is 111,725 cells,
-15,541.1 um2 of logic and 8,806.0 um2 of macros. The units that did not reach figures
+together. Over the two units measured on commit dce911b, ``zm_dma_regs`` and
+``zm_sched``, the sum is 407,272 cells, 55,959.5 um2 of logic and 19,538.3 um2 of
+macros. The units that did not reach figures
 are listed below with the point at which their run stopped.
 
 ============  =====================================================================
 Unit          State
 ============  =====================================================================
-zm_sched      Running
+zm_demap      Running
 ============  =====================================================================
 
 The leaf blocks were synthesized and timed on their own. Their figures are listed
@@ -231,7 +233,9 @@ took 1.5 minutes at a peak of 1.4 GB. An earlier run of the same RTL, made with 
 version of the script that asked the flow for its database as well, wrote the same
 cell count, area and worst slack. The runs on commit dce911b were made with a load
 average of 2 to 22 on the eight cores. The timing of ``zm_dma_regs`` took 28 seconds
-at a peak of 0.4 GB.
+at a peak of 0.4 GB, and that of ``zm_sched`` 77 seconds at a peak of 1.0 GB. Of the
+61 minutes of ``zm_sched``, 53 went to the cell mapping (Yosys ``abc``) of its 232,481 generic
+gates.
 
 6.2 Worst paths
 ---------------
@@ -251,6 +255,14 @@ the slow edge it hands to the next gate, the cells of the path add up to about
 1,450 ps, so the path depends on how well placement buffers the address net. Placement
 has not been run. A pick made one cycle ahead into a registered read address would
 take the address net off the path.
+
+The worst setup path of ``zm_sched`` meets the clock with 126 ps to spare. It starts
+at the input port ``gram_spill_data[271]``, bit 0 of the job tag of a spilled Gram
+beat, which arrives at 508.5 ps. Eleven buffers in series, each with a fanout of 10,
+spread that bit to the compares that find its entry, which take 350 ps, and the entry
+then selects the outstanding-write count of the spill unit
+(``u_sched.u_spill.outstanding[23]``), which arrives at 1,889 ps. No path of
+``zm_sched`` misses the clock.
 
 The worst setup path of ``zm_mf`` starts at a register that synthesis left unnamed
 and ends at side data register 2038 of the channel RAM in ``zm_mf_fetch``
