@@ -340,6 +340,13 @@ to give the machine to the next run.
 6.5 Not run
 -----------
 
-No other unit was synthesized, and the small build was not synthesized with the leaf
-blocks. A path of ``zm_inv`` outside its two leaf blocks has not been timed. The fast corner, hold timing, placement and a gate-level simulation of a
-netlist were not run.
+``zm_dft``, ``zm_ingest``, ``zm_gram``, ``zm_prec``, ``zm_dlw`` and ``zm_dfe`` have
+shells and were not run, and ``zm_inv`` was not run again. Their shells were
+elaborated with slang on the large build and not synthesized. The leaf rows of
+``zm_gram``, ``zm_prec`` and ``zm_dlw`` in ``syn/leaves.txt`` have not been run, so
+their instance counts in section 2 come from the RTL and not from a netlist.
+``zm_dfe`` has no leaf row. The products of its 16 by 16 array are written inline in
+``zm_dfe_array`` and not in a module of their own, so a run would map them flat. The
+small build was not synthesized with the leaf blocks. A path of ``zm_inv`` outside its
+two leaf blocks has not been timed. The fast corner, hold timing, placement and a
+gate-level simulation of a netlist were not run.
