@@ -52,16 +52,16 @@ they are used with, and the unit is synthesized with them as black boxes
 (``SYNTH_BLACKBOXES``). Every run uses the flow settings of section 4 and maps its
 design flat. The leaf blocks are listed below.
 
-======  =======================  ==========  =============================================
-Unit    Leaf block               Instances   Parameter sets
-======  =======================  ==========  =============================================
-zm_mf   ``zm_cmul``              256         One, conjugated first operand
-zm_inv  ``zm_inv_product_lane``  32          One, an output column of a product engine
-zm_inv  ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
-zm_gram ``zm_cmul``              64          One, conjugated first operand
-zm_prec ``zm_cmul``              256         One, plain operands
-zm_dlw  ``zm_cmul``              64          One, plain operands
-======  =======================  ==========  =============================================
+=======  =======================  ==========  =============================================
+Unit     Leaf block               Instances   Parameter sets
+=======  =======================  ==========  =============================================
+zm_mf    ``zm_cmul``              256         One, conjugated first operand
+zm_inv   ``zm_inv_product_lane``  32          One, an output column of a product engine
+zm_inv   ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
+zm_gram  ``zm_cmul``              64          One, conjugated first operand
+zm_prec  ``zm_cmul``              256         One, plain operands
+zm_dlw   ``zm_cmul``              64          One, plain operands
+=======  =======================  ==========  =============================================
 
 The cell count and area of the unit add the figures of one leaf netlist for each of
 its instances. The timing of section 5 covers the paths inside each leaf, between
@@ -195,20 +195,20 @@ and the macro area that of the RAM macros, both from the Liberty views. The memo
 the largest resident set of one flow process, and the run time is the wall-clock time
 of the flow runs, without the timing. The figures are listed below.
 
-===========  ===========  ================  =======================  ===========  ===========  ========  =================
-Unit         Cells        Logic area (um2)  Macros                   Macro area   Peak memory  Run time  Worst setup slack
-                                                                     (um2)
-===========  ===========  ================  =======================  ===========  ===========  ========  =================
-zm_dma_regs  111,725      15,541.1          32 fakeregfile_128x64    8,806.0      0.4 GB       6.1 min   -880.2 ps
-zm_sched     295,547      40,418.4          39 fakeregfile_128x64    10,732.3     1.3 GB       61 min    +126.2 ps
-zm_mf        2,513,275    Not recorded      Not recorded             Not recorded 1.9 GB       32 min    +394 ps
-===========  ===========  ================  =======================  ===========  ===========  ========  =================
+===========  =========  ==========  =======================  ==========  ===========  ========  ===========
+Unit         Cells      Logic area  Macros                   Macro area  Peak memory  Run time  Worst setup
+             \          (um2)       \                        (um2)       \            \          slack (ps)
+===========  =========  ==========  =======================  ==========  ===========  ========  ===========
+zm_dma_regs  111,725    15,541.1    32 fakeregfile_128x64    8,806.0     0.4 GB       6.1 min   -880.2
+zm_sched     295,547    40,418.4    39 fakeregfile_128x64    10,732.3    1.3 GB       61 min    +126.2
+zm_mf        2,513,275  Not split   Not split                Not split   1.9 GB       32 min    +394
+===========  =========  ==========  =======================  ==========  ===========  ========  ===========
 
 The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
 together. Over the two units measured on commit dce911b, ``zm_dma_regs`` and
 ``zm_sched``, the sum is 407,272 cells, 55,959.5 um2 of logic and 19,538.3 um2 of
-macros. The units that did not reach figures
-are listed below with the point at which their run stopped.
+macros. The units that did not reach figures are listed below with the point at which
+their run stopped.
 
 ============  =====================================================================
 Unit          State
