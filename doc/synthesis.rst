@@ -213,7 +213,9 @@ their run stopped.
 ============  =====================================================================
 Unit          State
 ============  =====================================================================
-zm_demap      Running
+zm_demap      Stopped by the 7 GB guard at 6.9 GB after 22.5 minutes, in the
+              mapping of the generic cells to gates (Yosys ``techmap``), before cell
+              mapping. No netlist was written.
 ============  =====================================================================
 
 The leaf blocks were synthesized and timed on their own. Their figures are listed
@@ -341,7 +343,8 @@ to give the machine to the next run.
 -----------
 
 ``zm_dft``, ``zm_ingest``, ``zm_gram``, ``zm_prec``, ``zm_dlw`` and ``zm_dfe`` have
-shells and were not run, and ``zm_inv`` was not run again. Their shells were
+shells and were not run, for lack of time after the 61 minutes of ``zm_sched`` and the
+stopped run of ``zm_demap``, and ``zm_inv`` was not run again. Their shells were
 elaborated with slang on the large build and not synthesized. The leaf rows of
 ``zm_gram``, ``zm_prec`` and ``zm_dlw`` in ``syn/leaves.txt`` have not been run, so
 their instance counts in section 2 come from the RTL and not from a netlist.

@@ -182,7 +182,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. zm_dlw is not placed at the top level, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
-| zm_inv not synthesized, several units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs and zm_sched were synthesized at full size on the RTL of commit dce911b (`doc/synthesis.rst`, section 6.1). zm_dma_regs misses the clock by 880 ps: the read-out pick of its reorder buffer in zm_dma_rd_mgr forms the reorder-RAM read address in 23 cells, one unbuffered inverter drives it to the 32 register-file macros and 5 other loads in 1,058 ps, and the address goes on into the order-queue pop and count. Registering the read address, with the pick made a cycle ahead, would take that net off the path. The zm_demap run did not finish in the time given and was stopped. zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw and zm_dfe have flat-port shells that elaborate with slang, but were not synthesized. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| zm_inv not synthesized, several units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs and zm_sched were synthesized at full size on the RTL of commit dce911b (`doc/synthesis.rst`, section 6.1). zm_dma_regs misses the clock by 880 ps: the read-out pick of its reorder buffer in zm_dma_rd_mgr forms the reorder-RAM read address in 23 cells, one unbuffered inverter drives it to the 32 register-file macros and 5 other loads in 1,058 ps, and the address goes on into the order-queue pop and count. Registering the read address, with the pick made a cycle ahead, would take that net off the path. The zm_demap run was stopped by the 7 GB memory guard after 22.5 minutes, in the mapping of generic cells to gates before cell mapping, with no netlist. zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw and zm_dfe have flat-port shells that elaborate with slang, but were not synthesized. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` not shown to fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. No clean-clone `.ci/run` and no two-core run were made of this version. A `make ci` of the tree before the Gram spill was merged, on the 8-core machine with a top-level build of the final tree running beside it, passed `make lint`, both elaborations (the large build ended 18 minutes into the run), the model self-tests (445 passed, 3 expected failures) and `make mutants` (36 rows, 34 killed and 2 waived, 70 processor-minutes, ended 52 minutes into the run), and was stopped after 62 minutes with its RTL tests still running. The RTL tests of the final tree are measured in the test section above. The large top-level testbench takes 46 processor-minutes of C++ compile and the small one about 31, the top-level simulations 4 to 12 processor-minutes each, and the whole run several hundred processor-minutes, so two cores cannot hold 100 minutes without cutting the compile and simulation time of the top-level testbenches |
