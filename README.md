@@ -167,6 +167,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
 | zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 111,725 cells, 15,541.1 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), -880.2 ps from the reorder read-out pick through the unbuffered read address to an order-queue count, 0.4 GB, 6.1 min | `make synth UNIT=zm_dma_regs BUILD=large` |
 | zm_sched cells, logic area, macros, worst setup slack, before placement | large | 295,547 cells, 40,418.4 µm² of logic, 39 fakeregfile_128x64 (10,732.3 µm²), +126.2 ps from the job tag of a spilled Gram beat through its entry lookup to an outstanding-write count of the spill unit, 1.3 GB, 61 min | `make synth UNIT=zm_sched BUILD=large` |
+| zm_demap synthesis, before placement | large | No figures. Stopped by the 7 GB memory guard at 6.9 GB after 22.5 min, in the mapping of generic cells to gates | `make synth UNIT=zm_demap BUILD=large` |
+| zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw, zm_dfe synthesis | large | Not run | `make synth UNIT=<unit> BUILD=large` |
 | Synthesis sum over the units of commit dce911b with figures | large | zm_dma_regs and zm_sched: 407,272 cells, 55,959.5 µm² of logic, 19,538.3 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 
 ## Known issues
