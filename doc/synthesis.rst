@@ -17,7 +17,9 @@ A unit with interface ports is synthesized inside a shell with flat ports
 and connects its signals to ports of the same name, so it holds no logic and the ports
 of the netlist are those of the unit. The shells share one macro per kind of port
 (``syn/zm_flat_ports.svh``), which declares the interface and ties each of its
-signals to the shell port ``<port>_<signal>``.
+signals to the shell port ``<port>_<signal>``. A shell port takes the name of the unit
+port, with ``rd``, ``wr``, ``fb``, ``exp`` and ``ant`` written out as ``read``,
+``write``, ``feedback``, ``exponent`` and ``antenna``.
 
 The files of the synthesis are listed below.
 
@@ -33,8 +35,7 @@ syn/bind_leaves.py      Leaf instances of the unit bound to their runs
 syn/sta.tcl             Setup timing of the unit at the slow corner
 syn/summary.py          Figures of one unit
 syn/zm_flat_ports.svh   Interfaces tied to flat ports, shared by the shells
-syn/zm_inv_flat.sv      Flat-port shell of ``zm_inv``
-syn/zm_mf_flat.sv       Flat-port shell of ``zm_mf``
+syn/zm_<unit>_flat.sv   Flat-port shell of one unit, for every unit but ``zm_top``
 ======================  ============================================================
 
 2. Leaf Blocks
@@ -51,13 +52,16 @@ they are used with, and the unit is synthesized with them as black boxes
 (``SYNTH_BLACKBOXES``). Every run uses the flow settings of section 4 and maps its
 design flat. The leaf blocks are listed below.
 
-======  =======================  ==========  =============================================
-Unit    Leaf block               Instances   Parameter sets
-======  =======================  ==========  =============================================
-zm_mf   ``zm_cmul``              256         One, conjugated first operand
-zm_inv  ``zm_inv_product_lane``  32          One, an output column of a product engine
-zm_inv  ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
-======  =======================  ==========  =============================================
+=======  =======================  ==========  =============================================
+Unit     Leaf block               Instances   Parameter sets
+=======  =======================  ==========  =============================================
+zm_mf    ``zm_cmul``              256         One, conjugated first operand
+zm_inv   ``zm_inv_product_lane``  32          One, an output column of a product engine
+zm_inv   ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
+zm_gram  ``zm_cmul``              64          One, conjugated first operand
+zm_prec  ``zm_cmul``              256         One, plain operands
+zm_dlw   ``zm_cmul``              64          One, plain operands
+=======  =======================  ==========  =============================================
 
 The cell count and area of the unit add the figures of one leaf netlist for each of
 its instances. The timing of section 5 covers the paths inside each leaf, between
@@ -91,7 +95,9 @@ The flow is asked for the netlist (``1_2_yosys.v``) and not for its database, wh
 is a layout input and whose reader takes no parameters on a black-box instance. The
 command fails when a flow run, a timing run or the summary fails. A flow run
 is stopped, and the command fails, when the resident memory of its processes exceeds
-12 GB (``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB.
+12 GB (``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB. The
+runs of section 6.1 other than ``zm_mf`` were made with a limit of 7 GB
+(``ZM_MEMORY_LIMIT_KB=7000000``).
 
 The summary holds the fields below.
 
@@ -100,6 +106,9 @@ Field                     Meaning
 ========================  ==========================================================
 cells                     Standard cells and macros of the unit
 area_um2                  Cell and macro area from the Liberty views
+logic_area_um2            Standard-cell area, without the macros
+macro_area_um2            Macro area from the macro Liberty views
+macros                    Count of each macro
 peak_memory_mb            Largest resident memory of one flow process
 run_time_s                Wall-clock time of the flow runs
 timing_memory_mb          Largest resident memory of one timing run
@@ -175,20 +184,42 @@ port or an output, and is reported.
 6.1 Full-size units
 -------------------
 
-The figures of ``zm_mf`` below were measured with ``make synth UNIT=zm_mf
-BUILD=large``, in the background while other builds shared the machine. Cells and
-area count every leaf instance. The memory is the largest resident set of one
-process, and the run time is the wall-clock time of the flow runs, without the
-timing. ``zm_inv`` did not reach a netlist (section 6.3).
+Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, one run at
+a time, in the background while other builds shared the machine. The runs of
+``zm_dma_regs`` and the later units were made on the RTL of commit dce911b with a
+memory limit of 7 GB. The figures of ``zm_mf`` come from an earlier run, on RTL before
+its channel queue was deepened from 8 to 16 words, and were not repeated.
 
-=======  ===========  ==========  ===========  ========  ===================
-Unit     Cells        Area (mm2)  Peak memory  Run time  Worst setup slack
-=======  ===========  ==========  ===========  ========  ===================
-zm_mf    2,513,275    0.319       1.9 GB       32 min    +394 ps
-=======  ===========  ==========  ===========  ========  ===================
+Cells and area count every leaf instance. The logic area is that of the standard cells
+and the macro area that of the RAM macros, both from the Liberty views. The memory is
+the largest resident set of one flow process, and the run time is the wall-clock time
+of the flow runs, without the timing. The figures are listed below.
 
-The leaf blocks of both units were synthesized and timed on their own. Their figures
-are listed below, for one instance.
+===========  =========  ==========  =======================  ==========  ===========  ========  ===========
+Unit         Cells      Logic area  Macros                   Macro area  Peak memory  Run time  Worst setup
+             \          (um2)       \                        (um2)       \            \          slack (ps)
+===========  =========  ==========  =======================  ==========  ===========  ========  ===========
+zm_dma_regs  111,725    15,541.1    32 fakeregfile_128x64    8,806.0     0.4 GB       6.1 min   -880.2
+zm_sched     295,547    40,418.4    39 fakeregfile_128x64    10,732.3    1.3 GB       61 min    +126.2
+zm_mf        2,513,275  Not split   Not split                Not split   1.9 GB       32 min    +394
+===========  =========  ==========  =======================  ==========  ===========  ========  ===========
+
+The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
+together. Over the two units measured on commit dce911b, ``zm_dma_regs`` and
+``zm_sched``, the sum is 407,272 cells, 55,959.5 um2 of logic and 19,538.3 um2 of
+macros. The units that did not reach figures are listed below with the point at which
+their run stopped.
+
+============  =====================================================================
+Unit          State
+============  =====================================================================
+zm_demap      Stopped by the 7 GB guard at 6.9 GB after 22.5 minutes, in the
+              mapping of the generic cells to gates (Yosys ``techmap``), before cell
+              mapping. No netlist was written.
+============  =====================================================================
+
+The leaf blocks were synthesized and timed on their own. Their figures are listed
+below, for one instance.
 
 =====================  ========  ==========  =========  =========  ===================
 Leaf block             Cells     Area (um2)  Instances  Run time   Own worst slack
@@ -202,10 +233,38 @@ zm_inv_ldl_lane        9,828     1,179.4     256        1.8 min    +703 ps
 21 GB of memory available. The whole command took 33 minutes, of which the timing runs
 took 1.5 minutes at a peak of 1.4 GB. An earlier run of the same RTL, made with a
 version of the script that asked the flow for its database as well, wrote the same
-cell count, area and worst slack.
+cell count, area and worst slack. The runs on commit dce911b were made with a load
+average of 2 to 22 on the eight cores. The timing of ``zm_dma_regs`` took 28 seconds
+at a peak of 0.4 GB, and that of ``zm_sched`` 77 seconds at a peak of 1.0 GB. Of the
+61 minutes of ``zm_sched``, 53 went to the cell mapping (Yosys ``abc``) of its 232,481 generic
+gates.
 
 6.2 Worst paths
 ---------------
+
+The worst setup path of ``zm_dma_regs`` misses the clock by 880 ps. It runs through
+the read-out arbitration of the reorder buffer in ``zm_dma_rd_mgr``
+(``u_dma_regs.u_rd``) and ends at the count of an order queue
+(``g_order[1].u_order.count``). It starts at a register that synthesis left unnamed,
+and 23 cells of logic, the eligibility of each client, the round-robin pick, the
+selection of the picked slot and of its beat count, reach the reorder-RAM read address
+(``rob_rd_addr``) at 1,078 ps. One unbuffered inverter drives that address bit to 37
+loads with 164 fF, the address pins of the 32 register-file macros among them, and
+takes 1,058 ps. The address then feeds the last-beat compare, the order-queue pop and
+the queue count, which arrive at 2,906 ps. The total negative slack is -134.3 ns, and
+the 20 worst endpoints are all order-queue counts. Without the unbuffered net and
+the slow edge it hands to the next gate, the cells of the path add up to about
+1,450 ps, so the path depends on how well placement buffers the address net. Placement
+has not been run. A pick made one cycle ahead into a registered read address would
+take the address net off the path.
+
+The worst setup path of ``zm_sched`` meets the clock with 126 ps to spare. It starts
+at the input port ``gram_spill_data[271]``, bit 0 of the job tag of a spilled Gram
+beat, which arrives at 508.5 ps. Eleven buffers in series, each with a fanout of 10,
+spread that bit to the compares that find its entry, which take 350 ps, and the entry
+then selects the outstanding-write count of the spill unit
+(``u_sched.u_spill.outstanding[23]``), which arrives at 1,889 ps. No path of
+``zm_sched`` misses the clock.
 
 The worst setup path of ``zm_mf`` starts at a register that synthesis left unnamed
 and ends at side data register 2038 of the channel RAM in ``zm_mf_fetch``
@@ -283,6 +342,14 @@ to give the machine to the next run.
 6.5 Not run
 -----------
 
-No other unit was synthesized, and the small build was not synthesized with the leaf
-blocks. A path of ``zm_inv`` outside its two leaf blocks has not been timed. The fast corner, hold timing, placement and a gate-level simulation of a
-netlist were not run.
+``zm_dft``, ``zm_ingest``, ``zm_gram``, ``zm_prec``, ``zm_dlw`` and ``zm_dfe`` have
+shells and were not run, for lack of time after the 61 minutes of ``zm_sched`` and the
+stopped run of ``zm_demap``, and ``zm_inv`` was not run again. Their shells were
+elaborated with slang on the large build and not synthesized. The leaf rows of
+``zm_gram``, ``zm_prec`` and ``zm_dlw`` in ``syn/leaves.txt`` have not been run, so
+their instance counts in section 2 come from the RTL and not from a netlist.
+``zm_dfe`` has no leaf row. The products of its 16 by 16 array are written inline in
+``zm_dfe_array`` and not in a module of their own, so a run would map them flat. The
+small build was not synthesized with the leaf blocks. A path of ``zm_inv`` outside its
+two leaf blocks has not been timed. The fast corner, hold timing, placement and a
+gate-level simulation of a netlist were not run.

@@ -149,7 +149,7 @@ The unit figures below were measured in simulation by the named tests, which `ma
 (the zm_ingest line rate by `make test-long`). The target figures and the synthesis figures were
 measured by the make targets named in the table, outside the per-landing run. The synthesis
 figures are those of the netlist before placement, timed at the slow corner against the
-2,034 ps clock (`doc/synthesis.rst`). Only zm_mf has been synthesized in full.
+2,034 ps clock (`doc/synthesis.rst`, section 6). The runs of this version were made on the RTL of commit dce911b, and the zm_mf run on earlier RTL.
 
 | Figure | Build | Measured | Test or target |
 |---|---|---|---|
@@ -175,6 +175,11 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Uncoded BER per pass, bit-true model against the double-precision IB-DFE, Eb/N0 at BER 1e-2 and 1e-3 (target within 0.5 dB at every pass, pass 2 below pass 1) | small | passes 1 to 4 within 0.01 dB, pass 2 5.94 dB and 8.75 dB against pass 1 6.76 dB and 10.20 dB | `make measure-iteration` |
 | Exact-mode sum rate against ideal ZF, bit-true model, 200 i.i.d. Rayleigh PRBs, 20 and 30 dB (target within 1%) | large / small | 0.9998 to 1.0002 / 0.9999 to 1.0002 | `make measure-precoder` |
 | zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
+| zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 111,725 cells, 15,541.1 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), -880.2 ps from the reorder read-out pick through the unbuffered read address to an order-queue count, 0.4 GB, 6.1 min | `make synth UNIT=zm_dma_regs BUILD=large` |
+| zm_sched cells, logic area, macros, worst setup slack, before placement | large | 295,547 cells, 40,418.4 µm² of logic, 39 fakeregfile_128x64 (10,732.3 µm²), +126.2 ps from the job tag of a spilled Gram beat through its entry lookup to an outstanding-write count of the spill unit, 1.3 GB, 61 min | `make synth UNIT=zm_sched BUILD=large` |
+| zm_demap synthesis, before placement | large | No figures. Stopped by the 7 GB memory guard at 6.9 GB after 22.5 min, in the mapping of generic cells to gates | `make synth UNIT=zm_demap BUILD=large` |
+| zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw, zm_dfe synthesis | large | Not run | `make synth UNIT=<unit> BUILD=large` |
+| Synthesis sum over the units of commit dce911b with figures | large | zm_dma_regs and zm_sched: 407,272 cells, 55,959.5 µm² of logic, 19,538.3 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 
 ## Known issues
 
@@ -189,7 +194,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. No top-level case carries downlink traffic, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot | Interface Specification section 4.4 now ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, which the reference model follows. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job. Both fail (known) in the same way. The job of the cut slot ends as `INPUT_ERROR` with its 112 blocks as the model lists them and `InputErr` is set, but the slot that the early start begins is lost. Its job sends no block and no record, and `CNT_DROP_SLOTS` stays 0, so zm_ingest still drops the beat that carries the start. The blocks of the symbols before the cut left normal in both runs, so the erasure tail that the comparison allows for them was not exercised |
-| zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| zm_inv not synthesized, several units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs and zm_sched were synthesized at full size on the RTL of commit dce911b (`doc/synthesis.rst`, section 6.1). zm_dma_regs misses the clock by 880 ps: the read-out pick of its reorder buffer in zm_dma_rd_mgr forms the reorder-RAM read address in 23 cells, one unbuffered inverter drives it to the 32 register-file macros and 5 other loads in 1,058 ps, and the address goes on into the order-queue pop and count. Registering the read address, with the pick made a cycle ahead, would take that net off the path. The zm_demap run was stopped by the 7 GB memory guard after 22.5 minutes, in the mapping of generic cells to gates before cell mapping, with no netlist. zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw and zm_dfe have flat-port shells that elaborate with slang, but were not synthesized. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` not shown to fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. No clean-clone `.ci/run` and no two-core run were made of this version. A `make ci` of the tree before the Gram spill was merged, on the 8-core machine with a top-level build of the final tree running beside it, passed `make lint`, both elaborations (the large build ended 18 minutes into the run), the model self-tests (445 passed, 3 expected failures) and `make mutants` (36 rows, 34 killed and 2 waived, 70 processor-minutes, ended 52 minutes into the run), and was stopped after 62 minutes with its RTL tests still running. The RTL tests of the final tree are measured in the test section above. The large top-level testbench takes 46 processor-minutes of C++ compile and the small one about 31, the top-level simulations 4 to 12 processor-minutes each, and the whole run several hundred processor-minutes, so two cores cannot hold 100 minutes without cutting the compile and simulation time of the top-level testbenches |
