@@ -347,9 +347,11 @@ per slot and never while a reader may still use it.
 The first looks up the job of the block's tag, the second sets ``error`` on
 every erasure beat of a job that failed with ``SLOT_MISSING``,
 ``INPUT_ERROR`` or ``AXI_ERROR`` and counts the block when its last beat
-leaves. The tag map is written when a job's first command is queued, so two
-jobs whose LLR blocks are in flight at the same time must have different
-tags. A job expects ``num_layers`` blocks for every symbol set in its mask.
+leaves. The tag map is written when a job enters the queue, so a job aborted
+after its slot start and before its first command still finds its erasure
+blocks of the next pass. Two jobs whose LLR blocks are in flight at the same
+time must have different tags, which the duplicate check of section 3.1
+ensures. A job expects ``num_layers`` blocks for every symbol set in its mask.
 
 6.2 Completion
 --------------
@@ -674,7 +676,8 @@ The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
 ``sched_large_basic`` and ``sched_large_two_pass``. The first forty-one pass with
 the default seed and with seeds 3 and 17. ``sched_soft_backlog`` was added
-later and passes with the default seed. Other seeds have not been run on
+later and passes with the default seed, and so does ``sched_abort_bound``,
+added with the tag map written at intake. Other seeds have not been run on
 this version.
 
 .. table:: Tests
@@ -759,6 +762,9 @@ this version.
                              until more are owed than the sequencer may have outstanding
    sched_abort_first_pass    A two-pass job aborted at symbol 6 of its first pass: no further
                              command in that pass and 14 erasures in pass 1 (review row R38)
+   sched_abort_bound         A two-pass job aborted after its slot start is accepted and
+                             before its first symbol. No first-pass command, 14 erasures
+                             counted to it in pass 1
    sched_abort_feedback      Abort of a three-pass job once its pass-1 record is sent (it takes no
                              record in pass 2 and sends 14 erasures there), of a two-pass job after
                              four feedback commands and of a queued two-pass job (review row R37,

@@ -647,9 +647,6 @@ module zm_sched
   logic                           seq_done;
   logic                           seq_busy;
   logic         [   NumEntry-1:0] weights_ready;
-  logic                           map_valid;
-  logic         [   TagWidth-1:0] map_tag;
-  logic         [   JobWidth-1:0] map_job;
   logic                           seq_begin;
   logic                           seq_soft_expected;
   logic         [   JobWidth-1:0] seq_soft_job;
@@ -722,9 +719,6 @@ module zm_sched
       .symbol_done        (symbol_done),
       .release_valid      (release_valid),
       .release_region     (release_region),
-      .map_valid          (map_valid),
-      .map_tag            (map_tag),
-      .map_job            (map_job),
       .busy               (seq_busy)
   );
 
@@ -936,9 +930,10 @@ module zm_sched
       .rst_n(rst_n),
       .llr_in(llr_in),
       .llr_out(llr_out),
-      .map_valid(map_valid),
-      .map_tag(map_tag),
-      .map_job(map_job),
+      // A job aborted before its first command still sends erasures later
+      .map_valid(accept_valid),
+      .map_tag(accept.rec.tag),
+      .map_job(free_job),
       .lookup_tag(delta.data.tag),
       .lookup_job(delta_job),
       .job_error(job_error),

@@ -59,12 +59,7 @@ module zm_sched_seq
     input  zm_ingest_pkg::region_t symbol_done,
     output logic                   release_valid,
     output zm_ingest_pkg::region_t release_region,
-
-    // First command of a job, for the tag map
-    output logic                map_valid,
-    output logic [TagWidth-1:0] map_tag,
-    output logic [JobWidth-1:0] map_job,
-    output logic                busy
+    output logic                   busy
 );
 
   typedef enum logic [2:0] {
@@ -236,10 +231,6 @@ module zm_sched_seq
   assign mf_req.data.symbol         = symbol;
   assign mf_req.data.buffer         = buffer_q;
   assign mf_req.data.job_tag        = rec.tag;
-
-  assign map_valid                  = push;
-  assign map_tag                    = rec.tag;
-  assign map_job                    = job;
 
   zm_fifo #(
       .WIDTH(CmdWidth),

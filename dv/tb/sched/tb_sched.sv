@@ -2234,6 +2234,27 @@ module tb_sched
     if (commands_seen[pass_key(240, 0, 1)] != 14) fail("tag 240 did not send 14 erasures in pass 1");
   endtask
 
+  // A two-pass job aborted after its slot start is accepted and before its
+  // first symbol sends no first-pass command, and its 14 erasures of pass 1
+  // are counted to it, beside a single-pass job that goes on
+  task automatic scenario_abort_bound();
+    add_job(244, 59, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(245, 59, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    expected[244].passes_done = 0;
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(59, -1, 1000);
+      begin
+        repeat (300) @(posedge clk);
+        abort_one(244);
+      end
+    join
+    wait_records();
+    if (commands_seen.exists(pass_key(244, 0, 0))) fail("tag 244 sent a first-pass command");
+    if (!commands_seen.exists(pass_key(244, 0, 1)) || commands_seen[pass_key(244, 0, 1)] != 14)
+      fail("tag 244 did not send 14 erasures in pass 1");
+  endtask
+
   // Aborts in the second pass: a three-pass job once its feedback record is
   // sent (during its re-inversion), a two-pass job after four feedback
   // commands, and a two-pass job of the next slot while it is queued
@@ -2415,6 +2436,7 @@ module tb_sched
       "soft_backlog": scenario_soft_backlog();
       "queue_two_pass": scenario_queue_two_pass();
       "abort_first_pass": scenario_abort_first_pass();
+      "abort_bound": scenario_abort_bound();
       "abort_feedback": scenario_abort_feedback();
       "abort_all_feedback": scenario_abort_all_feedback();
       "flush_feedback": scenario_flush_feedback();
