@@ -674,11 +674,10 @@ has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. The first forty-one pass with
-the default seed and with seeds 3 and 17. ``sched_soft_backlog`` was added
-later and passes with the default seed, and so does ``sched_abort_bound``,
-added with the tag map written at intake. Other seeds have not been run on
-this version.
+``sched_large_basic`` and ``sched_large_two_pass``. All forty-three pass with
+the default seed on this version. The first forty-one also passed with seeds 3
+and 17 before the tag map was moved to intake, and no other seed has been run
+since.
 
 .. table:: Tests
 
