@@ -170,7 +170,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not verified at the top level in every case | Ten small-build feedback cases pass bit exact and are in the default group: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small` and `top_abort_feedback_streaming_small`, run on the RTL of commit dce911b. `top_abort_all_feedback_small` and `top_flush_feedback_small` failed there, because a two-pass job aborted after its slot start and before its first command sent its pass-1 erasures with no entry in the tag map of zm_sched. The map is now written when a job enters the queue (`sched_abort_bound`), and neither case has been run since. Both stay in the `full` group, because the model also expects the next slot to be dropped with pass-0 erasures, while the abort comes after that slot has started and zm_sched section 8.5 sends the erasures in pass 1. `top_spill_write_error_small` failed on the same missing tag map entry and has not been rerun. In `top_feedback_region_owner_small` the job of the corrupt slot reports the figures of its `weight_stats`, which zm_sched section 6.2 asks for, while the model expects zero. The runs of `top_abort_feedback_reinversion_small`, `top_abort_feedback_pass0_small`, `top_reload_error_small` and `top_feedback_soft_order_small` were not finished. These cases and the 4 large-build twins stay in the `full` group with `known` set. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. No case resets the engine during a feedback pass |
+| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases pass bit exact and are in the default group: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`, run on the RTL of commit dce911b. `top_abort_all_feedback_small` and `top_flush_feedback_small` failed there, because a two-pass job aborted after its slot start and before its first command sent its pass-1 erasures with no entry in the tag map of zm_sched. The map is now written when a job enters the queue (`sched_abort_bound`), and neither case has been run since. Both stay in the `full` group, because the model also expects the next slot to be dropped with pass-0 erasures, while the abort comes after that slot has started and zm_sched section 8.5 sends the erasures in pass 1. `top_spill_write_error_small` failed on the same missing tag map entry and has not been rerun. In `top_feedback_region_owner_small` the job of the corrupt slot reports the figures of its `weight_stats`, which zm_sched section 6.2 asks for, while the model expects zero. In `top_reload_error_small` the failed job reports the Delta of its pass-1 record, which section 8.7 asks for, while the model expects zero. The run of `top_abort_feedback_pass0_small` was not finished. These cases and the 4 large-build twins stay in the `full` group with `known` set. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. No case resets the engine during a feedback pass |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink not connected | zm_dlw is built with its unit tests, but it is not placed in zm_top, downlink descriptors are not consumed, and every downlink slot start finds no job and is discarded as a downlink error |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
