@@ -413,13 +413,13 @@ module zm_dlw_array
         logic [BitsWidth-1:0] bits_re;
         logic [BitsWidth-1:0] bits_im;
         logic [BitsWidth-1:0] bits_new;
-        int                   l;
-        l        = ColumnsPerCycle * int'(done_token.group) + j;
+        logic [LayerIndexWidth-1:0] layer;
+        layer    = LayerIndexWidth'(ColumnsPerCycle * int'(done_token.group) + j);
         bits_re  = signed_bits32(tree_q[TreeLevels][j][0].re);
         bits_im  = signed_bits32(tree_q[TreeLevels][j][0].im);
         bits_new = (bits_im > bits_re) ? bits_im : bits_re;
-        if (done_token.antenna == '0 || bits_new > bits_q[l]) begin
-          bits_q[l] <= bits_new;
+        if (done_token.antenna == '0 || bits_new > bits_q[layer]) begin
+          bits_q[layer] <= bits_new;
         end
       end
     end
