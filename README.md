@@ -14,14 +14,15 @@ inverts exactly or with a Neumann series of 1 to 4 factors that falls back to th
 when its residual is above the bound. The feedback passes run at the top level: zm_sched spills
 the first-pass Gram and reloads it, re-inverts every granule with the layer scales of the pass and
 sequences the feedback context of zm_dfe, whose soft means return through DFT instance #1 into the
-slot store while its equalized blocks go through DFT instance #2 to demapper lane 1. A two-pass
-OFDM job and a two-pass DFT-spread slot of 270 and 3 PRBs give LLRs and completion records bit
-exact against the reference model in the small build. zm_dlw, the downlink weight unit, and the
-downlink job control zm_sched_dl are placed at the top with zm_prec, so downlink descriptors are
-taken from their ring, their weights are computed into the weight buffers and their completion
-records go to the completion ring beside the uplink records. No top-level case carries downlink
-traffic yet, so the downlink is not verified at the top and the engine is not complete (see Known
-issues).
+slot store while its equalized blocks go through DFT instance #2 to demapper lane 1. Jobs of two,
+three and four passes, mixed in one slot and over back-to-back slots, give LLRs and completion
+records bit exact against the reference model in the small build. The downlink runs at the top
+level as well: zm_sched_dl takes downlink descriptors from their ring, zm_dlw computes the weights
+of each PRB through the shared zm_gram and zm_inv into a weight buffer of zm_prec, and zm_prec
+precodes `s_axis_dl` onto `m_axis_dliq`. A full downlink slot of 273 PRBs in exact mode and a
+Neumann-mode slot give every output beat and completion record bit exact in the small build. The
+engine is not complete: the buffer hand-over of the feedback passes, several downlink cases and
+the large-build feedback and downlink cases are open (see Known issues).
 
 ## Block diagram
 
@@ -58,9 +59,9 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (both lanes) |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass not built |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
-| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, placed at the top with weights from zm_dlw, no top-level downlink case |
-| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Placed at the top, no top-level downlink case. Small build below rate (`dlw_rate_small`) |
-| zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`), placed at the top, no top-level downlink case |
+| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (`top_dl_exact_small`, `top_dl_neumann_small`) |
+| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (`top_dl_exact_small`, `top_dl_neumann_small`). Small build below rate (`dlw_rate_small`) |
+| zm_sched downlink control, zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`) and with them in the loop (`sched_dl_chain`), top (`top_dl_exact_small`, `top_dl_neumann_small`) |
 
 ## Documents
 
