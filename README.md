@@ -85,21 +85,26 @@ packages these use and runs `make ci`.
 
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
-test, every small-build top-level case except the feedback cases named in the known issues, and
-one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job slot.
-`make test-full` runs the model self-tests and every test of every list. It adds the `full` group,
-which holds the other large-build top-level cases and the feedback cases not yet run with the Gram
-spill, and the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
+test, the small-build top-level cases except the feedback and downlink cases named in the known
+issues, and one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
+slot. `make test-full` runs the model self-tests and every test of every list. It adds the `full`
+group, which holds the other large-build top-level cases, nine small feedback cases that pass but
+do not fit the time of the per-landing run, the feedback and downlink cases that fail or were not
+run, and the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
 `make test-long` runs the `long` group alone. A test keeps its `known` flag in either group.
 
-Runs of this version, 2026-12-21, on the RTL of commit 10967b6 (later commits change only tests,
-the mutant table and documents): the default group of the RTL tests passed with 319 passed and
-0 failed, with `dfe_soft_hold_small` and `dlw_rate_small` as known failures, in 54 minutes on the
-8-core machine with other runs beside it (346 processor-minutes, of which 252 are simulation).
-`make lint` and `make elab` passed on both builds. Mutant rows M37 to M40 were run on this tree and
-killed, and rows M01 to M36 on the tree before the Gram spill was merged. `make test-full` was not
-run in full. Of its `full` group, the small feedback cases named in the known issues were run on
-the RTL of commit dce911b, and those that passed moved to the default group.
+Runs of this version, 2026-12-21, on the RTL of commit ef051e4 (later commits change the test
+groups, the known flags and documents, and rename one variable of zm_dlw_array): a `.ci/run` on a
+clean clone, with two other top-level runs beside it, passed `make lint` on both builds, the model
+self-tests (465 passed, 3 expected failures) and `make mutants` (42 rows, 39 killed, M14 and M28
+waived, M42 a known survivor), and `make elab-small` failed on one initialized procedural variable
+of zm_dlw_array. After the rename, `make elab` passed on both builds (elab-large 49 minutes wall at
+a 6.9 GB peak, on the loaded machine). The RTL tests of that run were stopped at 80 minutes, when
+21 simulations had ended, all passed. Among them were the feedback cases `top_two_pass_dfts_full_small` and
+`top_reset_feedback_small` and the two slot-start cases. The twelve small feedback cases listed in
+the known issues passed on the RTL of commit dce911b, before the zm_sched tag-map change, and nine
+of them now run in the `full` group. `top_dl_exact_small` and `top_dl_neumann_small` passed on the
+RTL of commit 5c106bd, before the feedback and slot-start changes. `make test-full` was not run.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -186,25 +191,25 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases pass bit exact and are in the default group: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`, run on the RTL of commit dce911b. `top_abort_all_feedback_small` and `top_flush_feedback_small` failed there, because a two-pass job aborted after its slot start and before its first command sent its pass-1 erasures with no entry in the tag map of zm_sched. The map is now written when a job enters the queue (`sched_abort_bound`), and neither case has been run since. Both stay in the `full` group, because the model also expects the next slot to be dropped with pass-0 erasures, while the abort comes after that slot has started and zm_sched section 8.5 sends the erasures in pass 1. `top_spill_write_error_small` failed on the same missing tag map entry and has not been rerun. In `top_feedback_region_owner_small` the job of the corrupt slot reports the figures of its `weight_stats`, which zm_sched section 6.2 asks for, while the model expects zero. In `top_reload_error_small` the failed job reports the Delta of its pass-1 record, which section 8.7 asks for, while the model expects zero. The run of `top_abort_feedback_pass0_small` was not finished. These cases and the 4 large-build twins stay in the `full` group with `known` set. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass |
+| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. The first three of them run in `make ci`, the other nine in the `full` group because of the run time. `top_abort_all_feedback_small` and `top_flush_feedback_small` failed there, because a two-pass job aborted after its slot start and before its first command sent its pass-1 erasures with no entry in the tag map of zm_sched. The map is now written when a job enters the queue (`sched_abort_bound`), and neither case has been run since. Both stay in the `full` group, because the model also expects the next slot to be dropped with pass-0 erasures, while the abort comes after that slot has started and zm_sched section 8.5 sends the erasures in pass 1, so the case or the model has to change. `top_spill_write_error_small` failed on the same missing tag-map entry and has not been rerun. In `top_feedback_region_owner_small` the job of the corrupt slot reports the figures of its `weight_stats`, which zm_sched section 6.2 asks for, while the model expects zero. In `top_reload_error_small` the failed job reports the Delta of its pass-1 record, which section 8.7 asks for, while the model expects zero. The run of `top_abort_feedback_pass0_small` was not finished, and the 4 large-build twins were not run. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. zm_sched matches a slot-corrupt event by buffer only, which will not do once two entries share a buffer after the hand-over |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
-| Downlink not verified at the top level | zm_sched_dl, zm_dlw and zm_prec are connected in zm_top, and the small-build uplink cases pass with the downlink connected and idle, and the downlink top-level cases (`top_dl_*`, `doc/verification.rst`, section 4.8) are in the `full` group with `known` set. zm_sched_dl is tested only against models of zm_dlw and zm_prec. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9) |
+| Downlink verified at the top level in two cases only | `top_dl_exact_small` (one slot, 8 layers over 273 PRBs, exact inverse) and `top_dl_neumann_small` (Neumann mode with 1 to 4 factors) pass bit exact on every `m_axis_dliq` beat and completion record, on the RTL of commit 5c106bd, in the `full` group. `top_dl_multi_job_small` fails on an assertion of zm_prec's weight store, an address equal to its depth of 546 in bank 1, not yet analysed. The other eight small downlink cases (`dl_with_ul`, `dl_identical_users`, `dl_ahead`, `dl_missing_slot`, `dl_framing_error`, `dl_slot_mismatch`, `dl_abort`, `dl_flush`) and the two large twins were not run and keep their `known` flag. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in two top-level cases, but the BER sweep was not simulated on the RTL |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. No top-level case carries downlink traffic, so the RTL was not measured |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
-| Slot start inside a slot | Interface Specification section 4.4 now ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, which the reference model follows. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job. Both fail (known) in the same way. The job of the cut slot ends as `INPUT_ERROR` with its 112 blocks as the model lists them and `InputErr` is set, but the slot that the early start begins is lost. Its job sends no block and no record, and `CNT_DROP_SLOTS` stays 0, so zm_ingest still drops the beat that carries the start. The blocks of the symbols before the cut left normal in both runs, so the erasure tail that the comparison allows for them was not exercised |
+| Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
 | zm_inv not synthesized, several units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs and zm_sched were synthesized at full size on the RTL of commit dce911b (`doc/synthesis.rst`, section 6.1). zm_dma_regs misses the clock by 880 ps: the read-out pick of its reorder buffer in zm_dma_rd_mgr forms the reorder-RAM read address in 23 cells, one unbuffered inverter drives it to the 32 register-file macros and 5 other loads in 1,058 ps, and the address goes on into the order-queue pop and count. Registering the read address, with the pick made a cycle ahead, would take that net off the path. The zm_demap run was stopped by the 7 GB memory guard after 22.5 minutes, in the mapping of generic cells to gates before cell mapping, with no netlist. zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw and zm_dfe have flat-port shells that elaborate with slang, but were not synthesized. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` not shown to fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. No clean-clone `.ci/run` and no two-core run were made of this version. A `make ci` of the tree before the Gram spill was merged, on the 8-core machine with a top-level build of the final tree running beside it, passed `make lint`, both elaborations (the large build ended 18 minutes into the run), the model self-tests (445 passed, 3 expected failures) and `make mutants` (36 rows, 34 killed and 2 waived, 70 processor-minutes, ended 52 minutes into the run), and was stopped after 62 minutes with its RTL tests still running. The RTL tests of the final tree are measured in the test section above. The large top-level testbench takes 46 processor-minutes of C++ compile and the small one about 31, the top-level simulations 4 to 12 processor-minutes each, and the whole run several hundred processor-minutes, so two cores cannot hold 100 minutes without cutting the compile and simulation time of the top-level testbenches |
+| `make ci` does not fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The last landed run took 78 minutes on 8 cores. The `.ci/run` of this version was stopped after 80 minutes with its RTL tests unfinished (see the test section), and no two-core run was made. A profile of `top_multi_job_small` with `perf` found the time spread over the whole design, because Verilator evaluates every block in every cycle: the RAM macro models of the slot store (about 1,500 tiles in the small build) take about 25% of it, all RAM wrappers about 35%. The small top-level testbench simulates about 400 cycles per second and each small case takes 3 to 12 processor-minutes, so two cores cannot hold 100 minutes with 59 top-level tests. The top-level testbenches now compile their start-up code without optimization (`OPT_GLOBAL`), an estimated 5 processor-minutes less per model, not measured on a full build. With zm_dlw placed, `make elab-large` took 49 minutes on the loaded machine against 9 before |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Rows M01 to M36 were last run before the Gram spill was merged into zm_sched |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Rows M01 to M36 were last run before the Gram spill was merged into zm_sched. Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5 |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | `dlw_rate_small` fails (known) | The small build of zm_dlw takes 99.28 cycles per PRB against 64, because its output stage reads each PRB twice with the norm between the two reads. The large build meets its rate (252.15 against 256 cycles per PRB, `dlw_rate_large`) |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
