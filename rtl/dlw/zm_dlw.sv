@@ -128,6 +128,8 @@ module zm_dlw
       .slot_release     (slot_release),
       .bank_release     (bank_release),
       .slot_record_taken(slot_record_taken),
+      .release_job      (release_job),
+      .oldest_job       (oldest_job),
       .h_wr_en          (h_wr_en),
       .h_wr_addr        (h_wr_addr),
       .h_wr_data        (h_wr_data),
@@ -295,8 +297,5 @@ module zm_dlw
       .weight_out       (weight_out),
       .done_out         (done_out)
   );
-
-  logic unused_oldest;
-  assign unused_oldest = ^oldest_job;
 
 endmodule

@@ -23,9 +23,11 @@ module zm_dlw_issue
     zm_stream_if.source gram_rows,
 
     // Reservations returned by the later stages
-    input logic slot_release,
-    input logic bank_release,
-    input logic slot_record_taken,
+    input logic                    slot_release,
+    input logic                    bank_release,
+    input logic                    slot_record_taken,
+    input logic                    release_job,
+    input logic [JobSlotWidth-1:0] oldest_job,
 
     // H store writes
     output logic                                  h_wr_en,
@@ -57,13 +59,16 @@ module zm_dlw_issue
   logic                          start;
   logic                          first_prb;
   logic                          slot_gate;
+  logic                          job_end;
+  logic     [    NumJobSlot-1:0] job_issued_q;
   dlw_job_t                      job;
 
   assign job = job_record[job_q];
   assign first_prb = prb_index_q == '0;
+  assign job_end = prb_index_q == job.prb_count - PrbWidth'(1);
   assign slot_gate = !(first_prb && job_slot_first[job_q]) ||
       (free_buffers != '0 && slots_waiting_q == '0);
-  assign start = job_valid[job_q] && !chan_pending_q && !gram_pending_q &&
+  assign start = job_valid[job_q] && !job_issued_q[job_q] && !chan_pending_q && !gram_pending_q &&
       slots_used_q < SlotCountWidth'(NumPrbSlot) && banks_used_q < 2'(NumGramBank) && slot_gate;
 
   always_ff @(posedge clk) begin
@@ -81,7 +86,7 @@ module zm_dlw_issue
         chan_pending_q <= 1'b1;
         gram_pending_q <= 1'b1;
         slot_tail_q    <= slot_tail_q + PrbSlotWidth'(1);
-        if (prb_index_q == job.prb_count - PrbWidth'(1)) begin
+        if (job_end) begin
           prb_index_q <= '0;
           job_q       <= job_q + JobSlotWidth'(1);
         end else begin
@@ -95,6 +100,21 @@ module zm_dlw_issue
       banks_used_q <= banks_used_q + 2'(start) - 2'(bank_release);
       slots_waiting_q <= slots_waiting_q + 2'(start && first_prb && job_slot_first[job_q]) -
           2'(slot_record_taken);
+    end
+  end
+
+  // An entry stays valid until its done record leaves, which is after the issue has wrapped
+  // round the table when jobs are short, so an issued entry waits for its release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_issued_q <= '0;
+    end else begin
+      if (start && job_end) begin
+        job_issued_q[job_q] <= 1'b1;
+      end
+      if (release_job) begin
+        job_issued_q[oldest_job] <= 1'b0;
+      end
     end
   end
 
@@ -119,7 +139,7 @@ module zm_dlw_issue
           job: job_q,
           prb: job.prb_start + prb_index_q,
           first: first_prb,
-          last: prb_index_q == job.prb_count - PrbWidth'(1),
+          last: job_end,
           num_layers: job.num_layers
       };
     end

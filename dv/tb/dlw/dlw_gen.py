@@ -105,6 +105,12 @@ def main():
         slots = [[job(max_layers, 1, powers=[0.25 + 3.5 * (l % 2) for l in range(max_layers)])],
                  [job(max_layers, 1, powers=zero), job(2, 2, alpha=0.0)],
                  [job(max_layers - 1, 2, powers=[3.99] * max_layers)]]
+    elif case == "many_jobs":
+        # More jobs than the job table holds, with short jobs ahead of a slow sink, so that
+        # the issue of PRBs reaches a table entry whose job has not yet left
+        slots = [[job(int(rng.integers(1, max_layers + 1)), 1) for _ in range(6)],
+                 [job(max_layers, 2), job(1, 1)]]
+        config.update(job_gap=0, req_stall=0, data_gap=0, out_stall=60, hold=100)
     elif case == "rate":
         slots = [[job(max_layers, 40)]]
         config.update(job_gap=0, req_stall=0, data_gap=0, out_stall=0, done_stall=0,
