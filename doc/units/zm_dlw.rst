@@ -448,6 +448,11 @@ issued together, and only when all of the following hold:
 * the job of the PRB is in the job table, and for the first PRB of a slot's
   first job the rule of section 6.2 allows it.
 
+The PRBs are issued job by job in table order. A table entry stays valid
+until its job's done record has left, so short jobs can bring the issue round
+the table to an entry whose job is already issued. The issue then waits at
+that entry until the job is released and the entry holds a new job record.
+
 A Gram bank is freed when zm_inv has accepted the last request row of its
 PRB. Every downlink beat on ``gram_in`` therefore finds a bank and every
 downlink result on ``inv_in`` finds its PRB slot, and neither port ever
@@ -605,6 +610,9 @@ dlw_backpressure_small     32/8   As dlw_random with 40% gaps and 70% back-press
 dlw_backpressure_large     64/16  ``weight_out`` and ``done_out``
 dlw_reset_small            32/8   Reset of all three units in mid-traffic, then the jobs of the
 dlw_reset_large            64/16  last two slots, offered from the first cycle after the reset
+dlw_many_jobs_small        32/8   Six jobs of one PRB, then jobs of 2 and 1 PRBs in a second
+dlw_many_jobs_large        64/16  slot, no input gaps and 60% back-pressure on ``weight_out``,
+                                  so that the issue reaches table entries still in use
 dlw_rate_small             32/8   One job of 40 PRBs with L layers, no gaps or back-pressure,
 dlw_rate_large             64/16  the cycles per PRB against the rate of the W array
 =========================  =====  ==============================================================
