@@ -19,8 +19,9 @@ OFDM job and a two-pass DFT-spread slot of 270 and 3 PRBs give LLRs and completi
 exact against the reference model in the small build. zm_dlw, the downlink weight unit, and the
 downlink job control zm_sched_dl are placed at the top with zm_prec, so downlink descriptors are
 taken from their ring, their weights are computed into the weight buffers and their completion
-records go to the completion ring beside the uplink records. No top-level case carries downlink
-traffic yet, so the downlink is not verified at the top and the engine is not complete (see Known
+records go to the completion ring beside the uplink records. The eleven small-build downlink
+cases give every `m_axis_dliq` beat and downlink completion record as the downlink model
+predicts. Their large-build twins have not been run, and the engine is not complete (see Known
 issues).
 
 ## Block diagram
@@ -58,9 +59,9 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (both lanes) |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass not built |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
-| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, placed at the top with weights from zm_dlw, no top-level downlink case |
-| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Placed at the top, no top-level downlink case. Small build below rate (`dlw_rate_small`) |
-| zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`), placed at the top, no top-level downlink case |
+| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (small build) |
+| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (small build). Small build below rate (`dlw_rate_small`) |
+| zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`), top (small build) |
 
 ## Documents
 
@@ -177,11 +178,11 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|
 | Feedback passes verified at the top level in two cases only | `top_two_pass_ofdm_64qam_small` and `top_two_pass_dfts_full_small` pass bit exact. The other 16 small-build feedback cases (three and four passes, mixed passes, back-to-back slots, rho near 1, identical users, antenna extremes, aborts, flush, spill and reload errors, the cases of review rows R34 and R39) and the 4 large-build twins were written before the Gram spill existed and have not been run on the RTL with it. They are in the `full` group with `known` set. Two of them were run with the spill and fail: `top_abort_all_feedback_small` and `top_flush_feedback_small` end with exit code 1, which has not been analysed. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. No case resets the engine during a feedback pass |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
-| Downlink not verified at the top level | zm_sched_dl, zm_dlw and zm_prec are connected in zm_top, and the small-build uplink cases pass with the downlink connected and idle, and the downlink top-level cases (`top_dl_*`, `doc/verification.rst`, section 4.8) are in the `full` group with `known` set. zm_sched_dl is tested only against models of zm_dlw and zm_prec. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9) |
+| Downlink verified at the top level in the small build only | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass and are in the `full` group without `known`. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` have not been run and keep `known`. zm_sched_dl is tested only against models of zm_dlw and zm_prec and in these cases. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9) |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in two top-level cases, but the BER sweep was not simulated on the RTL |
-| Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. No top-level case carries downlink traffic, so the RTL was not measured |
+| Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot | Interface Specification section 4.4 makes a slot start in the middle of a slot a framing error and drops beats up to the next slot start. zm_ingest drops the beat that carries the early start as well, so the slot it begins is lost, while the reference model reads that beat as the start of a new slot. The section does not settle which, and no test sends such a beat |
 | zm_inv not synthesized, other units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No other unit was synthesized, no hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
