@@ -19,8 +19,9 @@ three and four passes, mixed in one slot and over back-to-back slots, give LLRs 
 records bit exact against the reference model in the small build. The downlink runs at the top
 level as well: zm_sched_dl takes downlink descriptors from their ring, zm_dlw computes the weights
 of each PRB through the shared zm_gram and zm_inv into a weight buffer of zm_prec, and zm_prec
-precodes `s_axis_dl` onto `m_axis_dliq`. A full downlink slot of 273 PRBs in exact mode and a
-Neumann-mode slot give every output beat and completion record bit exact in the small build. The
+precodes `s_axis_dl` onto `m_axis_dliq`. The eleven small-build downlink cases, among them a full slot of 273 PRBs in
+exact mode, a Neumann-mode slot, several jobs per slot, aborts and a flush, give every output
+beat and completion record bit exact in the small build. The
 engine is not complete: the buffer hand-over of the feedback passes, several downlink cases and
 the large-build feedback and downlink cases are open (see Known issues).
 
@@ -59,9 +60,9 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (both lanes) |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass not built |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
-| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (`top_dl_exact_small`, `top_dl_neumann_small`) |
-| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (`top_dl_exact_small`, `top_dl_neumann_small`). Small build below rate (`dlw_rate_small`) |
-| zm_sched downlink control, zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`) and with them in the loop (`sched_dl_chain`), top (`top_dl_exact_small`, `top_dl_neumann_small`) |
+| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (the eleven `top_dl_*_small` cases) |
+| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (the eleven `top_dl_*_small` cases). Small build below rate (`dlw_rate_small`) |
+| zm_sched downlink control, zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`) and with them in the loop (`sched_dl_chain`), top (the eleven `top_dl_*_small` cases) |
 
 ## Documents
 
@@ -193,11 +194,11 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|
 | Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. The first three of them run in `make ci`, the other nine in the `full` group because of the run time. `top_abort_all_feedback_small` and `top_flush_feedback_small` failed there, because a two-pass job aborted after its slot start and before its first command sent its pass-1 erasures with no entry in the tag map of zm_sched. The map is now written when a job enters the queue (`sched_abort_bound`), and neither case has been run since. Both stay in the `full` group, because the model also expects the next slot to be dropped with pass-0 erasures, while the abort comes after that slot has started and zm_sched section 8.5 sends the erasures in pass 1, so the case or the model has to change. `top_spill_write_error_small` failed on the same missing tag-map entry and has not been rerun. In `top_feedback_region_owner_small` the job of the corrupt slot reports the figures of its `weight_stats`, which zm_sched section 6.2 asks for, while the model expects zero. In `top_reload_error_small` the failed job reports the Delta of its pass-1 record, which section 8.7 asks for, while the model expects zero. The run of `top_abort_feedback_pass0_small` was not finished, and the 4 large-build twins were not run. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. zm_sched matches a slot-corrupt event by buffer only, which will not do once two entries share a buffer after the hand-over |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
-| Downlink verified at the top level in two cases only | `top_dl_exact_small` (one slot, 8 layers over 273 PRBs, exact inverse) and `top_dl_neumann_small` (Neumann mode with 1 to 4 factors) pass bit exact on every `m_axis_dliq` beat and completion record, on the RTL of commit 5c106bd, in the `full` group. `top_dl_multi_job_small` fails on an assertion of zm_prec's weight store, an address equal to its depth of 546 in bank 1, not yet analysed. The other eight small downlink cases (`dl_with_ul`, `dl_identical_users`, `dl_ahead`, `dl_missing_slot`, `dl_framing_error`, `dl_slot_mismatch`, `dl_abort`, `dl_flush`) and the two large twins were not run and keep their `known` flag. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
+| Downlink verified at the top level in the small build only | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record and are in the `full` group without `known`. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` have not been run and keep `known`. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in two top-level cases, but the BER sweep was not simulated on the RTL |
-| Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. No top-level case carries downlink traffic, so the RTL was not measured |
+| Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
 | zm_inv not synthesized, several units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs and zm_sched were synthesized at full size on the RTL of commit dce911b (`doc/synthesis.rst`, section 6.1). zm_dma_regs misses the clock by 880 ps: the read-out pick of its reorder buffer in zm_dma_rd_mgr forms the reorder-RAM read address in 23 cells, one unbuffered inverter drives it to the 32 register-file macros and 5 other loads in 1,058 ps, and the address goes on into the order-queue pop and count. Registering the read address, with the pick made a cycle ahead, would take that net off the path. The zm_demap run was stopped by the 7 GB memory guard after 22.5 minutes, in the mapping of generic cells to gates before cell mapping, with no netlist. zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw and zm_dfe have flat-port shells that elaborate with slang, but were not synthesized. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
