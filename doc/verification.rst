@@ -299,6 +299,8 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
                            ``abort_tag`` reaches a queued job
    ``abort_all_slot``      Index in stream order of the slot whose jobs ``CTRL.ABORT_ALL``
                            reaches. Queued jobs of later slots end as after a flush
+   ``next_slot_bound``     1 when the flush or abort of all comes after the start of the next
+                           slot was accepted, so that slot's jobs fail in their first pass
    ``layer_gain_db``       Channel gain of a layer in dB against the others, by layer index
    ``spill_write_error``   ``descriptor`` and ``granule`` of the Gram spill record whose write
                            returns SLVERR
@@ -532,10 +534,11 @@ first four also for the large build.
    ``abort_feedback_pass0``         As above after 16 blocks, during the aborted job's first    6 dB
                                     pass
    ``abort_all_feedback``           ``CTRL.ABORT_ALL`` after 10 final-pass blocks of two        6 dB
-                                    two-pass jobs of symbols 0 to 3, a queued job of the next
-                                    slot, which is then dropped
+                                    two-pass jobs of symbols 0 to 3, which leave after the
+                                    next slot is accepted, so its two-pass job is aborted in
+                                    its first pass
    ``flush_feedback``               ``CTRL.FLUSH`` at the same point, the next slot's job       6 dB
-                                    flushed from the queue and a job posted after the flush
+                                    flushed in its first pass and a job posted after the flush
    ``spill_write_error``            SLVERR on the spill write of granule 2 of one two-pass job  6 dB
                                     (``AXI_ERROR``), the other two-pass job runs
    ``reload_error``                 SLVERR on the reload read of granule 1 of one two-pass job  6 dB
@@ -595,9 +598,28 @@ Where the specifications leave a point open, the model takes the reading below.
    ==============================  ===================================================================
    ``delta`` after a single pass   0xffff (1.0 clamped to Q0.16) for each layer of the job, the Delta
                                    with which the first pass equalizes, and zero for other layers
-   Fields of failed records        The model writes zero into words 1 to 47 of records other than
-                                   ``OK`` jobs and of empty-slot records, except ``passes_done``
-                                   of a failed job, which counts its passes before the failing one
+   Fields of failed records        A failed job reports the figures of the last stats record it
+                                   received and the Delta of the zm_sched specification, section
+                                   8.7, which section 6.2 there fills once ``weight_stats`` has
+                                   arrived. The model gives them for a job that fails by a framing
+                                   error, a spill write error or a reload error after its tables
+                                   were read without error, because its figures arrive before its
+                                   last block leaves. It writes zero into words 1 to 47 of the
+                                   other failed records and of empty-slot records, except
+                                   ``passes_done``, which counts the passes before the failing one.
+                                   No case that compares failed records holds such a record
+   Data of a failed reload read    The beats of a reload read answered with SLVERR carry zero data,
+                                   as the testbench memory returns them, and are unpacked as any
+                                   other record. The pass-1 stats record of the failed job thus
+                                   comes from a zero Gram with exponent 0 in that granule
+   Abort placed by final-pass      The first final-pass block of a slot whose jobs all have
+   blocks                          feedback passes leaves only after the slot's last symbol, which
+                                   the next slot's start follows on the stream. With
+                                   ``next_slot_bound`` the model takes that start as accepted and
+                                   its first pass as begun before the abort, so the slot is not
+                                   dropped and its multi-pass jobs send every block as an erasure
+                                   in pass 1 (zm_sched specification, section 8.5). The generator
+                                   refuses the key where the premise does not hold
    Erasure blocks of a failed job  Every block of the job, ``error`` set, for ``SLOT_MISSING``,
                                    ``INPUT_ERROR`` and ``AXI_ERROR``, in the pass that becomes the
                                    job's final pass (zm_sched specification, section 8.5). A job

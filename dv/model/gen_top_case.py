@@ -353,6 +353,7 @@ def build_case(case, build, seed):
         config["expect_err_detail"] = ERR_SLVERR | ERR_SOURCE_WRITE << 2 | ERR_WRITE
         config["expect_err_addr"] = low & 0xFFFF_FFFF
     feedback(config, case, descs, num_layer)
+    check_next_slot_bound(case, descs, num_layer)
     if "cpl_error_entry" in case:
         low = CPL_RING_BASE + case["cpl_error_entry"] * CPL_BYTES
         config["write_error_low"] = low
@@ -403,6 +404,29 @@ def feedback(config, case, descs, num_layer):
     timed = ("abort_after_blocks", "flush_after_blocks")
     if not any(key in case.get("config", {}) for key in timed):
         config["check_failed_words"] = 1
+
+
+def check_next_slot_bound(case, descs, num_layer):
+    """The premise of next_slot_bound, an abort placed by final-pass blocks.
+
+    The first final-pass block of a slot whose jobs all have two or more
+    passes leaves only after the slot's first pass, which ends with its last
+    symbol, so the start of the slot behind it on the stream has been
+    accepted by then.
+    """
+    if not case.get("next_slot_bound"):
+        return
+    position = case.get("flush_slot", case.get("abort_all_slot"))
+    timed = ("abort_after_blocks", "flush_after_blocks")
+    if position is None or not any(key in case.get("config", {}) for key in timed):
+        raise SystemExit("next_slot_bound needs a flush or abort of all placed by block count")
+    if position + 1 >= len(case["slots"]):
+        raise SystemExit("next_slot_bound needs a slot behind the aborted one")
+    number = case["slots"][position]["slot_num"]
+    if any(desc.passes < 2 for desc in descs
+           if transmitted(desc, num_layer) and desc.slot_num == number):
+        raise SystemExit("next_slot_bound needs every job of the aborted slot to have feedback "
+                         "passes")
 
 
 def ring_image(case, descs, size, memory):
@@ -477,7 +501,8 @@ def expected(config, memory, beats, case):
                             abort_slot=case.get("abort_slot"),
                             spill_base=config["spill_base"],
                             spill_write_error=spill_write_range(config),
-                            abort_all_slot=case.get("abort_all_slot"))
+                            abort_all_slot=case.get("abort_all_slot"),
+                            next_slot_bound=bool(case.get("next_slot_bound")))
     return top.run(settings, memory, beats)
 
 

@@ -187,6 +187,8 @@ def test_spill_write_error_fails_before_the_first_pass():
     failed = blocks_of(result, 130)
     assert failed and all(b.erasure and b.error and b.pass_number == 0 for b in failed)
     assert record_of(result, 130).passes_done == 0
+    assert record_of(result, 130).delta == [top.DELTA_FIRST_PASS] * 8
+    assert all(record_of(result, 130).kappa)
     assert config["write_error_spill"] == 1 and config["expect_err_detail"] == 0x11E
     check_block_set(result, jobs[1].desc, 1)
 
@@ -197,6 +199,9 @@ def test_reload_error_fails_in_the_first_feedback_pass():
     failed = blocks_of(result, 132)
     assert failed and all(b.erasure and b.error and b.pass_number == 1 for b in failed)
     assert record_of(result, 132).passes_done == 1
+    # Delta of the pass-1 record, figures of its pass-1 stats record
+    assert all(16 <= delta < top.DELTA_FIRST_PASS for delta in record_of(result, 132).delta)
+    assert all(record_of(result, 132).kappa) and all(record_of(result, 132).sinr_log2)
     assert record_of(result, 133).passes_done == 3
     assert config["expect_err_detail"] == 0x12
     check_block_set(result, jobs[1].desc, 2)
@@ -207,6 +212,9 @@ def test_framing_error_of_a_four_pass_slot():
     assert statuses(result) == {150: records.OK, 151: records.OK, 152: records.INPUT_ERROR}
     failed = blocks_of(result, 152)
     assert failed and all(b.erasure and b.error and b.pass_number == 1 for b in failed)
+    record = record_of(result, 152)
+    assert record.passes_done == 0 and record.delta == [top.DELTA_FIRST_PASS] * 8
+    assert all(record.kappa) and all(abs(gamma - 16384) <= 16 for gamma in record.gamma)
 
 
 @pytest.mark.parametrize("name", ["abort_feedback_reinversion", "abort_feedback_streaming",
@@ -222,9 +230,10 @@ def test_abort_of_a_two_pass_job(name):
 @pytest.mark.parametrize("name", ["abort_all_feedback", "flush_feedback"])
 def test_abort_all_and_flush_in_a_feedback_pass(name):
     config, result, jobs = run_case(name)
-    assert result.dropped_slots == 1
+    assert result.dropped_slots == 0
     first = min(statuses(result))
     assert statuses(result)[first] == records.ABORTED
     assert statuses(result)[first + 1] == records.ABORTED
-    queued = blocks_of(result, first + 2)
-    assert queued and all(b.erasure and not b.error for b in queued)
+    started = blocks_of(result, first + 2)
+    assert started and all(b.erasure and not b.error and b.pass_number == 1 for b in started)
+    check_block_set(result, jobs[2].desc, 1)

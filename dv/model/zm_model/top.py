@@ -56,6 +56,7 @@ class Settings:
     spill_base: int = 0
     spill_write_error: tuple = None
     abort_all_slot: int = None
+    next_slot_bound: bool = False
 
     def post_points(self):
         """(descriptor count, index of the slot it is fetched before) in ring order."""
@@ -231,10 +232,16 @@ def equalized_symbol(desc, weights, statistics, slot, symbol):
     return transform_layers(desc, equalized, statistics["layers"])
 
 
-def first_pass(desc, settings, weights, slot):
-    """LLR blocks and figures of a single-pass job on one received slot."""
+def first_pass_figures(desc, settings, weights):
+    """weight_stats figures of the first pass."""
     statistics = dfe.job_statistics(desc, weights[3], settings.num_layer)
     statistics["fallback_count"] = min(sum(result["fallback"] for result in weights[3]), 0xFFFF)
+    return statistics
+
+
+def first_pass(desc, settings, weights, slot):
+    """LLR blocks and figures of a single-pass job on one received slot."""
+    statistics = first_pass_figures(desc, settings, weights)
     blocks = []
     for symbol in desc.active_symbols():
         equalized = equalized_symbol(desc, weights, statistics, slot, symbol)
@@ -292,7 +299,8 @@ def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
     Returns the LLR blocks of the final pass, its statistics with the counts
     summed over the passes, and the Delta of every layer with which the
     final pass was equalized. With stop_pass set, the passes from stop_pass
-    on are not run, for a job that fails before them. codes_seen, when given,
+    on are not run, for a job that fails before them, and the Delta returned
+    is the one that the job record of pass stop_pass carries. codes_seen, when given,
     is called with the pass, symbol, layer and LLR codes of every block, also
     of the passes whose codes only feed the soft symbols.
     """
@@ -353,16 +361,18 @@ def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
             next_soft[symbol] = (mean_re, mean_im)
         soft = next_soft
     statistics = dict(statistics, **totals)
+    if stop_pass is not None:
+        used = list(delta)
     return blocks, statistics, used
 
 
 def completion(desc, status, statistics=None, num_layer=16, delta=None, passes_done=0):
-    """Completion record. A failed job carries only passes_done besides word 0."""
+    """Completion record. A failed job without figures carries only passes_done."""
     record = records.Completion(desc.tag, desc.slot_num, status)
-    if desc.desc_type == records.DESC_UL_JOB and status != records.OK:
-        record.passes_done = passes_done
-    if desc.desc_type == records.DESC_UL_JOB and status == records.OK:
-        record.passes_done = desc.passes
+    if desc.desc_type != records.DESC_UL_JOB:
+        return record
+    record.passes_done = desc.passes if status == records.OK else passes_done
+    if statistics is not None:
         record.singular_count = statistics["singular_count"]
         record.residual_count = statistics["residual_count"]
         record.fallback_count = statistics["fallback_count"]
@@ -405,6 +415,30 @@ def reload_fails(memory, desc, settings, spill_set):
                for addr in spill_addresses(desc, settings, spill_set))
 
 
+def reloaded_requests(memory, desc, settings, spill_set, requests):
+    """Inverter requests of pass 1, a record read with an error unpacked from zero data."""
+    reloaded = []
+    for addr, request in zip(spill_addresses(desc, settings, spill_set), requests):
+        if memory.fails(addr, SPILL_RECORD_BYTES):
+            zero = [[(0, 0)] * settings.num_layer for _ in range(settings.num_layer)]
+            request = dict(request, gram=zero, gram_exp=0)
+        reloaded.append(request)
+    return reloaded
+
+
+def reload_error_figures(desc, settings, weights, requests, delta):
+    """fb_weight_stats figures of pass 1 from the reloaded requests, counts of both passes."""
+    num_layer = settings.num_layer
+    layers = max(1, min(desc.num_layers, num_layer))
+    totals = sum_counts({}, first_pass_figures(desc, settings, weights))
+    scales = dfe.layer_scales(delta, layers, num_layer)
+    inverses = [inv.invert(request, num_layer, settings.pivot_min,
+                           settings.resid_bound_ufloat())
+                for request in pass_requests(requests, scales)]
+    statistics = dfe.feedback_statistics(desc, inverses, scales, num_layer)
+    return dict(statistics, **sum_counts(totals, statistics))
+
+
 # ----------------------------------------------------------------------------
 # Whole uplink
 # ----------------------------------------------------------------------------
@@ -445,7 +479,9 @@ def run(settings, memory, beats):
     the queue has room. Entries that wrap onto taken ones come from
     ring_words. A job that abort_tag names while it runs, and every job of a
     flushed slot, keeps its normal blocks here, and the scoreboard accepts
-    any tail of them as erasures.
+    any tail of them as erasures. With next_slot_bound set, the abort or
+    flush comes after the start of the following slot was accepted, and
+    that slot's jobs fail in their first pass.
     """
     blocks = []
     completions = []
@@ -497,10 +533,18 @@ def run(settings, memory, beats):
                 waiting.extend(range(low, high))
         intake()
 
-    def fail_job(desc, status, error, pass_number=0, passes_done=0):
+    def fail_job(desc, status, error, pass_number=0, passes_done=0, statistics=None,
+                 delta=None):
         if desc.desc_type == records.DESC_UL_JOB:
             blocks.extend(erasure_blocks(desc, error, pass_number))
-        completions.append(completion(desc, status, passes_done=passes_done))
+        completions.append(completion(desc, status, statistics, settings.num_layer, delta,
+                                      passes_done))
+
+    # first-pass figures, which a job without a table error receives
+    def figures_of(desc):
+        if weights[id(desc)] is None:
+            return None
+        return first_pass_figures(desc, settings, weights[id(desc)])
 
     # a newer newest number retires every queued job of an older slot
     def advance(number):
@@ -512,9 +556,13 @@ def run(settings, memory, beats):
     # slots in stream order
     previous = None
     flushed = False
+    started = None
     slots = parse_stream(beats, settings.num_ant)
     for position, slot in enumerate(slots):
         post_due(position)
+        if position == started:
+            previous = slot.slot_num
+            continue
 
         # an abort that reaches a job while it is still queued
         if position == settings.abort_slot:
@@ -562,21 +610,29 @@ def run(settings, memory, beats):
                 completions.append(completion(desc, records.ABORTED if aborted else status))
             elif slot.corrupt and desc.passes == 1 and weights[id(desc)] is not None:
                 blocks.extend(framing_blocks(desc, settings, weights[id(desc)][:4], slot))
-                completions.append(completion(desc, records.INPUT_ERROR))
+                completions.append(completion(
+                    desc, records.INPUT_ERROR,
+                    first_pass_figures(desc, settings, weights[id(desc)]), settings.num_layer))
             elif slot.corrupt:
                 # the slot fails its jobs during their first pass
                 fail_job(desc, records.INPUT_ERROR, error=True,
-                         pass_number=min(1, desc.passes - 1))
+                         pass_number=min(1, desc.passes - 1),
+                         statistics=figures_of(desc))
             elif weights[id(desc)] is None:
                 fail_job(desc, records.AXI_ERROR, error=True)
             elif desc.passes > 1 and spill_write_fails(desc, settings, spill_set):
-                fail_job(desc, records.AXI_ERROR, error=True)
+                fail_job(desc, records.AXI_ERROR, error=True, statistics=figures_of(desc))
             elif desc.passes > 1 and reload_fails(memory, desc, settings, spill_set):
                 # pass 0 runs, and the reload of pass 1 fails the job
-                multi_pass(desc, settings, weights[id(desc)][:4], weights[id(desc)][4], slot,
-                           deltas, stop_pass=1)
+                _, _, sent = multi_pass(desc, settings, weights[id(desc)][:4],
+                                        weights[id(desc)][4], slot, deltas, stop_pass=1)
+                reloaded = reloaded_requests(memory, desc, settings, spill_set,
+                                             weights[id(desc)][4])
+                statistics = reload_error_figures(desc, settings, weights[id(desc)], reloaded,
+                                                  sent)
                 fail_job(desc, records.AXI_ERROR, error=True,
-                         pass_number=min(2, desc.passes - 1), passes_done=1)
+                         pass_number=min(2, desc.passes - 1), passes_done=1,
+                         statistics=statistics, delta=sent)
             else:
                 if desc.passes == 1:
                     job_blocks, statistics = first_pass(desc, settings, weights[id(desc)][:4],
@@ -592,6 +648,20 @@ def run(settings, memory, beats):
                 else:
                     completions.append(completion(desc, records.OK, statistics,
                                                   settings.num_layer, used))
+
+        # the next slot, accepted before the abort, fails in its first pass
+        if aborted and settings.next_slot_bound:
+            started = position + 1
+            number = slots[started].slot_num
+            if not any(job.slot_num == number for job in queued):
+                raise ValueError("the slot accepted before the abort has no queued job")
+            for desc in [job for job in queued if job.slot_num == number]:
+                queued.remove(desc)
+                fail_job(desc, records.ABORTED, error=False,
+                         pass_number=min(1, desc.passes - 1))
+            if newer(number, state["newest"]):
+                advance(number)
+            state["spill_set"] = (state["spill_set"] + 1) % SPILL_SETS
 
         # a flush empties the queue
         if aborted:
