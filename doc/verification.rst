@@ -554,7 +554,10 @@ first four also for the large build.
 
 The abort and flush cases place the register write by counting LLR blocks, so the pass that it
 reaches depends on the engine's timing. The comparison of section 4.4 accepts any tail of erasures
-for them, and the intended point is reached only if the engine's passes overlap as described.
+for them, and the intended point is reached only if the engine's passes overlap as described. In
+``top_abort_all_feedback_small`` the two jobs of the aborted slot had every final-pass command
+sent before the abort, so all their blocks left normally and only the job of the next slot was
+cut.
 
 4.4 Comparison
 --------------
@@ -1335,10 +1338,9 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
                                                                during a feedback pass
    ==============================================  ==========  ====================================
 
-The feedback cases are listed with ``known="feedback passes not built at the top level"``, because
-the engine runs no feedback pass yet, and none of them has been run on the RTL. The large-build
-twins are in the group ``full``, which the runner of this version does not yet treat apart, so
-they run with the other tests.
+The small-build feedback cases that pass on the RTL are in the default group. A case that does not
+pass, or has not been run on the present RTL, is listed with ``known`` set to the cause found and
+is in the group ``full``, as are the large-build twins. The README gives the state of each case.
 
 6.5 Tests not yet built
 -----------------------
