@@ -555,9 +555,9 @@ first four also for the large build.
 The abort and flush cases place the register write by counting LLR blocks, so the pass that it
 reaches depends on the engine's timing. The comparison of section 4.4 accepts any tail of erasures
 for them, and the intended point is reached only if the engine's passes overlap as described. In
-``top_abort_all_feedback_small`` the two jobs of the aborted slot had every final-pass command
-sent before the abort, so all their blocks left normally and only the job of the next slot was
-cut.
+``top_abort_all_feedback_small`` and ``top_flush_feedback_small`` the two jobs of the aborted slot
+had every final-pass command sent before the abort, so all their blocks left normally and only
+the job of the next slot was cut.
 
 4.4 Comparison
 --------------

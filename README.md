@@ -185,7 +185,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases pass bit exact and are in the default group: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`, run on the RTL of commit dce911b. `top_abort_all_feedback_small` and `top_flush_feedback_small` failed there, because a two-pass job aborted after its slot start and before its first command sent its pass-1 erasures with no entry in the tag map of zm_sched. The map is now written when a job enters the queue (`sched_abort_bound`), and neither case has been run since. Both stay in the `full` group, because the model also expects the next slot to be dropped with pass-0 erasures, while the abort comes after that slot has started and zm_sched section 8.5 sends the erasures in pass 1. `top_spill_write_error_small` failed on the same missing tag map entry and has not been rerun. In `top_feedback_region_owner_small` the job of the corrupt slot reports the figures of its `weight_stats`, which zm_sched section 6.2 asks for, while the model expects zero. In `top_reload_error_small` the failed job reports the Delta of its pass-1 record, which section 8.7 asks for, while the model expects zero. The run of `top_abort_feedback_pass0_small` was not finished. These cases and the 4 large-build twins stay in the `full` group with `known` set. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass |
+| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases pass bit exact and are in the default group: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`, run on the RTL of commit dce911b. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` also pass, run on the RTL of commit 9d5b6d0, and are in the default group. For them the model was corrected to the zm_sched specification. A failed job now reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), and the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5). The case key `next_slot_bound` states this. In both cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot, and no case aborts a job of a queued slot while another slot is in a feedback pass. `top_spill_write_error_small` failed on the missing tag map entry and has not been rerun, and its expected record of the failed job now carries the first-pass figures. `top_feedback_region_owner_small` now expects the job of the corrupt slot to report its first-pass figures and a Delta of 0xffff, which the RTL was seen to report, but the case has not been rerun. The run of `top_abort_feedback_pass0_small` was not finished. These cases and the 4 large-build twins stay in the `full` group with `known` set. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink not verified at the top level | zm_sched_dl, zm_dlw and zm_prec are connected in zm_top, and the small-build uplink cases pass with the downlink connected and idle, and the downlink top-level cases (`top_dl_*`, `doc/verification.rst`, section 4.8) are in the `full` group with `known` set. zm_sched_dl is tested only against models of zm_dlw and zm_prec. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9) |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
