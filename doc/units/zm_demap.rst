@@ -228,19 +228,30 @@ within 1 LSB and the variance within 8 LSB, and each Delta_p record within
 =========================
 
 Each lane has a block store of 810 words of 512 bits, enough for two blocks of
-3,240 samples at 256QAM, used as a ring. A lane accepts the first beat of a
-final-pass block only while at least 405 words are free and fewer than eight
-blocks are held. The block then reserves ceil(N * Qm / 64) words that follow
-the previous reservation, and the rest of the block is accepted without a
-stall. The packed LLR bytes are written into the reserved words, and the block
-is complete when its last word is written. A lane accepts a beat of a non-final
-block only while its soft FIFO (40 beats) has room for every beat in flight.
+3,240 samples at 256QAM, used as a ring. The first beat of a final-pass block
+carries ``prb_count`` and ``modulation``, from which the lane forms the block's
+size of ceil(N * Qm / 64) words. The lane accepts that beat only while the
+block's own words are free and fewer than 32 blocks are held. The block then
+reserves its words behind the previous reservation, and the rest of the block
+is accepted without a stall. The packed LLR bytes are written into the
+reserved words, and the block is complete when its last word is written. A
+lane accepts a beat of a non-final block only while its soft FIFO (40 beats)
+has room for every beat in flight.
 
 The output reads one word per cycle from a complete block. Whole blocks are
 taken from the lanes in turn at block boundaries. When both lanes hold a
 complete block, the lane that did not send the previous block goes next. Each
-lane sends its blocks in input order, and the words of a block are freed when
-its last word is read.
+lane sends its blocks in input order. Each word returns to the lane's free
+count two cycles after it is read, and a block's descriptor is freed when its
+last word is read.
+
+At the full input rate lane 0 takes one beat in every cycle. A slot of a
+270-PRB and a 3-PRB DFT-spread job at 256QAM brings, in each symbol, the
+405-word blocks of the first job and then up to 16 blocks of 5 words of the
+second, which arrive while the last 405-word block is still being read. The
+small blocks fit beside it in the store and in the 32 descriptors, and the
+words it frees while they arrive make room for the first 405-word block of the
+next symbol, so the lane does not refuse a beat.
 
 An output block has N * Qm LLRs in ceil(N * Qm / 64) beats. LLR number n of the
 block is bit n mod Qm of sample floor(n / Qm), and it is byte n mod 64 of beat
@@ -363,6 +374,8 @@ demap_throughput       Lane 0 with 256QAM final blocks and lane 1 with 64QAM non
 demap_small            Back-to-back blocks of N = 36 (lane 0) and N = 12 (lane 1)
 demap_single           Back-to-back blocks of N = 12 and 36 on lane 0 alone, QPSK and
                        256QAM, no input stall allowed
+demap_behind_max       Lane 0 alone, two symbols of four 256QAM blocks of N = 3,240
+                       followed by 16 blocks of N = 36, no gaps, no input stall allowed
 =====================  =================================================================
 
 Every test also checks TKEEP, the zero bytes outside it, the user fields, the
@@ -384,19 +397,29 @@ Soft-symbol pipeline after the LLR codes                20 cycles
 Input stall cycles, demap_throughput                    0
 Input stall cycles, demap_mods and demap_backpressure   0
 Input use with N = 36 blocks at 256QAM, demap_small     100 % (0 stalls)
-Input use with N = 12 blocks at 256QAM, demap_small     75 % (39 stalls)
+Input use with N = 12 blocks at 256QAM, demap_small     100 % (0 stalls)
 Input stall cycles, demap_single                        0
+Input stall cycles, demap_behind_max                    0
 Longest output wait with a complete block (all tests)   2 cycles
-LLR codes compared, all tests                           304,752
-Codes within the error bound of a rounding tie          2,613 (0.86 %)
+LLR codes compared, all tests                           521,328
+Codes within the error bound of a rounding tie          4,641 (0.89 %)
 Other codes differing from the exact max-log value      0
 Largest soft mean error (all tests)                     0.79 LSB
 Largest soft variance error (all tests)                 1.9 LSB
 Largest Delta_p error (all tests)                       3.0e-5
 ======================================================  =====================
 
-In demap_small the two lanes ask for 1.22 output words per cycle, so the
-output is the limit there and lane 1 waits. A single lane with back-to-back
-blocks of 12 and 36 samples runs without a stall (demap_single), because a
-block holds its descriptor for about 20 cycles and eight descriptors cover
-that.
+In demap_small the two lanes ask for 1.22 output words per cycle. The 40
+blocks of each lane fit in its store and its 32 descriptors, so neither lane
+waits in this test, but a longer run of such blocks would hold the lanes to
+the output rate. A single lane with back-to-back blocks of 12 and 36 samples
+runs without a stall (demap_single). In demap_behind_max the 16 small blocks
+and the next symbol's first 405-word block enter while a 405-word block is
+being read, 6,768 input beats in 7,326 cycles with no stall. Run the same way
+on the former lane, which admitted a final-pass block only while 405 words
+were free and held eight descriptors, the test failed with 816 stall cycles.
+
+At the top level, ``top_full_load_small`` (``make test-long``) sends two
+loaded small-build slots at one beat per cycle. Lane 0 refused the output of
+DFT #0 in no cycle, against 408 cycles in each job symbol with the former
+admission rule.

@@ -167,11 +167,13 @@ module zm_demap_lane
   // Block store reservation
   // --------------------------------------------------------------------------
   // The store is a ring of two maximum blocks. A final-pass block is admitted
-  // while a maximum block still fits, and its exact size is reserved two cycles
-  // later, which is in time because a block has at least three beats.
+  // when its own words fit and is reserved two cycles later, which is in time
+  // because a block has at least three beats. Words are freed one by one as the
+  // output reads them, so a maximum block can follow one that is still leaving.
   localparam int unsigned FreeWidth = $clog2(BufDepth + 1);
 
   logic                         admit;
+  logic      [            13:0] head_prod;
   logic                         size_q;
   logic      [            13:0] size_prod_q;
   llr_user_t                    size_user_q;
@@ -183,36 +185,36 @@ module zm_demap_lane
   logic      [   FreeWidth-1:0] free_words_q;
   logic                         wrap_q;
   logic      [  BufAddrWidth:0] base_sum_q;
-  logic                         release_q;
-  logic      [WordCntWidth-1:0] release_words_q;
+  logic                         read_q;
   logic                         desc_room;
   logic                         unused_desc_valid;
-  logic      [             3:0] complete_q;
+  logic      [DescCntWidth-1:0] complete_q;
   logic                         pack_done;
 
-  assign admit      = fire && first && beat.block.final_pass;
-  assign store_room = (free_words_q >= FreeWidth'(BufWords)) && desc_room && !size_q && !reserve_q;
-
   // Block bytes are 12 * prb_count * Qm, so words = ceil(prb_count * 3 * Qm / 16)
+  // and the block fits when prb_count * 3 * Qm <= 16 * free words
+  assign head_prod  = block_product(beat.block.prb_count, beat.block.modulation);
+  assign admit      = fire && first && beat.block.final_pass;
+  assign store_room = ({free_words_q, 4'b0000} >= (FreeWidth + 4)'(head_prod)) && desc_room &&
+                      !size_q && !reserve_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       size_q    <= 1'b0;
       reserve_q <= 1'b0;
       wrap_q    <= 1'b0;
-      release_q <= 1'b0;
+      read_q    <= 1'b0;
     end else begin
       size_q    <= admit;
       reserve_q <= size_q;
       wrap_q    <= reserve_q;
-      release_q <= release_block;
+      read_q    <= rd_en;
     end
   end
 
   always_ff @(posedge clk) begin
     if (admit) begin
-      size_prod_q <= 14'(beat.block.prb_count) * (14'(mod_index(
-          beat.block.modulation
-      )) * 14'd6 + 14'd6);
+      size_prod_q <= head_prod;
       size_user_q <= '0;
       size_user_q.tag <= beat.block.tag;
       size_user_q.symbol <= beat.block.symbol;
@@ -228,7 +230,6 @@ module zm_demap_lane
     if (reserve_q) begin
       base_sum_q <= (BufAddrWidth + 1)'(base_q) + (BufAddrWidth + 1)'(reserve_words_q);
     end
-    release_words_q <= block_head.words;
   end
 
   always_ff @(posedge clk) begin
@@ -241,7 +242,7 @@ module zm_demap_lane
                   BufAddrWidth'(base_sum_q - (BufAddrWidth + 1)'(BufDepth)) : BufAddrWidth'(base_sum_q);
       end
       free_words_q <= free_words_q - (reserve_q ? FreeWidth'(reserve_words_q) : '0) +
-                      (release_q ? FreeWidth'(release_words_q) : '0);
+                      (read_q ? FreeWidth'(1) : '0);
     end
   end
 
@@ -249,7 +250,7 @@ module zm_demap_lane
   // Block descriptors in admission order
   // --------------------------------------------------------------------------
   block_desc_t desc_in;
-  logic [$clog2(DescDepth+1)-1:0] unused_desc_count;
+  logic [DescCntWidth-1:0] unused_desc_count;
 
   assign desc_in = '{
           start: base_q,

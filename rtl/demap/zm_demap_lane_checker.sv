@@ -25,7 +25,7 @@ module zm_demap_lane_checker
     input logic             release_block,
     input logic             block_ready,
     input logic             desc_valid,
-    input logic       [3:0] complete,
+    input logic       [5:0] complete,
     input logic             delta_event
 );
 
@@ -77,7 +77,7 @@ module zm_demap_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n) block_ready |-> desc_valid)
   else $error("zm_demap: complete block without a descriptor");
 
-  assert property (@(posedge clk) disable iff (!rst_n) complete <= 4'(DescDepth))
+  assert property (@(posedge clk) disable iff (!rst_n) complete <= 6'(DescDepth))
   else $error("zm_demap: more complete blocks than descriptors");
 
   // Every block is written from its reserved start and with its reserved size

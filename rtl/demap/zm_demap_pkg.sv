@@ -19,7 +19,8 @@ package zm_demap_pkg;
   localparam int unsigned SoftLatency = 20;
   localparam int unsigned SoftFifoDepth = 40;
   localparam int unsigned OutFifoDepth = 4;
-  localparam int unsigned DescDepth = 8;
+  localparam int unsigned DescDepth = 2 * MaxLayer;
+  localparam int unsigned DescCntWidth = $clog2(DescDepth + 1);
   localparam int unsigned DeltaEntries = 1 << (TagWidth + LayerWidth);
   localparam int unsigned DeltaKeyWidth = TagWidth + LayerWidth;
   localparam int unsigned SampleCntWidth = 16;
@@ -70,6 +71,12 @@ package zm_demap_pkg;
       MOD_QAM256: return 2'd3;
       default:    return 2'd0;
     endcase
+  endfunction
+
+  // Block store words times 16, prb_count * 3 * Qm
+  function automatic logic [13:0] block_product(logic [PrbWidth-1:0] prb_count,
+                                                modulation_e modulation);
+    return 14'(prb_count) * (14'(mod_index(modulation)) * 14'd6 + 14'd6);
   endfunction
 
   // C * 2^-q approximates sqrt(2), sqrt(10), sqrt(42), sqrt(170)

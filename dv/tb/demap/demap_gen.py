@@ -200,6 +200,16 @@ def case_single(rng):
     return lanes, 0
 
 
+def case_behind_max(rng):
+    lanes = [[], []]
+    for symbol in range(2):
+        for layer in range(4):
+            lanes[0].append(Block(rng, 0, symbol, layer, 8, 270).fill("noisy"))
+        for layer in range(16):
+            lanes[0].append(Block(rng, 1, symbol, layer, 8, 3).fill("noisy"))
+    return lanes, 0
+
+
 CASES = {
     "mods": case_mods,
     "weights": case_weights,
@@ -209,6 +219,7 @@ CASES = {
     "throughput": case_throughput,
     "small": case_small,
     "single": case_single,
+    "behind_max": case_behind_max,
 }
 
 
