@@ -149,19 +149,21 @@ module zm_dlw_array
   assign x_row = x_rd_data[NUM_LAYER*CplxWidth-1:0];
   assign x_exp = x_rd_data[NUM_LAYER*CplxWidth+:8];
 
+  // The buffer is picked by a loop with constant indices, because a variable
+  // index into the whole operand array elaborates to shifters over every bit
   always_ff @(posedge clk) begin
     if (capture_q) begin
-      for (int p = 0; p < NUM_LAYER; p++) begin
-        if (capture_row_q == LayerIndexWidth'(p)) begin
-          row_exp[load_buffer_q][p] <= (LayerCntWidth'(p) < load_layers) ? x_exp : '0;
-          for (int q = p; q < NUM_LAYER; q++) begin
-            logic lane_active;
-            lane_active = LayerCntWidth'(p) < load_layers && LayerCntWidth'(q) < load_layers;
-            operand[load_buffer_q][p][q] <= lane_active ? x_row[q] : '0;
-            if (q != p) begin
-              operand[load_buffer_q][q][p] <= lane_active ?
-              '{re: x_row[q].re, im: -x_row[q].im}
-              : '0;
+      for (int b = 0; b < 2; b++) begin
+        for (int p = 0; p < NUM_LAYER; p++) begin
+          if (load_buffer_q == 1'(b) && capture_row_q == LayerIndexWidth'(p)) begin
+            row_exp[b][p] <= (LayerCntWidth'(p) < load_layers) ? x_exp : '0;
+            for (int q = p; q < NUM_LAYER; q++) begin
+              logic lane_active;
+              lane_active = LayerCntWidth'(p) < load_layers && LayerCntWidth'(q) < load_layers;
+              operand[b][p][q] <= lane_active ? x_row[q] : '0;
+              if (q != p) begin
+                operand[b][q][p] <= lane_active ? '{re: x_row[q].re, im: -x_row[q].im} : '0;
+              end
             end
           end
         end
@@ -320,9 +322,14 @@ module zm_dlw_array
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       h_operand_q <= h_rd_data;
-      for (int j = 0; j < ColumnsPerCycle; j++) begin
-        x_operand_q[j] <=
-            operand[operand_token.buffer][ColumnsPerCycle*int'(operand_token.group)+j];
+      for (int b = 0; b < 2; b++) begin
+        for (int g = 0; g < Groups; g++) begin
+          if (operand_token.buffer == 1'(b) && operand_token.group == GroupWidth'(g)) begin
+            for (int j = 0; j < ColumnsPerCycle; j++) begin
+              x_operand_q[j] <= operand[b][ColumnsPerCycle*g+j];
+            end
+          end
+        end
       end
     end
   end
