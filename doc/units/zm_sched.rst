@@ -38,12 +38,9 @@ The unit is built from the modules below, listed in compile order in
 The present version runs every job for the number of passes its ``passes``
 field gives, with the feedback passes, layer scales and completion fields of
 section 8, and it writes the Gram spill and reloads it in pass 1 (sections
-8.3 and 8.4). One part of section 8 is not built. An entry keeps its buffer
-until it retires, as section 3.3 states, instead of handing it over after its
-first pass (section 8.6), and regions record no owner entry. While entries
-keep their buffers until they retire, at most two entries hold spill sets at
-a time, so the wait of a multi-pass job's table reads for a freed set
-(section 8.4), which is built, never arises and is not covered by a test.
+8.3 and 8.4). An entry hands its buffer over to the next slot once its first
+pass has ended (section 8.6), so up to three entries hold spill sets at a time
+and a multi-pass job's table reads wait for a freed set (section 8.4).
 
 2. Interfaces
 =============
@@ -209,11 +206,13 @@ descriptor each, so at most 98 descriptors have left the ring.
 The channel store of zm_gram and the first-pass weight banks of zm_dfe hold
 one slot per slot buffer, so a job's Grams need its buffer before the slot
 arrives. The oldest QUEUED entry without a buffer takes a buffer that no entry
-owns, buffer 0 first. The entry keeps the buffer until it retires, which is
-after the last record of its jobs has been handed on and their table work has
-ended. The answer to a slot start names the entry's buffer. Consecutive slots
-therefore alternate between the buffers, and a slot start whose entry does not
-yet own a buffer is answered once it does.
+holds, buffer 0 first. The entry holds the buffer until it hands it over after
+its first pass (section 8.6), or until it retires when it never hands it over.
+An entry retires after the last record of its jobs has been handed on, their
+table work has ended and it owns no slot-store region. The answer to a slot
+start names the entry's buffer. Consecutive slots therefore alternate between
+the buffers, and a slot start whose entry does not yet own a buffer is
+answered once it does.
 
 4. Tables and weights
 =====================
@@ -295,8 +294,9 @@ locked against becoming LOST. An abort in those cycles fails its jobs, but
 the entry is still bound, because zm_ingest binds the buffer with the answer,
 and its jobs send their erasures through the sequencer as a bound slot. A
 ``SLOT_DROPPED`` event pulses ``ev_slot_drop``. A ``SLOT_CORRUPT`` event
-fails every job of the BOUND entry of its buffer that has not failed with
-``INPUT_ERROR`` and pulses ``ev_input_err``. Stray beats raise no event here.
+fails every job that has not failed of the BOUND entry whose buffer and slot
+number it names with ``INPUT_ERROR`` and pulses ``ev_input_err``. Stray beats
+raise no event here.
 
 5.2 First pass
 --------------
@@ -305,7 +305,8 @@ The sequencer takes the oldest entry that is BOUND or LOST and not yet
 sequenced. For a BOUND entry it first waits until every job of the entry that
 has not failed has its ``gram_done`` and ``weight_stats``. It then goes
 through symbols 0 to 13. Before symbol s of a BOUND entry whose slot is not
-corrupt it waits for ``symbol_done`` of that region. Within the symbol it reads
+corrupt it waits until the entry owns that region and its ``symbol_done`` has
+arrived (section 8.6). Within the symbol it reads
 each job of the entry in queue order and acts as given below.
 
 .. table:: Per job and symbol
@@ -330,12 +331,13 @@ set. A LOST entry never waits, so its jobs' erasures follow at once.
 ------------------
 
 Region (b, s) is released to zm_ingest once its ``symbol_done`` has arrived,
-the sequencer has finished symbol s of the entry bound to b, and no reader is
-counted on it. A reader is counted from the push of an ``mf_req`` until the
+the sequencer has finished symbol s of the entry that owns the region, and no
+reader is counted on it. A reader is counted from the push of an ``mf_req`` until the
 ``eq_done`` of the command that follows it, so the cycles between the
 ``mf_done`` and the command never look like a free region. A region that was never written is not released, because
-zm_ingest still holds it as released. A region is therefore released once
-per slot and never while a reader may still use it.
+zm_ingest still holds it as released. Its owner gives it up without a release
+once it has finished the symbol and no reader is counted on it. A region is
+therefore released once per slot and never while a reader may still use it.
 
 6. LLR stream and completion
 ============================
@@ -606,6 +608,26 @@ for its owner only, a first-pass symbol of an entry waits for a
 ``SLOT_CORRUPT`` event fails the jobs of the BOUND entry whose buffer and slot
 number it names.
 
+An entry that binds to a buffer takes every region of it that no entry owns.
+For a region that an older entry still owns it becomes the heir, and it takes
+the region over at the release. An owner whose slot never wrote the region,
+because the slot turned corrupt or a flush ended it, gives the region up
+without a release once it has finished the symbol and no reader is counted on
+it, and the heir takes it as it is. A symbol that the heir finishes before it
+owns the region counts as finished once it does. When the heir hands its own
+buffer on before it owns the region, which only a corrupt or flushed slot
+does, the entry that binds next replaces it as heir. An entry retires only
+when it owns and inherits no region, so that its index is not reused while a
+region still names it.
+
+The first-pass commands of an entry are counted from their push into the
+command queue. A final command ends when it is sent, and its job's blocks are
+then waited for as stated above. A non-final command ends with its
+``soft_done``. The entry hands its buffer over once its first pass has been
+sequenced, the table reader has left it, no first-pass command of it is
+counted, every job whose final pass is pass 0 has sent all its blocks and no
+job of the entry has table work outstanding.
+
 8.7 Completion
 --------------
 
@@ -660,7 +682,9 @@ response or a read beat with an error can be injected on the first granule of
 one job. Every reloaded beat is compared with the Gram beat sent. The model checks that a command with data of a
 feedback pass follows the job's figures of the pass and the soft rows of its
 symbol in the previous pass, that a feedback record follows the done records
-of the previous pass and that every command reads a written region. The
+of the previous pass and that every command and mf request reads a region
+written with its own slot. The pace of ``fb_done`` can be lowered so that the
+feedback passes of one slot last over the arrival of later slots. The
 Delta values, the layer scales and the completion fields expected from them
 are written by ``dv/tb/sched/sched_scales.py`` with the rsqrt, fmul and fix
 functions of the bit-true model. Expected records and block counts are written
@@ -674,10 +698,10 @@ has a command, and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All forty-three pass with
-the default seed on this version. The first forty-one also passed with seeds 3
-and 17 before the tag map was moved to intake, and no other seed has been run
-since.
+``sched_large_basic`` and ``sched_large_two_pass``. All forty-six pass with
+the default seed on this version, with the buffer hand-over. The first
+forty-one also passed with seeds 3 and 17 before the tag map was moved to
+intake, and no other seed has been run since.
 
 .. table:: Tests
 
@@ -784,6 +808,21 @@ since.
                              ``AXI_ERROR``, which then takes no reload
    sched_spill_read_error    A reload beat with ``error`` fails its three-pass job with
                              ``AXI_ERROR``, and every granule of it is still sent on ``fb_gram``
+   sched_handover_overlap    Slot 90 with two two-pass jobs in slow feedback passes, a single-pass
+                             slot 91 and slot 92 with two- and one-pass jobs. Slot 92 has its
+                             Gram request sent, its start answered into buffer 0 and its first
+                             command sent before the last feedback command of slot 90, and every
+                             command reads its own slot's samples (review row R23)
+   sched_spill_set_wait      Five two-pass slots back to back with slow feedback passes take spill
+                             sets 0, 1, 2, 0 and 1. The table reader holds slot 98 for set 0, and
+                             its Gram request follows the pass-1 commands of slot 95 on symbol 9
+                             (review rows R35 and R36)
+   sched_handover_wait       Slot 102 is answered into buffer 0 before the last feedback command
+                             of slot 100, and its first symbol waits for slot 100 to release
+                             region (0, 0). Slot 102 turns corrupt after three symbols while
+                             slot 100 still runs, which fails slot 102's job only. Slots 103 and
+                             104 then run ``OK``, slot 104 in buffer 0 over regions that slot 102
+                             never wrote (review row R39)
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
@@ -793,9 +832,13 @@ builds (``make lint``), which includes ``rtl/sched`` through ``zm_top``.
 ==========================
 
 The following is not built or not verified. The buffer hand-over with region
-owners (section 8.6) is not built, as section 1 states, so the wait for a
-freed spill set never arises in a test, and the
-review rows R23, R35, R36 and R39 stay open. The spill and
+owners (section 8.6) is verified against the task models of the unit
+testbench and in the top-level cases that the README names, and the
+top-level runs that the design review gives for rows R23, R35, R36 and R39
+have not all been made. If a ``symbol_done`` of a flushed slot arrived after
+the sequencer had passed its symbol and the region had a new owner by then,
+the new owner would take it as its own, as before the hand-over. No test
+places it there. The spill and
 reload are verified against the task models of the unit testbench only, and
 not with zm_dma_regs and zm_dfe. A spill write error or reload read error
 during a flush and a reset with spill writes or reloads in flight are not

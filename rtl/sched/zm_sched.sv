@@ -143,6 +143,9 @@ module zm_sched
   logic         [    NumEntry-1:0]                                  entry_corrupt;
   logic         [    NumEntry-1:0]                                  entry_read;
   logic         [    NumEntry-1:0]                                  entry_feedback;
+  logic         [    NumEntry-1:0]                                  entry_first_done;
+  logic         [    NumEntry-1:0]                                  entry_handed;
+  logic         [    NumEntry-1:0][              5:0]               entry_commands;
   logic         [  EntryWidth-1:0]                                  entry_head;
   logic         [  EntryWidth-1:0]                                  entry_tail;
   logic         [    EntryWidth:0]                                  entry_used;
@@ -412,7 +415,10 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Buffer ownership
   // --------------------------------------------------------------------------
+  // An entry that has handed its buffer over still runs its feedback passes
+  // in the buffer's slot-store regions, which the region owners guard
   logic [NumSlotBuf-1:0] owned;
+  logic [  NumEntry-1:0] entry_holds;
   logic                  owner_found;
   logic [EntryWidth-1:0] owner_entry;
   logic                  free_buffer;
@@ -420,7 +426,8 @@ module zm_sched
   always_comb begin
     owned = '0;
     for (int e = 0; e < NumEntry; e++) begin
-      if (entry_state[e] != ENTRY_FREE && entry_owns[e]) owned[entry_buffer[e]] = 1'b1;
+      entry_holds[e] = entry_state[e] != ENTRY_FREE && entry_owns[e] && !entry_handed[e];
+      if (entry_holds[e]) owned[entry_buffer[e]] = 1'b1;
     end
     owner_found = 1'b0;
     owner_entry = '0;
@@ -489,7 +496,7 @@ module zm_sched
   always_comb begin
     for (int e = 0; e < NumEntry; e++) begin
       automatic logic [7:0] age = query_slot - entry_slot[e];
-      older_owner[e] = entry_state[e] != ENTRY_FREE && entry_owns[e] && age != 8'd0 && !age[7];
+      older_owner[e] = entry_holds[e] && age != 8'd0 && !age[7];
     end
   end
 
@@ -585,8 +592,8 @@ module zm_sched
                         entry_age[e] != 8'd0 && !entry_age[e][7]) ||
                        (drop_stuck && match_entry == EntryWidth'(e));
       corrupt_now[e] = slot_event_valid && slot_event.kind == SLOT_CORRUPT &&
-                       entry_state[e] == ENTRY_BOUND && entry_owns[e] &&
-                       entry_buffer[e] == slot_event.buffer;
+                       entry_state[e] == ENTRY_BOUND && entry_buffer[e] == slot_event.buffer &&
+                       entry_slot[e] == slot_event.slot_num;
       all_failed[e] = 1'b1;
       for (int j = 0; j < NumJob; j++) begin
         if (job_valid[j] && job_entry[j] == EntryWidth'(e) && job_status[j] == ST_OK) begin
@@ -651,6 +658,12 @@ module zm_sched
   logic                           seq_soft_expected;
   logic         [   JobWidth-1:0] seq_soft_job;
   logic         [SymbolWidth-1:0] seq_soft_symbol;
+  logic                           seq_push;
+  logic         [   NumEntry-1:0] entry_regions;
+  logic                           seq_final_sent;
+  logic         [   JobWidth-1:0] seq_final_job;
+  logic                           seq_soft_seen;
+  logic         [   JobWidth-1:0] seq_soft_seen_job;
 
   assign seq_begin = seq_found && seq_ready;
 
@@ -713,12 +726,20 @@ module zm_sched
       .fb_soft_region     (fb_soft_region),
       .fb_sequenced_valid (fb_sequenced_valid),
       .fb_sequenced_region(fb_sequenced_region),
+      .fb_sequenced_entry (fb_entry),
+      .push_valid         (seq_push),
+      .final_sent_valid   (seq_final_sent),
+      .final_sent_job     (seq_final_job),
+      .soft_seen_valid    (seq_soft_seen),
+      .soft_seen_job      (seq_soft_seen_job),
       .bind_valid         (bind_valid),
       .bind_buffer        (answer_buffer),
+      .bind_entry         (answer_entry),
       .symbol_done_valid  (symbol_done_valid),
       .symbol_done        (symbol_done),
       .release_valid      (release_valid),
       .release_region     (release_region),
+      .entry_regions      (entry_regions),
       .busy               (seq_busy)
   );
 
@@ -1141,6 +1162,41 @@ module zm_sched
   end
 
   // --------------------------------------------------------------------------
+  // Buffer hand-over
+  // --------------------------------------------------------------------------
+  // First-pass commands of each entry that have not ended
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_commands <= '0;
+    end else begin
+      for (int e = 0; e < NumEntry; e++) begin
+        entry_commands[e] <= entry_commands[e] +
+            6'(seq_push && seq_current == EntryWidth'(e)) -
+            6'(seq_final_sent && job_entry[seq_final_job] == EntryWidth'(e)) -
+            6'(seq_soft_seen && job_entry[seq_soft_seen_job] == EntryWidth'(e));
+      end
+    end
+  end
+
+  // A bound entry hands its buffer's tables on once its first pass is over,
+  // its final first-pass blocks have left and its table work has ended
+  logic [NumEntry-1:0] hand_over;
+
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      hand_over[e] = entry_state[e] == ENTRY_BOUND && entry_owns[e] && !entry_handed[e] &&
+                     entry_first_done[e] && entry_read[e] && entry_commands[e] == '0;
+      for (int j = 0; j < NumJob; j++) begin
+        if (job_valid[j] && job_entry[j] == EntryWidth'(e) &&
+            (job_table_busy[j] ||
+             (job_last_pass[j] == 2'd0 && job_sent[j] != job_expected[j]))) begin
+          hand_over[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Entry table update
   // --------------------------------------------------------------------------
   // An entry retires as soon as its own work is done, so a slot that ends
@@ -1157,7 +1213,7 @@ module zm_sched
     retire_count = '0;
     for (int e = 0; e < NumEntry; e++) begin
       retire[e] = entry_state[e] != ENTRY_FREE && entry_sequenced[e] && entry_read[e] &&
-                  !(|entry_jobs(EntryWidth'(e)));
+                  !(|entry_jobs(EntryWidth'(e))) && !entry_regions[e];
       retire_count += (EntryWidth + 1)'(retire[e]);
     end
   end
@@ -1176,6 +1232,8 @@ module zm_sched
     if (!rst_n) begin
       for (int e = 0; e < NumEntry; e++) entry_state[e] <= ENTRY_FREE;
       entry_owns      <= '0;
+      entry_handed    <= '0;
+      entry_first_done <= '0;
       entry_started   <= '0;
       entry_sequenced <= '0;
       entry_corrupt   <= '0;
@@ -1197,6 +1255,8 @@ module zm_sched
         if (accept_new_entry) begin
           entry_state[entry_tail]     <= ENTRY_QUEUED;
           entry_owns[entry_tail]      <= 1'b0;
+          entry_handed[entry_tail]    <= 1'b0;
+          entry_first_done[entry_tail] <= 1'b0;
           entry_started[entry_tail]   <= 1'b0;
           entry_sequenced[entry_tail] <= 1'b0;
           entry_corrupt[entry_tail]   <= 1'b0;
@@ -1212,6 +1272,10 @@ module zm_sched
       end
       if (bind_valid) entry_state[answer_entry] <= ENTRY_BOUND;
       if (seq_found && seq_ready) entry_started[seq_entry] <= 1'b1;
+      if (seq_done) entry_first_done[seq_current] <= 1'b1;
+      for (int e = 0; e < NumEntry; e++) begin
+        if (hand_over[e]) entry_handed[e] <= 1'b1;
+      end
       if (seq_done && !entry_feedback[seq_current]) entry_sequenced[seq_current] <= 1'b1;
       if (fb_run_end) entry_sequenced[fb_entry] <= 1'b1;
       if (reader_leave && !reader_take) entry_read[reader_entry] <= 1'b1;
@@ -1291,7 +1355,7 @@ module zm_sched
                       !fb_busy && !spill_busy;
 
   logic unused_inputs;
-  assign unused_inputs = ^{enable, seq_busy, slot_event.slot_num, gram_done.last, weight_stats.last,
+  assign unused_inputs = ^{enable, seq_busy, gram_done.last, weight_stats.last,
                            weight_stats.data.pass, weight_stats.data.buffer, delta.data.delta, delta.last, slot_query.last,
                            newest_age[6:0], fb_stage.tag, fb_stage.buffer, fb_stage.pass,
                            fb_weight_stats.last, soft_done.data.tag, soft_done.data.buffer,

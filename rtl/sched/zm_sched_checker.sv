@@ -10,6 +10,7 @@ module zm_sched_checker
     input logic                                                   rst_n,
     input entry_state_e [          NumEntry-1:0]                  entry_state,
     input logic         [          NumEntry-1:0]                  entry_owns,
+    input logic         [          NumEntry-1:0]                  entry_handed,
     input logic         [          NumEntry-1:0]                  entry_buffer,
     input logic         [            NumJob-1:0]                  job_valid,
     input logic         [            NumJob-1:0]                  job_recorded,
@@ -24,6 +25,8 @@ module zm_sched_checker
     input logic         [       RegionWidth-1:0]                  release_index,
     input logic         [         NumRegion-1:0]                  arrived,
     input logic         [         NumRegion-1:0][ReaderWidth-1:0] pending,
+    input logic         [         NumRegion-1:0]                  region_claimed,
+    input logic         [         NumRegion-1:0][ EntryWidth-1:0] region_owner,
     input logic                                                   eq_done_valid,
     input logic                                                   track_valid,
     input logic                                                   mf_done_valid,
@@ -53,7 +56,9 @@ module zm_sched_checker
   always_comb begin
     owners = '0;
     for (int e = 0; e < NumEntry; e++) begin
-      if (entry_state[e] != ENTRY_FREE && entry_owns[e]) owners[entry_buffer[e]] += 1'b1;
+      if (entry_state[e] != ENTRY_FREE && entry_owns[e] && !entry_handed[e]) begin
+        owners[entry_buffer[e]] += 1'b1;
+      end
     end
   end
 
@@ -111,6 +116,7 @@ module zm_sched_checker
     release_held = 1'b0;
     for (int e = 0; e < NumEntry; e++) begin
       if (entry_state[e] == ENTRY_BOUND && entry_owns[e] && entry_buffer[e] == release_buffer &&
+          region_claimed[release_index] && region_owner[release_index] == EntryWidth'(e) &&
           entry_feedback[e] && !entry_sequenced[e] &&
           !(fb_entry == EntryWidth'(e) && fb_walking && fb_last_run &&
             fb_symbol > release_symbol)) begin
@@ -162,6 +168,7 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .rst_n            (rst_n),
     .entry_state      (entry_state),
     .entry_owns       (entry_owns),
+    .entry_handed     (entry_handed),
     .entry_buffer     (entry_buffer),
     .job_valid        (job_valid),
     .job_recorded     (job_recorded),
@@ -176,6 +183,8 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .release_index    (u_seq.release_index),
     .arrived          (u_seq.arrived),
     .pending          (u_seq.pending),
+    .region_claimed   (u_seq.claimed),
+    .region_owner     (u_seq.owner),
     .eq_done_valid    (eq_done.valid),
     .track_valid      (u_seq.track_valid),
     .mf_done_valid    (mf_done.valid),

@@ -51,14 +51,24 @@ module zm_sched_seq
     input logic [RegionWidth-1:0] fb_soft_region,
     input logic                   fb_sequenced_valid,
     input logic [RegionWidth-1:0] fb_sequenced_region,
+    input logic [ EntryWidth-1:0] fb_sequenced_entry,
+
+    // First-pass commands of each entry
+    output logic                push_valid,
+    output logic                final_sent_valid,
+    output logic [JobWidth-1:0] final_sent_job,
+    output logic                soft_seen_valid,
+    output logic [JobWidth-1:0] soft_seen_job,
 
     // Slot store regions
     input  logic                   bind_valid,
     input  logic                   bind_buffer,
+    input  logic [ EntryWidth-1:0] bind_entry,
     input  logic                   symbol_done_valid,
     input  zm_ingest_pkg::region_t symbol_done,
     output logic                   release_valid,
     output zm_ingest_pkg::region_t release_region,
+    output logic [   NumEntry-1:0] entry_regions,
     output logic                   busy
 );
 
@@ -91,6 +101,12 @@ module zm_sched_seq
   logic        [    NumRegion-1:0]                  arrived;
   logic        [    NumRegion-1:0]                  sequenced;
   logic        [    NumRegion-1:0][ReaderWidth-1:0] pending;
+  logic        [    NumRegion-1:0]                  claimed;
+  logic        [    NumRegion-1:0][ EntryWidth-1:0] owner;
+  logic        [    NumRegion-1:0]                  heir_valid;
+  logic        [    NumRegion-1:0][ EntryWidth-1:0] heir;
+  logic        [    NumRegion-1:0]                  heir_sequenced;
+  logic                                             symbol_owned;
 
   job_rec_t                                         rec;
   logic        [  JobRecWidth-1:0]                  rec_bits;
@@ -119,6 +135,7 @@ module zm_sched_seq
   logic        [    SoftWidth-1:0]                  soft_bits;
 
   assign symbol_region = region_of(buffer_q, symbol);
+  assign symbol_owned  = claimed[symbol_region] && owner[symbol_region] == current_entry;
 
   // --------------------------------------------------------------------------
   // Job record copy
@@ -161,7 +178,7 @@ module zm_sched_seq
           if (weights_ready) state <= ST_SYMBOL;
         end
         ST_SYMBOL: begin
-          if (!bound_q || corrupt || arrived[symbol_region]) state <= ST_STEP;
+          if (!bound_q || corrupt || (symbol_owned && arrived[symbol_region])) state <= ST_STEP;
         end
         ST_STEP: begin
           if (position != count_q) state <= ST_DECIDE;
@@ -348,6 +365,14 @@ module zm_sched_seq
   assign soft_job    = soft_head.job;
   assign soft_symbol = soft_head.symbol;
 
+  // A final command ends for its entry when it is sent, a non-final one
+  // when its soft rows are written
+  assign push_valid       = push;
+  assign final_sent_valid = cmd_fire && eq_cmd.data.final_pass;
+  assign final_sent_job   = eq_job;
+  assign soft_seen_valid  = soft_fire;
+  assign soft_seen_job    = soft_head.job;
+
   // --------------------------------------------------------------------------
   // Readers per region
   // --------------------------------------------------------------------------
@@ -371,43 +396,98 @@ module zm_sched_seq
   end
 
   // --------------------------------------------------------------------------
-  // Region release
+  // Region owners
   // --------------------------------------------------------------------------
+  // A region is claimed by the entry bound to its buffer. An entry that binds
+  // while an older one still holds the region becomes its heir and takes it
+  // over at the release, so two entries can share a buffer. An owner that
+  // has finished a region its slot never wrote gives it up without a release,
+  // because zm_ingest still holds that region as released.
   logic                   release_found;
   logic [RegionWidth-1:0] release_index;
+  logic [  NumRegion-1:0] finished;
+  logic [  NumRegion-1:0] unwritten;
+  logic [  NumRegion-1:0] handing;
+  logic                   first_mark;
 
   always_comb begin
     release_found = 1'b0;
     release_index = '0;
     for (int r = NumRegion - 1; r >= 0; r--) begin
-      if (arrived[r] && sequenced[r] && pending[r] == '0) begin
+      finished[r]  = claimed[r] && sequenced[r] && pending[r] == '0;
+      unwritten[r] = finished[r] && !arrived[r];
+      if (arrived[r] && pending[r] == '0 && (sequenced[r] || !claimed[r])) begin
         release_found = 1'b1;
         release_index = RegionWidth'(r);
       end
     end
+    for (int r = 0; r < NumRegion; r++) begin
+      handing[r] = unwritten[r] || (release_found && release_index == RegionWidth'(r));
+    end
   end
+
+  // The feedback context finishes the symbols of an entry with feedback passes
+  assign first_mark = state == ST_STEP && position == count_q && bound_q && !hold_regions;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      arrived       <= '0;
-      sequenced     <= '0;
-      release_valid <= 1'b0;
+      claimed        <= '0;
+      arrived        <= '0;
+      sequenced      <= '0;
+      heir_valid     <= '0;
+      heir_sequenced <= '0;
+      release_valid  <= 1'b0;
     end else begin
-      if (bind_valid) begin
-        for (int s = 0; s < NumSymbol; s++)
-        sequenced[region_of(bind_buffer, SymbolWidth'(s))] <= 1'b0;
-      end
-      // The feedback context finishes the symbols of an entry with feedback passes
-      if (state == ST_STEP && position == count_q && bound_q && !hold_regions) begin
-        sequenced[symbol_region] <= 1'b1;
-      end
-      if (fb_sequenced_valid) sequenced[fb_sequenced_region] <= 1'b1;
-      if (symbol_done_valid) arrived[region_of(symbol_done.buffer, symbol_done.symbol)] <= 1'b1;
-      if (release_found) begin
-        arrived[release_index]   <= 1'b0;
-        sequenced[release_index] <= 1'b0;
+      for (int r = 0; r < NumRegion; r++) begin
+        logic bind_here;
+        logic first_here;
+        logic fb_here;
+        bind_here  = bind_valid && bind_buffer == (r >= NumSymbol);
+        first_here = first_mark && symbol_region == RegionWidth'(r);
+        fb_here    = fb_sequenced_valid && fb_sequenced_region == RegionWidth'(r);
+
+        // Finished symbols, for the owner or the heir
+        if (claimed[r] && ((first_here && owner[r] == current_entry) ||
+                           (fb_here && owner[r] == fb_sequenced_entry))) begin
+          sequenced[r] <= 1'b1;
+        end
+        if (heir_valid[r] && ((first_here && heir[r] == current_entry) ||
+                              (fb_here && heir[r] == fb_sequenced_entry))) begin
+          heir_sequenced[r] <= 1'b1;
+        end
+        if (symbol_done_valid &&
+            region_of(symbol_done.buffer, symbol_done.symbol) == RegionWidth'(r)) begin
+          arrived[r] <= 1'b1;
+        end
+
+        // Release, hand-over to the heir, or a new claim
+        if (handing[r]) begin
+          arrived[r]    <= 1'b0;
+          claimed[r]    <= heir_valid[r] || bind_here;
+          owner[r]      <= bind_here ? bind_entry : heir[r];
+          sequenced[r]  <= bind_here ? 1'b0 : heir_sequenced[r];
+          heir_valid[r] <= 1'b0;
+        end else if (bind_here && claimed[r]) begin
+          heir_valid[r]     <= 1'b1;
+          heir[r]           <= bind_entry;
+          heir_sequenced[r] <= 1'b0;
+        end else if (bind_here) begin
+          claimed[r]   <= 1'b1;
+          owner[r]     <= bind_entry;
+          sequenced[r] <= 1'b0;
+          arrived[r]   <= 1'b0;
+        end
       end
       release_valid <= release_found;
+    end
+  end
+
+  // An entry keeps its index while it owns or inherits a region
+  always_comb begin
+    entry_regions = '0;
+    for (int r = 0; r < NumRegion; r++) begin
+      if (claimed[r]) entry_regions[owner[r]] = 1'b1;
+      if (heir_valid[r]) entry_regions[heir[r]] = 1'b1;
     end
   end
 
