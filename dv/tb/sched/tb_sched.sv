@@ -348,6 +348,7 @@ module tb_sched
   // Gram unit and equalizer weights
   // --------------------------------------------------------------------------
   zm_gram_pkg::gram_req_t gram_jobs[$];
+  int unsigned            gram_req_cycle[int];
   weight_job_t            weight_jobs[$];
   weight_stats_t          stats_queue[$];
   zm_gram_pkg::gram_done_t store_queue[$];
@@ -463,6 +464,7 @@ module tb_sched
           fail($sformatf("tag %0d granule count", gram_req.data.job_tag));
         end
         gram_jobs.push_back(gram_req.data);
+        gram_req_cycle[gram_req.data.job_tag] = cycle;
       end
       if (gram_rows.valid && gram_rows.ready) begin
         if (gram_jobs.size() == 0) begin
@@ -538,6 +540,20 @@ module tb_sched
   bit          released [NumSlotBuf * NumSymbol];
   bit          written  [NumSlotBuf * NumSymbol];
   int          readers  [NumSlotBuf * NumSymbol];
+  int unsigned written_slot [NumSlotBuf * NumSymbol];
+  int unsigned answer_cycle [int];
+  int unsigned corrupt_cycle [int];
+  int unsigned region_wait [int];
+  int unsigned set_wait_cycles = 0;
+
+  // Cycles in which the table reader holds a multi-pass job for a spill set
+  always @(posedge clk) begin
+    if (rst_n && dut.reader_here && dut.reader_position != dut.entry_count[dut.reader_entry] &&
+        dut.set_blocked[dut.reader_entry] && !dut.reader_skip &&
+        dut.job_passes[dut.reader_job] >= 2) begin
+      set_wait_cycles++;
+    end
+  end
 
   function automatic int region_index(input logic buffer, input logic [3:0] symbol);
     return int'(buffer) * NumSymbol + int'(symbol);
@@ -574,6 +590,7 @@ module tb_sched
     slot_answer.ready <= 1'b0;
     abort_all         <= 1'b0;
     buffer = slot_answer.data.buffer;
+    answer_cycle[slot] = cycle;
     slot_event_valid  <= 1'b1;
     slot_event.kind   <= slot_answer.data.accept ? zm_ingest_pkg::SLOT_ACCEPTED :
                                                    zm_ingest_pkg::SLOT_DROPPED;
@@ -588,6 +605,7 @@ module tb_sched
     for (int s = 0; s < NumSymbol; s++) begin
       automatic int r = region_index(buffer, 4'(s));
       if (s == corrupt_after) begin
+        corrupt_cycle[slot] = cycle;
         slot_event_valid  <= 1'b1;
         slot_event.kind   <= zm_ingest_pkg::SLOT_CORRUPT;
         slot_event.buffer <= buffer;
@@ -595,10 +613,15 @@ module tb_sched
         slot_event_valid <= 1'b0;
         return;
       end
-      while (!released[r]) @(posedge clk);
+      if (s == 0) region_wait[slot] = 0;
+      while (!released[r]) begin
+        if (s == 0) region_wait[slot]++;
+        @(posedge clk);
+      end
       released[r] = 1'b0;
       repeat (symbol_cycles) @(posedge clk);
       written[r] = 1'b1;
+      written_slot[r] = slot;
       symbol_done_valid  <= 1'b1;
       symbol_done.buffer <= buffer;
       symbol_done.symbol <= 4'(s);
@@ -623,6 +646,11 @@ module tb_sched
       if (mf_req.valid && mf_req.ready) begin
         automatic int r = region_index(mf_req.data.buffer, mf_req.data.symbol);
         if (!written[r]) fail($sformatf("mf request on region %0d before its symbol", r));
+        else if (expected.exists(mf_req.data.job_tag) &&
+                 written_slot[r] != expected[mf_req.data.job_tag].slot) begin
+          fail($sformatf("mf request of tag %0d on region %0d, which holds slot %0d",
+                         mf_req.data.job_tag, r, written_slot[r]));
+        end
         if (!expected.exists(mf_req.data.job_tag)) fail("mf request of an unknown tag");
         else if (mf_req.data.chan_store_exp != 8'(mf_req.data.job_tag + 3)) begin
           fail($sformatf("mf request of tag %0d with the wrong store exponent", mf_req.data.job_tag));
@@ -722,8 +750,19 @@ module tb_sched
 
   int unsigned commands_seen[int];
 
+  int unsigned first_command_cycle [int];
+  int unsigned last_command_cycle [int];
+  int unsigned symbol_command_cycle [int];
+
+  int unsigned fb_done_percent = 25;
+
   task automatic take_command(input eq_cmd_t command, input int lane);
     automatic int key = pass_key(command.tag, 0, command.pass);
+    if (!first_command_cycle.exists(key)) first_command_cycle[key] = cycle;
+    last_command_cycle[key] = cycle;
+    if (!symbol_command_cycle.exists(pass_key(command.tag, command.symbol, command.pass))) begin
+      symbol_command_cycle[pass_key(command.tag, command.symbol, command.pass)] = cycle;
+    end
     commands_seen[key] = commands_seen.exists(key) ? commands_seen[key] + 1 : 1;
     if (!expected.exists(command.tag)) begin
       fail($sformatf("command of unknown tag %0d", command.tag));
@@ -743,6 +782,10 @@ module tb_sched
       if (!command.erasure) begin
         automatic int r = region_index(command.buffer, command.symbol);
         if (!written[r]) fail($sformatf("command on region %0d, which holds no symbol", r));
+        else if (written_slot[r] != job.slot) begin
+          fail($sformatf("tag %0d command on region %0d, which holds slot %0d", command.tag, r,
+                         written_slot[r]));
+        end
         readers[r]++;
       end
       if (lane == 1 && !command.erasure) begin
@@ -826,7 +869,8 @@ module tb_sched
         eq_done.data.pass   <= command.pass;
       end
       if (fb_done.valid && fb_done.ready) fb_done.valid <= 1'b0;
-      if ((!fb_done.valid || fb_done.ready) && fb_done_queue.size() != 0 && chance(25)) begin
+      if ((!fb_done.valid || fb_done.ready) && fb_done_queue.size() != 0 &&
+          chance(fb_done_percent)) begin
         automatic eq_cmd_t command = fb_done_queue.pop_front();
         command_done(command);
         fb_done_pending--;
@@ -2125,6 +2169,108 @@ module tb_sched
     if (!reload_end.exists(173)) fail("tag 173 took no reload");
   endtask
 
+  // Slot 90 is in its feedback pass when slot 92 takes its buffer. Slot
+  // 92's tables are read and its first pass runs in buffer 0 behind the
+  // releases of slot 90's last pass, each symbol on its own samples.
+  task automatic scenario_handover_overlap();
+    fb_done_percent = 1;
+    add_job(180, 90, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(181, 90, 2, 3, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    add_job(182, 91, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    add_job(183, 92, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(184, 92, 2, 1, 1, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    repeat (3000) @(posedge clk);
+    send_slot(90);
+    send_slot(91);
+    send_slot(92);
+    wait_records();
+    check_feedback_records();
+    check_reloads();
+    begin
+      automatic int unsigned fb_end = last_command_cycle[pass_key(180, 0, 1)];
+      if (last_command_cycle[pass_key(181, 0, 1)] > fb_end) begin
+        fb_end = last_command_cycle[pass_key(181, 0, 1)];
+      end
+      $display("slot 90 feedback ends at %0d, slot 92 Gram request at %0d, answer at %0d, first command at %0d",
+               fb_end, gram_req_cycle[183], answer_cycle[92],
+               first_command_cycle[pass_key(183, 0, 0)]);
+      if (gram_req_cycle[183] >= fb_end) fail("slot 92 tables read after slot 90's feedback pass");
+      if (answer_cycle[92] >= fb_end) fail("slot 92 answered after slot 90's feedback pass");
+      if (first_command_cycle[pass_key(183, 0, 0)] >= fb_end) begin
+        fail("slot 92 first pass after slot 90's feedback pass");
+      end
+    end
+  endtask
+
+  // Five two-pass slots back to back with slow feedback passes. Spill sets
+  // run 0, 1, 2, 0, 1, and slot 98 waits with its Gram requests until slot
+  // 95 has walked its feedback pass past symbol 9
+  task automatic scenario_spill_set_wait();
+    fb_done_percent = 1;
+    for (int n = 0; n < 5; n++) begin
+      add_job(186 + 2 * n, 95 + n, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+      add_job(187 + 2 * n, 95 + n, 2, 3, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    end
+    repeat (4000) @(posedge clk);
+    for (int n = 0; n < 5; n++) send_slot(95 + n);
+    wait_records(400000);
+    check_feedback_records();
+    check_reloads();
+    for (int n = 0; n < 5; n++) begin
+      if (spill_set[186+2*n] != n % 3 || spill_set[187+2*n] != n % 3) begin
+        fail($sformatf("slot %0d spilled to set %0d, expected %0d", 95 + n, spill_set[186+2*n],
+                       n % 3));
+      end
+    end
+    begin
+      automatic int unsigned freed = symbol_command_cycle[pass_key(186, 9, 1)];
+      automatic int unsigned blocked = gram_req_cycle[186 + 6] - answer_cycle[96];
+      $display("slot 95 pass 1 symbol 9 at %0d, slot 98 Gram request at %0d, set wait cycles %0d",
+               freed, gram_req_cycle[186 + 6], set_wait_cycles);
+      if (gram_req_cycle[186 + 6] <= freed) fail("slot 98 spilled into set 0 ahead of slot 95");
+      if (set_wait_cycles == 0) fail("no Gram request waited for a spill set");
+      if (blocked == 0) fail("slot 98 Gram request before slot 96 was answered");
+    end
+  endtask
+
+  // Slot 102 is answered into buffer 0 while slot 100 still owns its
+  // regions, so its samples wait for the releases of slot 100's last pass. Slot 103 is
+  // answered into buffer 1 while slot 101 still owns its regions, and waits
+  // for them in the same way. Slot 102 turns corrupt
+  // after three symbols while slot 100 still runs, which fails slot 102's
+  // jobs only, and slot 104 takes buffer 0 while slot 100 still holds
+  // regions that slot 102 never wrote.
+  task automatic scenario_handover_wait();
+    fb_done_percent = 1;
+    add_job(200, 100, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(201, 100, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    add_job(202, 101, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    add_job(203, 102, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_INPUT_ERROR, 1'b1, 2);
+    add_job(204, 103, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    add_job(205, 104, 0, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    repeat (3000) @(posedge clk);
+    send_slot(100);
+    send_slot(101);
+    send_slot(102, 3);
+    send_slot(103);
+    send_slot(104);
+    wait_records(400000);
+    check_feedback_records();
+    begin
+      automatic int unsigned fb_end = last_command_cycle[pass_key(200, 0, 1)];
+      $display("slot 100 feedback ends at %0d, slot 102 answered at %0d and corrupt at %0d, slot 104 answered at %0d",
+               fb_end, answer_cycle[102], corrupt_cycle[102], answer_cycle[104]);
+      if (answer_cycle[102] >= fb_end) fail("slot 102 answered after slot 100's feedback pass");
+      if (corrupt_cycle[102] >= fb_end) fail("slot 102 corrupt after slot 100's feedback pass");
+      if (answer_cycle[103] <= first_command_cycle[pass_key(202, 0, 0)]) begin
+        fail("slot 103 answered before slot 101's first pass");
+      end
+      if (region_wait[102] == 0) fail("slot 102 found its first region free");
+      if (region_wait[103] == 0) fail("slot 103 found its first region free");
+      if (input_errors != 1) fail($sformatf("%0d input errors, expected 1", input_errors));
+    end
+  endtask
+
   // Every job took one feedback record per pass after its first
   task automatic check_feedback_records();
     foreach (expected[tag]) begin
@@ -2443,6 +2589,9 @@ module tb_sched
       "reset_feedback": scenario_reset_feedback();
       "spill_reload": scenario_spill_reload();
       "spill_wrap": scenario_spill_wrap();
+      "handover_overlap": scenario_handover_overlap();
+      "spill_set_wait": scenario_spill_set_wait();
+      "handover_wait": scenario_handover_wait();
       "spill_write_error": scenario_spill_write_error();
       "spill_read_error": scenario_spill_read_error();
       default:  fail({"unknown test ", test_name});
