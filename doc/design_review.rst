@@ -136,13 +136,12 @@ Rows marked open are not fixed in this version and stand in the known issues of 
           10's last blocks are counted to slot 11's job,            completion record is handed on, and
           slot 10's job never completes and its buffer              ``REJ_DUPLICATE`` covers every held tag
           is held for good
-   R23    Two passes at target load: a slot entry owns    High      Closed in the specification. An entry hands     Throughput run over two-pass slots. Not built
-          its buffer until its final pass ends, so slot             its buffer's tables (channel store half,        yet
-          n+2's Grams and first-pass inverses start                 first-pass X and scalar halves) to the next
-          after slot n's feedback pass, about 34,000                entry once its first pass has ended, and the
-          cycles late                                               slot-store regions are guarded by the region
-                                                                    credits alone (zm_sched section 8.6). Not
-                                                                    built yet
+   R23    Two passes at target load: a slot entry owns    High      An entry hands its buffer's tables (channel     ``sched_handover_overlap`` in the unit
+          its buffer until its final pass ends, so slot             store half, first-pass X and scalar halves) to  testbench. Throughput run over two-pass slots
+          n+2's Grams and first-pass inverses start                 the next entry once its first pass has ended,   not made
+          after slot n's feedback pass, about 34,000                and the slot-store regions are guarded by the
+          cycles late                                               region credits and their owners (zm_sched
+                                                                    section 8.6). Built
    R24    Descriptors for slots 6 and 7, then 5, stream   Medium    A slot start whose entry has no buffer while    ``sched_out_of_order`` (the record of slot 5's
           5, 6, 7: both buffers belong to the entries of            both buffers belong to entries of newer slots   job is written before slot 6 starts)
           6 and 7, so slot 5 is dropped although it has             is dropped, and its jobs complete at once as
@@ -250,16 +249,16 @@ it.
           (more than 7,400 cycles). Its 9 granules are
           re-inverted in about 300 cycles, and pass 2
           reads soft rows that still hold pass-0 means
-   R35    Target timing: slot n+1's Grams are computed    High      Every slot entry takes a set when it takes a    Top-level test of back-to-back two-pass slots
-          and spilled during slot n, before its slot                table buffer, sets 0, 1, 2 in turn, and a       with tables posted one slot ahead and a
-          start is accepted, but the Interface                      multi-pass job's Grams wait for the set         different channel per slot, LLRs bit exact.
-          Specification gave slot sets to accepted slots            (Interface Specification, section 9.7,          Not built yet
-          in turn, so the first spill write of every                zm_sched section 8.4). The 9-beat record
-          slot has no address                                       layout is now stated there
-   R36    Four-pass slots at full load with a downlink    Medium    A multi-pass job's Gram request is sent only    Top-level test of four-pass uplink slots
-          slot: slot n+3 takes the spill set of slot n              once its set is free, so zm_gram never waits    beside a downlink slot, downlink weights and
-          once slot n+1's first pass ends, but slot n's             for spill_out (zm_sched section 8.4)            output not delayed by the uplink. Not built
-          three feedback passes last about 650,000                                                                  yet
+   R35    Target timing: slot n+1's Grams are computed    High      Every slot entry takes a set when it takes a    ``sched_spill_wrap`` and
+          and spilled during slot n, before its slot                table buffer, sets 0, 1, 2 in turn, and a       ``sched_spill_set_wait`` in the unit
+          start is accepted, but the Interface                      multi-pass job's Grams wait for the set         testbench, ``top_two_pass_back_to_back_small``
+          Specification gave slot sets to accepted slots            (Interface Specification, section 9.7,          (a channel per job) with the hand-over. A
+          in turn, so the first spill write of every                zm_sched section 8.4). The 9-beat record        top-level case with tables posted one slot
+          slot has no address                                       layout is now stated there                      ahead has not been run
+   R36    Four-pass slots at full load with a downlink    Medium    A multi-pass job's Gram request is sent only    ``sched_spill_set_wait`` in the unit
+          slot: slot n+3 takes the spill set of slot n              once its set is free, so zm_gram never waits    testbench. Top-level test of four-pass uplink
+          once slot n+1's first pass ends, but slot n's             for spill_out (zm_sched section 8.4)            slots beside a downlink slot not built yet
+          three feedback passes last about 650,000
           cycles more. Its first spill beat waits that
           long, zm_gram's queue fills because a beat
           leaves only when both outputs have taken it,
@@ -278,10 +277,10 @@ it.
           holds the first pass of the slot's other jobs                                                             Not built yet
           for about 181,000 cycles and backpressures the
           input
-   R39    Four-pass slot n in buffer 0 is in its          High      Each region records its owner entry, the older  Top-level test of four-pass slots with a
-          feedback passes when slot n+2's start is                  one until its release. symbol_done, readers     framing error in slot n+2 while slot n is in a
-          answered into buffer 0 (hand-over of R23),                and release count for the owner, a first-pass   feedback pass, LLRs and statuses checked. Not
-          while regions (0, 5) to (0, 13) still hold                symbol waits for a symbol_done received while   built yet
+   R39    Four-pass slot n in buffer 0 is in its          High      Each region records its owner entry, the older  ``sched_handover_wait`` in the unit testbench.
+          feedback passes when slot n+2's start is                  one until its release. symbol_done, readers     ``top_feedback_region_owner_small`` not run
+          answered into buffer 0 (hand-over of R23),                and release count for the owner, a first-pass   with the hand-over
+          while regions (0, 5) to (0, 13) still hold                symbol waits for a symbol_done received while
           slot n's samples with their symbol_done                   its entry owns the region, and SLOT_CORRUPT is
           recorded. Slot n+2's first pass takes that                matched by buffer and slot number (zm_sched
           symbol_done as its own and equalizes slot n's             section 8.6)
