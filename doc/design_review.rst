@@ -277,9 +277,9 @@ it.
           holds the first pass of the slot's other jobs                                                             Not built yet
           for about 181,000 cycles and backpressures the
           input
-   R39    Four-pass slot n in buffer 0 is in its          High      Each region records its owner entry, the older  ``sched_handover_wait`` in the unit testbench.
-          feedback passes when slot n+2's start is                  one until its release. symbol_done, readers     ``top_feedback_region_owner_small`` not run
-          answered into buffer 0 (hand-over of R23),                and release count for the owner, a first-pass   with the hand-over
+   R39    Four-pass slot n in buffer 0 is in its          High      Each region records its owner entry, the older  ``sched_handover_wait`` in the unit testbench,
+          feedback passes when slot n+2's start is                  one until its release. symbol_done, readers     ``top_feedback_region_owner_small``, which
+          answered into buffer 0 (hand-over of R23),                and release count for the owner, a first-pass   passes with the hand-over
           while regions (0, 5) to (0, 13) still hold                symbol waits for a symbol_done received while
           slot n's samples with their symbol_done                   its entry owns the region, and SLOT_CORRUPT is
           recorded. Slot n+2's first pass takes that                matched by buffer and slot number (zm_sched

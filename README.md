@@ -192,7 +192,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` passed on the RTL of commit 9d5b6d0, after the model was corrected to the zm_sched specification: a failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR, and an abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). In both abort cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot, and no case aborts a job of a queued slot while another slot is in a feedback pass. `top_spill_write_error_small` failed on a missing tag-map entry of zm_sched before the map moved to queue entry and has not been rerun; its expected record of the failed job now carries the first-pass figures. `top_feedback_region_owner_small` now expects the job of the corrupt slot to report its first-pass figures and a Delta of 0xffff, which the RTL was seen to report, but the case has not been rerun. The run of `top_abort_feedback_pass0_small` was not finished. These three cases and the 4 large-build twins keep `known`. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, and each slot-store region records its owner entry (zm_sched specification, section 8.6). With it, `python3 dv/scripts/run_tests.py --all -k` passed the small-build cases `top_two_pass_back_to_back_small`, `top_pass_mix_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_abort_feedback_streaming_small`, `top_reset_feedback_small`, `top_back_to_back_small`, `top_multi_job_small`, `top_flush_small`, `top_buffers_taken_small` and `top_corrupt_slot_number_small`. The other feedback cases, `top_feedback_region_owner_small` among them, have not been run with the hand-over. The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench, and the top-level runs that the review gives for those rows have not been made. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. A slot-corrupt event is matched by buffer and slot number |
+| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` passed on the RTL of commit 9d5b6d0, after the model was corrected to the zm_sched specification: a failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR, and an abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). In both abort cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot, and no case aborts a job of a queued slot while another slot is in a feedback pass. `top_spill_write_error_small` failed on a missing tag-map entry of zm_sched before the map moved to queue entry and has not been rerun; its expected record of the failed job now carries the first-pass figures. `top_feedback_region_owner_small` now expects the job of the corrupt slot to report its first-pass figures and a Delta of 0xffff, which the RTL was seen to report, but the case has not been rerun. The run of `top_abort_feedback_pass0_small` was not finished. These three cases and the 4 large-build twins keep `known`. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, and each slot-store region records its owner entry (zm_sched specification, section 8.6). With it, `python3 dv/scripts/run_tests.py --all -k` passed the small-build cases `top_two_pass_back_to_back_small`, `top_pass_mix_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_abort_feedback_streaming_small`, `top_reset_feedback_small`, `top_back_to_back_small`, `top_multi_job_small`, `top_flush_small`, `top_buffers_taken_small` and `top_corrupt_slot_number_small`. With the hand-over, `top_feedback_region_owner_small` (review row R39 at the top level) also passed, and still carries its `known` flag in the list. `top_spill_write_error_small` failed with the hand-over. The 112 erasure blocks of the failed job left in pass 1, as zm_sched section 8.5 gives when the error response arrives after the entry's first pass has begun, while the model expects them in pass 0. The time of the response was not checked. The other feedback cases have not been run with the hand-over. The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench, and of the top-level runs that the review gives for those rows only that of R39 has been made. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. A slot-corrupt event is matched by buffer and slot number |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink verified at the top level in the small build only | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record and are in the `full` group without `known`. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` have not been run and keep `known`. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
