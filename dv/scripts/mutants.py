@@ -13,10 +13,13 @@ run [ID ...]     applies each row to a copy of the repository, runs the row's
                  test there, and expects it to fail. A row whose old text is
                  gone or whose copy does not build is an error, never a kill.
 
-The first row of each testbench runs before its other rows, so that
-their compiles find the unchanged objects in the shared ccache folder
-build/ccache. Each row's output goes to build/mutants/ID.log, and its wall
-and processor times to build/mutants/times.txt.
+Before the first row of each testbench, the unchanged testbench is built
+in the repository's own build folder, the one make test uses, so that the
+row compiles find every object the fault does not change in the shared
+ccache folder build/ccache, and a make test beside it finds the model
+built. The first row then runs before the other rows of its testbench.
+Each row's output goes to build/mutants/ID.log, and its wall and processor
+times to build/mutants/times.txt.
 """
 
 import argparse
@@ -34,7 +37,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 LOGS = ROOT / "build" / "mutants"
-STAGES = ("verilate", "compile", "pre", "simulate", "post")
+STAGES = ("base", "verilate", "compile", "pre", "simulate", "post")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver", "known"]
 
 # Fixed operator list, tried in order on a drawn line
@@ -136,10 +139,34 @@ def draw(unit, count, test, pattern, start):
     write_table(rows)
 
 
-def run_one(row):
+def cache_environment():
+    """The copies lie inside this repository, so one base folder serves them all."""
+    return dict(os.environ,
+                CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
+                CCACHE_BASEDIR=os.environ.get("CCACHE_BASEDIR", str(ROOT)))
+
+
+def build_base(row):
+    """Build the unchanged testbench of a row in the repository, return its processor seconds."""
+    log = LOGS / f"base_{row['id']}.log"
+    with open(log, "w") as handle:
+        process = subprocess.Popen([sys.executable, "dv/scripts/run_tests.py", "--all", "--build-only",
+                                    "-k", f"^{row['test']}$", "-j", "1"],
+                                   cwd=ROOT, env=cache_environment(), stdout=handle, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+    return os.waitstatus_to_exitcode(status) == 0, usage.ru_utime + usage.ru_stime
+
+
+def run_one(row, base=False):
     """Return the row, its state, the reason and its times in seconds."""
     times = {"wall": 0.0, "cpu": 0.0}
     started = time.monotonic()
+    if base:
+        built, times["base"] = build_base(row)
+        if not built:
+            times["cpu"] = times["base"]
+            times["wall"] = time.monotonic() - started
+            return row, "error", "unchanged testbench does not build", times
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=ROOT / "build"))
     try:
         for folder in ("rtl", "dv", "sw"):
@@ -153,10 +180,7 @@ def run_one(row):
         lines[number] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
 
-        # The copies lie inside this repository, so one base folder serves them all
-        environment = dict(os.environ,
-                           CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
-                           CCACHE_BASEDIR=os.environ.get("CCACHE_BASEDIR", str(ROOT)))
+        environment = cache_environment()
         log = LOGS / f"{row['id']}.log"
         with open(log, "w") as handle:
             process = subprocess.Popen([sys.executable, "dv/scripts/run_tests.py", "--all",
@@ -164,7 +188,7 @@ def run_one(row):
                                        cwd=work, env=environment, stdout=handle, stderr=subprocess.STDOUT)
             _, status, usage = os.wait4(process.pid, 0)
             process.returncode = os.waitstatus_to_exitcode(status)
-        times["cpu"] = usage.ru_utime + usage.ru_stime
+        times["cpu"] = times.get("base", 0.0) + usage.ru_utime + usage.ru_stime
         stages = work / "build" / "test" / "times.tsv"
         if stages.exists():
             for line in stages.read_text().splitlines()[1:]:
@@ -218,7 +242,7 @@ def run(ids, jobs):
     for row in rows:
         waiting.setdefault(keys.get(row["test"], row["test"]), []).append(row)
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        running = {pool.submit(run_one, later.pop(0)) for later in waiting.values()}
+        running = {pool.submit(run_one, later.pop(0), True) for later in waiting.values()}
         while running:
             done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:

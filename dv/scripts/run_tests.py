@@ -19,7 +19,8 @@ A list line is ``name key=value ...`` with the keys
           large-build case outside the per-landing run (make test-full)
 
 Without a group option the tests without a group key run. --group NAME runs
-one group and --all runs every test of every group.
+one group and --all runs every test of every group. --build-only verilates
+and compiles the models of the chosen tests and runs no simulation.
 
 Tests with the same top, f and args share one Verilator model, built once.
 Tests that also share pre, plus and timeout share one simulation, since the
@@ -355,6 +356,7 @@ def main():
     parser.add_argument("--group", choices=GROUPS, default="", help="run this group instead")
     parser.add_argument("--all", action="store_true", help="run every group")
     parser.add_argument("--recipe", action="store_true", help="lend the make recipe's own job slot")
+    parser.add_argument("--build-only", action="store_true", help="build the models and run nothing")
     options = parser.parse_args()
 
     tests = parse_lists(options.pattern, "all" if options.all else options.group)
@@ -439,7 +441,7 @@ def main():
                     results[test["name"]] = (False, "build failed", log, 0.0)
         elif kind == "verilate":
             schedule(weight(key), "compile", key)
-        else:
+        elif not options.build_only:
             for stimulus_group in groups[key].values():
                 schedule((expected(stimulus_group), 0), "simulate", key, stimulus_group)
 
@@ -463,6 +465,12 @@ def main():
                 settle(*finished.get())
     finally:
         slots.close()
+
+    # A build-only run leaves the times of the full runs in place
+    if options.build_only:
+        broken = sorted({build_key(by_name[name]) for name in results})
+        print(f"build: {len(groups) - len(broken)} built, {len(broken)} failed")
+        return 0 if not broken else 1
 
     write_times(groups)
     write_durations(durations)
