@@ -33,7 +33,7 @@ listed below.
    Target              Tests
    ==================  ==================================================================
    ``make test``       Model self-tests and every test without a group. These are the
-                       unit tests, every small-build top-level case and
+                       unit tests, one small-build top-level test per feature and
                        ``top_multi_job_large``. ``make ci`` runs this target
    ``make test-full``  Model self-tests and every test of every group
    ``make test-long``  The ``long`` group alone, the full-size zm_ingest tests and the
@@ -42,8 +42,15 @@ listed below.
 
 The ``full`` group holds every large-build top-level test of section 6.4 except
 ``top_multi_job_large``, which stays in ``make test`` because it carries a loaded slot with
-several jobs through the large build. The small-build twin of each moved case runs in
-``make test``.
+several jobs through the large build. It also holds the small-build top-level cases that
+``make ci`` cannot run within its time. ``make test`` keeps seventeen small-build tests, at least
+one for each feature, which the README lists. They are the reset, register and APB reset tests,
+``mixed`` for both waveforms and every modulation, ``multi_job``, ``back_to_back``, ``abort``,
+``flush``, ``rejects``, ``table_error``, ``slot_start_inside``, ``neumann``, the feedback cases
+``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix``, and the downlink cases ``dl_exact`` and
+``dl_neumann``. The runner option ``--build-only`` verilates and compiles the models of the chosen
+tests and runs nothing, which ``make mutants`` uses to build each unchanged testbench once in
+``build/test`` before its faults.
 
 2. Double-precision model
 =========================
@@ -1338,9 +1345,11 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
                                                                during a feedback pass
    ==============================================  ==========  ====================================
 
-The small-build feedback cases that pass on the RTL are in the default group. A case that does not
-pass, or has not been run on the present RTL, is listed with ``known`` set to the cause found and
-is in the group ``full``, as are the large-build twins. The README gives the state of each case.
+The small-build feedback cases ``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix`` are in
+the default group, and the other feedback cases that pass are in the group ``full``. A case that
+does not pass, or has not been run on the present RTL, is listed with ``known`` set to the cause
+found and is in the group ``full``, as are the large-build twins. The README gives the state of
+each case.
 
 6.5 Tests not yet built
 -----------------------

@@ -86,13 +86,27 @@ packages these use and runs `make ci`.
 
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
-test, the small-build top-level cases except the feedback and downlink cases named in the known
-issues, and one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot. `make test-full` runs the model self-tests and every test of every list. It adds the `full`
-group, which holds the other large-build top-level cases, nine small feedback cases that pass but
-do not fit the time of the per-landing run, the feedback and downlink cases that fail or were not
-run, and the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
-`make test-long` runs the `long` group alone. A test keeps its `known` flag in either group.
+test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
+slot, and seventeen small-build top-level tests chosen so that each feature keeps one case in the
+per-landing run. They are listed below.
+
+| Feature | Small-build tests in `make test` |
+|---|---|
+| Reset, registers, APB in reset | `top_reset_small`, `top_registers_small`, `top_apb_reset_small` |
+| First pass, OFDM and DFT-spread, every modulation | `top_mixed_small` |
+| Several jobs in one slot, back-to-back slots | `top_multi_job_small`, `top_back_to_back_small` |
+| Abort, flush | `top_abort_small`, `top_flush_small` |
+| Descriptor rejects, AXI read error on a table | `top_rejects_small`, `top_table_error_small` |
+| Slot start inside a slot, which ends the cut slot as a framing error | `top_slot_start_inside_small` |
+| Neumann-mode uplink inversion | `top_neumann_small` |
+| Feedback passes, two, three, and one, two and four in one slot | `top_two_pass_ofdm_64qam_small`, `top_three_pass_small`, `top_pass_mix_small` |
+| Downlink, exact and Neumann mode | `top_dl_exact_small`, `top_dl_neumann_small` |
+
+`make test-full` runs the model self-tests and every test of every list. It adds the `full`
+group, which holds the other small-build and large-build top-level cases and the feedback and
+downlink cases that fail or were not run, and the `long` group, which holds the full-size zm_ingest
+tests and the full-load runs. `make test-long` runs the `long` group alone. A test keeps its
+`known` flag in either group.
 
 Runs of this version, 2026-12-21, on the RTL of commit ef051e4 (later commits change the test
 groups, the known flags and documents, and rename one variable of zm_dlw_array): a `.ci/run` on a
@@ -105,7 +119,7 @@ a 6.9 GB peak, on the loaded machine). The RTL tests of that run were stopped at
 `top_reset_feedback_small` and the two slot-start cases. The twelve small feedback cases listed in
 the known issues passed on the RTL of commit dce911b, before the zm_sched tag-map change, and nine
 of them now run in the `full` group. `top_dl_exact_small` and `top_dl_neumann_small` passed on the
-RTL of commit 5c106bd, before the feedback and slot-start changes. `make test-full` was not run.
+RTL of commit 5c106bd, before the feedback and slot-start changes. `top_dl_exact_small`, `top_dl_neumann_small` and `top_three_pass_small`, which now run in `make test`, passed on the RTL of commit 4877f86 after the fix of the case generator. `make test-full` was not run.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -122,8 +136,10 @@ takes the wall and processor time of every verilation, compile and simulation, w
 (`build/test/times.txt`) before its last line.
 
 `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy inside
-`build` and runs its test there. The first fault of each testbench runs before the others of that
-testbench, so that their copies take every object that the fault does not change from the cache.
+`build` and runs its test there. Before the first fault of each testbench, the unchanged testbench
+is built in `build/test` with `run_tests.py --build-only`, under the same lock as `make test`, so
+the copies take every object that the fault does not change from the cache and `make test` finds
+that model built. The first fault of each testbench runs before the others of that testbench.
 Each fault's output is kept in `build/mutants`, with the processor time of every step in
 `build/mutants/times.txt`.
 
@@ -194,7 +210,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|
 | Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` passed on the RTL of commit 9d5b6d0, after the model was corrected to the zm_sched specification: a failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR, and an abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). In both abort cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot, and no case aborts a job of a queued slot while another slot is in a feedback pass. `top_spill_write_error_small` failed on a missing tag-map entry of zm_sched before the map moved to queue entry and has not been rerun; its expected record of the failed job now carries the first-pass figures. `top_feedback_region_owner_small` now expects the job of the corrupt slot to report its first-pass figures and a Delta of 0xffff, which the RTL was seen to report, but the case has not been rerun. The run of `top_abort_feedback_pass0_small` was not finished. These three cases and the 4 large-build twins keep `known`. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. zm_sched matches a slot-corrupt event by buffer only, which will not do once two entries share a buffer after the hand-over |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
-| Downlink verified at the top level in the small build only | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record and are in the `full` group without `known`. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` have not been run and keep `known`. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
+| Downlink verified at the top level in the small build only | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) passed bit exact on every `m_axis_dliq` beat and completion record. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group, without `known`. After the slot-start cases were added, the case generator stopped on the nine cases that have no uplink slot, because it looked at the last uplink slot of every case. It now looks only when there is one, and the other seven of those nine have not been run since. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` have not been run and keep `known`. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in two top-level cases, but the BER sweep was not simulated on the RTL |
