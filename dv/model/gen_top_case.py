@@ -263,7 +263,7 @@ def build_case(case, build, seed):
     gains = antenna_gains(rng, num_ant, case)
     beats = []
     receiver = {}
-    if "cut_before" in case["slots"][-1]:
+    if case["slots"] and "cut_before" in case["slots"][-1]:
         raise SystemExit("the slot start that cuts a slot must follow it on the stream")
     for slot in case["slots"]:
         number = slot["slot_num"]
