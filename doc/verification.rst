@@ -1157,8 +1157,9 @@ by word like an uplink record.
 6.3 Checkers
 ------------
 
-The checks of the case test are listed below. The port assertions are in ``tb_zm_top_checker``,
-which is bound to ``zm_top`` and so runs in every top-level test.
+The checks of the case test are listed below. The port assertions and the routing assertions of
+the shared results are in ``tb_zm_top_checker``, which is bound to ``zm_top`` and so runs in
+every top-level test.
 
 .. table:: Top-level checkers
 
@@ -1172,6 +1173,10 @@ which is bound to ``zm_top`` and so runs in every top-level test.
                                 block, symbol below 14, layer below ``NUM_LAYER``, reserved bits
                                 zero, all bytes zero in an erasure block and no byte of -128
                                 (concurrent assertions)
+   Shared results by client     A beat of zm_gram's ``gram_out`` or of zm_inv's ``result`` is
+                                offered to zm_dlw alone when its ``tag.client`` is
+                                ``CLIENT_DOWNLINK`` and to zm_dfe alone otherwise, and is taken
+                                on the ready of that unit only (concurrent assertions)
    LLR scoreboard               Blocks in the order of ``expect_llr.txt`` per tag, every field of
                                 ``tuser`` and every byte equal. A count per tag, symbol and layer
                                 must end equal to the expected count, so every RE of a job has

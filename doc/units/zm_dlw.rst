@@ -93,9 +93,9 @@ Port              Direction  Payload                         Use
 ``chan_data``     sink       ``zm_pkg::rd_data_t``           Their rows, from ``dl_chan_data``
 ``gram_req``      source     ``zm_gram_pkg::gram_req_t``     Requests to zm_gram's ``dl_req``
 ``gram_rows``     source     ``zm_pkg::rd_data_t``           Rows to zm_gram's ``dl_rows``
-``gram_in``       sink       ``zm_gram_pkg::gram_beat_t``    zm_gram's ``gram_out`` beats of every client
+``gram_in``       sink       ``zm_gram_pkg::gram_beat_t``    Downlink beats of zm_gram's ``gram_out``
 ``inv_req``       source     ``zm_inv_pkg::inv_req_t``       Requests to zm_inv's ``downlink_req``
-``inv_in``        sink       ``zm_inv_pkg::inv_resp_t``      zm_inv's results of every client
+``inv_in``        sink       ``zm_inv_pkg::inv_resp_t``      Downlink results of zm_inv's ``result``
 ``weight_out``    source     ``zm_prec_pkg::weight_beat_t``  Job records and weight rows to zm_prec
 ``done_out``      source     ``dlw_done_t``                  One record per job after its last weight row
 ``free_buffers``  input      2 bits                          ``free_buffers`` of zm_prec
@@ -103,17 +103,22 @@ Port              Direction  Payload                         Use
 ``abort_tag``     input      8 bits                          Tag of the job to abort
 ================  =========  ==============================  =======================================================
 
-``gram_in`` and ``inv_in`` take every beat of another client at once and drop
-it, so the engine can offer the same beat to zm_dfe and zm_dlw and take it
-when both are ready. Both are always ready outside reset. ``last`` is set on
-the final beat of every request and result, on every job record of
-``done_out`` and on the final weight beat of a downlink slot. The unit ignores
-``last`` on ``job_in``, ``gram_in`` and ``inv_in`` and counts beats instead.
+``gram_in`` and ``inv_in`` are always ready outside reset. A beat of another
+client is taken at once and dropped, and only a beat whose ``tag.client`` is
+``CLIENT_DOWNLINK`` is used. ``last`` is set on the final beat of every
+request and result, on every job record of ``done_out`` and on the final
+weight beat of a downlink slot. The unit ignores ``last`` on ``job_in``,
+``gram_in`` and ``inv_in`` and counts beats instead.
 
-In zm_top, ``gram_in`` and ``inv_in`` share ``gram_out`` of zm_gram and
-``result`` of zm_inv with zm_dfe, and a beat is taken when both units are
-ready. ``abort_valid`` and ``abort_tag`` come from zm_sched_dl, and
-``done_out`` goes to it.
+In zm_top, ``gram_out`` of zm_gram and ``result`` of zm_inv are routed by
+``tag.client`` through plain multiplexers. A ``CLIENT_DOWNLINK`` beat is
+offered to ``gram_in`` or ``inv_in`` alone and taken on its ready, and every
+other beat goes to zm_dfe alone and is taken on zm_dfe's ready, so the
+multiplexer never holds a beat on the readiness of the other client. zm_gram
+and zm_inv each send their beats in one order, however, so a downlink beat
+queued behind an uplink beat that zm_dfe holds still waits until that beat is
+taken. ``abort_valid`` and ``abort_tag`` come from zm_sched_dl,
+and ``done_out`` goes to it.
 
 2.2 Job record
 --------------
@@ -651,12 +656,13 @@ residual count of one per PRB, and every test ended without a watchdog.
 -------------------
 
 The tests drive zm_dlw with zm_gram and zm_inv but without zm_dma_regs,
-zm_sched_dl and zm_prec, whose places are taken by the testbench. zm_dlw is
-placed in zm_top, but no top-level case carries downlink traffic yet, so the
-connection at the top and the ``free_buffers`` of the real zm_prec are not
-exercised. No uplink traffic shares zm_gram or zm_inv in these tests, so the
-arbitration against the uplink is covered only by the zm_gram and zm_inv
-tests. An abort is tested only before the job's record is offered, and a
+zm_sched_dl and zm_prec, whose places are taken by the testbench. No uplink
+traffic shares zm_gram or zm_inv in these tests, so the arbitration against
+the uplink is covered here only by the zm_gram and zm_inv tests. The
+connection in zm_top, the routing of the shared results by client and the
+``free_buffers`` of the real zm_prec are exercised by the top-level downlink
+cases (Verification Plan, section 4.8), which compare the antenna samples and
+the completion records but not the ports of zm_dlw. An abort is tested only before the job's record is offered, and a
 ``tag.error`` of a Gram beat only through a channel row with ``error``. The
 bit-true model and the RTL are both written from this specification, so a
 misreading shared by both would not be found, and the double-precision check

@@ -500,7 +500,7 @@ module zm_top
     .done   (mf_done)
   );
 
-  // Gram beats of every client go to zm_dfe and zm_dlw, and each keeps its own
+  // Gram beats by client
   zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_firstpass (
     .clk  (clk),
     .rst_n(rst_n)
@@ -511,13 +511,17 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  assign gram_firstpass.valid = gram_out.valid && gram_downlink.ready;
+  logic gram_for_downlink;
+
+  assign gram_for_downlink    = (gram_out.data.tag.client == CLIENT_DOWNLINK);
+
+  assign gram_firstpass.valid = gram_out.valid && !gram_for_downlink;
   assign gram_firstpass.last  = gram_out.last;
   assign gram_firstpass.data  = gram_out.data;
-  assign gram_downlink.valid  = gram_out.valid && gram_firstpass.ready;
+  assign gram_downlink.valid  = gram_out.valid && gram_for_downlink;
   assign gram_downlink.last   = gram_out.last;
   assign gram_downlink.data   = gram_out.data;
-  assign gram_out.ready       = gram_firstpass.ready && gram_downlink.ready;
+  assign gram_out.ready       = gram_for_downlink ? gram_downlink.ready : gram_firstpass.ready;
 
   // --------------------------------------------------------------------------
   // Downlink precoding
@@ -631,7 +635,7 @@ module zm_top
     .result        (inv_result)
   );
 
-  // Results of every client go to zm_dfe and zm_dlw, and each keeps its own
+  // Inverter results by client
   zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_equalizer (
     .clk  (clk),
     .rst_n(rst_n)
@@ -642,13 +646,17 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  assign inv_equalizer.valid = inv_result.valid && inv_weights.ready;
+  logic result_for_downlink;
+
+  assign result_for_downlink = (inv_result.data.tag.client == CLIENT_DOWNLINK);
+
+  assign inv_equalizer.valid = inv_result.valid && !result_for_downlink;
   assign inv_equalizer.last  = inv_result.last;
   assign inv_equalizer.data  = inv_result.data;
-  assign inv_weights.valid   = inv_result.valid && inv_equalizer.ready;
+  assign inv_weights.valid   = inv_result.valid && result_for_downlink;
   assign inv_weights.last    = inv_result.last;
   assign inv_weights.data    = inv_result.data;
-  assign inv_result.ready    = inv_equalizer.ready && inv_weights.ready;
+  assign inv_result.ready    = result_for_downlink ? inv_weights.ready : inv_equalizer.ready;
 
   // --------------------------------------------------------------------------
   // Downlink weights and downlink control

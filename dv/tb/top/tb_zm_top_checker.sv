@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_zm_top_checker.sv : port assertions of the engine top level
+// tb_zm_top_checker.sv : port and routing assertions of the engine top level
 // ============================================================================
 
 module tb_zm_top_checker
@@ -23,7 +23,23 @@ module tb_zm_top_checker
     input logic                     m_axi_arvalid,
     input logic                     m_axi_awvalid,
     input logic                     m_axi_wvalid,
-    input logic                     irq
+    input logic                     irq,
+
+    input logic                     gram_valid,
+    input logic                     gram_ready,
+    input client_e                  gram_client,
+    input logic                     gram_equalizer_valid,
+    input logic                     gram_equalizer_ready,
+    input logic                     gram_weights_valid,
+    input logic                     gram_weights_ready,
+
+    input logic                     result_valid,
+    input logic                     result_ready,
+    input client_e                  result_client,
+    input logic                     result_equalizer_valid,
+    input logic                     result_equalizer_ready,
+    input logic                     result_weights_valid,
+    input logic                     result_weights_ready
 );
 
   // --------------------------------------------------------------------------
@@ -107,6 +123,34 @@ module tb_zm_top_checker
     m_axis_llr_tvalid |-> no_minus_128(m_axis_llr_tdata, m_axis_llr_tkeep))
   else $error("%m: LLR byte -128 on the port");
 
+  // --------------------------------------------------------------------------
+  // Shared results routed by client
+  // --------------------------------------------------------------------------
+  // Downlink beats go to zm_dlw, first-pass and feedback beats to zm_dfe
+  gram_beat_to_its_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gram_weights_valid == (gram_valid && gram_client == CLIENT_DOWNLINK)
+    && gram_equalizer_valid == (gram_valid && gram_client != CLIENT_DOWNLINK))
+  else $error("%m: a Gram beat is offered to a client it does not belong to");
+
+  gram_taken_by_its_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gram_valid |-> gram_ready == (gram_client == CLIENT_DOWNLINK ? gram_weights_ready
+                                                                 : gram_equalizer_ready))
+  else $error("%m: a Gram beat is taken on the readiness of another client");
+
+  result_to_its_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_weights_valid == (result_valid && result_client == CLIENT_DOWNLINK)
+    && result_equalizer_valid == (result_valid && result_client != CLIENT_DOWNLINK))
+  else $error("%m: an inverter result is offered to a client it does not belong to");
+
+  result_taken_by_its_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_valid |-> result_ready == (result_client == CLIENT_DOWNLINK ? result_weights_ready
+                                                                       : result_equalizer_ready))
+  else $error("%m: an inverter result is taken on the readiness of another client");
+
   function automatic logic no_minus_128(input logic [AxisWidth-1:0] data,
                                         input logic [AxisKeepWidth-1:0] keep);
     for (int i = 0; i < AxisKeepWidth; i++) if (keep[i] && data[8*i+:8] == 8'h80) return 1'b0;
@@ -116,22 +160,38 @@ module tb_zm_top_checker
 endmodule
 
 bind zm_top tb_zm_top_checker #(
-    .NUM_LAYER(NUM_LAYER)
+    .NUM_LAYER             (NUM_LAYER)
 ) u_top_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_axis_ul_tready  (s_axis_ul_tready),
-    .s_axis_dl_tready  (s_axis_dl_tready),
-    .apb_pready        (apb_pready),
-    .m_axis_llr_tvalid (m_axis_llr_tvalid),
-    .m_axis_llr_tready (m_axis_llr_tready),
-    .m_axis_llr_tdata  (m_axis_llr_tdata),
-    .m_axis_llr_tlast  (m_axis_llr_tlast),
-    .m_axis_llr_tkeep  (m_axis_llr_tkeep),
-    .m_axis_llr_tuser  (m_axis_llr_tuser),
-    .m_axis_dliq_tvalid(m_axis_dliq_tvalid),
-    .m_axi_arvalid     (m_axi_arvalid),
-    .m_axi_awvalid     (m_axi_awvalid),
-    .m_axi_wvalid      (m_axi_wvalid),
-    .irq               (irq)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .s_axis_ul_tready      (s_axis_ul_tready),
+    .s_axis_dl_tready      (s_axis_dl_tready),
+    .apb_pready            (apb_pready),
+    .m_axis_llr_tvalid     (m_axis_llr_tvalid),
+    .m_axis_llr_tready     (m_axis_llr_tready),
+    .m_axis_llr_tdata      (m_axis_llr_tdata),
+    .m_axis_llr_tlast      (m_axis_llr_tlast),
+    .m_axis_llr_tkeep      (m_axis_llr_tkeep),
+    .m_axis_llr_tuser      (m_axis_llr_tuser),
+    .m_axis_dliq_tvalid    (m_axis_dliq_tvalid),
+    .m_axi_arvalid         (m_axi_arvalid),
+    .m_axi_awvalid         (m_axi_awvalid),
+    .m_axi_wvalid          (m_axi_wvalid),
+    .irq                   (irq),
+
+    .gram_valid            (gram_out.valid),
+    .gram_ready            (gram_out.ready),
+    .gram_client           (gram_out.data.tag.client),
+    .gram_equalizer_valid  (gram_firstpass.valid),
+    .gram_equalizer_ready  (gram_firstpass.ready),
+    .gram_weights_valid    (gram_downlink.valid),
+    .gram_weights_ready    (gram_downlink.ready),
+
+    .result_valid          (inv_result.valid),
+    .result_ready          (inv_result.ready),
+    .result_client         (inv_result.data.tag.client),
+    .result_equalizer_valid(inv_equalizer.valid),
+    .result_equalizer_ready(inv_equalizer.ready),
+    .result_weights_valid  (inv_weights.valid),
+    .result_weights_ready  (inv_weights.ready)
 );
