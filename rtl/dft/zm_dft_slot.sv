@@ -41,15 +41,15 @@ module zm_dft_slot #(
   localparam int unsigned CmulLatency = 3;
   localparam int unsigned WriteLatency = TwiddleLatency + CmulLatency;
   localparam int unsigned SumWidth = 32;
+  localparam int unsigned GroupDelay = MaxRadix;
+  localparam int unsigned HistoryDepth = 2 * MaxRadix - 1;
 
   typedef struct packed {
     logic                     valid;
     logic                     last;
-    logic                     group_end;
     logic [2:0]               q;
     logic [2:0]               radix;
-    logic [QuarterWidth-1:0]  span;
-    logic [QuarterWidth-1:0]  row;
+    logic [QuarterWidth-1:0]  offset;
     logic                     first_column;
     crt_t                     step;
     logic signed [4:0]        shift;
@@ -84,16 +84,13 @@ module zm_dft_slot #(
   logic        [WordAddrWidth-1:0] next_out_q;
   logic signed [              4:0] shift_q;
   dft_info_t                       info_q;
-  logic        [              2:0] idle_q;
 
   logic        [              2:0] head_radix;
   logic        [ QuarterWidth-1:0] head_quarter;
   logic signed [              4:0] head_shift;
   logic                            last_issue;
   logic                            group_done;
-  logic                            gap_ok;
   logic                            start;
-  logic        [              3:0] gap_count;
 
   assign head_radix = SlotRadix[head_info.size][SLOT];
   assign head_quarter = SizeQuarter[head_info.size];
@@ -103,10 +100,7 @@ module zm_dft_slot #(
   assign last_issue = running_q && (issued_q == quarter_q - 1'b1);
   assign group_done = (q_q == radix_q - 1'b1);
 
-  // A smaller radix must wait until the previous group has left the butterfly
-  assign gap_count = running_q ? 4'd0 : 4'(idle_q) + 4'd1;
-  assign gap_ok = (4'(radix_q) <= 4'(head_radix) + gap_count);
-  assign start = head_valid && room_ok && (!running_q || last_issue) && gap_ok;
+  assign start = head_valid && room_ok && (!running_q || last_issue);
 
   assign pop = start;
   assign reserve = start;
@@ -116,7 +110,6 @@ module zm_dft_slot #(
     if (!rst_n) begin
       running_q  <= 1'b0;
       radix_q    <= 3'd1;
-      idle_q     <= 3'd7;
       next_out_q <= '0;
     end else begin
       if (start) begin
@@ -127,12 +120,6 @@ module zm_dft_slot #(
         );
       end else if (last_issue) begin
         running_q <= 1'b0;
-      end
-
-      if (running_q) begin
-        idle_q <= '0;
-      end else if (idle_q != 3'd7) begin
-        idle_q <= idle_q + 1'b1;
       end
     end
   end
@@ -186,11 +173,9 @@ module zm_dft_slot #(
     issue_side              = '0;
     issue_side.valid        = running_q;
     issue_side.last         = last_issue;
-    issue_side.group_end    = group_done;
     issue_side.q            = q_q;
     issue_side.radix        = radix_q;
-    issue_side.span         = span_q;
-    issue_side.row          = row_q;
+    issue_side.offset       = offset_q;
     issue_side.first_column = (column_q == '0);
     issue_side.step         = step_q;
     issue_side.shift        = shift_q;
@@ -235,73 +220,56 @@ module zm_dft_slot #(
   end
 
   // ==========================================================================
-  // Group collection
+  // Group schedule
   // ==========================================================================
-  cplx16_t   [     DftLanes-1:0][MaxRadix-2:0] collect_q;
-  cplx16_t   [     DftLanes-1:0][MaxRadix-1:0] held_q;
-  logic                                        active_q;
-  logic      [              2:0]               p_q;
-  logic      [              2:0]               group_radix_q;
-  logic                                        group_last_q;
-  logic                                        group_inverse_q;
-  logic      [ QuarterWidth-1:0]               group_span_q;
-  logic      [WordAddrWidth-1:0]               group_base_q;
-  dft_info_t                                   group_info_q;
-  crt_t                                        column_step_q;
-  crt_t                                        exponent_q;
-  logic      [ QuarterWidth-1:0]               offset_out_q;
-  logic                                        latch;
+  // Output p of a group is computed GroupDelay cycles after word p of the
+  // group was read. The butterfly thus works in the read cycles shifted by a
+  // fixed delay, and a block of smaller radix starts right behind a larger
+  // one. The history taps need the words of a group on consecutive cycles.
+  read_side_t                   group_side_q     [GroupDelay];
+  read_side_t                   group_side;
+  lanes_t                       history_q        [HistoryDepth];
+  logic                         next_group_start;
+  logic                         next_first_column;
+  crt_t                         next_step;
+  crt_t                         column_step_q;
+  crt_t                         exponent_q;
 
-  assign latch = side_norm_q.valid && side_norm_q.group_end;
+  assign group_side        = group_side_q[GroupDelay-1];
+  assign next_group_start  = group_side_q[GroupDelay-2].valid && group_side_q[GroupDelay-2].q == '0;
+  assign next_first_column = group_side_q[GroupDelay-2].first_column;
+  assign next_step         = group_side_q[GroupDelay-2].step;
 
-  // The shift was applied one stage earlier
-  logic [4:0] unused_shift;
-  assign unused_shift = side_norm_q.shift;
+  // The shift and the twiddle step were used at earlier stages
+  logic unused_group;
+  assign unused_group = ^{group_side.shift, group_side.first_column, group_side.step};
 
   always_ff @(posedge clk) begin
-    if (side_norm_q.valid && !side_norm_q.group_end) begin
-      for (int lane = 0; lane < DftLanes; lane++) begin
-        collect_q[lane][side_norm_q.q[1:0]] <= normal_q[lane];
-      end
-    end
-
-    if (latch) begin
-      for (int lane = 0; lane < DftLanes; lane++) begin
-        for (int q = 0; q < MaxRadix - 1; q++) begin
-          if (3'(q) < side_norm_q.q) begin
-            held_q[lane][q] <= collect_q[lane][q];
-          end else if (3'(q) == side_norm_q.q) begin
-            held_q[lane][q] <= normal_q[lane];
-          end else begin
-            held_q[lane][q] <= '0;
-          end
-        end
-        held_q[lane][MaxRadix-1] <= (side_norm_q.q == 3'(MaxRadix - 1)) ? normal_q[lane] : '0;
-      end
-      group_radix_q   <= side_norm_q.radix;
-      group_last_q    <= side_norm_q.last;
-      group_inverse_q <= side_norm_q.info.inverse;
-      group_span_q    <= side_norm_q.span;
-      group_base_q    <= side_norm_q.base_out;
-      group_info_q    <= side_norm_q.info;
-      column_step_q   <= side_norm_q.first_column ? '0 : crt_add(column_step_q, side_norm_q.step);
-      exponent_q      <= '0;
-      offset_out_q    <= side_norm_q.row;
-      p_q             <= '0;
-    end else if (active_q) begin
-      exponent_q   <= crt_add(exponent_q, column_step_q);
-      offset_out_q <= offset_out_q + group_span_q;
-      p_q          <= p_q + 1'b1;
+    if (!rst_n) begin
+      for (int i = 0; i < GroupDelay; i++) group_side_q[i].valid <= 1'b0;
+    end else begin
+      group_side_q[0].valid <= side_norm_q.valid;
+      for (int i = 1; i < GroupDelay; i++) group_side_q[i].valid <= group_side_q[i-1].valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else if (latch) begin
-      active_q <= 1'b1;
-    end else if (active_q && p_q == group_radix_q - 1'b1) begin
-      active_q <= 1'b0;
+    group_side_q[0][$bits(read_side_t)-2:0] <= side_norm_q[$bits(read_side_t)-2:0];
+    for (int i = 1; i < GroupDelay; i++) begin
+      group_side_q[i][$bits(read_side_t)-2:0] <= group_side_q[i-1][$bits(read_side_t)-2:0];
+    end
+
+    history_q[0] <= normal_q;
+    for (int i = 1; i < HistoryDepth; i++) history_q[i] <= history_q[i-1];
+  end
+
+  // Twiddle exponent of the next output
+  always_ff @(posedge clk) begin
+    if (next_group_start) begin
+      column_step_q <= next_first_column ? '0 : crt_add(column_step_q, next_step);
+      exponent_q    <= '0;
+    end else begin
+      exponent_q <= crt_add(exponent_q, column_step_q);
     end
   end
 
@@ -337,20 +305,30 @@ module zm_dft_slot #(
 
   always_comb begin
     output_side          = '0;
-    output_side.valid    = active_q;
-    output_side.last     = group_last_q && (p_q == group_radix_q - 1'b1);
-    output_side.offset   = offset_out_q;
-    output_side.base_out = group_base_q;
-    output_side.info     = group_info_q;
+    output_side.valid    = group_side.valid;
+    output_side.last     = group_side.last;
+    output_side.offset   = group_side.offset;
+    output_side.base_out = group_side.base_out;
+    output_side.info     = group_side.info;
   end
 
-  // Coefficients and operands
+  // Coefficients and operands, word q of output p taps history 4 + p - q
   always_ff @(posedge clk) begin
-    for (int q = 0; q < MaxRadix; q++) begin
-      coefficient_q[q] <= group_inverse_q ? conjugate(Coefficient[group_radix_q-1'b1][p_q][q]) :
-          Coefficient[group_radix_q-1'b1][p_q][q];
+    if (group_side.valid) begin
+      for (int q = 0; q < MaxRadix; q++) begin
+        coefficient_q[q] <= group_side.info.inverse ?
+            conjugate(Coefficient[group_side.radix-1'b1][group_side.q][q]) :
+            Coefficient[group_side.radix-1'b1][group_side.q][q];
+        for (int p = 0; p < MaxRadix; p++) begin
+          if (group_side.q == 3'(p)) begin
+            for (int lane = 0; lane < DftLanes; lane++) begin
+              operand_q[lane][q] <= (3'(q) < group_side.radix) ?
+                  history_q[MaxRadix-1+p-q][lane] : '0;
+            end
+          end
+        end
+      end
     end
-    operand_q <= held_q;
   end
 
   // Products, terms and adder tree
@@ -398,7 +376,7 @@ module zm_dft_slot #(
       .clk     (clk),
       .rst_n   (rst_n),
       .exponent(exponent_q),
-      .inverse (group_inverse_q),
+      .inverse (group_side.info.inverse),
       .twiddle (twiddle)
   );
 
