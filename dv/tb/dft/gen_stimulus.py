@@ -61,6 +61,14 @@ def plan(profile, rng):
     elif profile == "burst":
         for prb in [270] * 2 + [1] * 300 + [270] * 2 + [2] * 100 + [243]:
             blocks.append((prb, int(rng.integers(2)), "random"))
+    elif profile == "alternate":
+        pairs = [(270, 3)] * 32 + [(25, 1), (270, 1), (256, 2), (125, 1), (243, 5), (270, 2)] * 6
+        for large, small in pairs:
+            blocks.append((large, int(rng.integers(2)), "random"))
+            blocks.append((small, int(rng.integers(2)), "random"))
+        for _ in range(4):
+            for prb in [270] * 8 + [3] * 8:
+                blocks.append((prb, int(rng.integers(2)), "random"))
     elif profile.startswith("steady"):
         prb = int(profile[len("steady"):])
         for _ in range(max(16, 2400 // prb)):

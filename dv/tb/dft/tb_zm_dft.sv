@@ -49,6 +49,7 @@ module tb_zm_dft;
   int unsigned        resume_beat;
   int unsigned        watchdog;
   int unsigned        max_stall;
+  int unsigned        min_output_rate;
   bit                 reset_test;
 
   task automatic load_stimulus();
@@ -207,6 +208,7 @@ module tb_zm_dft;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
     if (!$value$plusargs("max_stall=%d", max_stall)) max_stall = 32'hffff_ffff;
+    if (!$value$plusargs("min_output_rate=%d", min_output_rate)) min_output_rate = 0;
     reset_test = $value$plusargs("reset_beat=%d", reset_beat);
     if (!$value$plusargs("resume_beat=%d", resume_beat)) resume_beat = 0;
 
@@ -286,6 +288,9 @@ module tb_zm_dft;
         end else if (stall_cycles > max_stall) begin
           $display("TEST FAILED: %0d input stall cycles, at most %0d allowed", stall_cycles,
                    max_stall);
+        end else if (output_rate * 1000.0 < real'(min_output_rate)) begin
+          $display("TEST FAILED: output rate %0.4f samples per cycle, at least %0.3f required",
+                   output_rate, real'(min_output_rate) / 1000.0);
         end else begin
           $display("TEST PASSED");
         end
