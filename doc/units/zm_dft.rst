@@ -246,13 +246,17 @@ block of the largest size (3,240 samples or 810 words) and holds fewer than
 input applies the same rule on the first beat of a block, and ``in_stream.ready``
 is low only while it fails or while ``rst_n`` is low.
 
-A slot stage issues one read per cycle with no gap between blocks, except that
-a block whose radix in that slot is smaller than the radix of the previous
-block waits for the difference in cycles, because the previous group still
-occupies the butterfly. The output stage reads one word per cycle while its
-16-entry output FIFO has room for every read in flight.
+A slot stage issues one read per cycle with no gap between blocks. Output p of
+a butterfly group is computed five cycles after word p of the group was read,
+from a history of the last nine words read. The butterfly therefore works in
+the read cycles delayed by a fixed five, so a block whose radix in that slot is
+smaller than the radix of the previous block starts at once, and a slot of
+radix r adds 5 - r cycles to the latency. The output stage reads one word per
+cycle while its 16-entry output FIFO has room for every read in flight.
 
-Blocks of one size pass with no gap, at four samples per cycle in and out.
+Blocks of one size pass with no gap, at four samples per cycle in and out, and
+so do blocks whose sizes change from one block to the next, such as the
+alternating blocks of 3,240 and 36 points of dft_alternate.
 Because every stage holds a whole block before it starts on it, a block that
 is larger than the blocks ahead of it in the pipeline reaches the output later
 than its input order alone would give, and the output pauses before it. The
@@ -267,14 +271,14 @@ with an empty pipeline and no output backpressure, is given below.
 =======  =====  ===============
 N        K      Latency, cycles
 =======  =====  ===============
-12       3      148
-1,500    375    2,764
-3,240    810    5,808
+12       3      170
+1,500    375    2,774
+3,240    810    5,819
 =======  =====  ===============
 
-The other sizes fall on the same line, about 7 K + 130 cycles. A block that
+The other sizes fall on the same line, about 7 K + 150 cycles. A block that
 follows a larger one leaves after it, so its latency is set by the larger
-block. Blocks of N = 12 directly behind blocks of N = 3,240 took 6,615 cycles
+block. Blocks of N = 12 directly behind blocks of N = 3,240 took 6,626 cycles
 in dft_burst.
 
 6. Bank mapping
@@ -327,16 +331,17 @@ dft_steady_12    2,400 of N = 12                                        4.000   
 dft_steady_1500  19 of N = 1,500                                        4.000       4.000        0
 dft_steady_3240  16 of N = 3,240                                        4.000       4.000        0
 dft_rate         192 mixed, runs of 16 equal sizes and 64 random sizes  4.000       4.000        0
-dft_sizes        106, all sizes ascending, both directions              4.000       3.262        0
-dft_burst        300 of N = 12 and 100 of N = 24 between N = 3,240      4.000       3.999        0
+dft_sizes        106, all sizes ascending, both directions              4.000       3.263        0
+dft_burst        300 of N = 12 and 100 of N = 24 between N = 3,240      4.000       4.000        0
+dft_alternate    200, large and small sizes alternating                 4.000       4.000        0
 ===============  =====================================================  ==========  ===========  ======
 
 The output rate of dft_sizes is below four because every block there is larger
 than the one before it (section 5).
 
 The accuracy bound of section 7 holds for every block of dft_sizes,
-dft_stimulus, dft_mixed, dft_reset, dft_rate, dft_burst and the three steady
-tests. The largest ratio
+dft_stimulus, dft_mixed, dft_reset, dft_rate, dft_burst, dft_alternate and the
+three steady tests. The largest ratio
 of error to bound over all of them is 0.51 (N = 12, dft_steady_12), and 0.43
 in dft_sizes.
 
@@ -360,6 +365,9 @@ dft_reset        Reset in the middle of a block of N = 3,240 with earlier blocks
 dft_steady_*     Back-to-back blocks of one size, no input stall allowed
 dft_rate         Long mixed run, rate and latency printed
 dft_burst        Long runs of N = 12 and 24 between blocks of N = 3,240, no input stall allowed
+dft_alternate    Blocks of N = 3,240, 3,072, 2,916, 1,500 and 300 each followed by one of
+                 N = 12 to 60, then runs of eight of N = 3,240 and eight of N = 36, no
+                 input stall and an output rate of at least 3.999 samples per cycle allowed
 ===============  ==========================================================================
 
 The unit has not been synthesized or timed on its own, so its pipelining for
@@ -377,7 +385,8 @@ zm_dft_bank_checker    The input store never holds more than 10,240 samples or 5
                        and its block queue is never full
 zm_dft_store_checker   Reservations only with room, pops only with a block, ring bounds,
                        block queue never full
-zm_dft_slot_checker    A butterfly group is never replaced before its last output
+zm_dft_slot_checker    The words of a butterfly group reach the butterfly on consecutive
+                       cycles, each with an index below the radix of its block
 zm_dft_checker         Legal ``prb_count``, ``last`` on the final beat of each block in and
                        out, ``inverse`` and ``block`` constant in a block
 zm_dft_checker         Output held while ``out_stream.ready`` is low, nothing accepted or
