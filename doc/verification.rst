@@ -1630,18 +1630,66 @@ figures below. It was run with ``python3 dv/scripts/run_tests.py --long -k
    ====  =========  =======  ======  =======  =========  =========  ========  ============
 
 The output period fell from 114,660 to 97,440 cycles and the last-LLR latency of slot 0 from
-70,140 to 52,498 cycles, and ``CNT_IN_STALL`` read 8, equal to the port count. The output period
-is still 5,708 cycles above the input period, so the latency still grows by that much per slot.
-The stage counters of the run locate the rest. The output of DFT #0 was refused by demap lane 0 in
-11,424 cycles, which is 408 cycles in each of the 28 job symbols of the two slots. A lane admits a
-final-pass block only while 405 words of its 810-word block store are free (zm_demap
-specification, section 5). The 270-PRB job's last layer block holds 405 words until it has left
-on ``m_axis_llr``, and the first layer block of the 3-PRB job takes 5 of the other 405, so the
-second layer block of the 3-PRB job waits about 408 cycles for the large block to leave. DFT #0
-has no spare cycle at the full input rate, since 4 samples per cycle is exactly the input rate
-in both builds, so every refused cycle adds to the output period. This account follows from the
-rule and the counts and was not traced in a waveform. The admission rule has not been changed.
-The large build was not run after the change to zm_mf.
+70,140 to 52,498 cycles, and ``CNT_IN_STALL`` read 8, equal to the port count. The remaining
+5,708 cycles per slot were demap lane 0 refusing the output of DFT #0 in 11,424 cycles, 408 in
+each of the 28 job symbols of the two slots. A lane then admitted a final-pass block only while
+405 words of its 810-word block store were free, so the second layer block of the 3-PRB job
+waited for the last layer block of the 270-PRB job to leave on ``m_axis_llr``. A lane now admits a
+block when its own words fit, frees each word as it is read and holds 32 block descriptors
+(zm_demap specification, section 5). With that change ``top_full_load_small`` gave an output
+period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused
+DFT #0 in no cycle.
+
+DFT #0 carries 91,728 beats in each slot of 91,732 cycles, so it has 4 spare cycles per slot, and
+a loss of 28 cycles per slot anywhere on its path gives the remaining growth of 24 cycles. A
+suspected cause was the wait of a zm_dft slot stage before a block whose radix is smaller than
+that of the block before it, because blocks of 3,240 and 36 points alternate 28 times per slot.
+The unit test ``dft_alternate`` streams such blocks at one beat per cycle. With the wait it
+measured an output rate of 3.991 samples per cycle against 4.000 at the input. The wait is now
+removed (zm_dft specification, section 5), and the test measures 4.000 at both ends. The same
+small-build test then gave the figures below. It was run with ``python3 dv/scripts/run_tests.py
+--recipe --all -j 2 -k '^top_full_load_small$'``, the test that ``make test-long`` runs, and
+passed.
+
+.. table:: Full-load figures, small build, 2 slots, after the change to zm_dft
+
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   Slot  Start      Input    Input   Output   Last beat  Last LLR   Latency   Blocks
+                    period   stall   period
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+   0     169        91,732   4       \-       91,900     139,091    47,191    224 of 224
+   1     91,901     \-       4       91,756   183,632    230,847    47,215    224 of 224
+   ====  =========  =======  ======  =======  =========  =========  ========  ============
+
+The output period is unchanged at 91,756 cycles and both latencies are 11 cycles longer, which is
+the added latency of a 3,240-point block in zm_dft. Every stage counter of the run equals that of
+the run before the change, except 11 more cycles without output at DFT #0. The radix wait
+therefore cost no cycle at the top level. ``CNT_IN_STALL`` read 8, equal to the port count.
+
+A second run of the same case, with counters of idle cycles added to a copy of the testbench that
+was not committed, counted the cycles in which a full-rate hand-over moved nothing during the
+second input slot (cycles 91,901 to 183,632). The counts are given below.
+
+.. table:: Idle cycles in the second input slot, small build
+
+   ========================  ===========
+   Hand-over                 Idle cycles
+   ========================  ===========
+   ``s_axis_ul``             4
+   zm_mf slot-store reads    28
+   DFT #0 input              28
+   DFT #0 output             28
+   ========================  ===========
+
+The 28 cycles first appear at the slot-store reads of zm_mf. The reads stop for one cycle at the
+start of each of the 28 job symbols of a slot, 6,480 and 72 beats apart, where the 270-PRB job and
+the 3-PRB job take turns. zm_mf reads at exactly the input rate, so these cycles are never made
+up, and less the 4 spare cycles of the input they give the growth of 24 cycles per slot. The code
+of zm_mf_fetch suggests the reason. It takes the next request only while no request is active, so
+one cycle passes between the last read of a job symbol and the first read of the next. Accepting
+the next request in the cycle of the last read would remove it. zm_mf has not been changed, and
+this reason has been read from the code, not traced in a waveform. The large build was not run
+after the change to zm_mf.
 
 7.2 SINR accuracy
 -----------------
