@@ -149,10 +149,14 @@ whole burst is what lets the error bit be set on every beat, and it costs at mos
 latency.
 
 A second round-robin arbiter picks one client per cycle whose oldest slot is ready and whose output
-FIFO has room, and reads one beat. The read data reaches a three-entry output FIFO per client one
-cycle later. Room means that the FIFO count plus a read in flight is below three, which sustains
-one beat per cycle into one client. After the last beat of a slot is read, the slot is freed and
-the client's order queue advances, so a client always receives its bursts in request order.
+FIFO has room. The pick registers the beat's RAM address, and the RAM is read from that register in
+the next cycle, so the address that fans out to every register-file macro starts at a flop. The
+read data reaches a four-entry output FIFO per client two cycles after the pick. Room means that
+the FIFO count plus the beats of that client in the two stages after the pick is below four, which
+sustains one beat per cycle into one client. After the last beat of a slot is picked, the slot is
+freed and the client's order queue advances, so a client always receives its bursts in request
+order. A freed slot is read once more in the cycle after its last pick, which is safe because its
+next burst has not yet been issued on AR.
 
 3.3 Outstanding reads and drain
 -------------------------------

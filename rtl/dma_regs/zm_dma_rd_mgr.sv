@@ -43,7 +43,10 @@ module zm_dma_rd_mgr
 );
 
   localparam int unsigned Clients = NumRdClients;
-  localparam int unsigned OutDepth = 3;
+  // Four output entries keep one beat per cycle into one client across the
+  // three-cycle loop from the pick through the RAM read to the FIFO count
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutWidth = $bits(rd_data_t) + 1;
   localparam int unsigned RobDepth = RobSlots * MaxBurstBeats;
   localparam int unsigned RobAddr = $clog2(RobDepth);
@@ -276,30 +279,42 @@ module zm_dma_rd_mgr
   // ==========================================================================
   // Read-out arbitration
   // ==========================================================================
-  logic  [ Clients-1:0] out_ready_credit;
-  logic  [ Clients-1:0] eligible;
-  logic  [ Clients-1:0] pick;
-  logic  [ Clients-1:0] pick_last_q;
-  logic  [         2:0] pick_index;
-  slot_t                pick_slot;
-  beat_t                sent_q           [Clients];
-  logic                 pick_end;
-  logic  [         1:0] out_count        [Clients];
+  logic  [      Clients-1:0] out_ready_credit;
+  logic  [      Clients-1:0] eligible;
+  logic  [      Clients-1:0] pick;
+  logic                      pick_any;
+  logic  [      Clients-1:0] pick_last_q;
+  logic  [              2:0] pick_index;
+  slot_t                     pick_slot;
+  beat_t                     sent_q           [Clients];
+  logic                      pick_end;
+  logic  [OutCountWidth-1:0] out_count        [Clients];
 
-  logic                 p_valid_q;
-  logic  [         2:0] p_client_q;
-  logic  [TagWidth-1:0] p_tag_q;
-  logic                 p_last_q;
-  logic                 p_err_q;
+  logic                      p_valid_q;
+  logic  [      RobAddr-1:0] p_addr_q;
+  logic  [              2:0] p_client_q;
+  logic  [     TagWidth-1:0] p_tag_q;
+  logic                      p_last_q;
+  logic                      p_err_q;
 
+  logic                      d_valid_q;
+  logic  [              2:0] d_client_q;
+  logic  [     TagWidth-1:0] d_tag_q;
+  logic                      d_last_q;
+  logic                      d_err_q;
+
+  // Room for the beats in flight
   for (genvar c = 0; c < Clients; c++) begin : g_elig
-    logic inflight;
-    assign inflight = p_valid_q && (p_client_q == 3'(c));
-    assign out_ready_credit[c] = (3'(out_count[c]) + 3'(inflight)) < 3'(OutDepth);
+    logic [1:0] inflight;
+    assign inflight = 2'(p_valid_q && (p_client_q == 3'(c)))
+                    + 2'(d_valid_q && (d_client_q == 3'(c)));
+    assign out_ready_credit[c] = (OutCountWidth'(out_count[c]) + OutCountWidth'(inflight))
+                               < OutCountWidth'(OutDepth);
     assign eligible[c] = order_valid[c] && slot_done_q[order_head[c]] && out_ready_credit[c];
   end
 
-  assign pick = round_robin(eligible, pick_last_q);
+  assign pick     = round_robin(eligible, pick_last_q);
+  assign pick_any = (pick != '0);
 
   always_comb begin
     pick_index = '0;
@@ -310,23 +325,30 @@ module zm_dma_rd_mgr
     end
   end
 
-  assign pick_slot   = order_head[pick_index];
-  assign pick_end    = (sent_q[pick_index] == slot_len[pick_slot]);
-  assign rob_rd_en   = (pick != '0);
-  assign rob_rd_addr = {pick_slot, sent_q[pick_index]};
-  assign order_pop   = rob_rd_en && pick_end ? pick : '0;
-  assign release_mask = (rob_rd_en && pick_end) ? (RobSlots'(1) << pick_slot) : '0;
+  assign pick_slot    = order_head[pick_index];
+  assign pick_end     = (sent_q[pick_index] == slot_len[pick_slot]);
+  assign order_pop    = pick_any && pick_end ? pick : '0;
+  assign release_mask = (pick_any && pick_end) ? (RobSlots'(1) << pick_slot) : '0;
 
+  // ==========================================================================
+  // Pick, RAM read and return stages
+  // ==========================================================================
+  // The reorder RAM is read from a registered address in the cycle after the
+  // pick, because the address fans out to every register-file macro. A slot
+  // freed by its last pick cannot be written again before that read, since
+  // its next burst is not even issued on AR by then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_last_q <= '0;
       p_valid_q   <= 1'b0;
+      d_valid_q   <= 1'b0;
       for (int c = 0; c < Clients; c++) begin
         sent_q[c] <= '0;
       end
     end else begin
-      p_valid_q <= rob_rd_en;
-      if (rob_rd_en) begin
+      p_valid_q <= pick_any;
+      d_valid_q <= p_valid_q;
+      if (pick_any) begin
         pick_last_q        <= pick;
         sent_q[pick_index] <= pick_end ? '0 : sent_q[pick_index] + 1'b1;
       end
@@ -334,13 +356,23 @@ module zm_dma_rd_mgr
   end
 
   always_ff @(posedge clk) begin
-    if (rob_rd_en) begin
+    if (pick_any) begin
+      p_addr_q   <= {pick_slot, sent_q[pick_index]};
       p_client_q <= pick_index;
       p_tag_q    <= slot_tag[pick_slot];
       p_last_q   <= pick_end && slot_last[pick_slot];
       p_err_q    <= slot_err_q[pick_slot];
     end
+    if (p_valid_q) begin
+      d_client_q <= p_client_q;
+      d_tag_q    <= p_tag_q;
+      d_last_q   <= p_last_q;
+      d_err_q    <= p_err_q;
+    end
   end
+
+  assign rob_rd_en   = p_valid_q;
+  assign rob_rd_addr = p_addr_q;
 
   // ==========================================================================
   // Slot state updates
@@ -406,10 +438,10 @@ module zm_dma_rd_mgr
     logic     [OutWidth-1:0] out_word;
     rd_data_t                beat;
 
-    assign push       = p_valid_q && (p_client_q == 3'(c));
+    assign push       = d_valid_q && (d_client_q == 3'(c));
     assign beat.data  = rob_rd_data;
-    assign beat.error = p_err_q;
-    assign beat.tag   = p_tag_q;
+    assign beat.error = d_err_q;
+    assign beat.tag   = d_tag_q;
 
     zm_fifo #(
         .WIDTH(OutWidth),
@@ -419,7 +451,7 @@ module zm_dma_rd_mgr
         .rst_n    (rst_n),
         .in_valid (push),
         .in_ready (in_ready),
-        .in_data  ({p_last_q, beat}),
+        .in_data  ({d_last_q, beat}),
         .out_valid(data_valid[c]),
         .out_ready(data_ready[c]),
         .out_data (out_word),
