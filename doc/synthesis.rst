@@ -99,6 +99,19 @@ is stopped, and the command fails, when the resident memory of its processes exc
 runs of section 6.1 other than ``zm_mf`` were made with a limit of 7 GB
 (``ZM_MEMORY_LIMIT_KB=7000000``).
 
+The flow refuses any inferred memory of more than 4,096 bits, and it counts the
+constant tables that Yosys turns into read-only memories. The constant tables of
+``zm_dft`` give 44 of them, the largest 512 words of 32 bits, so its first run stopped
+at that check after 1.4 minutes. The runs of ``zm_dft`` and the later units were
+therefore made with ``SYNTH_MEMORY_MAX_BITS=16384`` in the environment, and the memory
+list of each run (``mem.json``) was read for memories over 4,096 bits with a write
+port, which the raised limit lets through as flops. ``zm_dft`` and ``zm_ingest`` have
+none. ``zm_gram`` has three, of two or three words each, which its RTL holds in
+registers. They are the slot registers ``slot_plain`` and ``slot_weighted`` of
+``zm_gram_array`` (3 words of 4,096 bits each) and the two-word prefetch buffer of the
+result FIFO of ``zm_gram_store`` (2 words of 2,081 bits). With the default limit the
+flow would have refused ``zm_gram``.
+
 The summary holds the fields below.
 
 ========================  ==========================================================
@@ -185,10 +198,13 @@ port or an output, and is reported.
 -------------------
 
 Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, one run at
-a time, in the background while other builds shared the machine. The runs of
-``zm_dma_regs`` and the later units were made on the RTL of commit dce911b with a
-memory limit of 7 GB. The figures of ``zm_mf`` come from an earlier run, on RTL before
-its channel queue was deepened from 8 to 16 words, and were not repeated.
+a time, in the background while other builds shared the machine, with a memory limit
+of 7 GB. ``zm_sched`` and ``zm_demap`` were run on the RTL of commit dce911b. The runs
+of ``zm_dma_regs``, ``zm_dft``, ``zm_ingest``, ``zm_gram`` and ``zm_prec`` were made
+on commit 17f7c02, which registers the reorder-RAM read address of ``zm_dma_regs`` and
+leaves the RTL of the other units as in commit 4877f86. The figures of ``zm_mf`` come
+from an earlier run, on RTL before its channel queue was deepened from 8 to 16 words,
+and were not repeated.
 
 Cells and area count every leaf instance. The logic area is that of the standard cells
 and the macro area that of the RAM macros, both from the Liberty views. The memory is
@@ -199,16 +215,19 @@ of the flow runs, without the timing. The figures are listed below.
 Unit         Cells      Logic area  Macros                   Macro area  Peak memory  Run time  Worst setup
              \          (um2)       \                        (um2)       \            \          slack (ps)
 ===========  =========  ==========  =======================  ==========  ===========  ========  ===========
-zm_dma_regs  111,725    15,541.1    32 fakeregfile_128x64    8,806.0     0.4 GB       6.1 min   -880.2
+zm_dma_regs  128,886    17,853.9    32 fakeregfile_128x64    8,806.0     0.4 GB       3.8 min   +451.4
 zm_sched     295,547    40,418.4    39 fakeregfile_128x64    10,732.3    1.3 GB       61 min    +126.2
+zm_gram      972,220    123,016.0   82 fakeregfile_32x46     6,757.9     1.5 GB       24 min    +196.0
 zm_mf        2,513,275  Not split   Not split                Not split   1.9 GB       32 min    +394
 ===========  =========  ==========  =======================  ==========  ===========  ========  ===========
 
 The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
-together. Over the two units measured on commit dce911b, ``zm_dma_regs`` and
-``zm_sched``, the sum is 407,272 cells, 55,959.5 um2 of logic and 19,538.3 um2 of
-macros. The units that did not reach figures are listed below with the point at which
-their run stopped.
+together. Over ``zm_dma_regs`` and ``zm_gram`` (commit 17f7c02) and ``zm_sched``
+(commit dce911b), the sum is 1,396,653 cells, 181,288.3 um2 of logic and 26,296.2 um2
+of macros. The cells of ``zm_gram`` count its 64 ``zm_cmul`` leaf instances. On commit
+dce911b, before its read address was registered, ``zm_dma_regs`` gave 111,725 cells,
+15,541.1 um2 of logic and a worst slack of -880.2 ps in 6.1 minutes. The units that
+did not reach figures are listed below with the point at which their run stopped.
 
 ============  =====================================================================
 Unit          State
@@ -216,6 +235,17 @@ Unit          State
 zm_demap      Stopped by the 7 GB guard at 6.9 GB after 22.5 minutes, in the
               mapping of the generic cells to gates (Yosys ``techmap``), before cell
               mapping. No netlist was written.
+zm_dft        Stopped by the 7 GB guard at 7.0 GB after 39 minutes, as the cell
+              mapping (Yosys ``abc``) began to write out the gate netlist. No
+              netlist was written.
+zm_ingest     Stopped by the 7 GB guard at 6.8 GB after 15 minutes, in the cell
+              mapping (Yosys ``abc``), with Yosys holding 3.8 GB and the mapper
+              2.5 GB two minutes before the stop. No netlist was written.
+zm_prec       Stopped by hand after 3 minutes, in the fine optimization of the
+              unit run at 1.3 GB, to end the runs before the deadline of this
+              version. Its ``zm_cmul`` leaf (plain operands) was synthesized at
+              0.2 GB but not timed. No netlist of the unit was written.
+zm_dlw        Not run.
 ============  =====================================================================
 
 The leaf blocks were synthesized and timed on their own. Their figures are listed
@@ -234,29 +264,43 @@ zm_inv_ldl_lane        9,828     1,179.4     256        1.8 min    +703 ps
 took 1.5 minutes at a peak of 1.4 GB. An earlier run of the same RTL, made with a
 version of the script that asked the flow for its database as well, wrote the same
 cell count, area and worst slack. The runs on commit dce911b were made with a load
-average of 2 to 22 on the eight cores. The timing of ``zm_dma_regs`` took 28 seconds
-at a peak of 0.4 GB, and that of ``zm_sched`` 77 seconds at a peak of 1.0 GB. Of the
-61 minutes of ``zm_sched``, 53 went to the cell mapping (Yosys ``abc``) of its 232,481 generic
-gates.
+average of 2 to 22 on the eight cores. Their timing took 28 seconds at a peak of
+0.4 GB for ``zm_dma_regs`` and 77 seconds at a peak of 1.0 GB for ``zm_sched``. Of the
+61 minutes of ``zm_sched``, 53 went to the cell mapping (Yosys ``abc``) of its 232,481
+generic gates. The runs on commit 17f7c02 were made with a load average of 13 to 14.
+Their timing took 20 seconds at a peak of 0.5 GB for ``zm_dma_regs`` and 54 seconds
+at a peak of 1.3 GB for ``zm_gram``.
 
 6.2 Worst paths
 ---------------
 
-The worst setup path of ``zm_dma_regs`` misses the clock by 880 ps. It runs through
-the read-out arbitration of the reorder buffer in ``zm_dma_rd_mgr``
-(``u_dma_regs.u_rd``) and ends at the count of an order queue
-(``g_order[1].u_order.count``). It starts at a register that synthesis left unnamed,
-and 23 cells of logic, the eligibility of each client, the round-robin pick, the
-selection of the picked slot and of its beat count, reach the reorder-RAM read address
-(``rob_rd_addr``) at 1,078 ps. One unbuffered inverter drives that address bit to 37
-loads with 164 fF, the address pins of the 32 register-file macros among them, and
-takes 1,058 ps. The address then feeds the last-beat compare, the order-queue pop and
-the queue count, which arrive at 2,906 ps. The total negative slack is -134.3 ns, and
-the 20 worst endpoints are all order-queue counts. Without the unbuffered net and
-the slow edge it hands to the next gate, the cells of the path add up to about
-1,450 ps, so the path depends on how well placement buffers the address net. Placement
-has not been run. A pick made one cycle ahead into a registered read address would
-take the address net off the path.
+The worst setup path of ``zm_dma_regs`` meets the clock with 451 ps to spare. It
+starts at the input port ``m_axi_arready``, which arrives at 508.5 ps, and runs
+through the AR load enable of the read manager (``u_dma_regs.u_rd``) into the burst
+address counter of the splitter of client 0 (``g_split[0].u_split``), where a carry
+chain of 17 AND gates brings bit 31 of ``burst_addr`` to 1,574 ps. No path misses
+the clock, and the total negative slack is zero.
+
+On commit dce911b the worst path missed the clock by 880 ps. It ran from the read-out
+pick of the reorder buffer in ``zm_dma_rd_mgr`` through the reorder-RAM read address
+(``rob_rd_addr``), which one unbuffered inverter drove to the 32 register-file macros
+and 5 other loads in 1,058 ps, into the order-queue pop and count. The pick now loads
+the read address into a register, and the RAM is read from that register one cycle
+later (``zm_dma_regs`` specification, section 3.2). The order-queue pointers and
+counts that ended the old path now have at least 506 ps of slack, and every endpoint
+below the 20 worst has at least 519 ps. The extra cycle is covered by a fourth entry
+in each of the six read output FIFOs, so one client still takes one beat per cycle
+(``dma_data_rate``).
+
+The worst setup path of ``zm_gram`` meets the clock with 196 ps to spare. It starts
+at the input port ``chan_store_gnt``, the grant of the channel store, which arrives at
+508.5 ps. Six cells form an enable that a second buffer drives to 55 loads with
+235 fF, which takes 787 ps, and an AND gate ends the path at the bypass flag of the RAM
+wrapper under the result FIFO of ``zm_gram_store``
+(``u_gram.u_store.u_fifo.g_ram.u_ram.g_macro.bypass_q``) at 1,806 ps. The next
+endpoints are the fetch flag and the side data register of the same FIFO. No path of
+``zm_gram`` misses the clock, and the paths inside its ``zm_cmul`` leaves have 765 ps
+of slack.
 
 The worst setup path of ``zm_sched`` meets the clock with 126 ps to spare. It starts
 at the input port ``gram_spill_data[271]``, bit 0 of the job tag of a spilled Gram
@@ -342,14 +386,12 @@ to give the machine to the next run.
 6.5 Not run
 -----------
 
-``zm_dft``, ``zm_ingest``, ``zm_gram``, ``zm_prec``, ``zm_dlw`` and ``zm_dfe`` have
-shells and were not run, for lack of time after the 61 minutes of ``zm_sched`` and the
-stopped run of ``zm_demap``, and ``zm_inv`` was not run again. Their shells were
-elaborated with slang on the large build and not synthesized. The leaf rows of
-``zm_gram``, ``zm_prec`` and ``zm_dlw`` in ``syn/leaves.txt`` have not been run, so
-their instance counts in section 2 come from the RTL and not from a netlist.
-``zm_dfe`` has no leaf row. The products of its 16 by 16 array are written inline in
-``zm_dfe_array`` and not in a module of their own, so a run would map them flat. The
-small build was not synthesized with the leaf blocks. A path of ``zm_inv`` outside its
-two leaf blocks has not been timed. The fast corner, hold timing, placement and a
-gate-level simulation of a netlist were not run.
+``zm_dlw`` and ``zm_dfe`` have shells and were not run, ``zm_prec`` was stopped early
+(section 6.1), and ``zm_inv`` was not run again. The leaf rows of ``zm_prec`` and
+``zm_dlw`` in ``syn/leaves.txt`` have not been timed, so their instance counts in
+section 2 come from the RTL and not from a netlist. ``zm_dfe`` has no leaf row. The
+products of its 16 by 16 array are written inline in ``zm_dfe_array`` and not in a
+module of their own, so a run would map them flat. The small build was not
+synthesized with the leaf blocks. A path of ``zm_inv`` outside its two leaf blocks has
+not been timed. The fast corner, hold timing, placement and a gate-level simulation of
+a netlist were not run.

@@ -383,7 +383,8 @@ or ``-k dma_rob_reorder`` (printed in the test's ``sim.log``).
    ===========================================  ========================  ======================
 
 Not covered by these tests: the free-running indices passing 0xffff (it would take 65,536
-descriptors), ring bases whose entries cross a carry out of the low 32 address bits, and the
-timing of the unit, which has not been synthesized. ``zm_dma_regs`` has interface ports, so it is
+descriptors) and ring bases whose entries cross a carry out of the low 32 address bits. The
+unit's timing before placement is given in the Synthesis document, section 6, from
+``make synth UNIT=zm_dma_regs BUILD=large``. ``zm_dma_regs`` has interface ports, so it is
 linted through a small wrapper that instantiates the interfaces. Verilator ``-Wall`` and slang
 report no warning for the RTL and the checkers, in both builds.

@@ -156,7 +156,7 @@ The unit figures below were measured in simulation by the named tests, which `ma
 (the zm_ingest line rate by `make test-long`). The target figures and the synthesis figures were
 measured by the make targets named in the table, outside the per-landing run. The synthesis
 figures are those of the netlist before placement, timed at the slow corner against the
-2,034 ps clock (`doc/synthesis.rst`, section 6). The runs of this version were made on the RTL of commit dce911b, and the zm_mf run on earlier RTL.
+2,034 ps clock (`doc/synthesis.rst`, section 6). The zm_dma_regs and zm_gram runs and the stopped runs of zm_dft, zm_ingest and zm_prec were made on the RTL of commit 17f7c02, the zm_sched and zm_demap runs on the RTL of commit dce911b, and the zm_mf run on earlier RTL.
 
 | Figure | Build | Measured | Test or target |
 |---|---|---|---|
@@ -182,11 +182,13 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Uncoded BER per pass, bit-true model against the double-precision IB-DFE, Eb/N0 at BER 1e-2 and 1e-3 (target within 0.5 dB at every pass, pass 2 below pass 1) | small | passes 1 to 4 within 0.01 dB, pass 2 5.94 dB and 8.75 dB against pass 1 6.76 dB and 10.20 dB | `make measure-iteration` |
 | Exact-mode sum rate against ideal ZF, bit-true model, 200 i.i.d. Rayleigh PRBs, 20 and 30 dB (target within 1%) | large / small | 0.9998 to 1.0002 / 0.9999 to 1.0002 | `make measure-precoder` |
 | zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
-| zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 111,725 cells, 15,541.1 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), -880.2 ps from the reorder read-out pick through the unbuffered read address to an order-queue count, 0.4 GB, 6.1 min | `make synth UNIT=zm_dma_regs BUILD=large` |
+| zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 128,886 cells, 17,853.9 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), +451.4 ps from `m_axi_arready` through the AR load enable to the burst address counter of read client 0, 0.4 GB, 3.8 min | `make synth UNIT=zm_dma_regs BUILD=large` |
 | zm_sched cells, logic area, macros, worst setup slack, before placement | large | 295,547 cells, 40,418.4 µm² of logic, 39 fakeregfile_128x64 (10,732.3 µm²), +126.2 ps from the job tag of a spilled Gram beat through its entry lookup to an outstanding-write count of the spill unit, 1.3 GB, 61 min | `make synth UNIT=zm_sched BUILD=large` |
 | zm_demap synthesis, before placement | large | No figures. Stopped by the 7 GB memory guard at 6.9 GB after 22.5 min, in the mapping of generic cells to gates | `make synth UNIT=zm_demap BUILD=large` |
-| zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw, zm_dfe synthesis | large | Not run | `make synth UNIT=<unit> BUILD=large` |
-| Synthesis sum over the units of commit dce911b with figures | large | zm_dma_regs and zm_sched: 407,272 cells, 55,959.5 µm² of logic, 19,538.3 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
+| zm_gram cells, logic area, macros, worst setup slack, before placement | large | 972,220 cells with 64 zm_cmul leaves, 123,016.0 µm² of logic, 82 fakeregfile_32x46 (6,757.9 µm²), +196.0 ps from `chan_store_gnt` through a buffer of 55 loads to the bypass flag of the result FIFO RAM, 1.5 GB, 24 min | `make synth UNIT=zm_gram BUILD=large` |
+| zm_dft, zm_ingest synthesis | large | No figures. Stopped by the 7 GB memory guard in cell mapping, zm_dft at 7.0 GB after 39 min, zm_ingest at 6.8 GB after 15 min | `make synth UNIT=<unit> BUILD=large` |
+| zm_prec, zm_dlw, zm_dfe synthesis | large | No figures. zm_prec stopped by hand after 3 min for lack of time, zm_dlw and zm_dfe not run | `make synth UNIT=<unit> BUILD=large` |
+| Synthesis sum over the units with figures | large | zm_dma_regs and zm_gram (commit 17f7c02) and zm_sched (commit dce911b): 1,396,653 cells, 181,288.3 µm² of logic, 26,296.2 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 
 ## Known issues
 
@@ -201,7 +203,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
-| zm_inv not synthesized, several units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs and zm_sched were synthesized at full size on the RTL of commit dce911b (`doc/synthesis.rst`, section 6.1). zm_dma_regs misses the clock by 880 ps: the read-out pick of its reorder buffer in zm_dma_rd_mgr forms the reorder-RAM read address in 23 cells, one unbuffered inverter drives it to the 32 register-file macros and 5 other loads in 1,058 ps, and the address goes on into the order-queue pop and count. Registering the read address, with the pick made a cycle ahead, would take that net off the path. The zm_demap run was stopped by the 7 GB memory guard after 22.5 minutes, in the mapping of generic cells to gates before cell mapping, with no netlist. zm_dft, zm_ingest, zm_gram, zm_prec, zm_dlw and zm_dfe have flat-port shells that elaborate with slang, but were not synthesized. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_sched was synthesized at full size on the RTL of commit dce911b and zm_dma_regs on the RTL of commit 17f7c02 (`doc/synthesis.rst`, section 6.1). zm_dma_regs missed the clock by 880 ps on commit dce911b, on the unbuffered reorder-RAM read address that its read-out pick formed in the same cycle. The pick now registers that address and the RAM is read a cycle later, and the unit meets the clock with 451 ps to spare. zm_gram meets the clock with 196 ps to spare on commit 17f7c02. The zm_demap run was stopped by the 7 GB memory guard after 22.5 minutes, in the mapping of generic cells to gates before cell mapping, and the zm_dft and zm_ingest runs by the same guard in cell mapping, after 39 and 15 minutes, all three with no netlist. The zm_prec run was stopped by hand after 3 minutes for lack of time, and zm_dlw and zm_dfe were not run. The flow refuses the 44 constant tables of zm_dft over 4,096 bits, so these runs raised its limit to 16,384 bits (`doc/synthesis.rst`, section 3). For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by the 12 GB memory guard after 20 minutes, in fine optimization before cell mapping, so zm_inv has no cell count, area or slack. These zm_inv runs were made before the Neumann unit, with its third product engine, was added. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` does not fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The last landed run took 78 minutes on 8 cores. The `.ci/run` of this version was stopped after 80 minutes with its RTL tests unfinished (see the test section), and no two-core run was made. A profile of `top_multi_job_small` with `perf` found the time spread over the whole design, because Verilator evaluates every block in every cycle: the RAM macro models of the slot store (about 1,500 tiles in the small build) take about 25% of it, all RAM wrappers about 35%. The small top-level testbench simulates about 400 cycles per second and each small case takes 3 to 12 processor-minutes, so two cores cannot hold 100 minutes with 59 top-level tests. The top-level testbenches now compile their start-up code without optimization (`OPT_GLOBAL`), an estimated 5 processor-minutes less per model, not measured on a full build. With zm_dlw placed, `make elab-large` took 49 minutes on the loaded machine against 9 before |
