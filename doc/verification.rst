@@ -626,13 +626,19 @@ Where the specifications leave a point open, the model takes the reading below.
    Erasure blocks of a failed job  Every block of the job, ``error`` set, for ``SLOT_MISSING``,
                                    ``INPUT_ERROR`` and ``AXI_ERROR``, in the pass that becomes the
                                    job's final pass (zm_sched specification, section 8.5). A job
-                                   that fails before its first pass (slot missing, table or spill
-                                   write error) sends them in pass 0. A framing error of its slot
-                                   fails a job in pass 0, so a multi-pass job sends them in pass 1.
-                                   A reload error fails a job in pass 1, so it sends them in pass 2
-                                   when it has three or more passes and in pass 1 otherwise
-   Spill write error               The error response returns before the job's first pass begins,
-                                   because the Grams are written before the slot's inversions end
+                                   that fails before its first pass (slot missing or table error)
+                                   sends them in pass 0. A framing error of its slot or a spill
+                                   write error fails a job in pass 0, so a multi-pass job sends
+                                   them in pass 1. A reload error fails a job in pass 1, so it
+                                   sends them in pass 2 when it has three or more passes and in
+                                   pass 1 otherwise
+   Spill write error               Pass 0 of an entry begins when the sequencer takes it, which is
+                                   once its slot is bound and before it waits for the Grams
+                                   (zm_sched specification, sections 5.2 and 8.1). The first slot
+                                   of a case is bound as the stream starts, while its tables are
+                                   still read, so the error response fails the job during pass 0.
+                                   For a later slot the outcome depends on timing, and the model
+                                   refuses a spill write error outside the first slot
    Spill sets                      Slots take sets 0, 1, 2 and again 0 in the order in which they
                                    are accepted, which is the case's stream order in every case
    ``delta`` of a multi-pass job   fix(Delta_p, 16) of the zm_sched specification, section 8.7, is

@@ -181,16 +181,25 @@ def test_layer_scales_follow_the_delta_records():
 # ----------------------------------------------------------------------------
 # Failures and aborts
 # ----------------------------------------------------------------------------
-def test_spill_write_error_fails_before_the_first_pass():
+def test_spill_write_error_fails_during_the_first_pass():
     config, result, jobs = run_case("spill_write_error")
     assert statuses(result) == {130: records.AXI_ERROR, 131: records.OK}
     failed = blocks_of(result, 130)
-    assert failed and all(b.erasure and b.error and b.pass_number == 0 for b in failed)
+    assert failed and all(b.erasure and b.error and b.pass_number == 1 for b in failed)
     assert record_of(result, 130).passes_done == 0
     assert record_of(result, 130).delta == [top.DELTA_FIRST_PASS] * 8
     assert all(record_of(result, 130).kappa)
     assert config["write_error_spill"] == 1 and config["expect_err_detail"] == 0x11E
     check_block_set(result, jobs[1].desc, 1)
+
+
+def test_spill_write_error_outside_the_first_slot_is_refused():
+    case = gen_top_case.load_case("two_pass_back_to_back")
+    last = len(gen_top_case.expand(case["descriptors"])) - 1
+    case["spill_write_error"] = {"descriptor": last, "granule": 0}
+    config, memory, beats, _ = gen_top_case.build_case(case, "small", 1)
+    with pytest.raises(ValueError, match="first slot"):
+        gen_top_case.expected(config, memory, beats, case)
 
 
 def test_reload_error_fails_in_the_first_feedback_pass():

@@ -621,7 +621,13 @@ def run(settings, memory, beats):
             elif weights[id(desc)] is None:
                 fail_job(desc, records.AXI_ERROR, error=True)
             elif desc.passes > 1 and spill_write_fails(desc, settings, spill_set):
-                fail_job(desc, records.AXI_ERROR, error=True, statistics=figures_of(desc))
+                # The first slot of the stream is bound, and its pass 0 begun, while its
+                # tables are still read, so the error fails the job during pass 0. Elsewhere
+                # the pass depends on timing that the model does not follow.
+                if position != 0:
+                    raise ValueError("a spill write error is placed in the first slot only")
+                fail_job(desc, records.AXI_ERROR, error=True, pass_number=1,
+                         statistics=figures_of(desc))
             elif desc.passes > 1 and reload_fails(memory, desc, settings, spill_set):
                 # pass 0 runs, and the reload of pass 1 fails the job
                 _, _, sent = multi_pass(desc, settings, weights[id(desc)][:4],
