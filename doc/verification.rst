@@ -550,6 +550,19 @@ first four also for the large build.
                                     first on 273 PRBs, and a framing error on beat 100 of
                                     symbol 2 of the third slot while the first is in its
                                     feedback passes
+   ``abort_queued_feedback``        ``CTRL.ABORT_TAG`` of a two-pass job of slot 102 after 10   6 dB
+                                    final-pass blocks of the two-pass job of slot 100, while
+                                    slot 101 runs its first pass and slot 102 waits in the
+                                    queue without a buffer. The aborted job sends erasures
+                                    with ``error`` clear in pass 0 and completes as
+                                    ``ABORTED``, and the other two-pass job of slot 102 runs
+   ``reset_overlap``                A two-pass OFDM job on 120 PRBs in slot 34 and a two-pass   24 dB
+                                    DFT-spread job on 2 PRBs in slot 35 right behind it on the
+                                    stream, so that slot 35 runs its first pass for several
+                                    symbols while slot 34 runs its feedback pass
+   ``reset_overlap_after``          Slot 35 with a two-pass OFDM job carrying tag 26 and a      24 dB
+                                    one-pass DFT-spread job carrying tag 27, the tags of the
+                                    two jobs that the reset cut
    ===============================  ==========================================================  ======
 
 The abort and flush cases place the register write by counting LLR blocks, so the pass that it
@@ -557,7 +570,9 @@ reaches depends on the engine's timing. The comparison of section 4.4 accepts an
 for them, and the intended point is reached only if the engine's passes overlap as described. In
 ``top_abort_all_feedback_small`` and ``top_flush_feedback_small`` the two jobs of the aborted slot
 had every final-pass command sent before the abort, so all their blocks left normally and only
-the job of the next slot was cut.
+the job of the next slot was cut. In ``top_abort_queued_feedback_small`` the abort was written at
+cycle 92,800, about 900 cycles after the last beat of slot 100, while the beats of slot 101 were
+arriving and slot 102 waited without a buffer.
 
 4.4 Comparison
 --------------
@@ -690,9 +705,10 @@ Where the specifications leave a point open, the model takes the reading below.
                                    comes first. Section 4.2 of the Interface Specification says that
                                    a reset forgets the previous number, and section 2 that it loses
                                    every job, but neither names the newest number. The model reads
-                                   it as forgotten too, and ``top_reset_feedback`` depends on that,
-                                   because its job after the reset has the slot number and tag of
-                                   the job that the reset lost
+                                   it as forgotten too. ``top_reset_feedback`` and
+                                   ``top_reset_overlap`` depend on that, because their jobs after
+                                   the reset have the slot numbers and tags of jobs that the reset
+                                   lost
    Full queue                      A descriptor that would be queued waits in the ring while the
                                    queue holds 96 jobs or four slots and its slot is not among them.
                                    A queued slot counts until its slot start is handled, which is
@@ -1264,6 +1280,14 @@ in 2.3 s and ``top_registers`` in 3.2 s.
                              programmed again and runs ``reset_feedback_after`` (seed
                              232), whose job reuses the lost job's tag and slot number,
                              as a full case test with a fresh memory image
+   ``top_reset_overlap``     As ``top_reset_feedback``, with the case ``reset_overlap``  Reset requirement,
+                             (seed 241) and the reset after 56 of the 112 final-pass     Interface sections 2
+                             blocks of slot 34, while the beats of slot 35 stream in     and 13.3
+                             and its job runs its first pass. In the run of the test
+                             the reset came after 33,112 beats of slot 35, five of its
+                             symbols. The engine then runs ``reset_overlap_after``
+                             (seed 242), whose jobs reuse both lost tags and the slot
+                             number of the second slot
    ``top_slot_drop``         Case test of the hand-made case ``slot_drop`` (two slots    R5, Interface section
                              numbered 7 with no descriptor, 5% input gaps). Both are     4.2
                              dropped, ``CNT_DROP_SLOTS`` is 2, ``INT_STATUS`` is
@@ -1342,6 +1366,9 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``feedback_soft_order``                         Small       R34, soft rows of the previous pass
    ``feedback_region_owner``                       Small       R39, region owner and framing error
                                                                during a feedback pass
+   ``abort_queued_feedback``                       Small       R6, abort by tag of a queued job
+                                                               while another slot is in a feedback
+                                                               pass
    ==============================================  ==========  ====================================
 
 The small-build feedback cases that pass on the RTL are in the default group. A case that does not
@@ -1362,9 +1389,6 @@ The tests below need features that neither the case test nor the bit-true model 
                                    cycle after it, rings set up again
    Downlink reset                  Reset in the middle of a downlink slot, a slot start in the     R7
                                    first cycle after it
-   Reset in overlapping passes     Reset while a two-pass slot is in its feedback pass and the     Reset requirement
-                                   next slot in its first pass. ``top_reset_feedback`` resets a
-                                   lone two-pass slot only
    Spill flush                     Flush in the middle of a spill write                            R8
    Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
                                    with long write latency
@@ -1472,7 +1496,8 @@ test of zm_sched does.
    13.1     Abort by tag of a running job, blocks in flight finish,     ``top_abort``
             the rest are erasures, ``ABORTED``
    13.1     Abort by tag of a queued job                                ``top_abort_queued``,
-                                                                        ``top_abort_empties_slot``
+                                                                        ``top_abort_empties_slot``,
+                                                                        ``top_abort_queued_feedback``
    13.1     ``ABORT_ALL``, abort of descriptors in validation, of an    Not covered
             ended job, of a tag with no job
    13.2     Flush in traffic, queued jobs flushed, records written,     ``top_flush``
@@ -1480,8 +1505,8 @@ test of zm_sched does.
    13.2     Flush of the idle engine keeps the registers                ``top_registers``
    13.3     Reset                                                       ``top_reset``, ``top_apb_reset``,
                                                                         ``top_reset_stream``
-   13.3     Reset during a feedback pass loses the job, then a job of   ``top_reset_feedback``
-            the same tag and slot number runs
+   13.3     Reset during a feedback pass loses the job, then a job of   ``top_reset_feedback``,
+            the same tag and slot number runs                           ``top_reset_overlap``
    14       Inverter and Gram priorities, downlink share                Not covered
    14       Order within a job across the two demapper lanes            ``top_multi_job``, ``top_mixed``
    14       Uplink and downlink records in end order                    Not covered

@@ -246,3 +246,36 @@ def test_abort_all_and_flush_in_a_feedback_pass(name):
     started = blocks_of(result, first + 2)
     assert started and all(b.erasure and not b.error and b.pass_number == 1 for b in started)
     check_block_set(result, jobs[2].desc, 1)
+
+
+def test_abort_of_a_queued_job_during_a_feedback_pass():
+    config, result, jobs = run_case("abort_queued_feedback")
+    assert result.dropped_slots == 0
+    assert statuses(result) == {140: records.OK, 141: records.OK, 142: records.ABORTED,
+                                143: records.OK}
+    aborted = blocks_of(result, 142)
+    assert aborted and all(b.erasure and not b.error and b.pass_number == 0 for b in aborted)
+    assert record_of(result, 142).passes_done == 0
+    assert "check_failed_words" not in config and config["abort_tag"] == 142
+    for index in (0, 1, 3):
+        check_block_set(result, jobs[index].desc, 1)
+
+
+# ----------------------------------------------------------------------------
+# Reset in overlapping passes
+# ----------------------------------------------------------------------------
+def test_reset_overlap_cases():
+    config, result, jobs = run_case("reset_overlap")
+    assert statuses(result) == {26: records.OK, 27: records.OK}
+    first, second = (job.desc for job in jobs.values())
+    assert (first.slot_num, second.slot_num) == (34, 35)
+    # a reset after 56 blocks falls inside this final pass
+    assert len(blocks_of(result, 26)) == 112
+    check_block_set(result, first, 1)
+    check_block_set(result, second, 1)
+
+    config, result, jobs = run_case("reset_overlap_after")
+    assert statuses(result) == {26: records.OK, 27: records.OK}
+    assert {job.desc.slot_num for job in jobs.values()} == {35}
+    check_block_set(result, jobs[0].desc, 1)
+    check_block_set(result, jobs[1].desc, 0)
