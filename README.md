@@ -16,14 +16,16 @@ the first-pass Gram and reloads it, re-inverts every granule with the layer scal
 sequences the feedback context of zm_dfe, whose soft means return through DFT instance #1 into the
 slot store while its equalized blocks go through DFT instance #2 to demapper lane 1. Jobs of two,
 three and four passes, mixed in one slot and over back-to-back slots, give LLRs and completion
-records bit exact against the reference model in the small build. The downlink runs at the top
+records bit exact against the reference model in the small build. The two-, three- and four-pass
+cases of one slot are bit exact in the large build too. The downlink runs at the top
 level as well: zm_sched_dl takes downlink descriptors from their ring, zm_dlw computes the weights
 of each PRB through the shared zm_gram and zm_inv into a weight buffer of zm_prec, and zm_prec
 precodes `s_axis_dl` onto `m_axis_dliq`. The eleven small-build downlink cases, among them a full slot of 273 PRBs in
 exact mode, a Neumann-mode slot, several jobs per slot, aborts and a flush, give every output
 beat and completion record bit exact in the small build. The
-engine is not complete: the buffer hand-over of the feedback passes, several downlink cases and
-the large-build feedback and downlink cases are open (see Known issues).
+engine is not complete: the buffer hand-over of the feedback passes, several downlink cases,
+the large-build full-band feedback case and the large-build downlink cases are open (see Known
+issues).
 
 ## Block diagram
 
@@ -89,8 +91,8 @@ belong to no group with Verilator, random initial state and assertions on. These
 test, the small-build top-level cases except the feedback and downlink cases named in the known
 issues, and one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
 slot. `make test-full` runs the model self-tests and every test of every list. It adds the `full`
-group, which holds the other large-build top-level cases, nine small feedback cases that pass but
-do not fit the time of the per-landing run, the feedback and downlink cases that fail or were not
+group, which holds the other large-build top-level cases, seventeen small feedback cases that pass
+but do not fit the time of the per-landing run, the feedback and downlink cases that fail or were not
 run, and the `long` group, which holds the full-size zm_ingest tests and the full-load runs.
 `make test-long` runs the `long` group alone. A test keeps its `known` flag in either group.
 
@@ -192,7 +194,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` passed on the RTL of commit 9d5b6d0, after the model was corrected to the zm_sched specification: a failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR, and an abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). In both abort cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot, and no case aborts a job of a queued slot while another slot is in a feedback pass. `top_spill_write_error_small` failed on a missing tag-map entry of zm_sched before the map moved to queue entry and has not been rerun; its expected record of the failed job now carries the first-pass figures. `top_feedback_region_owner_small` now expects the job of the corrupt slot to report its first-pass figures and a Delta of 0xffff, which the RTL was seen to report, but the case has not been rerun. The run of `top_abort_feedback_pass0_small` was not finished. These three cases and the 4 large-build twins keep `known`. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. zm_sched matches a slot-corrupt event by buffer only, which will not do once two entries share a buffer after the hand-over |
+| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` passed on the RTL of commit 9d5b6d0, after the model was corrected to the zm_sched specification: a failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR, and an abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). In both abort cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot. On the RTL of commit 4877f86, `top_feedback_region_owner_small` and `top_abort_feedback_pass0_small` passed, and `top_spill_write_error_small` passed once the model was corrected. That case had failed on all 112 blocks of the failed job, which the RTL sent as erasures in pass 1 against pass 0 in the model. The first slot of a case is bound as the stream starts, and pass 0 of its entry begins when the sequencer takes it, before the Grams, so the error response fails the job during pass 0 and its erasures belong to pass 1 (zm_sched specification, sections 5.2, 8.1 and 8.5). The model now refuses a spill write error outside the first slot, where the pass depends on timing. The three cases lost their `known` flag and stay in the `full` group. Two new cases in the `full` group pass on the same RTL. `top_abort_queued_feedback_small` aborts by tag a two-pass job of a third slot, which waits in the queue without a buffer, after 10 final-pass blocks of the first slot's two-pass job, 900 cycles after that slot's last beat, while the second slot's beats arrive. The aborted job sends erasures in pass 0 and completes as `ABORTED`, and the other two-pass job of its slot runs. `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job on 120 PRBs, when 33,112 beats (five symbols) of the next slot, whose two-pass job was in its first pass, had arrived, and then runs two jobs that reuse both lost tags. Both new cases place their event by an LLR block count, the points given are those of this run, and neither test checks by itself that the next slot is in its first pass at that point. Of the 4 large-build twins, `top_two_pass_ofdm_64qam_large`, `top_three_pass_large` and `top_four_pass_large` passed bit exact on the RTL of commit 4877f86, run one at a time, and lost their `known` flag. The large model took 1,660 processor-seconds to compile and the three simulations 534, 499 and 517 processor-seconds. `top_two_pass_dfts_full_large` was not run and keeps `known`. zm_sched keeps an entry's buffer until the entry retires instead of handing it over after its first pass, so the spill-set wait never triggers and review rows R23, R35, R36 and R39 stay open. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. zm_sched matches a slot-corrupt event by buffer only, which will not do once two entries share a buffer after the hand-over |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink verified at the top level in the small build only | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record and are in the `full` group without `known`. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` have not been run and keep `known`. The results of zm_gram and zm_inv are offered to zm_dfe and zm_dlw together and taken when both are ready, so a downlink Gram beat waits while zm_dfe's feed is not collecting. Routing each result by its client field would keep the two directions apart. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). The remaining 5,708 cycles per slot are demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block is admitted only while a maximum block of 405 words fits in the lane's 810-word store, so the second small block behind a maximum block waits until that block has left the port (`doc/verification.rst`, section 7.1). The large build has not been measured since the change |
