@@ -16,7 +16,8 @@ the first-pass Gram and reloads it, re-inverts every granule with the layer scal
 sequences the feedback context of zm_dfe, whose soft means return through DFT instance #1 into the
 slot store while its equalized blocks go through DFT instance #2 to demapper lane 1. Jobs of two,
 three and four passes, mixed in one slot and over back-to-back slots, give LLRs and completion
-records bit exact against the reference model in the small build. The downlink runs at the top
+records bit exact against the reference model in the small build. The two-, three- and four-pass
+cases of one slot are bit exact in the large build too. The downlink runs at the top
 level as well: zm_sched_dl takes downlink descriptors from their ring, zm_dlw computes the weights
 of each PRB through the shared zm_gram and zm_inv into a weight buffer of zm_prec, and zm_prec
 precodes `s_axis_dl` onto `m_axis_dliq`. The eleven small-build downlink cases, among them a full slot of 273 PRBs in
@@ -219,7 +220,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 
 | Item | Reason |
 |---|---|
-| Feedback passes not verified at the top level in every case | Twelve small-build feedback cases passed bit exact on the RTL of commit dce911b: `top_two_pass_ofdm_64qam_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_pass_mix_small`, `top_two_pass_back_to_back_small`, `top_two_pass_rho_near_one_small`, `top_two_pass_identical_users_small`, `top_two_pass_antenna_extremes_small`, `top_abort_feedback_streaming_small`, `top_abort_feedback_reinversion_small` and `top_feedback_soft_order_small`. `top_reload_error_small`, `top_abort_all_feedback_small` and `top_flush_feedback_small` passed on the RTL of commit 9d5b6d0, after the model was corrected to the zm_sched specification: a failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7), the job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR, and an abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). In both abort cases the two jobs of the aborted slot had sent every final-pass block, so the abort reaches only the job of the next slot, and no case aborts a job of a queued slot while another slot is in a feedback pass. `top_spill_write_error_small` failed on a missing tag-map entry of zm_sched before the map moved to queue entry and has not been rerun; its expected record of the failed job now carries the first-pass figures. `top_feedback_region_owner_small` now expects the job of the corrupt slot to report its first-pass figures and a Delta of 0xffff, which the RTL was seen to report, but the case has not been rerun. The run of `top_abort_feedback_pass0_small` was not finished. These three cases and the 4 large-build twins keep `known`. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, and each slot-store region records its owner entry (zm_sched specification, section 8.6). With it, `python3 dv/scripts/run_tests.py --all -k` passed the small-build cases `top_two_pass_back_to_back_small`, `top_pass_mix_small`, `top_two_pass_dfts_full_small`, `top_three_pass_small`, `top_four_pass_small`, `top_abort_feedback_streaming_small`, `top_reset_feedback_small`, `top_back_to_back_small`, `top_multi_job_small`, `top_flush_small`, `top_buffers_taken_small` and `top_corrupt_slot_number_small`. With the hand-over, `top_feedback_region_owner_small` (review row R39 at the top level) also passed, and still carries its `known` flag in the list. `top_spill_write_error_small` failed with the hand-over. The 112 erasure blocks of the failed job left in pass 1, as zm_sched section 8.5 gives when the error response arrives after the entry's first pass has begun, while the model expects them in pass 0. The time of the response was not checked. The other feedback cases have not been run with the hand-over. The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench, and of the top-level runs that the review gives for those rows only that of R39 has been made. `top_reset_feedback_small` resets the engine after 56 of the 112 final-pass blocks of a lone two-pass job and then runs a one-pass job with the same tag and slot number, and it passes. No test resets the engine while a second slot is in its first pass. A slot-corrupt event is matched by buffer and slot number |
+| Feedback passes not verified at the top level in every case | Every small-build feedback case of `dv/tb/top/tests.list` has passed bit exact at least once, none carries `known`, and the runs on the final RTL are given in the test section. Before the buffer hand-over, the model was corrected to the zm_sched specification in four places. A failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7). The job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). A spill write error of the first slot fails its job during pass 0, so its erasures belong to pass 1 (sections 5.2, 8.1 and 8.5), and the model refuses a spill write error outside the first slot, where the pass depends on timing. `top_abort_queued_feedback_small` aborts a two-pass job of a third slot that waits in the queue without a buffer, and `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job while the next slot's two-pass job is in its first pass. Both place their event by an LLR block count, and neither checks by itself that the next slot is in its first pass at that point. Of the large-build twins, `top_two_pass_ofdm_64qam_large`, `top_three_pass_large` and `top_four_pass_large` passed bit exact on the RTL of commit 4877f86, before the buffer hand-over, and `top_two_pass_dfts_full_large` was not run and keeps `known`. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, each slot-store region records its owner entry, and a slot-corrupt event is matched by buffer and slot number (zm_sched specification, section 8.6). The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench. Of the top-level runs that the review gives for those rows, only that of R39 (`top_feedback_region_owner_small`) has been made. With the hand-over, a job aborted during a feedback re-inversion can have its record sent while its `fb_weight_stats` is still due, and its tag can then be reused by a job of a later slot in the same buffer, which would take the late figures. Holding a tag until its figures have arrived would close this, and no test reaches it. A `symbol_done` of a flushed slot that arrives after the sequencer has passed that symbol is taken by a new slot that already owns the region (zm_sched specification, section 10) |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well on the RTL of commit 93960a4 and no longer carry `known`. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
 | Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which would explain that cycle, and accepting the next request in the cycle of the last read would remove it. zm_mf has not been changed (`doc/verification.rst`, section 7.1). The large build has not been measured since the change to zm_mf |
