@@ -1729,12 +1729,14 @@ second input slot (cycles 91,901 to 183,632). The counts are given below.
 The 28 cycles first appear at the slot-store reads of zm_mf. The reads stop for one cycle at the
 start of each of the 28 job symbols of a slot, 6,480 and 72 beats apart, where the 270-PRB job and
 the 3-PRB job take turns. zm_mf reads at exactly the input rate, so these cycles are never made
-up, and less the 4 spare cycles of the input they give the growth of 24 cycles per slot. The code
-of zm_mf_fetch suggests the reason. It takes the next request only while no request is active, so
-one cycle passes between the last read of a job symbol and the first read of the next. Accepting
-the next request in the cycle of the last read would remove it. zm_mf has not been changed, and
-this reason has been read from the code, not traced in a waveform. The large build was not run
-after the change to zm_mf.
+up, and less the 4 spare cycles of the input they give the growth of 24 cycles per slot. zm_mf_fetch
+takes the next request only while no request is active, so one cycle would pass between the last
+read of a job symbol and the first read of the next. A trial copy that accepted the next request
+in the cycle of the last read gave the same output period of 91,756 cycles and last-LLR latencies
+of 47,191 and 47,215 cycles in ``top_full_load_small``, so the idle cycle arises before the request
+port of zm_mf, in the command pace of the zm_sched sequencer or the credits of a job symbol's
+first group. The trial was not kept, and the cause has not been traced in a waveform. The large
+build was not run after the change to zm_mf.
 
 7.2 SINR accuracy
 -----------------
