@@ -1181,18 +1181,17 @@ module zm_sched
   // A bound entry hands its buffer's tables on once its first pass is over,
   // its final first-pass blocks have left and its table work has ended
   logic [NumEntry-1:0] hand_over;
+  logic [  NumJob-1:0] job_holds_buffer;
 
   always_comb begin
+    for (int j = 0; j < NumJob; j++) begin
+      job_holds_buffer[j] = job_table_busy[j] ||
+                            (job_last_pass[j] == 2'd0 && job_sent[j] != job_expected[j]);
+    end
     for (int e = 0; e < NumEntry; e++) begin
       hand_over[e] = entry_state[e] == ENTRY_BOUND && entry_owns[e] && !entry_handed[e] &&
-                     entry_first_done[e] && entry_read[e] && entry_commands[e] == '0;
-      for (int j = 0; j < NumJob; j++) begin
-        if (job_valid[j] && job_entry[j] == EntryWidth'(e) &&
-            (job_table_busy[j] ||
-             (job_last_pass[j] == 2'd0 && job_sent[j] != job_expected[j]))) begin
-          hand_over[e] = 1'b0;
-        end
-      end
+                     entry_first_done[e] && entry_read[e] && entry_commands[e] == '0 &&
+                     !(|(entry_jobs(EntryWidth'(e)) & job_holds_buffer));
     end
   end
 
