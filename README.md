@@ -112,8 +112,10 @@ group, which holds the other small-build and large-build top-level cases, and th
 which holds the full-size zm_ingest tests and the full-load runs. `make test-long` runs the `long`
 group alone. A test keeps its `known` flag in either group.
 
-Runs of this version, 2026-12-21, on the RTL of commit 5d486f5 (later commits change documents
-and one known flag). A `.ci/run` of a clean clone passed on the 8-core, 24 GB machine in 44 minutes 36 seconds
+Runs of this version, 2026-12-21, on the RTL of commit 5d486f5. Later commits change documents
+and one known flag, and rewrite the hand-over condition of zm_sched with its existing entry-job
+mask, the same logic, after which `make lint`, the 46 zm_sched unit tests and six small feedback
+and first-pass top-level cases passed. A `.ci/run` of a clean clone passed on the 8-core, 24 GB machine in 44 minutes 36 seconds
 of wall time and 225 processor-minutes, with two other test runs of five jobs in all beside it.
 `make lint` passed on both builds, `make elab-small` took 208 seconds at a peak of 8.4 GB and
 `make elab-large` 728 seconds at a peak of 3.0 GB, and the model self-tests gave 468 passed and 3
