@@ -12,6 +12,8 @@ draw UNIT COUNT TEST [--files PATTERN]
 run [ID ...]     applies each row to a copy of the repository, runs the row's
                  test there, and expects it to fail. A row whose old text is
                  gone or whose copy does not build is an error, never a kill.
+                 The simulation gets +stop_on_fail, with which a testbench
+                 ends at its first failing check.
 
 Before the first row of each testbench, the unchanged testbench is built
 in the repository's own build folder, the one make test uses, so that the
@@ -184,7 +186,7 @@ def run_one(row, base=False):
         log = LOGS / f"{row['id']}.log"
         with open(log, "w") as handle:
             process = subprocess.Popen([sys.executable, "dv/scripts/run_tests.py", "--all",
-                                        "-k", f"^{row['test']}$", "-j", "1"],
+                                        "-k", f"^{row['test']}$", "-j", "1", "--plus=+stop_on_fail"],
                                        cwd=work, env=environment, stdout=handle, stderr=subprocess.STDOUT)
             _, status, usage = os.wait4(process.pid, 0)
             process.returncode = os.waitstatus_to_exitcode(status)

@@ -20,7 +20,9 @@ A list line is ``name key=value ...`` with the keys
 
 Without a group option the tests without a group key run. --group NAME runs
 one group and --all runs every test of every group. --build-only verilates
-and compiles the models of the chosen tests and runs no simulation.
+and compiles the models of the chosen tests and runs no simulation. --plus
+adds plusargs to every simulation, as the mutant runs add +stop_on_fail to
+end a simulation at its first failing check, and does not change the build.
 
 Tests with the same top, f and args share one Verilator model, built once.
 Tests that also share pre, plus and timeout share one simulation, since the
@@ -239,7 +241,7 @@ def compile_model(key, test, slots):
     return run["code"] == 0, folder / "build.log"
 
 
-def simulate(group, key, seed):
+def simulate(group, key, seed, extra):
     """Run one simulation and then the post check of every test in the group."""
     name = group[0]["name"]
     folder = BUILD / "run" / name
@@ -256,7 +258,7 @@ def simulate(group, key, seed):
                 reason = f"pre command over {timeout} s" if pre["expired"] else "pre-command failed"
                 return {t["name"]: (False, reason, log, time.time() - started) for t in group}
         command = [str(BUILD / "obj" / key / "sim"), "+verilator+rand+reset+2",
-                   f"+verilator+seed+{seed}", *shlex.split(group[0].get("plus", ""))]
+                   f"+verilator+seed+{seed}", *shlex.split(group[0].get("plus", "")), *extra]
         result = measured(command, handle, timeout, cwd=folder, env=env)
         record(key, name, "simulate", result)
     text = log.read_text(errors="replace")
@@ -357,6 +359,7 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every group")
     parser.add_argument("--recipe", action="store_true", help="lend the make recipe's own job slot")
     parser.add_argument("--build-only", action="store_true", help="build the models and run nothing")
+    parser.add_argument("--plus", default="", help="plusargs added to every simulation (quoted)")
     options = parser.parse_args()
 
     tests = parse_lists(options.pattern, "all" if options.all else options.group)
@@ -413,7 +416,7 @@ def main():
             elif kind == "compile":
                 outcome = compile_model(key, first, slots)
             else:
-                outcome = simulate(group, key, options.seed)
+                outcome = simulate(group, key, options.seed, shlex.split(options.plus))
         except Exception as error:
             outcome = error
         finally:

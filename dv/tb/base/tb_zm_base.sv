@@ -13,6 +13,18 @@ module tb_zm_base;
   logic rst_n;
   int   errors;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 

@@ -41,6 +41,18 @@ module tb_zm_invfn
       8'sd127
   };
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   if (RSQRT) begin : g_rsqrt
     zm_rsqrt #(
         .TAG_WIDTH(TagWidth)

@@ -96,6 +96,18 @@ module tb_demap;
   int    expect_delta;
   int    errors;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   function automatic modulation_e to_modulation(int qm);
     case (qm)
       4:       return MOD_QAM16;

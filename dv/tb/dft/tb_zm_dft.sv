@@ -52,6 +52,11 @@ module tb_zm_dft;
   int unsigned        min_output_rate;
   bit                 reset_test;
 
+  // Mutant runs end at the first failing check
+  bit                 stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
   task automatic load_stimulus();
     int          file;
     int          fields;
@@ -179,6 +184,7 @@ module tb_zm_dft;
       if (out_stream.last) begin
         if (last_in_cycle.size() == 0) begin
           $display("TEST FAILED: output block %0d with no input block", output_blocks);
+          if (stop_on_fail) $finish;
         end else begin
           $fdisplay(timing_file, "%0d %0d %0d %0d %0d", output_blocks,
                     (out_stream.data.block[8:0]), last_in_cycle[0], block_first_out, cycle);
@@ -197,6 +203,7 @@ module tb_zm_dft;
   always @(posedge clk) begin
     if (!rst_n && in_stream.ready) begin
       $display("TEST FAILED: in_stream ready during reset at cycle %0d", cycle);
+      if (stop_on_fail) $finish;
     end
   end
 

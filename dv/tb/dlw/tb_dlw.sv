@@ -421,6 +421,18 @@ module tb_dlw
   int unsigned first_row_cycle;
   int unsigned last_row_cycle;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   initial begin
     done_seen = 0;
     rows_seen = 0;

@@ -19,6 +19,18 @@ module zm_dma_regs_tb;
   longint unsigned cycles;
   longint unsigned watchdog_limit;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   always #1 clk = !clk;
 
   always @(posedge clk) begin

@@ -294,6 +294,18 @@ module tb_gram
   int unsigned first_last_cycle;
   int unsigned last_last_cycle;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   initial begin
     gram_file     = $fopen("gram.txt", "w");
     store_file    = $fopen("store.txt", "w");

@@ -323,6 +323,18 @@ module tb_ingest
   bit          held                  [NumSlotBuf][NumSymbol];
   bit          tb_failed = 1'b0;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(tb_failed) begin
+    if (stop_on_fail && tb_failed) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   initial begin
     query.ready = 1'b0;
     answer.valid = 1'b0;

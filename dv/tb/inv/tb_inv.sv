@@ -164,6 +164,18 @@ module tb_inv;
   int          result_fd;
   int          settings_fd;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   initial begin
     if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 100;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;

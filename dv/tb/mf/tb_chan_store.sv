@@ -59,6 +59,18 @@ module tb_chan_store
   int unsigned                  blocked = 0;
   int unsigned                  compared = 0;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   function automatic logic [StoreAddrWidth-1:0] pick_addr();
     int unsigned word;
     word = $urandom_range(15);

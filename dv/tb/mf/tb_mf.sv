@@ -266,6 +266,18 @@ module tb_mf
   int unsigned first_write;
   int unsigned last_write;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   initial begin
     mf_file     = $fopen("mf.txt", "w");
     done_file   = $fopen("done.txt", "w");

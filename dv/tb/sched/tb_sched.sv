@@ -23,6 +23,18 @@ module tb_sched
   int unsigned errors;
   string test_name;
 
+  // Mutant runs end at the first failing check
+  bit stop_on_fail;
+
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+
+  always @(errors) begin
+    if (stop_on_fail && errors != 0) begin
+      $display("TEST FAILED stopped at the first failing check");
+      $finish;
+    end
+  end
+
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
