@@ -25,6 +25,8 @@ adds plusargs to every simulation, as the mutant runs add +stop_on_fail to
 end a simulation at its first failing check, and does not change the build.
 
 Tests with the same top, f and args share one Verilator model, built once.
+A model whose sources and arguments have not changed since its last
+verilation in this build folder is neither verilated nor compiled again.
 Tests that also share pre, plus and timeout share one simulation, since the
 seed is common, and each then runs its own post command on its output.
 
@@ -81,6 +83,7 @@ VERILATOR_FLAGS = [
     "-O2",
     "--output-split", "20000",
     "--output-groups", "32",
+    "--skip-identical",
 ]
 
 
