@@ -138,23 +138,28 @@ Each testbench is built once for each set of Verilator arguments, and tests with
 share one simulation and run their own checks on it. The test runner verilates, compiles and
 simulates in separate steps that take their slots from the jobserver, and it starts the work with
 the longest time limit first, so the large top-level testbench is verilated at once and its C++
-compiles on every slot that the shorter tests leave free. Among the simulations, those that took
-the most processor time in an earlier run in the same build folder start first, and the runner
-keeps these times in `build/test/durations.tsv`. The top-level testbenches compile the code that
-runs in every cycle with `-O1` and the code that runs once at start-up with `-O0`, given as
-`-MAKEFLAGS OPT_FAST=-O1` in their arguments, which the runner passes to the model's make. The C++
-compiles go through ccache when it is installed, with the cache in `build/ccache`. The runner
-takes the wall and processor time of every verilation, compile and simulation, writes them to
-`build/test/times.tsv`, and prints their sums per build key and per simulation
-(`build/test/times.txt`) before its last line.
+compiles on every slot that the shorter tests leave free. Among the simulations, those that took the
+most processor time in an earlier run in the same build folder start first, and the runner keeps
+these times in `build/test/durations.tsv`. The top-level testbenches compile the code that runs in
+every cycle with `-O1` and the code that runs once at start-up with `-O0`, given as `-MAKEFLAGS
+OPT_FAST=-O1` in their arguments, which the runner passes to the model's make. The unit testbenches
+of zm_dlw (large build), zm_dfe, zm_sched and zm_inv compile all their C++ with `-O0`, given as
+`OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL` in the same way, because at `-Os` their compiles cost far
+more processor time than their short simulations gain. The other unit testbenches keep the `-Os` of
+the Verilator makefile. A model whose sources and arguments are unchanged since its last verilation
+in the same build folder is neither verilated nor compiled again. The C++ compiles go through ccache
+when it is installed, with the cache in `build/ccache`. The runner takes the wall and processor time
+of every verilation, compile and simulation, writes them to `build/test/times.tsv`, and prints their
+sums per build key and per simulation (`build/test/times.txt`) before its last line.
 
 `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy inside
 `build` and runs its test there. Before the first fault of each testbench, the unchanged testbench
 is built in `build/test` with `run_tests.py --build-only`, under the same lock as `make test`, so
 the copies take every object that the fault does not change from the cache and `make test` finds
-that model built. The first fault of each testbench runs before the others of that testbench.
-Each fault's output is kept in `build/mutants`, with the processor time of every step in
-`build/mutants/times.txt`.
+that model built. The first fault of each testbench runs before the others of that testbench. The
+faults run with `+stop_on_fail`, with which a unit testbench ends its simulation at the first
+failing check, and a test run without it reports as before. Each fault's output is kept in
+`build/mutants`, with the processor time of every step in `build/mutants/times.txt`.
 
 `make elab` elaborates the small build and then the large build with Yosys `read_slang`, with
 unpacked arrays read as registers, which is what the RAM wrappers leave to synthesis. Read as
