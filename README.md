@@ -146,11 +146,15 @@ OPT_FAST=-O1` in their arguments, which the runner passes to the model's make. T
 of zm_dlw (large build), zm_dfe, zm_sched and zm_inv compile all their C++ with `-O0`, given as
 `OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL` in the same way, because at `-Os` their compiles cost far
 more processor time than their short simulations gain. The other unit testbenches keep the `-Os` of
-the Verilator makefile. A model whose sources and arguments are unchanged since its last verilation
-in the same build folder is neither verilated nor compiled again. The C++ compiles go through ccache
-when it is installed, with the cache in `build/ccache`. The runner takes the wall and processor time
-of every verilation, compile and simulation, writes them to `build/test/times.tsv`, and prints their
-sums per build key and per simulation (`build/test/times.txt`) before its last line.
+the Verilator makefile. The large top-level testbench is verilated with `--output-split-cfuncs
+2000`, which cuts its largest functions into pieces that gcc compiles in much less time. The large
+top-level testbench is verilated with `--output-split-cfuncs 2000`, which cuts its largest functions
+into pieces that gcc compiles in much less time. A model whose sources and arguments are unchanged
+since its last verilation in the same build folder is neither verilated nor compiled again. The C++
+compiles go through ccache when it is installed, with the cache in `build/ccache`. The runner takes
+the wall and processor time of every verilation, compile and simulation, writes them to
+`build/test/times.tsv`, and prints their sums per build key and per simulation
+(`build/test/times.txt`) before its last line.
 
 `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy inside
 `build` and runs its test there. Before the first fault of each testbench, the unchanged testbench
