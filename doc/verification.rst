@@ -50,7 +50,10 @@ one for each feature, which the README lists. They are the reset, register and A
 ``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix``, and the downlink cases ``dl_exact`` and
 ``dl_neumann``. The runner option ``--build-only`` verilates and compiles the models of the chosen
 tests and runs nothing, which ``make mutants`` uses to build each unchanged testbench once in
-``build/test`` before its faults.
+``build/test`` before its faults. The option ``--plus`` adds plusargs to every simulation, and
+``make mutants`` gives ``+stop_on_fail`` with it, with which a unit testbench ends at its first
+failing check. A model whose sources and arguments are unchanged since its last verilation in the
+same build folder is neither verilated nor compiled again.
 
 2. Double-precision model
 =========================
@@ -1069,7 +1072,8 @@ large build is the default, and the small build is made with
 ``args="-GNUM_ANT=32 -GNUM_LAYER=8"``. Both builds compile the code that runs in every cycle
 with ``-O1``, given as ``-MAKEFLAGS OPT_FAST=-O1`` in their arguments, which simulates the engine
 about ten times faster than ``-O0``. The code that Verilator runs only at start-up is compiled with
-``-O0``, the default of the Verilator makefile. The test is selected by
+``-O0``, the default of the Verilator makefile. The large build is also verilated with
+``--output-split-cfuncs 2000``, so that gcc compiles its evaluation code as many small functions. The test is selected by
 ``+test=<name>``, the watchdog limit by ``+max_cycles=<n>`` (200,000 by default) and a progress
 line every n cycles by ``+progress=<n>``. The clock period is 2,034 ps.
 
