@@ -32,13 +32,16 @@ latency are hidden by the granules that follow. The stages are:
    compared with the programmed bound (section 9).
 
 The product engine computes C = A diag(2^-t_k) B for two 16x16 complex
-operands held in registers, one row of C per cycle.
+operands held in registers, one row of C per cycle. Each engine holds two
+sets of operand registers, one for the exact path and one for the Neumann
+unit, so that either set loads while the engine runs on the other.
 
 A request in Neumann mode runs through all of these stages and, in
-parallel, through the Neumann unit, which evaluates the truncated series on a
-third product engine with all t_k equal (section 10). Both results of such a
-request pass the output format and the residual, and the Neumann result is
-delivered unless its residual is above the bound.
+parallel, through the Neumann unit, which evaluates the truncated series with
+all t_k equal on the same two product engines, in the slots that the exact
+path leaves free (section 10). Both results of such a request pass the output
+format and the residual, and the Neumann result is delivered unless its
+residual is above the bound.
 
 The storage of the large build is listed below. The two row queues are
 zm_fifo instances, which place them in RAM macros. The other stores are
@@ -54,10 +57,11 @@ Result rows waiting for flags    140,288        zm_fifo, 256 x 548, RAM
 Tag and layer shifts             2,384          zm_fifo, 16 x 149, flops
 LDL^H row pipeline, per stage    about 22,000   Flops, 21 rows of 16 slots
 Pivot banks, per stage           3,132          Flops, two matrices
-Product engine operands          16,384         Flops, per engine
+Product engine operands          32,768         Flops, per engine, two sets
 Neumann results waiting          65,536         zm_fifo, 128 x 512, RAM
-Neumann matrix stores            16,384         Two zm_ram_1r1w, 16 x 512, RAM
+Neumann matrix stores            32,768         Four zm_ram_1r1w, 16 x 512, RAM
 Neumann row scales               2,632          zm_fifo, 8 x 329, flops
+Engine slot forecast             886            Flops, two shift registers
 ===============================  =============  ================================
 
 Parameters are given in the table below.
@@ -125,20 +129,24 @@ gram_row         16x32   cplx16_t g_pq, lane q
 
 A new request is accepted when no request is being received, the idle
 cycles that follow the last beat of the previous request have passed, the
-Neumann unit is free, and the request finds room in CREDITS. An exact request
-is followed by NUM_LAYER idle cycles and counts as one matrix in flight, a
-Neumann request is followed by 3 NUM_LAYER idle cycles and counts as two,
-because both of its results take room in the queues. A matrix is in flight
-from its acceptance until its last result beat is delivered or dropped. The
-Neumann unit becomes busy when a Neumann request is accepted and free when
-its result has been written to the queue of waiting Neumann results
-(section 10.7), so every request waits while it is busy. The arbiter then
+request finds room in CREDITS and, for a request in Neumann mode, the
+Neumann unit is free. An exact request is followed by NUM_LAYER idle cycles
+and counts as one matrix in flight, a Neumann request is followed by
+3 NUM_LAYER idle cycles and counts as two, because both of its results take
+room in the queues. A matrix is in flight from its acceptance until its last
+result beat is delivered or dropped.
+
+The Neumann unit becomes busy when a Neumann request is accepted and free
+when its result has been written to the queue of waiting Neumann results
+(section 10.7). Exact requests are accepted while it is busy. The arbiter
 grants one client, and zm_inv takes all beats of that request before it
-grants again. ``advance`` of zm_wrr_arb is the
-acceptance of beat 0. The arbiter sees the ``valid`` of every client in every
-cycle, so a waiting downlink keeps its count of passed grants while other
-requests are received and during the idle cycles between them. No ``ready`` is asserted while ``rst_n`` is low, and a
-request offered in the first cycle after reset is accepted in that cycle.
+grants again, so a Neumann request that holds the grant while the unit is
+busy also holds back the requests of the other clients. ``advance`` of
+zm_wrr_arb is the acceptance of beat 0. The arbiter sees the ``valid`` of
+every client in every cycle, so a waiting downlink keeps its count of passed
+grants while other requests are received and during the idle cycles between
+them. No ``ready`` is asserted while ``rst_n`` is low, and a request offered
+in the first cycle after reset is accepted in that cycle.
 
 2.3 Result
 ----------
@@ -347,7 +355,7 @@ therefore held as its upper triangle, row p in lanes q >= p, and is filled
 into a product engine with its conjugate below the diagonal. The diagonal of
 E_s is taken as zero, as that of E is.
 
-A product of two held matrices A and B is formed on the Neumann engine as
+A product of two held matrices A and B is formed on either product engine as
 C_pq = sum over k of scale(A_pk B_kq, -4, 32), each part of the exact complex
 product scaled on its own, with the sum formed in the tree of section 7.
 Here A_pk is the held entry a_pk for k >= p and conj(a_kp) for k < p, and
@@ -438,33 +446,71 @@ matrix (section 5). The comparison with resid_bound is that of section 9.
 10.7 Schedule
 -------------
 
-The unit holds one matrix at a time. It writes the rows of m into one of its
-two matrix stores as they leave the forming stage and passes their diagonals
+The unit holds one matrix at a time. It writes the rows of m into its
+matrix stores as they leave the forming stage and passes their diagonals
 through zm_inv_ufloat and one zm_rsqrt. Once every h_p is known it forms the
-rows of E from p = NUM_LAYER - 1 down to 0 into the stores. Each product then
-loads its two operands from the stores in NUM_LAYER cycles and runs on the
-engine for NUM_LAYER cycles. The next load starts once the engine has taken
-its operands for the last time and the first result row of the product is
-in its store, so the products follow each other every 32 cycles in the large
-build and every 19 cycles in the small build. The rows of T go to the queue of waiting Neumann
-results, and hm_p, d_p, F and g to the queue of row scales, and the unit is
-then free.
+rows of E from p = NUM_LAYER - 1 down to 0 into the stores.
+
+The products run on the two engines of the exact path, the inverse product
+of section 7 and the residual of section 9. The exact path has priority on
+both. Each of its runs starts a fixed number of cycles after the last beat
+of its request, as the following table gives, so zm_inv knows every exact
+run of an engine several hundred cycles before it starts.
+
+==============================  ==========================  =====  =====
+Exact run                       Start after the last beat   Large  Small
+==============================  ==========================  =====  =====
+Inverse product                 L_X = 22 NUM_LAYER + 31     383    207
+Residual of the exact result    L_X + NUM_LAYER + log2(     411    226
+                                NUM_LAYER) + 8
+Residual of the Neumann result  The above + 2 NUM_LAYER     443    242
+==============================  ==========================  =====  =====
+
+A Neumann product takes an engine in cycle t when no exact run starts on that
+engine from t + 2 to t + 2 NUM_LAYER and the engine took no Neumann product
+in the 2 NUM_LAYER cycles before. The product reads its operand rows from
+the stores in cycles t + 1 to t + NUM_LAYER, writes them into the Neumann
+operand set of the engine one cycle later, starts in cycle
+t + NUM_LAYER + 1 and reads its last row in cycle t + 2 NUM_LAYER + 1. Its
+operands therefore load while the engine runs the product before it, exact
+or Neumann. An exact run may start in the cycle of the last row of a Neumann
+run and the other way round, so with exact requests at the full rate each
+engine takes one Neumann product every 2 NUM_LAYER cycles.
+
+The products are issued in the order S_1, T_1, S_2, T_2 and so on, each to
+the first engine that can take it, the inverse engine first. A product reads
+row p of the matrix it depends on one cycle after that row is written, so it
+is issued at least NUM_LAYER + log2(NUM_LAYER) + 8 cycles (28 in the large
+build, 19 in the small build) after the last square before it, which both
+the next square and the next factor depend on. A square and a factor thus
+run on the two engines at the same time. Each of the two matrix stores has
+one copy per engine, so that the loads of the two engines never share a read
+port, and every write goes to both copies. The issue order keeps every read
+of a row ahead of the write that replaces it.
+
+The rows of T go to the queue of waiting Neumann results, and hm_p, d_p, F
+and g to the queue of row scales, and the unit is then free.
 
 The Neumann result is scaled as it leaves its queue and enters the output
-format 2 NUM_LAYER cycles after the first exact row of the same request, or
-later if it is not ready then. The admission rules of section 2.2 keep it
-2 NUM_LAYER cycles ahead of the exact rows of the next request, which is the
-spacing the residual engine needs between two results.
+format 2 NUM_LAYER cycles after the first exact row of the same request.
+The admission rules of section 2.2 keep it 2 NUM_LAYER cycles ahead of the
+exact rows of the next request, which is the spacing the residual engine
+needs between two results. The result must be in its queue at that cycle.
+The assertion a_series_on_time of zm_inv_checker checks this in every
+test, but no bound on the product schedule under every traffic pattern has
+been derived.
 
 10.8 Cost
 ---------
 
-The mode adds one product engine of the design of section 7, that is 1,024
-16x16 multipliers and 16,384 operand flops, 128 multipliers for E and the
-result scaling, one zm_rsqrt and one zm_inv_ufloat, and the stores listed in
-section 1. The exact path is unchanged, so exact results are the same with
-or without Neumann requests in the traffic, and exact requests keep the
-interval of section 12 while no Neumann request is in the unit.
+The mode adds a Neumann operand set of 16,384 flops to each of the two
+product engines and a multiplexer in front of their multipliers, 128
+multipliers for E and the result scaling, one zm_rsqrt and one
+zm_inv_ufloat, the stores listed in section 1 and the two shift registers
+that forecast the exact runs. The exact path computes the same values as
+without the mode, so exact results are the same with or without Neumann
+requests in the traffic. Exact requests keep the interval of section 12
+unless a Neumann request waiting for the unit holds the grant.
 
 11. Accuracy
 ============
@@ -562,27 +608,41 @@ result beat out
 ==================================  ===========================================
 
 A Neumann request is followed by 3 NUM_LAYER idle cycles, and the next
-request of any mode waits until the Neumann unit is free. The interval from
-one Neumann request to the next is therefore the larger of 4 NUM_LAYER and
-the time from its acceptance until the unit is free, which the schedule of
-section 10.7 sets. The intervals below were measured in simulation with 40
-Neumann requests back to back and no output backpressure, averaged as for
-inv_rate. From P = 2 on, each further pair of products adds 64 cycles in
-the large build and 38 in the small build.
+Neumann request waits until the Neumann unit is free, while exact requests
+are accepted as before. The interval from one Neumann request to the next is
+therefore the larger of 4 NUM_LAYER and the time from its acceptance until
+the unit is free, which the schedule of section 10.7 sets. The intervals
+below were measured with full-layer requests back to back and no output
+backpressure, averaged as for inv_rate, by the tests named in the table
+(``python3 dv/scripts/run_tests.py -k 'inv_(small_)?(neumann|mixed)_rate'``).
 
-======  ============  ============
-P       Large build   Small build
-======  ============  ============
-1       68 cycles     52 cycles
-2       143 cycles    97 cycles
-3       207 cycles    135 cycles
-4       271 cycles    173 cycles
-======  ============  ============
+=====================================  ==============  ==============  ==========================
+Traffic                                Large build     Small build     Tests
+=====================================  ==============  ==============  ==========================
+Neumann requests, P = 1                68.00 cycles    52.00 cycles    inv_neumann_rate_p1,
+                                                                       inv_small_neumann_rate_p1
+Neumann requests, P = 2                140.00 cycles   98.00 cycles    inv_neumann_rate_p2,
+                                                                       inv_small_neumann_rate_p2
+Neumann requests, P = 3                176.34 cycles   118.00 cycles   inv_neumann_rate_p3,
+                                                                       inv_small_neumann_rate_p3
+Neumann requests, P = 4                204.00 cycles   148.90 cycles   inv_neumann_rate_p4,
+                                                                       inv_small_neumann_rate_p4
+Three exact requests and one Neumann   56.94 cycles    37.39 cycles    inv_mixed_rate,
+request with P = 4, repeated                                           inv_small_mixed_rate
+=====================================  ==============  ==============  ==========================
 
-The first result of a Neumann request leaves 499 cycles after its first
-beat in the large build, 33 cycles after the exact result would, because the
+In the mixed traffic the exact requests between two Neumann requests pass
+at their own interval, and the next Neumann request then waits for the unit,
+so the four requests take the Neumann interval of P = 4 and not
+2 NUM_LAYER per exact request. The arbiter grants one client at a time, so a
+request of another client queued behind the waiting Neumann request waits as
+well.
+
+The first result of a Neumann request leaves 514 cycles after its first beat
+in the large build when the Neumann result is delivered (inv_neumann_rate_p1
+to _p4), 3 NUM_LAYER cycles after the exact result would, because the
 Neumann result enters the output format 2 NUM_LAYER cycles after the exact
-one and the flags wait for both.
+one and the flags wait for its residual.
 
 Each LDL^H stage takes 22 cycles, because the rows wait 12 cycles for the
 pivot reciprocal, so the array is 352 cycles of the latency.
@@ -704,12 +764,26 @@ inv_small_neumann_reset      8      30 requests with P = 2 and a reset in
                                     mid-traffic
 ===========================  =====  ============================================
 
-The Neumann case of ``inv_vectors.py`` and the bit-true Neumann model are
-not yet in the repository beside this unit, so the ten tests are listed as
-known failures. Run with that generator and model, all ten passed, and the
-bit-exact checker of the model found every result of the ten bit exact. Of
-the 21 to 24 Neumann requests of each test, 5 to 9 fell back to the exact
-result, and the worst error of a delivered Neumann result against the
+Ten rate tests send full-layer requests on 16 antennas per layer back to
+back with no output backpressure. Their results are checked as above, and
+the two mixed tests are also rerun with the checker of the bit-true model
+(inv_bitexact_mixed_rate and inv_bitexact_small_mixed_rate). They are
+described in the following table.
+
+================================  =====  =======================================
+Test                              Build  Content
+================================  =====  =======================================
+inv_neumann_rate_p1 to _p4        16     40 Neumann requests with P = 1 to 4
+inv_mixed_rate                    16     80 requests, every fourth in Neumann
+                                         mode with P = 4, the others exact
+inv_small_neumann_rate_p1 to _p4  8      As inv_neumann_rate_p1 to _p4
+inv_small_mixed_rate              8      As inv_mixed_rate
+================================  =====  =======================================
+
+The twenty Neumann tests pass, and so do the twelve bit-exact tests that
+rerun the Neumann and mixed tests with the checker of the bit-true model. Of
+the 21 to 23 Neumann requests of each Neumann test, 5 to 9 fell back to the
+exact result, and the worst error of a delivered Neumann result against the
 truncated series was 7.9 10^-4.
 
 In inv_cond the residual stayed below 2^-3 and the flag stayed clear for

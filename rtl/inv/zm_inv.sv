@@ -25,12 +25,20 @@ module zm_inv
   localparam int unsigned Cooldown = NUM_LAYER;
   localparam int unsigned NeumannCooldown = 3 * NUM_LAYER;
   localparam int unsigned NeumannMatrices = CREDITS / 2;
-  localparam int unsigned IssueDelay = 2 * NUM_LAYER - NeumannIssueLatency;
+  localparam int unsigned IssueDelay = 2 * NUM_LAYER - NeumannIssueLatency - 1;
   localparam int unsigned CreditWidth = $clog2(CREDITS + 1);
   localparam int unsigned CoolWidth = $clog2(NeumannCooldown + 1);
   localparam int unsigned RowDepth = CREDITS * NUM_LAYER;
   localparam int unsigned GuardBits = GuardShift;
   localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
+  localparam int unsigned Levels = $clog2(NUM_LAYER);
+  localparam int unsigned Engines = 2;
+  // Cycles from the last beat of a request to the start of its inverse
+  // product and of its residual. The checker asserts both.
+  localparam int unsigned InverseLead = 22 * NUM_LAYER + 31;
+  localparam int unsigned ResidualLead = InverseLead + NUM_LAYER + Levels + 8;
+  localparam int unsigned SeriesLead = ResidualLead + 2 * NUM_LAYER;
+  localparam int unsigned AheadDepth = SeriesLead;
 
   typedef logic signed [NUM_LAYER-1:0][7:0] layer_exp_t;
   typedef logic signed [NUM_LAYER-1:0][5:0] layer_norm_t;
@@ -126,7 +134,7 @@ module zm_inv
   end
 
   assign credit_need = granted_neumann ? (CreditWidth + 1)'(2) : (CreditWidth + 1)'(1);
-  assign can_start = rst_n && !in_request_q && (cool_q == '0) && !neumann_busy
+  assign can_start = rst_n && !in_request_q && (cool_q == '0) && !(neumann_busy && granted_neumann)
                    && ((CreditWidth + 1)'(in_flight_q) + credit_need
                        <= (CreditWidth + 1)'(CREDITS));
   // The arbiter sees the raw requests, so that a waiting downlink keeps its
@@ -227,6 +235,32 @@ module zm_inv
       request_tag_q <= beat_req.tag;
     end
   end
+
+  // ==========================================================================
+  // Engine slots
+  // ==========================================================================
+  // A Neumann product taken in cycle t runs from t + NUM_LAYER + 1 to
+  // t + 2 NUM_LAYER + 1, so it needs an engine on which no exact run starts
+  // from t + 2 to t + 2 NUM_LAYER. Exact runs follow the last request beat at
+  // fixed delays and are forecast from it.
+  logic [AheadDepth:1] ahead_q;
+  logic [AheadDepth:1] ahead_neumann_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_q         <= '0;
+      ahead_neumann_q <= '0;
+    end else begin
+      ahead_q         <= {ahead_q[AheadDepth-1:1], beat_last};
+      ahead_neumann_q <= {ahead_neumann_q[AheadDepth-1:1], beat_last && request_neumann_q};
+    end
+  end
+
+  // The residual of a Neumann result runs 2 NUM_LAYER cycles after that of
+  // its exact result
+  assign engine_free[0] = (ahead_q[InverseLead-2:InverseLead-2*NUM_LAYER] == '0);
+  assign engine_free[1] = (ahead_q[ResidualLead-2:ResidualLead-2*NUM_LAYER] == '0)
+                        && (ahead_neumann_q[SeriesLead-2:SeriesLead-2*NUM_LAYER] == '0);
 
   // ==========================================================================
   // Forming
@@ -332,22 +366,44 @@ module zm_inv
   // ==========================================================================
   // Neumann series
   // ==========================================================================
-  logic                               series_valid;
-  cplx16_t     [ NUM_LAYER-1:0]       series_data;
-  logic                               series_scale_valid;
-  logic        [ NUM_LAYER-1:0][15:0] series_scale_mant;
-  logic        [ NUM_LAYER-1:0][ 3:0] series_scale_gap;
-  logic                               series_scale_single;
-  logic signed [           7:0]       series_scale_exp;
-  logic                               series_waiting;
-  logic                               series_issue;
-  logic                               issue_valid;
-  logic        [LayerWidth-1:0]       issue_row;
-  slot_t       [ NUM_LAYER-1:0]       issue_data;
-  logic signed [           7:0]       issue_exp;
+  logic                                           series_valid;
+  cplx16_t       [ NUM_LAYER-1:0]                 series_data;
+  logic                                           series_scale_valid;
+  logic          [ NUM_LAYER-1:0][          15:0] series_scale_mant;
+  logic          [ NUM_LAYER-1:0][           3:0] series_scale_gap;
+  logic                                           series_scale_single;
+  logic signed   [           7:0]                 series_scale_exp;
+  logic                                           series_waiting;
+  logic                                           series_issue;
+  logic                                           issue_valid;
+  logic          [LayerWidth-1:0]                 issue_row;
+  slot_t         [ NUM_LAYER-1:0]                 issue_data;
+  logic signed   [           7:0]                 issue_exp;
+
+  // Series operand loads and results of the two engines, the inverse
+  // product first and the residual second
+  logic          [   Engines-1:0]                 engine_free;
+  logic          [   Engines-1:0]                 load_write;
+  logic          [   Engines-1:0][LayerWidth-1:0] load_row;
+  cplx16_t       [   Engines-1:0][ NUM_LAYER-1:0] load_a;
+  cplx16_t       [   Engines-1:0][ NUM_LAYER-1:0] load_lower;
+  cplx16_t       [   Engines-1:0][ NUM_LAYER-1:0] load_b;
+  logic          [   Engines-1:0]                 series_start;
+  product_kind_t [   Engines-1:0]                 series_kind;
+  logic          [   Engines-1:0]                 engine_valid;
+  logic          [   Engines-1:0][LayerWidth-1:0] engine_row;
+  logic          [   Engines-1:0]                 engine_series;
+  product_kind_t [   Engines-1:0]                 engine_kind;
+  slot_t         [   Engines-1:0][ NUM_LAYER-1:0] engine_data;
+  logic          [   Engines-1:0]                 series_valid_rows;
+
+  for (genvar e = 0; e < Engines; e++) begin : g_series_rows
+    assign series_valid_rows[e] = engine_valid[e] && engine_series[e];
+  end
 
   zm_inv_neumann #(
-      .NUM_LAYER(NUM_LAYER)
+      .NUM_LAYER(NUM_LAYER),
+      .ENGINES  (Engines)
   ) u_neumann (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -360,6 +416,18 @@ module zm_inv
       .in_parity    (form_parity),
       .in_data      (formed_row),
       .busy         (neumann_busy),
+      .engine_free  (engine_free),
+      .load_write   (load_write),
+      .load_row     (load_row),
+      .load_a       (load_a),
+      .load_lower   (load_lower),
+      .load_b       (load_b),
+      .engine_start (series_start),
+      .engine_kind  (series_kind),
+      .result_valid (series_valid_rows),
+      .result_row   (engine_row),
+      .result_kind  (engine_kind),
+      .result_data  (engine_data),
       .out_valid    (series_valid),
       .out_data     (series_data),
       .scale_valid  (series_scale_valid),
@@ -539,22 +607,35 @@ module zm_inv
       .B_MODE    (0),
       .DESCENDING(1'b1)
   ) u_inverse (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .a_write    (y_valid),
-      .a_row      (y_row),
-      .a_data     (y_data),
-      .a_lower    ('0),
-      .b_write    (y_valid),
-      .b_row      (y_row),
-      .b_data     (y_data),
-      .start      (x_start),
-      .start_shift(x_shift),
-      .busy       (),
-      .out_valid  (x_valid),
-      .out_row    (x_row),
-      .out_data   (x_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .a_write       (y_valid),
+      .a_row         (y_row),
+      .a_data        (y_data),
+      .a_lower       ('0),
+      .b_write       (y_valid),
+      .b_row         (y_row),
+      .b_data        (y_data),
+      .series_write  (load_write[0]),
+      .series_row    (load_row[0]),
+      .series_a      (load_a[0]),
+      .series_a_lower(load_lower[0]),
+      .series_b      (load_b[0]),
+      .start         (x_start || series_start[0]),
+      .start_shift   (x_shift),
+      .start_series  (series_start[0]),
+      .start_kind    (series_kind[0]),
+      .busy          (),
+      .out_valid     (engine_valid[0]),
+      .out_row       (engine_row[0]),
+      .out_series    (engine_series[0]),
+      .out_kind      (engine_kind[0]),
+      .out_data      (engine_data[0])
   );
+
+  assign x_valid = engine_valid[0] && !engine_series[0];
+  assign x_row   = engine_row[0];
+  assign x_data  = engine_data[0];
 
   // ==========================================================================
   // Neumann result issue
@@ -737,22 +818,35 @@ module zm_inv
       .B_MODE    (2),
       .DESCENDING(1'b0)
   ) u_residual (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .a_write    (kept_pop),
-      .a_row      (kept_row_q),
-      .a_data     (kept_row),
-      .a_lower    (kept_lower),
-      .b_write    (fmt_valid),
-      .b_row      (fmt_row),
-      .b_data     (fmt_x),
-      .start      (fmt_last),
-      .start_shift(resid_shift),
-      .busy       (),
-      .out_valid  (resid_valid),
-      .out_row    (resid_row),
-      .out_data   (resid_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .a_write       (kept_pop),
+      .a_row         (kept_row_q),
+      .a_data        (kept_row),
+      .a_lower       (kept_lower),
+      .b_write       (fmt_valid),
+      .b_row         (fmt_row),
+      .b_data        (fmt_x),
+      .series_write  (load_write[1]),
+      .series_row    (load_row[1]),
+      .series_a      (load_a[1]),
+      .series_a_lower(load_lower[1]),
+      .series_b      (load_b[1]),
+      .start         (fmt_last || series_start[1]),
+      .start_shift   (resid_shift),
+      .start_series  (series_start[1]),
+      .start_kind    (series_kind[1]),
+      .busy          (),
+      .out_valid     (engine_valid[1]),
+      .out_row       (engine_row[1]),
+      .out_series    (engine_series[1]),
+      .out_kind      (engine_kind[1]),
+      .out_data      (engine_data[1])
   );
+
+  assign resid_valid = engine_valid[1] && !engine_series[1];
+  assign resid_row   = engine_row[1];
+  assign resid_data  = engine_data[1];
 
   // Matrix values for the residual tail
   resid_info_t info_in;

@@ -38,6 +38,11 @@ module zm_inv_checker
     input logic                              kind_valid,
     input logic                              exact_valid,
     input logic                              series_valid,
+    input logic                              x_start,
+    input logic                              inverse_due,
+    input logic                              residual_due,
+    input logic                              issue_due,
+    input logic                              series_waiting,
     input logic                              result_valid,
     input logic                              result_ready,
     input inv_resp_t                         result_data
@@ -92,6 +97,14 @@ module zm_inv_checker
   a_format_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(exact_valid && series_valid));
 
+  // The engine slots of the Neumann unit rely on these fixed exact runs
+  a_inverse_due :
+  assert property (@(posedge clk) disable iff (!rst_n) x_start == inverse_due);
+  a_residual_due :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_last == residual_due);
+  a_series_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_due |-> series_waiting);
+
   // Result stream holds its beat until taken
   a_result_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,6 +150,11 @@ bind zm_inv zm_inv_checker #(
     .kind_valid(kind_valid),
     .exact_valid(x_valid),
     .series_valid(issue_valid),
+    .x_start(x_start),
+    .inverse_due(ahead_q[InverseLead]),
+    .residual_due(ahead_q[ResidualLead] || ahead_neumann_q[SeriesLead]),
+    .issue_due(issue_pending_q && (issue_timer_q == '0)),
+    .series_waiting(series_waiting),
     .result_valid(result.valid),
     .result_ready(result.ready),
     .result_data(result.data)

@@ -24,6 +24,13 @@ package zm_inv_pkg;
   // --------------------------------------------------------------------------
   // Payloads
   // --------------------------------------------------------------------------
+  // Kind of a Neumann product, carried with its rows through an engine
+  typedef struct packed {
+    logic factor;
+    logic first;
+    logic last;
+  } product_kind_t;
+
   typedef struct packed {
     client_e                 client;
     logic [TagWidth-1:0]     job;

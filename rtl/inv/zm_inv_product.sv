@@ -9,7 +9,8 @@ module zm_inv_product
     parameter int unsigned NUM_LAYER  = 16,
     parameter int unsigned A_MODE     = 0,
     parameter int unsigned B_MODE     = 0,
-    parameter bit          DESCENDING = 1'b1
+    parameter bit          DESCENDING = 1'b1,
+    parameter int unsigned KIND_WIDTH = 3
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -20,11 +21,20 @@ module zm_inv_product
     input  logic                          b_write,
     input  logic    [LayerWidth-1:0]      b_row,
     input  cplx16_t [ NUM_LAYER-1:0]      b_data,
+    input  logic                          series_write,
+    input  logic    [LayerWidth-1:0]      series_row,
+    input  cplx16_t [ NUM_LAYER-1:0]      series_a,
+    input  cplx16_t [ NUM_LAYER-1:0]      series_a_lower,
+    input  cplx16_t [ NUM_LAYER-1:0]      series_b,
     input  logic                          start,
     input  logic    [ NUM_LAYER-1:0][5:0] start_shift,
+    input  logic                          start_series,
+    input  logic    [KIND_WIDTH-1:0]      start_kind,
     output logic                          busy,
     output logic                          out_valid,
     output logic    [LayerWidth-1:0]      out_row,
+    output logic                          out_series,
+    output logic    [KIND_WIDTH-1:0]      out_kind,
     output slot_t   [ NUM_LAYER-1:0]      out_data
 );
 
@@ -91,13 +101,61 @@ module zm_inv_product
   end
 
   // --------------------------------------------------------------------------
+  // Series operand arrays, both Hermitian
+  // --------------------------------------------------------------------------
+  // A second pair of arrays holds the operands of a Neumann product, so that
+  // they load while the other pair is in use by a run
+  cplx16_t                 series_a_q          [NUM_LAYER][NUM_LAYER];
+  cplx16_t                 series_b_q          [NUM_LAYER][NUM_LAYER];
+  cplx16_t                 series_a_d          [NUM_LAYER][NUM_LAYER];
+  cplx16_t                 series_b_d          [NUM_LAYER][NUM_LAYER];
+  logic    [NUM_LAYER-1:0] series_hit;
+  logic                    unused_series_lower;
+
+  assign unused_series_lower = ^series_a_lower[0];
+
+  for (genvar i = 0; i < NUM_LAYER; i++) begin : g_series_row
+    assign series_hit[i] = series_write && (LayerWidth'(i) == series_row);
+
+    for (genvar j = 0; j < NUM_LAYER; j++) begin : g_series_col
+      if (j >= i) begin : g_upper
+        assign series_a_d[i][j] = series_hit[i] ? series_a[j] : series_a_q[i][j];
+        assign series_b_d[i][j] = series_hit[i] ? series_b[j] : series_b_q[i][j];
+      end else begin : g_lower
+        assign series_a_d[i][j] = series_hit[j] ? series_a_lower[i] : series_a_q[i][j];
+        assign series_b_d[i][j] = series_hit[j] ? conj(series_b[i]) : series_b_q[i][j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    series_a_q <= series_a_d;
+    series_b_q <= series_b_d;
+  end
+
+  // --------------------------------------------------------------------------
   // Row sequence
   // --------------------------------------------------------------------------
-  logic [CountWidth-1:0] remaining_q;
-  logic [LayerWidth-1:0] next_row_q;
-  logic [NUM_LAYER-1:0][5:0] shift_q;
+  logic [CountWidth-1:0]      remaining_q;
+  logic [LayerWidth-1:0]      next_row_q;
+  logic [ NUM_LAYER-1:0][5:0] shift_q;
+  logic                       run_series_q;
+  logic [KIND_WIDTH-1:0]      run_kind_q;
+  logic                       run_down;
 
   assign busy = (remaining_q != '0);
+  assign run_down = DESCENDING || run_series_q;
+
+  // A start in the cycle of the last row of a run continues without a gap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_series_q <= 1'b0;
+      run_kind_q   <= '0;
+    end else if (start) begin
+      run_series_q <= start_series;
+      run_kind_q   <= start_kind;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,14 +167,15 @@ module zm_inv_product
     end
   end
 
-  // The shifts arrive one cycle after start and are first used in step 4
+  // The shifts arrive one cycle after start and are first used in step 4.
+  // A series run keeps them, as the rows of the run before may still need them.
   logic start_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_q <= 1'b0;
     end else begin
-      start_q <= start;
+      start_q <= start && !start_series;
     end
   end
 
@@ -128,15 +187,17 @@ module zm_inv_product
 
   always_ff @(posedge clk) begin
     if (start) begin
-      next_row_q <= DESCENDING ? LayerWidth'(NUM_LAYER - 1) : '0;
+      next_row_q <= (DESCENDING || start_series) ? LayerWidth'(NUM_LAYER - 1) : '0;
     end else if (busy) begin
-      next_row_q <= DESCENDING ? next_row_q - 1'b1 : next_row_q + 1'b1;
+      next_row_q <= run_down ? next_row_q - 1'b1 : next_row_q + 1'b1;
     end
   end
 
   // Step 1: A row
   logic                     valid1_q;
   logic    [LayerWidth-1:0] row1_q;
+  logic                     series1_q;
+  logic    [KIND_WIDTH-1:0] kind1_q;
   cplx16_t [ NUM_LAYER-1:0] row_a1_q;
 
   always_ff @(posedge clk) begin
@@ -148,9 +209,12 @@ module zm_inv_product
   end
 
   always_ff @(posedge clk) begin
-    row1_q <= next_row_q;
+    row1_q    <= next_row_q;
+    series1_q <= run_series_q;
+    kind1_q   <= run_kind_q;
     for (int k = 0; k < NUM_LAYER; k++) begin
-      row_a1_q[k] <= operand_a_q[next_row_q[IndexWidth-1:0]][k];
+      row_a1_q[k] <= run_series_q ? series_a_q[next_row_q[IndexWidth-1:0]][k]
+                                  : operand_a_q[next_row_q[IndexWidth-1:0]][k];
     end
   end
 
@@ -161,6 +225,8 @@ module zm_inv_product
 
   logic [Lead:2]                 valid_q;
   logic [Lead:2][LayerWidth-1:0] row_q;
+  logic [Lead:2]                 series_q;
+  logic [Lead:2][KIND_WIDTH-1:0] kind_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,11 +243,28 @@ module zm_inv_product
     end
   end
 
+  always_ff @(posedge clk) begin
+    series_q[2] <= series1_q;
+    kind_q[2]   <= kind1_q;
+    for (int s = 3; s <= Lead; s++) begin
+      series_q[s] <= series_q[s-1];
+      kind_q[s]   <= kind_q[s-1];
+    end
+  end
+
+  // Series rows align every term to the guard shift, and their sums are in
+  // step 3 while the shifts of a following run may already be loaded
+  logic [NUM_LAYER-1:0][5:0] term_shift;
+
+  assign term_shift = series_q[3] ? {NUM_LAYER{6'(GuardShift)}} : shift_q;
+
   // --------------------------------------------------------------------------
   // Adder tree stages, valid and row
   // --------------------------------------------------------------------------
   logic [Levels:0] tree_valid_q;
   logic [Levels:0][LayerWidth-1:0] tree_row_q;
+  logic [Levels:0] tree_series_q;
+  logic [Levels:0][KIND_WIDTH-1:0] tree_kind_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,9 +280,13 @@ module zm_inv_product
   end
 
   always_ff @(posedge clk) begin
-    tree_row_q[0] <= row_q[Lead];
+    tree_row_q[0]    <= row_q[Lead];
+    tree_series_q[0] <= series_q[Lead];
+    tree_kind_q[0]   <= kind_q[Lead];
     for (int l = 1; l <= Levels; l++) begin
-      tree_row_q[l] <= tree_row_q[l-1];
+      tree_row_q[l]    <= tree_row_q[l-1];
+      tree_series_q[l] <= tree_series_q[l-1];
+      tree_kind_q[l]   <= tree_kind_q[l-1];
     end
   end
 
@@ -212,7 +299,7 @@ module zm_inv_product
     cplx16_t [NUM_LAYER-1:0] b_column;
 
     for (genvar k = 0; k < NUM_LAYER; k++) begin : g_column
-      assign b_column[k] = operand_b_q[k][q];
+      assign b_column[k] = series1_q ? series_b_q[k][q] : operand_b_q[k][q];
     end
 
     zm_inv_product_lane #(
@@ -221,12 +308,14 @@ module zm_inv_product
         .clk     (clk),
         .a_row   (row_a1_q),
         .b_column(b_column),
-        .shift   (shift_q),
+        .shift   (term_shift),
         .sum     (out_data[q])
     );
   end
 
-  assign out_valid = tree_valid_q[Levels];
-  assign out_row   = tree_row_q[Levels];
+  assign out_valid  = tree_valid_q[Levels];
+  assign out_row    = tree_row_q[Levels];
+  assign out_series = tree_series_q[Levels];
+  assign out_kind   = tree_kind_q[Levels];
 
 endmodule
