@@ -177,6 +177,10 @@ def make_case(name, seed, count, max_layer, factors=1):
                     scale=scale)
     elif name == "neumann":
         neumann_case(rng, count, max_layer, factors, add)
+    elif name == "neumann_rate":
+        rate_case(rng, count, max_layer, factors, add, 1)
+    elif name == "mixed_rate":
+        rate_case(rng, count, max_layer, factors, add, 4)
     else:
         sys.exit(f"unknown case {name}")
     return reqs, info
@@ -218,6 +222,17 @@ def neumann_case(rng, count, max_layer, factors, add):
             gram = weighted_gram(rng, h, rng.uniform(10, 30))
             add(label, client, layers, gram, scale=scale,
                 factors=0 if kind == "exact" else factors)
+
+
+def rate_case(rng, count, max_layer, factors, add, neumann_every):
+    """Full-layer requests on many antennas per layer, one in neumann_every in Neumann mode."""
+    for index in range(count):
+        neumann = index % neumann_every == neumann_every - 1
+        client = int(rng.integers(0, 2))
+        h = rayleigh(rng, max_layer, 16 * max_layer)
+        gram = weighted_gram(rng, h, rng.uniform(10, 30))
+        add("neumann:many" if neumann else "neumann:exact", client, max_layer, gram,
+            factors=factors if neumann else 0)
 
 
 def write_requests(reqs, path):
@@ -498,13 +513,13 @@ def main():
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--layers", type=int, default=MAX_LAYER)
     parser.add_argument("--factors", type=int, default=1, choices=(1, 2, 3, 4),
-                        help="Neumann factors P of the neumann case")
+                        help="Neumann factors P of the Neumann cases")
     options = parser.parse_args()
     if options.command == "gen":
         reqs, info = make_case(options.case, options.seed, options.count, options.layers,
                                options.factors)
         write_requests(reqs, "requests.hex")
-        if options.case == "neumann":
+        if options.case in ("neumann", "neumann_rate", "mixed_rate"):
             write_modes(reqs, "modes.hex")
         pathlib.Path("requests.json").write_text("\n".join(json.dumps(r) for r in reqs) + "\n")
         pathlib.Path("case.json").write_text(json.dumps(info))
