@@ -245,6 +245,7 @@ module zm_inv
   // fixed delays and are forecast from it.
   logic [AheadDepth:1] ahead_q;
   logic [AheadDepth:1] ahead_neumann_q;
+  logic [ Engines-1:0] engine_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,7 +383,6 @@ module zm_inv
 
   // Series operand loads and results of the two engines, the inverse
   // product first and the residual second
-  logic          [   Engines-1:0]                 engine_free;
   logic          [   Engines-1:0]                 load_write;
   logic          [   Engines-1:0][LayerWidth-1:0] load_row;
   cplx16_t       [   Engines-1:0][ NUM_LAYER-1:0] load_a;

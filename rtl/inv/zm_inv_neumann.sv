@@ -51,7 +51,6 @@ module zm_inv_neumann
   // load starts this many cycles after the load of the producer
   localparam int unsigned ChainGap = NUM_LAYER + EngineLatency + 2;
   localparam int unsigned AgeWidth = $clog2(ChainGap + 1);
-  localparam int unsigned LoadWidth = $clog2(NUM_LAYER + 1);
   localparam logic signed [15:0] One = 16'sh4000;
 
   typedef enum logic [1:0] {
