@@ -478,4 +478,45 @@ package zm_pkg;
   localparam int unsigned IntFlushDone  = 7;
   localparam int unsigned NumIntBits    = 8;
 
+  // --------------------------------------------------------------------------
+  // Number conversion
+  // --------------------------------------------------------------------------
+  localparam int unsigned ConvertExpWidth = 12;
+
+  typedef logic signed [ConvertExpWidth-1:0] convert_exp_t;
+
+  function automatic logic [6:0] msb64(logic [63:0] value);
+    msb64 = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) begin
+        msb64 = 7'(i);
+      end
+    end
+  endfunction
+
+  // Unsigned integer with frac fraction bits to ufloat_t
+  function automatic ufloat_t to_ufloat(logic [63:0] value, logic [6:0] frac);
+    logic         [ 6:0] top;
+    logic         [16:0] mant;
+    convert_exp_t        exponent;
+    to_ufloat = '0;
+    if (value != '0) begin
+      top = msb64(value);
+      // Shift to one bit below the mantissa, then round, so the add is 18 bits
+      if (top > 7'd15) begin
+        mant = 17'((18'(value >> (top - 7'd16)) + 18'd1) >> 1);
+      end else begin
+        mant = 17'({1'b0, value} << (7'd15 - top));
+      end
+      exponent = convert_exp_t'(top) - convert_exp_t'(frac);
+      if (mant[16]) begin
+        to_ufloat.mant = 16'h8000;
+        to_ufloat.exp  = 8'(exponent + convert_exp_t'(1));
+      end else begin
+        to_ufloat.mant = mant[15:0];
+        to_ufloat.exp  = 8'(exponent);
+      end
+    end
+  endfunction
+
 endpackage

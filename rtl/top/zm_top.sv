@@ -615,7 +615,7 @@ module zm_top
 
   always_ff @(posedge clk) begin
     if (!rst_n) resid_bound_value <= '0;
-    else resid_bound_value <= zm_dfe_pkg::to_ufloat(64'(resid_bound), 7'd16);
+    else resid_bound_value <= to_ufloat(64'(resid_bound), 7'd16);
   end
 
   logic feedback_burst;
