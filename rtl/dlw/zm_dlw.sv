@@ -34,6 +34,7 @@ module zm_dlw
   localparam int unsigned HWidth = NUM_LAYER * CplxWidth;
   localparam int unsigned XWidth = 8 + NUM_LAYER * CplxWidth;
   localparam int unsigned WWidth = NUM_LAYER * $bits(sum_t);
+  localparam int unsigned ScaledWidth = NUM_LAYER * CplxWidth;
 
   // --------------------------------------------------------------------------
   // Job table
@@ -265,6 +266,27 @@ module zm_dlw
   // --------------------------------------------------------------------------
   // Norm, gains and weight rows
   // --------------------------------------------------------------------------
+  logic                         scaled_wr_en;
+  logic    [$clog2(WDepth)-1:0] scaled_wr_addr;
+  cplx16_t [     NUM_LAYER-1:0] scaled_wr_data;
+  logic                         scaled_rd_en;
+  logic    [$clog2(WDepth)-1:0] scaled_rd_addr;
+  cplx16_t [     NUM_LAYER-1:0] scaled_rd_data;
+
+  zm_ram_1r1w #(
+      .DEPTH(WDepth),
+      .WIDTH(ScaledWidth)
+  ) u_scaled_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (scaled_wr_en),
+      .wr_addr(scaled_wr_addr),
+      .wr_data(scaled_wr_data),
+      .rd_en  (scaled_rd_en),
+      .rd_addr(scaled_rd_addr),
+      .rd_data(scaled_rd_data)
+  );
+
   zm_dlw_out #(
       .NUM_ANT  (NUM_ANT),
       .NUM_LAYER(NUM_LAYER)
@@ -281,6 +303,12 @@ module zm_dlw
       .w_rd_en          (w_rd_en),
       .w_rd_addr        (w_rd_addr),
       .w_rd_data        (w_rd_data),
+      .scaled_wr_en     (scaled_wr_en),
+      .scaled_wr_addr   (scaled_wr_addr),
+      .scaled_wr_data   (scaled_wr_data),
+      .scaled_rd_en     (scaled_rd_en),
+      .scaled_rd_addr   (scaled_rd_addr),
+      .scaled_rd_data   (scaled_rd_data),
       .job_record       (job_record),
       .job_slot_first   (job_slot_first),
       .job_powers_ready (job_powers_ready),

@@ -82,6 +82,8 @@ module zm_dlw_array
   logic      [                1:0]                                   half_busy_q;
   logic                                                              compute_start;
   logic                                                              compute_end;
+  logic                                                              start_buffer;
+  logic                                                              start_half;
   token_t                                                            issue;
   logic                                                              prb_done_half_q;
 
@@ -213,8 +215,12 @@ module zm_dlw_array
   // Issue, one group of four layer rows per cycle
   // --------------------------------------------------------------------------
 
-  assign compute_start = !compute_active_q && buffer_full_q[compute_buffer_q] &&
-      !half_busy_q[compute_half_q];
+  // The next PRB may start in the cycle after the last issue of the current
+  // one, in the other operand register and the other W half
+  assign start_buffer = compute_buffer_q ^ compute_active_q;
+  assign start_half = compute_half_q ^ compute_active_q;
+  assign compute_start = (!compute_active_q || compute_end) && buffer_full_q[start_buffer] &&
+      !half_busy_q[start_half];
   assign compute_end = compute_active_q && antenna_q == AntIndexWidth'(NUM_ANT - 1) &&
       group_q == GroupWidth'(Groups - 1);
 
@@ -228,10 +234,12 @@ module zm_dlw_array
       half_busy_q      <= '0;
     end else begin
       if (compute_start) begin
-        compute_active_q            <= 1'b1;
-        antenna_q                   <= '0;
-        group_q                     <= '0;
-        half_busy_q[compute_half_q] <= 1'b1;
+        compute_active_q        <= 1'b1;
+        compute_buffer_q        <= start_buffer;
+        compute_half_q          <= start_half;
+        antenna_q               <= '0;
+        group_q                 <= '0;
+        half_busy_q[start_half] <= 1'b1;
       end else if (compute_active_q) begin
         if (group_q == GroupWidth'(Groups - 1)) begin
           group_q   <= '0;

@@ -20,7 +20,13 @@ module zm_dlw_checker
     input logic                  record_take,
     input logic                  job_end_take,
     input logic                  queue_push,
-    input logic [           3:0] queue_count
+    input logic [           3:0] queue_count,
+    input logic                  gain_start,
+    input logic                  gain_busy,
+    input logic                  scaled_write,
+    input logic                  scaled_write_half,
+    input logic                  scaled_read,
+    input logic                  scaled_read_half
 );
 
   // Nothing taken or offered in reset
@@ -72,6 +78,16 @@ module zm_dlw_checker
     queue_push |-> queue_count < 4'(OutQueueDepth))
   else $error("zm_dlw: output pushed into a full queue");
 
+  // Output stage hand-overs
+  a_gain_free :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_start |-> !gain_busy)
+  else $error("zm_dlw: norm figures handed to busy gain steps");
+
+  a_scaled_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scaled_write && scaled_read |-> scaled_write_half != scaled_read_half)
+  else $error("zm_dlw: scaled W half written while the row pass reads it");
+
 endmodule
 
 bind zm_dlw zm_dlw_checker u_zm_dlw_checker (
@@ -93,5 +109,11 @@ bind zm_dlw zm_dlw_checker u_zm_dlw_checker (
                   weight_out.data.kind == zm_prec_pkg::WEIGHT_JOB),
     .job_end_take(weight_out.valid && weight_out.ready && u_out.out_q.job_end),
     .queue_push(u_out.queue_push),
-    .queue_count(u_out.queue_count)
+    .queue_count(u_out.queue_count),
+    .gain_start(u_out.norm_handoff),
+    .gain_busy(u_out.gain_busy),
+    .scaled_write(u_out.scaled_wr_en),
+    .scaled_write_half(u_out.store_half_q),
+    .scaled_read(u_out.scaled_rd_en),
+    .scaled_read_half(u_out.row_half_q)
 );

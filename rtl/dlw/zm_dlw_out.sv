@@ -26,6 +26,14 @@ module zm_dlw_out
     output logic [$clog2(2*NUM_ANT)-1:0] w_rd_addr,
     input  sum_t [        NUM_LAYER-1:0] w_rd_data,
 
+    // Scaled W store
+    output logic                            scaled_wr_en,
+    output logic    [$clog2(2*NUM_ANT)-1:0] scaled_wr_addr,
+    output cplx16_t [        NUM_LAYER-1:0] scaled_wr_data,
+    output logic                            scaled_rd_en,
+    output logic    [$clog2(2*NUM_ANT)-1:0] scaled_rd_addr,
+    input  cplx16_t [        NUM_LAYER-1:0] scaled_rd_data,
+
     // Job table
     input  dlw_job_t [NumJobSlot-1:0]                job_record,
     input  logic     [NumJobSlot-1:0]                job_slot_first,
@@ -50,24 +58,24 @@ module zm_dlw_out
   import zm_prec_pkg::WEIGHT_JOB;
 
   localparam int unsigned AntIndexWidth = $clog2(NUM_ANT);
-  localparam int unsigned TreeLevels = $clog2(NUM_LAYER);
   localparam int unsigned QueueCountWidth = $clog2(OutQueueDepth + 1);
-  localparam int unsigned ReadDepth = 5;
-  localparam int unsigned ShiftWidth = 7;
-  localparam int unsigned TermBits = 27;
+  localparam int unsigned NormDepth = 5;
+  localparam int unsigned RowDepth = 4;
 
-  typedef enum logic [2:0] {
-    OUT_IDLE   = 3'd0,
-    OUT_NORM   = 3'd1,
-    OUT_DRAIN  = 3'd2,
-    OUT_SCALAR = 3'd3,
-    OUT_RECORD = 3'd4,
-    OUT_ROWS   = 3'd5
-  } out_state_e;
+  typedef enum logic [1:0] {
+    NORM_IDLE  = 2'd0,
+    NORM_READ  = 2'd1,
+    NORM_DRAIN = 2'd2,
+    NORM_HOLD  = 2'd3
+  } norm_state_e;
+
+  typedef enum logic [1:0] {
+    ROW_IDLE   = 2'd0,
+    ROW_RECORD = 2'd1,
+    ROW_READ   = 2'd2
+  } row_state_e;
 
   typedef struct packed {
-    logic                     rows;
-    logic                     half;
     logic [AntIndexWidth-1:0] antenna;
     logic                     last;
   } read_token_t;
@@ -101,124 +109,115 @@ module zm_dlw_out
   end
 
   // --------------------------------------------------------------------------
-  // Sequence of one PRB
+  // Norm pass sequence
   // --------------------------------------------------------------------------
-  out_state_e                       state_q;
-  logic                             half_q;
-  logic       [  AntIndexWidth-1:0] antenna_q;
-  logic                             norm_last_done;
-  logic                             scalar_done;
-  logic                             queue_room;
-  logic       [QueueCountWidth-1:0] queue_count;
-  logic       [QueueCountWidth-1:0] inflight_q;
-  logic                             queue_push;
-  logic                             issue_row;
-  logic                             issue_record;
-  prb_meta_t                        meta;
-  dlw_job_t                         job;
+  // The W store is read once per PRB. The scaled rows go to the scaled W
+  // store, from which the row pass sends the previous PRB meanwhile.
+  norm_state_e                     norm_state_q;
+  logic                            norm_half_q;
+  logic                            store_half_q;
+  logic        [              1:0] store_busy_q;
+  logic        [AntIndexWidth-1:0] norm_antenna_q;
+  logic                            norm_start;
+  logic                            norm_handoff;
+  logic                            norm_end_q;
+  logic                            gain_busy;
+  prb_meta_t                       norm_meta;
+  logic                            row_last_issue;
+  logic                            row_half_q;
 
-  assign meta         = info_meta[half_q];
-  assign job          = job_record[meta.job];
-  assign queue_room   = (queue_count + inflight_q) < QueueCountWidth'(OutQueueDepth);
-  assign issue_record = state_q == OUT_RECORD && queue_room;
-  assign issue_row    = state_q == OUT_ROWS && queue_room;
+  assign norm_meta = info_meta[norm_half_q];
+  assign norm_start   = norm_state_q == NORM_IDLE && info_valid_q[norm_half_q] &&
+      job_powers_ready[norm_meta.job] && !store_busy_q[store_half_q];
+  assign norm_handoff = !gain_busy &&
+      ((norm_state_q == NORM_DRAIN && norm_end_q) || norm_state_q == NORM_HOLD);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q      <= OUT_IDLE;
-      half_q       <= 1'b0;
-      antenna_q    <= '0;
-      info_valid_q <= '0;
+      norm_state_q   <= NORM_IDLE;
+      norm_half_q    <= 1'b0;
+      store_half_q   <= 1'b0;
+      store_busy_q   <= '0;
+      norm_antenna_q <= '0;
+      info_valid_q   <= '0;
     end else begin
       if (prb_done) info_valid_q[prb_done_half] <= 1'b1;
-      case (state_q)
-        OUT_IDLE: begin
-          if (info_valid_q[half_q] && job_powers_ready[meta.job]) begin
-            state_q   <= OUT_NORM;
-            antenna_q <= '0;
+      if (row_last_issue) store_busy_q[row_half_q] <= 1'b0;
+      case (norm_state_q)
+        NORM_IDLE: begin
+          if (norm_start) begin
+            norm_state_q               <= NORM_READ;
+            norm_antenna_q             <= '0;
+            store_busy_q[store_half_q] <= 1'b1;
           end
         end
-        OUT_NORM: begin
-          antenna_q <= antenna_q + AntIndexWidth'(1);
-          if (antenna_q == AntIndexWidth'(NUM_ANT - 1)) state_q <= OUT_DRAIN;
+        NORM_READ: begin
+          norm_antenna_q <= norm_antenna_q + AntIndexWidth'(1);
+          if (norm_antenna_q == AntIndexWidth'(NUM_ANT - 1)) norm_state_q <= NORM_DRAIN;
         end
-        OUT_DRAIN: begin
-          if (norm_last_done) state_q <= OUT_SCALAR;
+        NORM_DRAIN: begin
+          if (norm_end_q && gain_busy) norm_state_q <= NORM_HOLD;
         end
-        OUT_SCALAR: begin
-          if (scalar_done) begin
-            state_q   <= meta.first ? OUT_RECORD : OUT_ROWS;
-            antenna_q <= '0;
-          end
-        end
-        OUT_RECORD: begin
-          if (issue_record) state_q <= OUT_ROWS;
-        end
-        OUT_ROWS: begin
-          if (issue_row) begin
-            antenna_q <= antenna_q + AntIndexWidth'(1);
-            if (antenna_q == AntIndexWidth'(NUM_ANT - 1)) begin
-              state_q              <= OUT_IDLE;
-              half_q               <= !half_q;
-              info_valid_q[half_q] <= 1'b0;
-            end
-          end
-        end
-        default: state_q <= OUT_IDLE;
+        default: ;
       endcase
+      if (norm_handoff) begin
+        norm_state_q              <= NORM_IDLE;
+        norm_half_q               <= !norm_half_q;
+        store_half_q              <= !store_half_q;
+        info_valid_q[norm_half_q] <= 1'b0;
+      end
     end
   end
 
-  assign half_release = issue_row && antenna_q == AntIndexWidth'(NUM_ANT - 1);
-  assign w_rd_en      = state_q == OUT_NORM || issue_row;
-  assign w_rd_addr    = {half_q, antenna_q};
+  assign half_release = norm_handoff;
+  assign w_rd_en      = norm_state_q == NORM_READ;
+  assign w_rd_addr    = {norm_half_q, norm_antenna_q};
 
   // --------------------------------------------------------------------------
-  // Read pipeline shared by both passes
+  // Norm pass pipeline
   // --------------------------------------------------------------------------
-  logic        [  ReadDepth:1] read_valid_q;
-  read_token_t [  ReadDepth:1] read_token_q;
-  read_token_t                 read_issue;
+  logic        [  NormDepth:1] norm_valid_q;
+  read_token_t [  NormDepth:1] norm_token_q;
   sum_t        [NUM_LAYER-1:0] raw_q;
   cplx16_t     [NUM_LAYER-1:0] w_q;
 
-  assign read_issue = '{
-          rows: state_q == OUT_ROWS,
-          half: half_q,
-          antenna: antenna_q,
-          last: antenna_q == AntIndexWidth'(NUM_ANT - 1)
-      };
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid_q <= '0;
+      norm_valid_q <= '0;
     end else begin
-      read_valid_q <= {read_valid_q[ReadDepth-1:1], w_rd_en};
+      norm_valid_q <= {norm_valid_q[NormDepth-1:1], w_rd_en};
     end
   end
 
   always_ff @(posedge clk) begin
-    read_token_q[1] <= read_issue;
-    for (int s = 2; s <= ReadDepth; s++) begin
-      read_token_q[s] <= read_token_q[s-1];
+    norm_token_q[1] <= '{
+        antenna: norm_antenna_q,
+        last: norm_antenna_q == AntIndexWidth'(NUM_ANT - 1)
+    };
+    for (int s = 2; s <= NormDepth; s++) begin
+      norm_token_q[s] <= norm_token_q[s-1];
     end
   end
 
   // 2: register the read port, 3: column scaling to w
   always_ff @(posedge clk) begin
-    if (read_valid_q[1]) begin
+    if (norm_valid_q[1]) begin
       raw_q <= w_rd_data;
     end
-    if (read_valid_q[2]) begin
+    if (norm_valid_q[2]) begin
       for (int l = 0; l < NUM_LAYER; l++) begin
-        w_q[l].re <= round_sat16s(raw_q[l].re, info_shift[read_token_q[2].half][l]);
-        w_q[l].im <= round_sat16s(raw_q[l].im, info_shift[read_token_q[2].half][l]);
+        w_q[l].re <= round_sat16s(raw_q[l].re, info_shift[norm_half_q][l]);
+        w_q[l].im <= round_sat16s(raw_q[l].im, info_shift[norm_half_q][l]);
       end
     end
   end
 
+  assign scaled_wr_en   = norm_valid_q[3];
+  assign scaled_wr_addr = {store_half_q, norm_token_q[3].antenna};
+  assign scaled_wr_data = w_q;
+
   // --------------------------------------------------------------------------
-  // Norm pass: column energies and maxima
+  // Column energies and maxima
   // --------------------------------------------------------------------------
   logic [NUM_LAYER-1:0][           31:0] square_re_q;
   logic [NUM_LAYER-1:0][           31:0] square_im_q;
@@ -238,12 +237,12 @@ module zm_dlw_out
       logic [14:0] mag_im;
       mag_re = magnitude(w_q[l].re);
       mag_im = magnitude(w_q[l].im);
-      if (read_valid_q[3] && !read_token_q[3].rows) begin
+      if (norm_valid_q[3]) begin
         square_re_q[l] <= 32'(w_q[l].re * w_q[l].re);
         square_im_q[l] <= 32'(w_q[l].im * w_q[l].im);
         part_max_q[l]  <= (mag_im > mag_re) ? mag_im : mag_re;
       end
-      if (read_valid_q[4] && !read_token_q[4].rows) begin
+      if (norm_valid_q[4]) begin
         square_sum_q[l] <= square_re_q[l] + square_im_q[l];
         part_max2_q[l]  <= part_max_q[l];
       end
@@ -251,17 +250,12 @@ module zm_dlw_out
   end
 
   // 6: rounded squares into the column sums
-  logic norm_take;
-  logic norm_end_q;
-
-  assign norm_take = read_valid_q[5] && !read_token_q[5].rows;
-
   always_ff @(posedge clk) begin
-    if (norm_take) begin
+    if (norm_valid_q[5]) begin
       for (int l = 0; l < NUM_LAYER; l++) begin
         logic [EnergyWidth-1:0] rounded;
         rounded = EnergyWidth'((33'(square_sum_q[l]) + 33'd128) >> 8);
-        if (read_token_q[5].antenna == '0) begin
+        if (norm_token_q[5].antenna == '0) begin
           energy_q[l]     <= rounded;
           column_max_q[l] <= part_max2_q[l];
         end else begin
@@ -276,276 +270,135 @@ module zm_dlw_out
     if (!rst_n) begin
       norm_end_q <= 1'b0;
     end else begin
-      norm_end_q <= norm_take && read_token_q[5].last;
+      norm_end_q <= norm_valid_q[5] && norm_token_q[5].last;
     end
   end
 
-  assign norm_last_done = norm_end_q;
-
   // --------------------------------------------------------------------------
-  // Scalar steps of one PRB
+  // Norm steps and layer gains
   // --------------------------------------------------------------------------
-  localparam int unsigned SumStep = 5;
-  localparam int unsigned NormStep = SumStep + TreeLevels;
-  localparam int unsigned WaitStep = NormStep + 2;
-  localparam int unsigned StepWidth = 5;
+  logic                                          gain_valid;
+  logic                                          gain_take;
+  prb_meta_t                                     gain_meta;
+  logic      [NUM_LAYER-1:0][              15:0] gain_mant;
+  logic      [NUM_LAYER-1:0][GainShiftWidth-1:0] gain_shift;
+  logic      [          3:0]                     gain_exp;
 
-  logic        [StepWidth-1:0]                       step_q;
-  logic                                              scalar_active;
-  logic        [NUM_LAYER-1:0]                       active;
-  wide_exp_t   [NUM_LAYER-1:0]                       column_exp_q;
-  wide_float_t [NUM_LAYER-1:0]                       energy_float_q;
-  wide_float_t [NUM_LAYER-1:0]                       power_float_q;
-  logic        [NUM_LAYER-1:0][          31:0]       product_q;
-  wide_exp_t   [NUM_LAYER-1:0]                       product_exp_q;
-  logic        [NUM_LAYER-1:0][          15:0]       term_mant_q;
-  wide_exp_t   [NUM_LAYER-1:0]                       term_exp_q;
-  logic        [NUM_LAYER-1:0]                       term_valid_q;
-  wide_exp_t                                         norm_exp_q;
-  logic        [ TreeLevels:0][ NUM_LAYER-1:0][31:0] sum_q;
-  ufloat_t                                           norm_q;
-  logic                                              rsqrt_in_valid;
-  logic                                              rsqrt_out_valid;
-  ufloat_t                                           rsqrt_out_value;
-  logic        [NUM_LAYER-1:0][          31:0]       gain_product_q;
-  wide_exp_t   [NUM_LAYER-1:0]                       gain_product_exp_q;
-  logic        [NUM_LAYER-1:0][          15:0]       gain_mant_q;
-  wide_exp_t   [NUM_LAYER-1:0]                       gain_exp_q;
-  logic        [NUM_LAYER-1:0][          31:0]       bound_q;
-  logic        [          3:0]                       weight_exp_q;
-  logic        [NUM_LAYER-1:0][ShiftWidth-1:0]       out_shift_q;
-  logic                                              gain_stage;
-  wide_exp_t   [NUM_LAYER-1:0]                       position_q;
-  wide_exp_t   [NUM_LAYER-1:0]                       term_exp_masked;
-  wide_exp_t                                         term_exp_max;
-  wide_exp_t                                         position_max;
-
-  // Absent terms sit at the floor of the maximum trees, below any exponent
-  // that a term can have
-  localparam wide_exp_t ExpFloor = {1'b1, {(WideExpWidth - 1) {1'b0}}};
-
-  for (genvar l = 0; l < NUM_LAYER; l++) begin : g_term_mask
-    assign term_exp_masked[l] = term_valid_q[l] ? term_exp_q[l] : ExpFloor;
-  end
-
-  zm_max_tree #(
-      .COUNT (NUM_LAYER),
-      .WIDTH (WideExpWidth),
-      .SIGNED(1'b1)
-  ) u_term_max (
-      .values (term_exp_masked),
-      .maximum(term_exp_max)
+  zm_dlw_gain #(
+      .NUM_LAYER(NUM_LAYER)
+  ) u_gain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (norm_handoff),
+      .start_meta    (norm_meta),
+      .start_energy  (energy_q),
+      .start_max     (column_max_q),
+      .start_exp     (info_exp[norm_half_q]),
+      .start_exp_max (info_exp_max[norm_half_q]),
+      .start_shift   (info_shift[norm_half_q]),
+      .busy          (gain_busy),
+      .job_root_power(job_root_power),
+      .job_power     (job_power),
+      .result_valid  (gain_valid),
+      .result_take   (gain_take),
+      .result_meta   (gain_meta),
+      .result_gain   (gain_mant),
+      .result_shift  (gain_shift),
+      .result_exp    (gain_exp)
   );
 
-  zm_max_tree #(
-      .COUNT (NUM_LAYER),
-      .WIDTH (WideExpWidth),
-      .SIGNED(1'b1)
-  ) u_position_max (
-      .values (position_q),
-      .maximum(position_max)
-  );
+  // --------------------------------------------------------------------------
+  // Row pass sequence
+  // --------------------------------------------------------------------------
+  row_state_e                                           row_state_q;
+  logic       [  AntIndexWidth-1:0]                     row_antenna_q;
+  prb_meta_t                                            row_meta_q;
+  logic       [      NUM_LAYER-1:0][              15:0] row_gain_q;
+  logic       [      NUM_LAYER-1:0][GainShiftWidth-1:0] row_shift_q;
+  logic       [                3:0]                     row_exp_q;
+  logic                                                 queue_room;
+  logic       [QueueCountWidth-1:0]                     queue_count;
+  logic       [QueueCountWidth-1:0]                     inflight_q;
+  logic                                                 queue_push;
+  logic                                                 issue_row;
+  logic                                                 issue_record;
+  dlw_job_t                                             job;
 
-  for (genvar l = 0; l < NUM_LAYER; l++) begin : g_active
-    assign active[l] = LayerCntWidth'(l) < meta.num_layers;
-  end
+  // A PRB is taken only once the rows of the previous one have left the
+  // pipeline, which still reads the gains, shifts and meta of its own PRB
+  assign gain_take      = row_state_q == ROW_IDLE && gain_valid && inflight_q == '0;
+  assign job            = job_record[row_meta_q.job];
+  assign queue_room     = (queue_count + inflight_q) < QueueCountWidth'(OutQueueDepth);
+  assign issue_record   = row_state_q == ROW_RECORD && queue_room;
+  assign issue_row      = row_state_q == ROW_READ && queue_room;
+  assign row_last_issue = issue_row && row_antenna_q == AntIndexWidth'(NUM_ANT - 1);
 
-  assign scalar_active = state_q == OUT_SCALAR;
-
-  // Steps 0 to NormStep run one per cycle, then the steps after the inverse
-  // square root follow its result
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_q <= '0;
-    end else if (!scalar_active) begin
-      step_q <= '0;
-    end else if (step_q != StepWidth'(WaitStep) || rsqrt_out_valid) begin
-      step_q <= step_q + StepWidth'(1);
-    end
-  end
-
-  assign rsqrt_in_valid = scalar_active && step_q == StepWidth'(NormStep + 1);
-  assign gain_stage     = scalar_active && step_q == StepWidth'(WaitStep) && rsqrt_out_valid;
-  assign scalar_done    = scalar_active && step_q == StepWidth'(WaitStep + 6);
-
-  always_ff @(posedge clk) begin
-    if (scalar_active) begin
-      // 0: exponents, energy and power as floats
-      if (step_q == StepWidth'(0)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          column_exp_q[l] <= wide_exp_t'(signed'(info_exp[half_q][l])) -
-              wide_exp_t'(signed'(info_exp_max[half_q])) + wide_exp_t'(info_shift[half_q][l]);
-          energy_float_q[l] <= to_wide_float(32'(energy_q[l]), '0);
-          power_float_q[l] <= '{
-              exp: wide_exp_t'(job_power[meta.job][l].exp),
-              mant: job_power[meta.job][l].mant
-          };
-        end
-      end
-
-      // 1: power times energy
-      if (step_q == StepWidth'(1)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          product_q[l]     <= 32'(power_float_q[l].mant) * 32'(energy_float_q[l].mant);
-          product_exp_q[l] <= power_float_q[l].exp + energy_float_q[l].exp;
-        end
-      end
-
-      // 2: normalize, scale by 2^(2 c_l)
-      if (step_q == StepWidth'(2)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          wide_float_t value;
-          value = product_normalize(product_q[l], product_exp_q[l]);
-          term_mant_q[l]  <= value.mant;
-          term_exp_q[l]   <= value.exp + 2 * column_exp_q[l];
-          term_valid_q[l] <= active[l] && value.mant != '0;
-        end
-      end
-
-      // 3: largest exponent
-      if (step_q == StepWidth'(3)) begin
-        norm_exp_q <= term_exp_max;
-      end
-
-      // 4: aligned terms
-      if (step_q == StepWidth'(4)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          wide_exp_t distance;
-          distance = norm_exp_q - term_exp_q[l];
-          if (!term_valid_q[l] || distance >= wide_exp_t'(TermBits)) begin
-            sum_q[0][l] <= '0;
-          end else begin
-            sum_q[0][l] <= 32'({term_mant_q[l], 11'd0} >> 5'(distance));
+      row_state_q   <= ROW_IDLE;
+      row_half_q    <= 1'b0;
+      row_antenna_q <= '0;
+    end else begin
+      case (row_state_q)
+        ROW_IDLE: begin
+          if (gain_take) begin
+            row_state_q   <= gain_meta.first ? ROW_RECORD : ROW_READ;
+            row_antenna_q <= '0;
           end
         end
-      end
-
-      // 5 onwards: sum, one tree level per step
-      for (int v = 1; v <= TreeLevels; v++) begin
-        if (step_q == StepWidth'(SumStep + v - 1)) begin
-          for (int n = 0; n < NUM_LAYER; n++) begin
-            if (n < (NUM_LAYER >> v)) begin
-              sum_q[v][n] <= sum_q[v-1][2*n] + sum_q[v-1][2*n+1];
-            end else begin
-              sum_q[v][n] <= '0;
+        ROW_RECORD: begin
+          if (issue_record) row_state_q <= ROW_READ;
+        end
+        ROW_READ: begin
+          if (issue_row) begin
+            row_antenna_q <= row_antenna_q + AntIndexWidth'(1);
+            if (row_last_issue) begin
+              row_state_q <= ROW_IDLE;
+              row_half_q  <= !row_half_q;
             end
           end
         end
-      end
-
-      // Norm as ufloat_t
-      if (step_q == StepWidth'(NormStep)) begin
-        wide_float_t value;
-        wide_exp_t   exponent;
-        value    = to_wide_float(sum_q[TreeLevels][0], wide_exp_t'(11));
-        exponent = value.exp + norm_exp_q - wide_exp_t'(15);
-        if (value.mant == '0) begin
-          norm_q <= '0;
-        end else if (exponent > wide_exp_t'(127)) begin
-          norm_q <= '{exp: 8'sd127, mant: value.mant};
-        end else if (exponent < -wide_exp_t'(128)) begin
-          norm_q <= '{exp: -8'sd128, mant: value.mant};
-        end else begin
-          norm_q <= '{exp: 8'(exponent), mant: value.mant};
-        end
-      end
-
-      // Root power times the inverse norm
-      if (gain_stage) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          gain_product_q[l] <= 32'(job_root_power[meta.job][l].mant) * 32'(rsqrt_out_value.mant);
-          gain_product_exp_q[l] <= wide_exp_t'(job_root_power[meta.job][l].exp) +
-              wide_exp_t'(rsqrt_out_value.exp);
-        end
-      end
-
-      // Gains and their bounds
-      if (step_q == StepWidth'(WaitStep + 1)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          wide_float_t value;
-          value = product_normalize(gain_product_q[l], gain_product_exp_q[l]);
-          gain_mant_q[l] <= value.mant;
-          gain_exp_q[l]  <= value.exp + column_exp_q[l] - wide_exp_t'(4);
-        end
-      end
-      if (step_q == StepWidth'(WaitStep + 2)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          bound_q[l] <= 32'(column_max_q[l]) * 32'(gain_mant_q[l]);
-        end
-      end
-      if (step_q == StepWidth'(WaitStep + 3)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          position_q[l] <= (active[l] && bound_q[l] != '0) ?
-              wide_exp_t'(msb32(bound_q[l])) + gain_exp_q[l] : ExpFloor;
-        end
-      end
-      if (step_q == StepWidth'(WaitStep + 4)) begin
-        if (position_max == ExpFloor || position_max >= wide_exp_t'(14)) begin
-          weight_exp_q <= '0;
-        end else if (position_max <= -wide_exp_t'(1)) begin
-          weight_exp_q <= 4'd15;
-        end else begin
-          weight_exp_q <= 4'(wide_exp_t'(14) - position_max);
-        end
-      end
-      if (step_q == StepWidth'(WaitStep + 5)) begin
-        for (int l = 0; l < NUM_LAYER; l++) begin
-          wide_exp_t amount;
-          amount = -(gain_exp_q[l] + wide_exp_t'(weight_exp_q));
-          // A non-zero product is at least 2^15, so it saturates at every
-          // shift up to zero and the shift is clamped there
-          if (amount < wide_exp_t'(0)) begin
-            out_shift_q[l] <= '0;
-          end else if (amount > wide_exp_t'(47)) begin
-            out_shift_q[l] <= ShiftWidth'(47);
-          end else begin
-            out_shift_q[l] <= ShiftWidth'(amount);
-          end
-        end
-      end
+        default: row_state_q <= ROW_IDLE;
+      endcase
     end
   end
 
-  zm_rsqrt #(
-      .TAG_WIDTH(1)
-  ) u_rsqrt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsqrt_in_valid),
-      .in_tag   (1'b0),
-      .in_value (norm_q),
-      .out_valid(rsqrt_out_valid),
-      .out_tag  (),
-      .out_value(rsqrt_out_value),
-      .out_zero ()
-  );
+  always_ff @(posedge clk) begin
+    if (gain_take) begin
+      row_meta_q  <= gain_meta;
+      row_gain_q  <= gain_mant;
+      row_shift_q <= gain_shift;
+      row_exp_q   <= gain_exp;
+    end
+  end
+
+  assign scaled_rd_en   = issue_row;
+  assign scaled_rd_addr = {row_half_q, row_antenna_q};
 
   // --------------------------------------------------------------------------
-  // Output pass: weight rows
+  // Row pass pipeline
   // --------------------------------------------------------------------------
-  logic signed [NUM_LAYER-1:0][32:0] scaled_re_q;
-  logic signed [NUM_LAYER-1:0][32:0] scaled_im_q;
+  logic        [   RowDepth:1]       row_valid_q;
+  read_token_t [   RowDepth:1]       row_token_q;
+  cplx16_t     [NUM_LAYER-1:0]       scaled_q;
+  logic signed [NUM_LAYER-1:0][32:0] product_re_q;
+  logic signed [NUM_LAYER-1:0][32:0] product_im_q;
   logic signed [NUM_LAYER-1:0][33:0] half_re_q;
   logic signed [NUM_LAYER-1:0][33:0] half_im_q;
   cplx16_t     [NUM_LAYER-1:0]       weight_q;
-  logic                              weight_valid_q;
-  read_token_t                       weight_token_q;
-
-  // The sequence may already hold the next PRB while rows drain, so the
-  // layer count follows the row's own half
   logic        [NUM_LAYER-1:0]       row_active;
 
   for (genvar l = 0; l < NUM_LAYER; l++) begin : g_row_active
-    assign row_active[l] = LayerCntWidth'(l) < info_meta[read_token_q[5].half].num_layers;
+    assign row_active[l] = LayerCntWidth'(l) < row_meta_q.num_layers;
   end
 
   // First rounding step: shift to one bit above the result
   function automatic logic signed [33:0] shift_step(logic signed [32:0] value,
-                                                    logic [ShiftWidth-1:0] amount);
+                                                    logic [GainShiftWidth-1:0] amount);
     if (amount == '0) begin
       shift_step = 34'(value) <<< 1;
     end else begin
-      shift_step = 34'(value) >>> (amount - ShiftWidth'(1));
+      shift_step = 34'(value) >>> (amount - GainShiftWidth'(1));
     end
   endfunction
 
@@ -562,32 +415,57 @@ module zm_dlw_out
   endfunction
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid_q <= '0;
+    end else begin
+      row_valid_q <= {row_valid_q[RowDepth-1:1], issue_row};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_token_q[1] <= '{
+        antenna: row_antenna_q,
+        last: row_antenna_q == AntIndexWidth'(NUM_ANT - 1)
+    };
+    for (int s = 2; s <= RowDepth; s++) begin
+      row_token_q[s] <= row_token_q[s-1];
+    end
+  end
+
+  // 2: register the read port, 3: gain, 4: shift, 5: round
+  always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYER; l++) begin
-      if (read_valid_q[3] && read_token_q[3].rows) begin
-        scaled_re_q[l] <= 33'(w_q[l].re) * signed'(33'(gain_mant_q[l]));
-        scaled_im_q[l] <= -(33'(w_q[l].im) * signed'(33'(gain_mant_q[l])));
+      if (row_valid_q[1]) begin
+        scaled_q[l] <= scaled_rd_data[l];
       end
-      if (read_valid_q[4] && read_token_q[4].rows) begin
-        half_re_q[l] <= shift_step(signed'(scaled_re_q[l]), out_shift_q[l]);
-        half_im_q[l] <= shift_step(signed'(scaled_im_q[l]), out_shift_q[l]);
+      if (row_valid_q[2]) begin
+        product_re_q[l] <= 33'(scaled_q[l].re) * signed'(33'(row_gain_q[l]));
+        product_im_q[l] <= -(33'(scaled_q[l].im) * signed'(33'(row_gain_q[l])));
       end
-      if (read_valid_q[5] && read_token_q[5].rows) begin
+      if (row_valid_q[3]) begin
+        half_re_q[l] <= shift_step(signed'(product_re_q[l]), row_shift_q[l]);
+        half_im_q[l] <= shift_step(signed'(product_im_q[l]), row_shift_q[l]);
+      end
+      if (row_valid_q[4]) begin
         weight_q[l].re <= row_active[l] ? round_sat16(signed'(half_re_q[l])) : '0;
         weight_q[l].im <= row_active[l] ? round_sat16(signed'(half_im_q[l])) : '0;
       end
     end
   end
 
+  logic        weight_valid_q;
+  read_token_t weight_token_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       weight_valid_q <= 1'b0;
     end else begin
-      weight_valid_q <= read_valid_q[5] && read_token_q[5].rows;
+      weight_valid_q <= row_valid_q[4];
     end
   end
 
   always_ff @(posedge clk) begin
-    weight_token_q <= read_token_q[5];
+    weight_token_q <= row_token_q[4];
   end
 
   // --------------------------------------------------------------------------
@@ -612,9 +490,9 @@ module zm_dlw_out
 
     row_beat                    = '0;
     row_beat.kind               = WEIGHT_ROW;
-    row_beat.prb                = info_meta[weight_token_q.half].prb;
+    row_beat.prb                = row_meta_q.prb;
     row_beat.antenna            = AntWidth'(weight_token_q.antenna);
-    row_beat.exponent           = weight_exp_q;
+    row_beat.exponent           = row_exp_q;
     row_beat.row[NUM_LAYER-1:0] = weight_q;
   end
 
@@ -623,19 +501,18 @@ module zm_dlw_out
   always_comb begin
     push_entry = '0;
     if (weight_valid_q) begin
-      push_entry.job = info_meta[weight_token_q.half].job;
-      push_entry.job_end = info_meta[weight_token_q.half].last && weight_token_q.last;
-      push_entry.last    = push_entry.job_end &&
-          job_record[info_meta[weight_token_q.half].job].last_in_slot;
-      push_entry.beat = row_beat;
+      push_entry.job     = row_meta_q.job;
+      push_entry.job_end = row_meta_q.last && weight_token_q.last;
+      push_entry.last    = push_entry.job_end && job.last_in_slot;
+      push_entry.beat    = row_beat;
     end else begin
-      push_entry.job  = meta.job;
+      push_entry.job  = row_meta_q.job;
       push_entry.beat = record_beat;
     end
   end
 
   // A record and a row never meet at the queue, because a record is issued
-  // only when no row of the previous PRB is still in the read pipeline
+  // only after every row of the previous PRB has been pushed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inflight_q <= '0;
@@ -699,7 +576,7 @@ module zm_dlw_out
   logic out_take;
   logic unused_fields;
 
-  assign unused_fields = ^{meta, job, weight_token_q.rows};
+  assign unused_fields = ^{row_meta_q, job};
 
   assign out_take = weight_out.valid && weight_out.ready;
   assign slot_record_taken = out_take && out_q.beat.kind == WEIGHT_JOB && job_slot_first[out_q.job];

@@ -19,6 +19,7 @@ package zm_dlw_pkg;
   localparam int unsigned EnergyWidth = 30;
   localparam int unsigned WideExpWidth = 12;
   localparam int unsigned OutQueueDepth = 8;
+  localparam int unsigned GainShiftWidth = 7;
 
   typedef logic signed [WideExpWidth-1:0] wide_exp_t;
 
