@@ -31,13 +31,17 @@ The work of one PRB passes through six parts in order.
    rows back from the H store. It forms one row of W^H per antenna, four
    layers per cycle with L complex multipliers each, and writes the rows
    into one half of the W store.
-6. The output stage reads the W rows of a PRB twice. The first pass sums the
-   column energies, and after the norm and the layer gains are formed
-   through a zm_rsqrt, the second pass scales every row and sends it to
-   zm_prec. The square roots of the layer powers are formed once per job
-   through a second zm_rsqrt in the job table.
+6. The output stage reads the W rows of a PRB once. This norm pass rounds
+   every row to the column scale of section 4.3, sums the column energies
+   and writes the rounded rows into one half of the scaled W store. The norm
+   and the layer gains are then formed through a zm_rsqrt, and the row pass
+   reads the rounded rows back, scales them by the layer gains and sends
+   them to zm_prec. The square roots of the layer powers are formed once per
+   job through a second zm_rsqrt in the job table.
 
-Every part runs concurrently on different PRBs. Work enters the unit only
+Every part runs concurrently on different PRBs. Within the output stage,
+the norm pass of one PRB, the norm steps of the PRB before it and the row
+pass of the PRB before that run at the same time. Work enters the unit only
 when every store that it will need is reserved (section 6.1), so zm_dlw never
 holds back the shared zm_gram output or zm_inv result stream.
 
@@ -46,8 +50,8 @@ H^H X reads, which halves the downlink table traffic and keeps the order of
 the one row stream simple. The H store is sized for the PRBs in flight
 between the read and the W array.
 
-The storage of the large build is listed below. The H, X and W stores are
-``zm_ram_1r1w`` wrappers. The Gram banks and the operand registers are flops,
+The storage of the large build is listed below. The H, X, W and scaled W
+stores are ``zm_ram_1r1w`` wrappers. The Gram banks and the operand registers are flops,
 because they are written at fixed positions or read in full every cycle.
 
 ======================  ======================================  =============
@@ -56,6 +60,7 @@ Store                   Organization                            Size (bits)
 H store                 8 PRBs x 64 rows, 512 bits              262,144
 X store                 8 PRBs x 16 rows, 520 bits              66,560
 W store                 2 PRBs x 64 rows, 1,024 bits            131,072
+Scaled W store          2 PRBs x 64 rows, 512 bits              65,536
 Gram banks              Flops, 2 x 136 entries of 32 bits       8,704
 X operand registers     Flops, 2 x 16 x 16 entries of 32 bits   16,384
 Job table               Flops, 4 job records with powers        about 5,000
@@ -63,7 +68,8 @@ Output queue            zm_fifo, 8 x 576, RAM                   4,608
 ======================  ======================================  =============
 
 In the small build the H store holds 8 x 32 rows of 256 bits, the X store 8
-x 8 rows of 264 bits and the W store 2 x 32 rows of 512 bits.
+x 8 rows of 264 bits, the W store 2 x 32 rows of 512 bits and the scaled W
+store 2 x 32 rows of 256 bits.
 
 The parameters are given in the table below.
 
@@ -483,18 +489,26 @@ The W array takes one antenna row every L/4 cycles and forms 4 L complex
 products per cycle (64 in the large build and 32 in the small one), so it
 needs NUM_ANT L / 4 cycles per PRB: 256 in the large build and 64 in the small
 one. The operand register of the next PRB is loaded in L cycles while the
-array works on the current one. The output stage needs NUM_ANT cycles for
-each of its two passes and the norm and gains between them, so one PRB takes
-about 2 NUM_ANT + 35 cycles there. This is below the W array in the large
-build. In the small build the output stage sets the rate, and the unit
-misses the rate of the W array (section 9.3).
+array works on the current one, and the next PRB starts in the cycle after
+the last row group of the current one.
+
+The output stage has three steps, each of which holds one PRB. The norm pass
+reads the PRB's W half in NUM_ANT cycles and frees it when the norm steps
+take the column energies, which leave its pipeline six cycles after the last
+read. The norm steps are 12 + log2 L cycles, one of which waits for the
+result of the zm_rsqrt. The row pass reads the scaled W half in NUM_ANT
+cycles and frees it with its last read. It takes the gains of the next PRB
+only once the last row of the current one has left its five-stage pipeline,
+and a job record adds one cycle before the first PRB of a job. Each step
+holds a PRB for less than the NUM_ANT L / 4 cycles of the W array in both
+builds, so the W array sets the rate (section 9.3).
 
 6.4 Reset
 ---------
 
 Reset returns every control register to idle, empties the job table, the
-output queue and every reservation, and frees every PRB slot, Gram bank and
-W store half. The stores keep their contents but are written again before
+output queue and every reservation, and frees every PRB slot, Gram bank,
+W store half and scaled W store half. The stores keep their contents but are written again before
 use. No port accepts or offers a transfer while ``rst_n`` is low, and
 ``job_in`` accepts in the first cycle after reset. The unit is reset together
 with zm_gram, zm_inv and zm_dma_regs, whose work for zm_dlw is then dropped
@@ -542,6 +556,10 @@ Property                  Rule
 ``a_x_reserved``          A downlink result row is written only into a taken PRB slot
 ``a_record_first``        A weight row is sent only after its job's record
 ``a_queue_room``          The output queue has room for every row read for it
+``a_gain_free``           The norm pass hands a PRB to the norm steps only when they
+                          are free
+``a_scaled_halves``       The norm pass never writes the scaled W half that the row
+                          pass reads
 ========================  ==============================================================
 
 9. Verification
@@ -627,26 +645,26 @@ dlw_rate_large             64/16  the cycles per PRB against the rate of the W a
 
 The figures below were measured by the tests named, run with
 ``python3 dv/scripts/run_tests.py -k dlw_``, which prints them in each
-test's check log. Every test passed except dlw_rate_small, which is listed as
-a known issue because it misses its rate.
+test's check log. Every test passed.
 
 ==========================================  =====  ======  ====================================
 Figure                                      Build  Target  Measured
 ==========================================  =====  ======  ====================================
-Cycles per PRB, 40 PRBs of 16 layers        64/16  256     252.15 (``-k dlw_rate_large``)
-Cycles per PRB, 40 PRBs of 8 layers         32/8   64      99.28 (``-k dlw_rate_small``)
+Cycles per PRB, 40 PRBs of 16 layers        64/16  256     251.18 (``-k dlw_rate_large``)
+Cycles per PRB, 40 PRBs of 8 layers         32/8   64      63.17 (``-k dlw_rate_small``)
 Largest relative Frobenius error of F       both   2^-10   1.9e-4 (``-k dlw_twins_small``),
-                                                           at most 7.8e-5 in the other tests
+                                                           1.3e-4 (``-k dlw_twins_large``),
+                                                           1.1e-4 (``-k dlw_many_jobs_large``),
+                                                           at most 7.9e-5 in the other tests
 Weight beats and done records that differ   both   0       0 in every test
 from the bit-true model
 ==========================================  =====  ======  ====================================
 
 The cycles per PRB are counted from the first to the last weight row of the
-job, so they include no start-up latency. In the large build the W array sets
-the rate, and the output stage and the reservations keep up with it. In the
-small build each PRB spends about 99 cycles in the output stage (two passes
-of 32 rows, the norm steps with the inverse square root, and the pipeline
-drain), against 64 in the W array.
+job, so they include no start-up latency. In both builds the W array sets the
+rate. It starts a PRB every NUM_ANT L / 4 cycles, and the 40 PRBs take 39
+such periods and the rows of the last PRB, which gives 251.18 and 63.17
+cycles per PRB. The output stage and the reservations keep up with it.
 
 In the tests with identical users, zm_inv clamped one pivot and flagged the
 residual in every PRB, so the done records carried a singular count and a

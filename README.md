@@ -66,7 +66,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass built, unit tests (`sched_handover_overlap`, `sched_spill_set_wait`, `sched_handover_wait`) and twelve small top-level cases run with it (see Known issues) |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
 | zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4) |
-| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4), taking only the Gram beats and inverter results of the downlink. Small build below rate (`dlw_rate_small`) |
+| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4), taking only the Gram beats and inverter results of the downlink. At the W array's rate in both builds (`dlw_rate_large`, `dlw_rate_small`) |
 | zm_sched downlink control, zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`) and with them in the loop (`sched_dl_chain`), top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4) |
 
 ## Documents
@@ -200,7 +200,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_prec REs per cycle | large / small | 0.2500 / 0.5000 | `prec_rate_large`, `prec_slot14_small` |
 | zm_dfe feedback REs per cycle, feedback context alone | small | 0.500 | `dfe_fb_rate_small` |
 | zm_dfe soft return, soft beats per cycle with the write port always granted | large / small | 1.000 / 1.000 | `dfe_soft_rate_large`, `dfe_soft_rate_small` |
-| zm_dlw cycles per PRB, 40 PRBs (target 256 / 64) | large / small | 252.15 / 99.28 | `dlw_rate_large`, `dlw_rate_small` |
+| zm_dlw cycles per PRB, 40 PRBs (target 256 / 64) | large / small | 251.18 / 63.17 | `dlw_rate_large`, `dlw_rate_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
 | Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots, before the change to the zm_mf channel queue | `make measure-throughput` |
@@ -244,7 +244,6 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
 | Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26 was re-pointed to its moved line. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5 |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
-| `dlw_rate_small` fails (known) | The small build of zm_dlw takes 99.28 cycles per PRB against 64, because its output stage reads each PRB twice with the norm between the two reads. The large build meets its rate (252.15 against 256 cycles per PRB, `dlw_rate_large`) |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
 | Feedback gain of a layer with rho near 1 | A probe of the bit-true model found that for a layer at Delta_p = 2^-12 that shares its channel with another layer, 1 - X_pp is about 2^-12 of a 16-bit X_pp, so the feedback gain came out with up to 25% error, and in one of six draws X_pp rounded to 1.0, which saturates the gain and gives zero LLRs. `kappa` saturates at 8.0 whenever g_p is below 1/8. The formats of Algorithm Specification section 6 have to carry 1 - X_pp with its own exponent to fix it |
 | Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 975 lines) are past the 600 lines of logic at which a module is split |
