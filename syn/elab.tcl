@@ -37,25 +37,44 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys check -assert -noinit
 
 # No variable that is read but never assigned. The frontend drives such a
-# variable through a buffer from an all-x constant, which the check pass above
-# counts as a driver, so those buffers are searched for here.
+# variable, or the never-assigned bits of it, through a buffer from a constant
+# with x bits, which the check pass above counts as a driver. Every such
+# buffer is listed with the signal it drives. The dump names no module when
+# the design is flat, and the signal then carries the instance path.
 set buffer_dump build/elab/[file rootname [file tail $filelist]].buffers
 yosys tee -q -o $buffer_dump dump t:\$buf
 set handle [open $buffer_dump r]
 set undriven 0
-set module ""
+set source ""
+set module_source ""
+set module zm_top
 set cell ""
+set constant ""
 while {[gets $handle line] >= 0} {
-  if {[regexp {^module (\S+)} $line -> name]} {
+  if {[regexp {^attribute \\src "([^":]*)} $line -> file_name]} {
+    set source $file_name
+  } elseif {[regexp {^module (\S+)} $line -> name]} {
     set module $name
+    set module_source $source
+    set source ""
   } elseif {[regexp {^\s*cell \S+ (\S+)} $line -> name]} {
     set cell $name
-  } elseif {[regexp {^\s*connect \\A [0-9]+'x+$} $line]} {
-    puts "undriven: buffer $cell of $module is fed by an undefined constant"
+    set constant ""
+  } elseif {[regexp {^\s*connect \\A (.*)$} $line -> driver]} {
+    if {[regexp {(^|[\s\{])[0-9]+'[01xzm-]*x} $driver]} {
+      set constant $driver
+    }
+  } elseif {[regexp {^\s*connect \\Y (.*)$} $line -> signal] && $constant ne ""} {
+    set place $module
+    if {$module_source ne ""} {
+      append place " ($module_source)"
+    }
+    puts "undriven: $signal in $place, fed by $constant through buffer $cell"
     incr undriven
+    set constant ""
   }
 }
 close $handle
 if {$undriven > 0} {
-  error "elab: $undriven variables are read but never assigned"
+  error "elab: $undriven buffers feed variables that are read but never assigned"
 }

@@ -162,9 +162,10 @@ memories, the arrays written in loops became memory cells with thousands of port
 pass did not finish on them. Each build gets the same four checks. No process is left unlowered,
 there is no latch cell, and Yosys `check -assert` finds no combinational loop, no undriven net that
 is read and no net with more than one driver. A latch that the frontend builds as a feedback
-multiplexer is reported as a loop. The frontend drives a variable that is never assigned through
-a buffer from an undefined constant, which the check pass counts as a driver, so the last check
-fails on any buffer whose input is an all-x constant.
+multiplexer is reported as a loop. The frontend drives a variable that is never assigned, or the
+bits of it that are never assigned, through a buffer from a constant with x bits, which the check
+pass counts as a driver. The last check therefore lists every buffer whose input holds such a
+constant, alone or in a concatenation, with the signal that it drives, and fails on any.
 
 The small build is checked flat, so loops that pass through module ports are found as well, and
 every instance is checked in place. The large build keeps its hierarchy, because the check pass
