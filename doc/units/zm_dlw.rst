@@ -495,8 +495,8 @@ the last row group of the current one.
 The output stage has three steps, each of which holds one PRB. The norm pass
 reads the PRB's W half in NUM_ANT cycles and frees it when the norm steps
 take the column energies, which leave its pipeline six cycles after the last
-read. The norm steps are 12 + log2 L cycles, one of which waits for the
-result of the zm_rsqrt. The row pass reads the scaled W half in NUM_ANT
+read. The norm steps take about 26 + log2 L cycles, of which 13 wait for the
+zm_rsqrt and its latency of 14 cycles. The row pass reads the scaled W half in NUM_ANT
 cycles and frees it with its last read. It takes the gains of the next PRB
 only once the last row of the current one has left its five-stage pipeline,
 and a job record adds one cycle before the first PRB of a job. Each step

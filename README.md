@@ -134,6 +134,16 @@ case, and so did its 10 large-build cases, among them the two-, three- and four-
 cycles against an input period of 91,732 and last-LLR latencies of 47,212 and 47,236 cycles. The
 full-size zm_ingest tests, `top_full_load_large` and `top_slot_drop_large` were not run.
 
+Three later commits change the RTL. They move `to_ufloat` from zm_dfe_pkg into zm_pkg, rebuild
+the zm_dlw output stage so that it reads each PRB once through a scaled W store, and make
+`make elab` list every buffer fed by a constant with x bits. On that RTL, `make lint` passed on
+both builds, and `python3 dv/scripts/run_tests.py --all` passed all 17 zm_dlw tests, among them
+`dlw_rate_small`, 36 zm_dfe tests, 17 zm_demap tests and all eleven small-build downlink cases
+`top_dl_*_small`, while `dfe_soft_hold_small` failed as listed. `make elab-small` passed in 6
+minutes 21 seconds at a peak of 8.6 GB and `make elab-large` in 17 minutes 4 seconds at a peak of
+3.0 GB, each beside one test simulation, and neither found such a buffer. The other tests of
+`make test`, the large-build downlink cases and `make mutants` were not run on it.
+
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
 simulates in separate steps that take their slots from the jobserver, and it starts the work with
