@@ -160,7 +160,9 @@ waits until that entry retires and then enters a new entry, so that whether it
 is taken does not depend on how long the lost entry takes to drain.
 
 A job holds its tag from the cycle it enters the queue until its completion
-record has been handed to the completion path. The duplicate check compares the
+record has been handed to the completion path. A job aborted during a
+feedback re-inversion may still await figures after that, and section 8.3
+states how a new job with its tag is kept from them. The duplicate check compares the
 tag alone because the LLR sideband carries no slot number. An empty-slot
 descriptor takes part in the duplicate, last, count and slot checks and never
 overlaps. A descriptor that fails any check, in zm_dma_regs
@@ -336,8 +338,10 @@ reader is counted on it. A reader is counted from the push of an ``mf_req`` unti
 ``eq_done`` of the command that follows it, so the cycles between the
 ``mf_done`` and the command never look like a free region. A region that was never written is not released, because
 zm_ingest still holds it as released. Its owner gives it up without a release
-once it has finished the symbol and no reader is counted on it. A region is
-therefore released once per slot and never while a reader may still use it.
+once it has finished the symbol and no reader is counted on it. A
+``symbol_done`` counts only for the entry whose slot wrote the region
+(section 8.6). A region is therefore released once per slot and never while
+a reader may still use it.
 
 6. LLR stream and completion
 ============================
@@ -528,6 +532,16 @@ reads and beats are sent and its ``fb_weight_stats`` is awaited, also when the
 job fails or is aborted meanwhile, because zm_dfe counts K granules per record.
 A read beat with ``error`` set fails the job with ``AXI_ERROR``.
 
+A job aborted during its re-inversion takes erasures in that pass and can
+send its completion record before its ``fb_weight_stats`` has arrived. Its tag
+is then free for a new descriptor (section 3.1), but the job keeps its queue
+index, and the map from buffer and tag to job keeps naming it, until the
+figures have arrived. The table reader does not read a later job with the
+same tag whose entry owns the same buffer before then, so the late figures
+always reach the aborted job. Such a job is held at the reader for at most
+the re-inversion time of the aborted job, and the entries behind it wait with
+it.
+
 8.4 Gram spill
 --------------
 
@@ -602,18 +616,45 @@ region after its release.
 
 Two BOUND entries can then share a buffer, so every region records its owner
 entry. Region (b, s) belongs to the older entry until its release and to the
-newer one from then on. ``symbol_done`` of (b, s) and the region's readers count
-for its owner only, a first-pass symbol of an entry waits for a
-``symbol_done`` that arrived while the entry owned the region, and a
-``SLOT_CORRUPT`` event fails the jobs of the BOUND entry whose buffer and slot
-number it names.
+newer one from then on. A first-pass symbol of an entry waits until the entry
+owns the region and a ``symbol_done`` of the entry's own slot has arrived for
+it, and a ``SLOT_CORRUPT`` event fails the jobs of the BOUND entry whose
+buffer and slot number it names.
+
+zm_ingest writes only the slot it bound last, so the sequencer keeps for each
+buffer the entry whose slot start was last accepted into it, the writer of
+the buffer. A ``symbol_done`` of (b, s) belongs to the writer of buffer b and
+is matched against the region's owner and heir as given below.
+
+.. table:: Matching of a ``symbol_done`` of region (b, s)
+
+   ===========================================  =========================================
+   Region (b, s)                                Action
+   ===========================================  =========================================
+   Owned by the writer of buffer b              Arrived for the owner
+   Inherited by the writer of buffer b          Arrived for the heir, which keeps it until
+                                                it takes the region over
+   Claimed by no entry                          Arrived, and released at once
+   Owned and inherited by other entries         Ignored
+   ===========================================  =========================================
+
+The heir's slot can write a region before the heir owns it only when the
+owner's slot never wrote it, because zm_ingest then holds the region as
+released. Such an arrival therefore never counts for the owner and never
+releases the region. The last row cannot occur, because an entry that binds
+takes or inherits every region of its buffer and stays the writer until the
+next bind, and the bound checker asserts that it does not. A region that
+nobody claims is one whose owner gave it up unwritten, for instance after a
+flush, and whose slot wrote it later. Its release returns it to zm_ingest.
 
 An entry that binds to a buffer takes every region of it that no entry owns.
 For a region that an older entry still owns it becomes the heir, and it takes
 the region over at the release. An owner whose slot never wrote the region,
 because the slot turned corrupt or a flush ended it, gives the region up
 without a release once it has finished the symbol and no reader is counted on
-it, and the heir takes it as it is. A symbol that the heir finishes before it
+it, and the heir takes it with the arrival it has kept. When the owner's own
+slot writes the region in the cycle the owner gives it up, the region stays
+arrived and unclaimed and is released. A symbol that the heir finishes before it
 owns the region counts as finished once it does. When the heir hands its own
 buffer on before it owns the region, which only a corrupt or flushed slot
 does, the entry that binds next replaces it as heir. An entry retires only
@@ -694,14 +735,19 @@ is outstanding and never before the last pass of its entry has passed its
 symbol, that a buffer is never owned by two entries, that each job gets at
 most one record, that every ``fb_weight_job`` is answered by one
 ``fb_weight_stats`` before the job's next record, that every ``soft_done``
-has a command, and that the stream sources hold their payload.
+has a command, that every ``symbol_done`` names the owner or heir of its
+region or an unclaimed region, that no entry counts more first-pass commands
+than the command queue, the command register and the soft-row queue hold
+(8 + 1 + 16 = 25), and that the stream sources hold their payload.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All forty-six pass with
-the default seed on this version, with the buffer hand-over. The first
-forty-one also passed with seeds 3 and 17 before the tag map was moved to
-intake, and no other seed has been run since.
+``sched_large_basic`` and ``sched_large_two_pass``. All forty-nine pass with
+the default seed on this version. The first forty-one also passed with seeds
+3 and 17 before the tag map was moved to intake, and no other seed has been
+run since. ``sched_heir_arrival`` and ``sched_late_figures`` fail on the
+previous version of the unit, whose region owners took any ``symbol_done``
+and whose table reader did not wait for late figures.
 
 .. table:: Tests
 
@@ -823,6 +869,15 @@ intake, and no other seed has been run since.
                              slot 100 still runs, which fails slot 102's job only. Slots 103 and
                              104 then run ``OK``, slot 104 in buffer 0 over regions that slot 102
                              never wrote (review row R39)
+   sched_heir_arrival        Slot 131 turns corrupt inside symbol 0 after its first pass has begun,
+                             so it holds every region of buffer 1 unwritten until its erasure pass,
+                             which waits behind the slow feedback pass of slot 130. Slot 133 takes
+                             buffer 1 as heir, writes symbol 0 before that pass and runs ``OK``
+   sched_late_figures        Tag 71 aborted once its pass-1 record is sent, its figures held 3,000
+                             cycles, so its record leaves first. A job of slot 142 with tag 71 in
+                             the same buffer is read only after those figures and runs ``OK``
+   sched_first_pass_backlog  Soft rows of the first pass held back. The first-pass command count of
+                             the entry peaks at 24 against the asserted bound of 25
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
@@ -835,10 +890,11 @@ The following is not built or not verified. The buffer hand-over with region
 owners (section 8.6) is verified against the task models of the unit
 testbench and in the top-level cases that the README names, and the
 top-level runs that the design review gives for rows R23, R35, R36 and R39
-have not all been made. If a ``symbol_done`` of a flushed slot arrived after
-the sequencer had passed its symbol and the region had a new owner by then,
-the new owner would take it as its own, as before the hand-over. No test
-places it there. The spill and
+have not all been made. The matching of a ``symbol_done`` to its writer
+(section 8.6) is verified in the unit testbench for a heir that writes a
+region its owner never wrote. An arrival in the same cycle as the owner gives
+the region up and the late ``symbol_done`` of a flushed slot are handled by
+the same match and watched by the checker, but no test places them. The spill and
 reload are verified against the task models of the unit testbench only, and
 not with zm_dma_regs and zm_dfe. A spill write error or reload read error
 during a flush and a reset with spill writes or reloads in flight are not
@@ -850,5 +906,5 @@ context exists. There a job of two or more passes stops at its first feedback
 record. The first pass with the real units is covered by the top-level tests.
 The unit has not been synthesized, so its timing at 491.52 MHz is not known.
 The wide per-job searches (done and free job, weights ready, Delta records
-ready and further passes per entry) are single-level priority encoders and OR
+ready, further passes per entry and the tag hold of the table reader) are single-level priority encoders and OR
 reductions over 96 flops that may need a pipeline stage.

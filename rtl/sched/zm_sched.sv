@@ -242,6 +242,7 @@ module zm_sched
   logic                  reader_ready;
   logic                  reader_take;
   logic                  reader_leave;
+  logic                  tag_held;
   logic                  table_error_valid;
   logic                  spill_write_error_valid;
   logic [  JobWidth-1:0] spill_write_error_job;
@@ -260,7 +261,8 @@ module zm_sched
   assign reader_valid = reader_here && reader_position != entry_count[reader_entry] &&
                         (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST) &&
                         !(set_blocked[reader_entry] && !reader_skip &&
-                          job_passes[reader_job] >= PassWidth'(2));
+                          job_passes[reader_job] >= PassWidth'(2)) &&
+                        !(tag_held && !reader_skip);
   assign reader_skip  = !entry_owns[reader_entry] || job_status[reader_job] != ST_OK ||
                         job_empty[reader_job];
   assign reader_take = reader_valid && reader_ready;
@@ -314,6 +316,19 @@ module zm_sched
   always_ff @(posedge clk) begin
     if (reader_take && !reader_skip) begin
       owner_job[entry_buffer[reader_entry]][job_tag[reader_job]] <= reader_job;
+    end
+  end
+
+  // A job that still awaits feedback figures keeps its buffer and tag in the
+  // map after its record has left, so that its late figures cannot reach a
+  // later job with the same tag. That job is read once they have arrived.
+  always_comb begin
+    tag_held = 1'b0;
+    for (int j = 0; j < NumJob; j++) begin
+      if (job_fb_wait[j] && job_tag[j] == job_tag[reader_job] &&
+          entry_buffer[job_entry[j]] == entry_buffer[reader_entry]) begin
+        tag_held = 1'b1;
+      end
     end
   end
 

@@ -27,6 +27,14 @@ module zm_sched_checker
     input logic         [         NumRegion-1:0][ReaderWidth-1:0] pending,
     input logic         [         NumRegion-1:0]                  region_claimed,
     input logic         [         NumRegion-1:0][ EntryWidth-1:0] region_owner,
+    input logic         [         NumRegion-1:0]                  region_heir_valid,
+    input logic         [         NumRegion-1:0][ EntryWidth-1:0] region_heir,
+    input logic                                                   symbol_done_valid,
+    input logic                                                   done_buffer,
+    input logic         [       RegionWidth-1:0]                  done_region,
+    input logic         [        NumSlotBuf-1:0]                  writer_valid,
+    input logic         [        EntryWidth-1:0]                  done_writer,
+    input logic         [          NumEntry-1:0][            5:0] entry_commands,
     input logic                                                   eq_done_valid,
     input logic                                                   track_valid,
     input logic                                                   mf_done_valid,
@@ -92,6 +100,29 @@ module zm_sched_checker
       release_index
   )] && release_valid)
   else $error("zm_sched: region kept after its release");
+
+  // Every symbol_done names the owner or the heir of its region, or a region
+  // that no entry claims
+  a_symbol_done_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_done_valid |-> writer_valid[done_buffer] &&
+                            (!region_claimed[done_region] ||
+                             region_owner[done_region] == done_writer ||
+                             (region_heir_valid[done_region] &&
+                              region_heir[done_region] == done_writer)))
+  else
+    $error("zm_sched: symbol_done of region %0d names neither its owner nor its heir", done_region);
+
+  // First-pass commands of an entry sit in the command queue, the command
+  // register or the soft-row queue, so no count exceeds their sum. A count
+  // taken below zero wraps above it.
+  localparam int unsigned MaxEntryCommands = CmdDepth + 1 + SoftDepth;
+
+  for (genvar e = 0; e < NumEntry; e++) begin : g_entry
+    a_entry_commands :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_commands[e]) <= MaxEntryCommands)
+    else $error("zm_sched: entry %0d counts %0d first-pass commands", e, entry_commands[e]);
+  end
 
   a_eq_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) eq_done_valid |-> track_valid)
@@ -185,6 +216,14 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .pending          (u_seq.pending),
     .region_claimed   (u_seq.claimed),
     .region_owner     (u_seq.owner),
+    .region_heir_valid(u_seq.heir_valid),
+    .region_heir      (u_seq.heir),
+    .symbol_done_valid(symbol_done_valid),
+    .done_buffer      (symbol_done.buffer),
+    .done_region      (u_seq.done_region),
+    .writer_valid     (u_seq.writer_valid),
+    .done_writer      (u_seq.done_writer),
+    .entry_commands   (entry_commands),
     .eq_done_valid    (eq_done.valid),
     .track_valid      (u_seq.track_valid),
     .mf_done_valid    (mf_done.valid),

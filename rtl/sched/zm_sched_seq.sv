@@ -106,7 +106,12 @@ module zm_sched_seq
   logic        [    NumRegion-1:0]                  heir_valid;
   logic        [    NumRegion-1:0][ EntryWidth-1:0] heir;
   logic        [    NumRegion-1:0]                  heir_sequenced;
+  logic        [    NumRegion-1:0]                  heir_arrived;
   logic                                             symbol_owned;
+  logic        [   NumSlotBuf-1:0]                  writer_valid;
+  logic        [   NumSlotBuf-1:0][ EntryWidth-1:0] writer;
+  logic        [  RegionWidth-1:0]                  done_region;
+  logic        [   EntryWidth-1:0]                  done_writer;
 
   job_rec_t                                         rec;
   logic        [  JobRecWidth-1:0]                  rec_bits;
@@ -396,6 +401,26 @@ module zm_sched_seq
   end
 
   // --------------------------------------------------------------------------
+  // Slot writer of each buffer
+  // --------------------------------------------------------------------------
+  // zm_ingest writes only the slot it bound last, so a symbol_done belongs to
+  // the entry last bound to its buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writer_valid <= '0;
+    end else if (bind_valid) begin
+      writer_valid[bind_buffer] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bind_valid) writer[bind_buffer] <= bind_entry;
+  end
+
+  assign done_region = region_of(symbol_done.buffer, symbol_done.symbol);
+  assign done_writer = writer[symbol_done.buffer];
+
+  // --------------------------------------------------------------------------
   // Region owners
   // --------------------------------------------------------------------------
   // A region is claimed by the entry bound to its buffer. An entry that binds
@@ -436,15 +461,23 @@ module zm_sched_seq
       sequenced      <= '0;
       heir_valid     <= '0;
       heir_sequenced <= '0;
+      heir_arrived   <= '0;
       release_valid  <= 1'b0;
     end else begin
       for (int r = 0; r < NumRegion; r++) begin
         logic bind_here;
         logic first_here;
         logic fb_here;
+        logic done_here;
+        logic owner_done;
+        logic heir_done;
         bind_here  = bind_valid && bind_buffer == (r >= NumSymbol);
         first_here = first_mark && symbol_region == RegionWidth'(r);
         fb_here    = fb_sequenced_valid && fb_sequenced_region == RegionWidth'(r);
+        done_here  = symbol_done_valid && done_region == RegionWidth'(r);
+        owner_done = done_here && (!claimed[r] ||
+                                   (writer_valid[symbol_done.buffer] && owner[r] == done_writer));
+        heir_done  = done_here && heir_valid[r] && heir[r] == done_writer;
 
         // Finished symbols, for the owner or the heir
         if (claimed[r] && ((first_here && owner[r] == current_entry) ||
@@ -455,22 +488,29 @@ module zm_sched_seq
                               (fb_here && heir[r] == fb_sequenced_entry))) begin
           heir_sequenced[r] <= 1'b1;
         end
-        if (symbol_done_valid &&
-            region_of(symbol_done.buffer, symbol_done.symbol) == RegionWidth'(r)) begin
-          arrived[r] <= 1'b1;
-        end
+        // A symbol_done of an unclaimed region goes back to zm_ingest at once.
+        // The heir's slot may write a region that the owner's slot never
+        // wrote, and the heir keeps that arrival until it takes the region.
+        // One that names neither owner nor heir is ignored.
+        if (owner_done) arrived[r] <= 1'b1;
+        if (heir_done) heir_arrived[r] <= 1'b1;
 
-        // Release, hand-over to the heir, or a new claim
+        // Release, hand-over to the heir, or a new claim. An owner whose slot
+        // writes the region in the cycle it gives it up leaves it unclaimed
+        // and arrived, so that it is released.
         if (handing[r]) begin
-          arrived[r]    <= 1'b0;
-          claimed[r]    <= heir_valid[r] || bind_here;
-          owner[r]      <= bind_here ? bind_entry : heir[r];
-          sequenced[r]  <= bind_here ? 1'b0 : heir_sequenced[r];
-          heir_valid[r] <= 1'b0;
+          arrived[r]      <= !bind_here && (heir_valid[r] ? heir_arrived[r] || heir_done :
+                                                             unwritten[r] && owner_done);
+          claimed[r]      <= heir_valid[r] || bind_here;
+          owner[r]        <= bind_here ? bind_entry : heir[r];
+          sequenced[r]    <= bind_here ? 1'b0 : heir_sequenced[r];
+          heir_valid[r]   <= 1'b0;
+          heir_arrived[r] <= 1'b0;
         end else if (bind_here && claimed[r]) begin
           heir_valid[r]     <= 1'b1;
           heir[r]           <= bind_entry;
           heir_sequenced[r] <= 1'b0;
+          heir_arrived[r]   <= 1'b0;
         end else if (bind_here) begin
           claimed[r]   <= 1'b1;
           owner[r]     <= bind_entry;

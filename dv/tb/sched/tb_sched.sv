@@ -181,6 +181,7 @@ module tb_sched
   expect_t     expected [int];
   int unsigned expected_prb_start [int];
   int unsigned records  [int];
+  int unsigned record_cycle [int];
   status_e     extra_rejects [int];
   int unsigned blocks   [int];
   int unsigned next_symbol [int];
@@ -542,6 +543,7 @@ module tb_sched
   int          readers  [NumSlotBuf * NumSymbol];
   int unsigned written_slot [NumSlotBuf * NumSymbol];
   int unsigned answer_cycle [int];
+  int unsigned symbol_cycle [int];
   int unsigned corrupt_cycle [int];
   int unsigned region_wait [int];
   int unsigned set_wait_cycles = 0;
@@ -571,11 +573,13 @@ module tb_sched
   end
 
   // Sends one slot start and, when accepted, its 14 symbols; corrupt_after
-  // marks the slot corrupt after that many symbols, and the abort flags raise
-  // ABORT_ALL with the slot start or in the cycle that takes the answer
+  // marks the slot corrupt after that many symbols and corrupt_wait cycles,
+  // and the abort flags raise ABORT_ALL with the slot start or in the cycle
+  // that takes the answer
   task automatic send_slot(input int unsigned slot, input int corrupt_after = -1,
                            input int unsigned symbol_cycles = 40,
-                           input bit abort_at_start = 1'b0, input bit abort_at_answer = 1'b0);
+                           input bit abort_at_start = 1'b0, input bit abort_at_answer = 1'b0,
+                           input int unsigned corrupt_wait = 0);
     logic buffer;
     slot_query.valid         <= 1'b1;
     slot_query.data.slot_num <= 8'(slot);
@@ -605,6 +609,7 @@ module tb_sched
     for (int s = 0; s < NumSymbol; s++) begin
       automatic int r = region_index(buffer, 4'(s));
       if (s == corrupt_after) begin
+        repeat (corrupt_wait) @(posedge clk);
         corrupt_cycle[slot] = cycle;
         slot_event_valid  <= 1'b1;
         slot_event.kind   <= zm_ingest_pkg::SLOT_CORRUPT;
@@ -622,6 +627,7 @@ module tb_sched
       repeat (symbol_cycles) @(posedge clk);
       written[r] = 1'b1;
       written_slot[r] = slot;
+      symbol_cycle[slot*NumSymbol+s] = cycle;
       symbol_done_valid  <= 1'b1;
       symbol_done.buffer <= buffer;
       symbol_done.symbol <= 4'(s);
@@ -894,20 +900,20 @@ module tb_sched
   int unsigned soft_delay = 0;
   int unsigned soft_wait = 30;
 
-  // With soft_hold, lane 1 is held until more soft rows are owed than the
+  // Lane soft_hold_lane is held until more soft rows are owed than the
   // scheduler may have outstanding, or until 2,000 cycles pass without a new one
-  bit          soft_hold = 1'b0;
+  int          soft_hold_lane = -1;
   int unsigned soft_idle = 0;
   int unsigned soft_owed = 0;
 
   always @(posedge clk) begin
-    if (soft_queue[1].size() > soft_owed) soft_idle <= 0;
+    if (soft_hold_lane >= 0 && soft_queue[soft_hold_lane].size() > soft_owed) soft_idle <= 0;
     else soft_idle <= soft_idle + 1;
-    soft_owed <= soft_queue[1].size();
+    soft_owed <= soft_hold_lane >= 0 ? soft_queue[soft_hold_lane].size() : 0;
   end
 
-  function automatic bit lane1_open();
-    return !soft_hold || soft_queue[1].size() > 16 || soft_idle >= 2000;
+  function automatic bit lane_open(input int lane);
+    return lane != soft_hold_lane || soft_queue[lane].size() > 16 || soft_idle >= 2000;
   endfunction
 
   initial begin
@@ -919,9 +925,10 @@ module tb_sched
       if ((!soft_done.valid || soft_done.ready) && soft_delay != 0) begin
         soft_delay--;
       end else if (!soft_done.valid || soft_done.ready) begin
-        automatic int lane = (chance(50) && lane1_open()) ? 1 : 0;
-        if (soft_queue[lane].size() == 0 && (lane == 1 || lane1_open())) lane = 1 - lane;
-        if (soft_queue[lane].size() != 0) begin
+        automatic int lane = chance(50) ? 1 : 0;
+        if (!lane_open(lane)) lane = 1 - lane;
+        if (soft_queue[lane].size() == 0 && lane_open(1 - lane)) lane = 1 - lane;
+        if (soft_queue[lane].size() != 0 && lane_open(lane)) begin
           automatic eq_cmd_t command = soft_queue[lane].pop_front();
           if (!command.erasure) readers[region_index(command.buffer, command.symbol)]--;
           soft_sent[pass_key(command.tag, command.symbol, command.pass)] = 1'b1;
@@ -967,6 +974,17 @@ module tb_sched
   weight_job_t   fb_jobs[$];
   int unsigned   fb_stats_delay = 0;
   int unsigned   fb_records[int];
+  int unsigned   fb_stats_cycle[int];
+
+  // The figures of tag fb_hold_tag are held until fb_hold_cycles after its
+  // completion record, and those of later records wait behind them
+  int            fb_hold_tag = -1;
+  int unsigned   fb_hold_cycles = 0;
+
+  function automatic bit figures_free(input int unsigned tag);
+    return int'(tag) != fb_hold_tag ||
+           (record_cycle.exists(tag) && cycle >= record_cycle[tag] + fb_hold_cycles);
+  endfunction
 
   function automatic weight_stats_t pass_stats(input int unsigned tag, input logic buffer,
                                                input int unsigned pass);
@@ -1018,12 +1036,14 @@ module tb_sched
       if (fb_weight_stats.valid && fb_weight_stats.ready) fb_weight_stats.valid <= 1'b0;
       // zm_dfe answers a pass-1 record once its Gram beats have arrived
       if ((!fb_weight_stats.valid || fb_weight_stats.ready) && fb_jobs.size() != 0 &&
-          (fb_jobs[0].pass != 1 || reload_complete(fb_jobs[0].tag))) begin
+          (fb_jobs[0].pass != 1 || reload_complete(fb_jobs[0].tag)) &&
+          figures_free(fb_jobs[0].tag)) begin
         if (fb_stats_delay == 0) begin
           automatic weight_job_t record = fb_jobs.pop_front();
           fb_weight_stats.valid <= 1'b1;
           fb_weight_stats.data  <= pass_stats(record.tag, record.buffer, record.pass);
           fb_stats_sent[pass_key(record.tag, 0, record.pass)] = 1'b1;
+          fb_stats_cycle[pass_key(record.tag, 0, record.pass)] = cycle;
           fb_stats_delay = $urandom_range(40, 5);
         end else begin
           fb_stats_delay--;
@@ -1345,6 +1365,7 @@ module tb_sched
         automatic int tag = rec.tag;
         record_count++;
         record_tags.push_back(tag);
+        record_cycle[tag] = cycle;
         if (extra_rejects.exists(tag) && rec.status == extra_rejects[tag]) begin
           extra_rejects.delete(tag);
         end else if (!expected.exists(tag)) begin
@@ -1460,6 +1481,16 @@ module tb_sched
       end
       @(posedge clk);
     end
+  endtask
+
+  // Lets the tables be read, sends the slots in turn and waits for every
+  // record and feedback record
+  task automatic run_slots(input int unsigned first, input int unsigned count,
+                           input int unsigned settle = 3000, input int unsigned limit = 200000);
+    repeat (settle) @(posedge clk);
+    for (int n = 0; n < count; n++) send_slot(first + n);
+    wait_records(limit);
+    check_feedback_records();
   endtask
 
   task automatic scenario_basic();
@@ -2073,10 +2104,7 @@ module tb_sched
     add_job(200, 50, 0, 3, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
     add_job(201, 50, 3, 2, 1, 14'h3ff7, 1'b0, ST_OK, ST_OK, 1'b1, 2);
     add_job(202, 50, 5, 1, NUM_LAYER, 14'h0301, 1'b1, ST_OK, ST_OK, 1'b1, 2);
-    repeat (3000) @(posedge clk);
-    send_slot(50);
-    wait_records();
-    check_feedback_records();
+    run_slots(50, 1);
   endtask
 
   // Three- and four-pass jobs in one slot, then a four-pass slot alone
@@ -2084,11 +2112,7 @@ module tb_sched
     add_job(210, 51, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 3);
     add_job(211, 51, 2, 1, 1, 14'h2000, 1'b1, ST_OK, ST_OK, 1'b1, 4);
     add_job(212, 52, 0, 2, 3, 14'h0ff0, 1'b1, ST_OK, ST_OK, 1'b1, 4);
-    repeat (3000) @(posedge clk);
-    send_slot(51);
-    send_slot(52);
-    wait_records();
-    check_feedback_records();
+    run_slots(51, 2);
   endtask
 
   // One-, two- and four-pass jobs in one slot beside an empty-slot
@@ -2100,12 +2124,7 @@ module tb_sched
     add_job(222, 53, 4, 1, 2, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 4);
     add_job(223, 54, 0, 3, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
     add_empty(224, 55, ST_OK);
-    repeat (3000) @(posedge clk);
-    send_slot(53);
-    send_slot(54);
-    send_slot(55);
-    wait_records();
-    check_feedback_records();
+    run_slots(53, 3);
   endtask
 
   // One two-pass slot beside a single-pass job, every Gram spilled and
@@ -2114,10 +2133,7 @@ module tb_sched
     add_job(150, 80, 0, 3, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
     add_job(151, 80, 3, 2, NUM_LAYER, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 1);
     add_job(152, 80, 5, 2, 1, 14'h0ff7, 1'b1, ST_OK, ST_OK, 1'b1, 3);
-    repeat (3000) @(posedge clk);
-    send_slot(80);
-    wait_records();
-    check_feedback_records();
+    run_slots(80, 1);
     check_reloads();
     if (spill_write_count != 9 + 6) begin
       fail($sformatf("%0d spill writes, expected 15", spill_write_count));
@@ -2131,10 +2147,7 @@ module tb_sched
       add_job(160 + 2 * n, 81 + n, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
       add_job(161 + 2 * n, 81 + n, 2, 3, 1, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
     end
-    repeat (4000) @(posedge clk);
-    for (int n = 0; n < 4; n++) send_slot(81 + n);
-    wait_records();
-    check_feedback_records();
+    run_slots(81, 4, 4000);
     check_reloads();
     for (int n = 0; n < 4; n++) begin
       if (spill_set[160+2*n] != n % 3 || spill_set[161+2*n] != n % 3) begin
@@ -2149,10 +2162,7 @@ module tb_sched
     spill_write_error_tag = 171;
     add_job(170, 85, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
     add_job(171, 85, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_AXI_ERROR, 1'b1, 2);
-    repeat (3000) @(posedge clk);
-    send_slot(85);
-    wait_records();
-    check_feedback_records();
+    run_slots(85, 1);
     check_reloads();
     if (reload_end.exists(171)) fail("tag 171 reloaded after its spill write failed");
   endtask
@@ -2179,12 +2189,7 @@ module tb_sched
     add_job(182, 91, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
     add_job(183, 92, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
     add_job(184, 92, 2, 1, 1, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
-    repeat (3000) @(posedge clk);
-    send_slot(90);
-    send_slot(91);
-    send_slot(92);
-    wait_records();
-    check_feedback_records();
+    run_slots(90, 3);
     check_reloads();
     begin
       automatic int unsigned fb_end = last_command_cycle[pass_key(180, 0, 1)];
@@ -2211,10 +2216,7 @@ module tb_sched
       add_job(186 + 2 * n, 95 + n, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
       add_job(187 + 2 * n, 95 + n, 2, 3, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
     end
-    repeat (4000) @(posedge clk);
-    for (int n = 0; n < 5; n++) send_slot(95 + n);
-    wait_records(400000);
-    check_feedback_records();
+    run_slots(95, 5, 4000, 400000);
     check_reloads();
     for (int n = 0; n < 5; n++) begin
       if (spill_set[186+2*n] != n % 3 || spill_set[187+2*n] != n % 3) begin
@@ -2271,6 +2273,98 @@ module tb_sched
     end
   endtask
 
+  // Slot 131 turns corrupt inside symbol 0 after its first pass has begun,
+  // so its job fails in pass 0 and holds every region of buffer 1, none of
+  // them written, until its erasure pass, which waits behind the slow
+  // feedback pass of slot 130. Slot 132 takes buffer 0 and turns corrupt at
+  // once. Slot 133 takes buffer 1 as heir and writes its symbols while slot
+  // 131 still holds the regions, and runs OK on its own samples.
+  task automatic scenario_heir_arrival();
+    fb_done_percent = 1;
+    add_job(110, 130, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(111, 130, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    add_job(112, 131, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_INPUT_ERROR, 1'b1, 2);
+    add_job(113, 132, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_INPUT_ERROR, 1'b1, 1);
+    add_job(114, 133, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    repeat (3000) @(posedge clk);
+    send_slot(130);
+    send_slot(131, 0, 40, 1'b0, 1'b0, 200);
+    send_slot(132, 0);
+    send_slot(133);
+    wait_records(400000);
+    check_feedback_records();
+    begin
+      automatic int unsigned held_until = first_command_cycle[pass_key(112, 0, 1)];
+      $display("slot 133 answered at %0d, symbol 0 written at %0d, slot 131 erasure pass at %0d",
+               answer_cycle[133], symbol_cycle[133*NumSymbol], held_until);
+      if (!symbol_cycle.exists(133 * NumSymbol) || symbol_cycle[133*NumSymbol] >= held_until) begin
+        fail("slot 133 wrote symbol 0 after slot 131 gave up its region");
+      end
+      if (input_errors != 2) fail($sformatf("%0d input errors, expected 2", input_errors));
+    end
+  endtask
+
+  // Tag 71 is aborted once its pass-1 record is sent, and its figures are
+  // held until 1,000 cycles after its completion record. A job of slot 142
+  // reuses tag 71 in the same buffer, and its tables are read only once
+  // those figures have arrived.
+  task automatic scenario_late_figures();
+    int unsigned first_record = 0;
+    fb_hold_tag    = 71;
+    fb_hold_cycles = 1000;
+    add_job(70, 140, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(71, 140, 2, 1, 1, 14'h0030, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(72, 141, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    expected[71].passes_done = 1;
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(140);
+      begin
+        wait_feedback_record(71, 1);
+        abort_one(71);
+      end
+    join
+    wait_record(71, 100000);
+    first_record = record_cycle[71];
+    forget_tag(71);
+    add_job(71, 142, 2, 1, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    send_slot(141);
+    send_slot(142);
+    wait_records();
+    begin
+      automatic int unsigned figures = fb_stats_cycle.exists(pass_key(71, 0, 1)) ?
+          fb_stats_cycle[pass_key(71, 0, 1)] : 0;
+      $display("tag 71 record at %0d, its pass-1 figures at %0d, its reuse read at %0d",
+               first_record, figures, gram_req_cycle[71]);
+      if (figures == 0) fail("tag 71 figures never sent");
+      else if (first_record >= figures) fail("tag 71 figures arrived before its record");
+      if (gram_req_cycle[71] <= figures) fail("tag 71 reused before its late figures arrived");
+    end
+  endtask
+
+  // Soft rows of the first pass held back, so the first-pass commands of the
+  // entry pile up in the command, register and soft-row queues
+  int unsigned commands_peak = 0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < NumEntry; e++) begin
+      if (rst_n && int'(dut.entry_commands[e]) > int'(commands_peak)) begin
+        commands_peak <= int'(dut.entry_commands[e]);
+      end
+    end
+  end
+
+  task automatic scenario_first_pass_backlog();
+    soft_hold_lane = 0;
+    add_job(120, 150, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(121, 150, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    run_slots(150, 1);
+    $display("peak of %0d first-pass commands of one entry, bound %0d", commands_peak,
+             CmdDepth + 1 + SoftDepth);
+    if (commands_peak > CmdDepth + 1 + SoftDepth) fail("first-pass command count above its bound");
+    if (commands_peak < SoftDepth) fail("first-pass commands never filled the soft-row queue");
+  endtask
+
   // Every job took one feedback record per pass after its first
   task automatic check_feedback_records();
     foreach (expected[tag]) begin
@@ -2287,13 +2381,10 @@ module tb_sched
   // Two three-pass jobs on every symbol whose soft rows of pass 1 are held
   // back, so the non-final commands of the pass queue up to the limit
   task automatic scenario_soft_backlog();
-    soft_hold = 1'b1;
+    soft_hold_lane = 1;
     add_job(240, 58, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 3);
     add_job(241, 58, 2, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 3);
-    repeat (3000) @(posedge clk);
-    send_slot(58);
-    wait_records();
-    check_feedback_records();
+    run_slots(58, 1);
   endtask
 
   // Slot n has a three-pass job on symbol 13 only and slot n+1 a two-pass
@@ -2303,11 +2394,7 @@ module tb_sched
     soft_wait = 400;
     add_job(230, 56, 0, 1, 2, 14'h2000, 1'b1, ST_OK, ST_OK, 1'b1, 3);
     add_job(231, 57, 0, 4, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
-    repeat (3000) @(posedge clk);
-    send_slot(56);
-    send_slot(57);
-    wait_records();
-    check_feedback_records();
+    run_slots(56, 2);
   endtask
 
   // Three slots of 32 two-pass jobs fill the queue of 96 jobs
@@ -2318,12 +2405,7 @@ module tb_sched
                 ST_OK, ST_OK, 1'b1, 2);
       end
     end
-    repeat (12000) @(posedge clk);
-    send_slot(72);
-    send_slot(73);
-    send_slot(74);
-    wait_records();
-    check_feedback_records();
+    run_slots(72, 3, 12000);
   endtask
 
   task automatic wait_commands(input int unsigned tag, input int unsigned pass,
@@ -2594,6 +2676,9 @@ module tb_sched
       "handover_wait": scenario_handover_wait();
       "spill_write_error": scenario_spill_write_error();
       "spill_read_error": scenario_spill_read_error();
+      "heir_arrival": scenario_heir_arrival();
+      "late_figures": scenario_late_figures();
+      "first_pass_backlog": scenario_first_pass_backlog();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
