@@ -115,7 +115,7 @@ group alone. A test keeps its `known` flag in either group.
 Runs of this version, 2026-12-21, on the RTL of commit 5d486f5. Later commits change documents
 and one known flag, and rewrite the hand-over condition of zm_sched with its existing entry-job
 mask, the same logic, after which `make lint`, the 46 zm_sched unit tests and six small feedback
-and first-pass top-level cases passed. A `.ci/run` of a clean clone passed on the 8-core, 24 GB machine in 44 minutes 36 seconds
+and first-pass top-level cases passed. The last zm_sched change, which matches each `symbol_done` to the entry last bound to its buffer, holds a reused tag at the table reader until late feedback figures arrive and asserts the bound of the first-pass command count, was followed by `make lint` on both builds, the 55 tests of `dv/tb/sched/tests.list` and the small top-level cases `top_three_pass_small`, `top_pass_mix_small`, `top_two_pass_ofdm_64qam_small`, `top_abort_small`, `top_flush_small`, `top_back_to_back_small`, `top_reset_overlap_small`, `top_feedback_region_owner_small`, `top_abort_queued_feedback_small` and `top_full_load_small`, which all passed. No `.ci/run`, mutant run or large-build case was made after it. A `.ci/run` of a clean clone passed on the 8-core, 24 GB machine in 44 minutes 36 seconds
 of wall time and 225 processor-minutes, with two other test runs of five jobs in all beside it.
 `make lint` passed on both builds, `make elab-small` took 208 seconds at a peak of 8.4 GB and
 `make elab-large` 728 seconds at a peak of 3.0 GB, and the model self-tests gave 468 passed and 3
@@ -227,7 +227,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Feedback passes, open points | Every feedback case of `dv/tb/top/tests.list` passes bit exact on this RTL in both builds and none carries `known` (test section). Before the buffer hand-over, the model was corrected to the zm_sched specification in four places. A failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7). The job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). A spill write error of the first slot fails its job during pass 0, so its erasures belong to pass 1 (sections 5.2, 8.1 and 8.5), and the model refuses a spill write error outside the first slot, where the pass depends on timing. `top_abort_queued_feedback_small` aborts a two-pass job of a third slot that waits in the queue without a buffer, and `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job while the next slot's two-pass job is in its first pass. Both place their event by an LLR block count, and neither checks by itself that the next slot is in its first pass at that point. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, each slot-store region records its owner entry, and a slot-corrupt event is matched by buffer and slot number (zm_sched specification, section 8.6). The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench. Of the top-level runs that the review gives for those rows, only that of R39 (`top_feedback_region_owner_small`) has been made, and the throughput run over two-pass slots of R18, R23 and R35 has not. A job aborted during a feedback re-inversion can send its record while its `fb_weight_stats` is still due. The table reader now holds a later job with the same tag in the same buffer until those figures have arrived (zm_sched specification, section 8.3, `sched_late_figures`). Each `symbol_done` is matched to the entry last bound to its buffer, so a heir's arrival on a region that the owner's slot never wrote stays with the heir (section 8.6, `sched_heir_arrival`). The same-cycle and flushed-slot cases of that match are reached by no test (section 10) |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well on the RTL of commit 93960a4 and no longer carry `known`. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
-| Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, from the command pace of the zm_sched sequencer or the credits of the first group, and the trial was not kept. The cause of the 24 cycles per slot is not yet found (`doc/verification.rst`, section 7.1). The large build has not been measured since the change to zm_mf |
+| Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, from the command pace of the zm_sched sequencer or the credits of the first group, and the trial was not kept. On the zm_sched of this version `top_full_load_small` gives the same output period of 91,756 cycles and last-LLR latencies of 47,212 and 47,236 cycles, and its stage counters show the `mf_req` port valid without ready in 183,273 cycles, so the sequencer holds each next request while zm_mf is busy. A second local run with the same zm_mf_fetch trial and idle counters found zm_mf_fetch reading in every cycle from each request to its last read, with no credit wait, the next request already valid at 55 of the 56 job ends, and its 21,026 idle cycles falling while the sequencer waited for the next slot entry or its weights. That run also gave 91,756 cycles, so neither the command pace of the sequencer nor the first-group credits of zm_mf set the period. The cause of the 24 cycles per slot is not yet found (`doc/verification.rst`, section 7.1). The large build has not been measured since the change to zm_mf |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in every top-level feedback case, but the BER sweep was not simulated on the RTL |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
@@ -242,7 +242,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26 was re-pointed to its moved line. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5 |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer, and have not been run since. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5 |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | `dlw_rate_small` fails (known) | The small build of zm_dlw takes 99.28 cycles per PRB against 64, because its output stage reads each PRB twice with the norm between the two reads. The large build meets its rate (252.15 against 256 cycles per PRB, `dlw_rate_large`) |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
