@@ -164,6 +164,7 @@ always @(posedge clk) begin
       block_beats = 0;
       block_bytes = 0;
     end
+    if (llr_sink.pending() > 1024) llr_sink.flush();
   end
 end
 
@@ -266,6 +267,265 @@ function automatic void report_stages();
 endfunction
 
 // ----------------------------------------------------------------------------
+// Air-interface pace
+// ----------------------------------------------------------------------------
+// A case with pace_slot_cycles sends each symbol from the start of its
+// period and posts the descriptors of slot n+1 at the start of slot n.
+localparam int unsigned BeatsPerRe = NUM_ANT / 16;
+
+initial begin
+  settings["pace_slot_cycles"]         = 0;
+  settings["pace_symbol_cycles"]       = 0;
+  settings["pace_first_symbol_cycles"] = 0;
+  settings["ul_jobs_per_slot"]         = 0;
+  settings["dl_symbol_beats"]          = 0;
+end
+
+logic            paced_downlink;
+longint unsigned pace_start;
+
+function automatic logic paced();
+  return setting("pace_slot_cycles") > 0;
+endfunction
+
+function automatic longint unsigned symbol_start(input int unsigned slot,
+                                                 input int unsigned symbol);
+  longint unsigned offset = longint'(slot) * longint'(setting("pace_slot_cycles"));
+  if (symbol != 0)
+    offset += longint'(setting("pace_first_symbol_cycles"))
+              + longint'(symbol - 1) * longint'(setting("pace_symbol_cycles"));
+  return pace_start + offset;
+endfunction
+
+task automatic wait_cycle(input longint unsigned target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+function automatic longint unsigned dl_slot_beats();
+  return longint'(SlotSymbols) * longint'(setting("dl_symbol_beats"));
+endfunction
+
+// Antenna beats of one symbol in the order of queue_random_slot
+function automatic void queue_random_symbol(input int unsigned slot, input int unsigned symbol);
+  ul_user_t user;
+  for (int group = 0; group < NUM_ANT / 16; group++) begin
+    for (int sc = 0; sc < Subcarriers; sc++) begin
+      user = '0;
+      for (int lane = 0; lane < 16; lane++) user.exponent[4*lane+:4] = 4'($urandom_range(15));
+      user.slot_start = symbol == 0 && group == 0 && sc == 0;
+      user.slot_num   = user.slot_start ? SlotNumWidth'(slot) : '0;
+      void'(ul_source.push(random_beat(), '1, sc == Subcarriers - 1, UlUserWidth'(user)));
+    end
+  end
+endfunction
+
+function automatic void queue_downlink_beat(input int unsigned slot, input int unsigned symbol,
+                                            input longint unsigned beat);
+  logic [DlUserWidth-1:0] user;
+  user = symbol == 0 && beat == 0 ? dl_slot_start(SlotNumWidth'(slot)) : '0;
+  void'(dl_source.push(random_beat(), '1, beat == setting("dl_symbol_beats") - 1, user));
+endfunction
+
+// Descriptors of every slot up to the given one
+task automatic post_through_slot(input int unsigned slot);
+  longint ul = longint'(slot + 1) * setting("ul_jobs_per_slot");
+  longint dl = longint'(slot + 1);
+  if (ul > setting("ul_desc_count")) ul = setting("ul_desc_count");
+  if (dl > setting("dl_desc_count")) dl = setting("dl_desc_count");
+  reg_write(RegUlRingTail, 32'(ul));
+  if (dl > 0) reg_write(RegDlRingTail, 32'(dl));
+endtask
+
+task automatic post_ahead();
+  for (int unsigned s = 0; s < int'(setting("slots")); s++) begin
+    wait_cycle(symbol_start(s, 0));
+    post_through_slot(s + 1);
+  end
+endtask
+
+task automatic send_paced_uplink();
+  for (int unsigned s = 0; s < int'(setting("slots")); s++) begin
+    for (int unsigned k = 0; k < SlotSymbols; k++) begin
+      wait_cycle(symbol_start(s, k));
+      queue_random_symbol(s, k);
+    end
+  end
+  ul_source.wait_done();
+  $display("measure: %0d antenna beats sent by cycle %0d", ul_source.beats_sent, cycle);
+endtask
+
+// One downlink beat every BeatsPerRe cycles, the rate at which its antenna
+// beats leave. The first beat of slot 0 opened the run and is skipped.
+task automatic send_paced_downlink();
+  longint unsigned beats = longint'(setting("dl_symbol_beats"));
+  for (int unsigned s = 0; s < int'(setting("slots")); s++) begin
+    for (int unsigned k = 0; k < SlotSymbols; k++) begin
+      for (longint unsigned j = 0; j < beats; j++) begin
+        if (s == 0 && k == 0 && j == 0) continue;
+        wait_cycle(symbol_start(s, k) + j * BeatsPerRe);
+        queue_downlink_beat(s, k, j);
+      end
+    end
+  end
+  dl_source.wait_done();
+  $display("measure: %0d downlink symbol beats sent by cycle %0d", dl_source.beats_sent, cycle);
+endtask
+
+// The first downlink beat waits for the weights of slot 0, and the pace
+// starts in the cycle it is taken
+task automatic open_paced_run(output logic ok);
+  logic [ApbDataWidth-1:0] head;
+  longint unsigned start;
+
+  post_through_slot(0);
+  wait_descriptors_taken(setting("ul_jobs_per_slot"), ok);
+  if (!ok) return;
+  if (setting("dl_desc_count") > 0) begin
+    start = cycle;
+    do begin
+      repeat (100) @(posedge clk);
+      reg_read(RegDlRingHead, head);
+    end while (head[15:0] == '0 && cycle - start < DlDescriptorWaitCycles);
+    if (head[15:0] == '0) begin
+      fail($sformatf("DL_RING_HEAD 0 after %0d cycles", DlDescriptorWaitCycles));
+      ok = 1'b0;
+      return;
+    end
+    paced_downlink = 1'b1;
+    queue_downlink_beat(0, 0, 0);
+    while (dl_source.beats_sent == 0 && cycle - start < DlDescriptorWaitCycles) @(posedge clk);
+    if (dl_source.beats_sent == 0) begin
+      fail($sformatf("first downlink beat not taken after %0d cycles", DlDescriptorWaitCycles));
+      ok = 1'b0;
+      return;
+    end
+  end
+  pace_start = cycle;
+  measuring  = 1'b1;
+  $display("measure: pace starts at cycle %0d, slot period %0d cycles", pace_start,
+           setting("pace_slot_cycles"));
+endtask
+
+// ----------------------------------------------------------------------------
+// Downlink monitors
+// ----------------------------------------------------------------------------
+// Stall cycles count against the slot of the beat on offer, and a gap is a
+// cycle inside an antenna symbol without a valid beat.
+localparam longint unsigned DliqSymbolBeats = longint'(Subcarriers) * DliqGroups;
+
+longint unsigned paced_dl_beats;
+longint unsigned paced_dliq_beats;
+logic            dliq_inside_symbol;
+longint unsigned slot_dl_stall      [MeasureSlots];
+longint unsigned slot_dl_last_taken [MeasureSlots];
+longint unsigned slot_dliq_gaps     [MeasureSlots];
+longint unsigned slot_dliq_stall    [MeasureSlots];
+longint unsigned slot_dliq_last     [MeasureSlots];
+longint unsigned slot_dliq_beats    [MeasureSlots];
+
+initial begin
+  paced_downlink     = 1'b0;
+  pace_start         = 0;
+  paced_dl_beats     = 0;
+  paced_dliq_beats   = 0;
+  dliq_inside_symbol = 1'b0;
+  foreach (slot_dl_stall[i]) begin
+    slot_dl_stall[i]      = 0;
+    slot_dl_last_taken[i] = 0;
+    slot_dliq_gaps[i]     = 0;
+    slot_dliq_stall[i]    = 0;
+    slot_dliq_last[i]     = 0;
+    slot_dliq_beats[i]    = 0;
+  end
+end
+
+function automatic longint unsigned paced_dliq_expected();
+  return paced_downlink ? longint'(setting("slots")) * DliqSlotBeats : 0;
+endfunction
+
+function automatic void check_dliq_framing(input logic [DliqUserWidth-1:0] user,
+                                           input logic last, input longint unsigned index);
+  longint unsigned slot = index / DliqSlotBeats;
+  longint unsigned position = index % DliqSlotBeats;
+  logic [DliqUserWidth-1:0] expected_user;
+  logic expected_last = position % DliqSymbolBeats == DliqSymbolBeats - 1;
+  expected_user = DliqUserWidth'(slot) | (position == 0 ? DliqSlotStart : '0);
+  if (user != expected_user || last != expected_last)
+    frame_error($sformatf("dliq beat %0d of slot %0d: tuser 0x%04h tlast %0d, expected 0x%04h %0d",
+                          position, slot, user, last, expected_user, expected_last));
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && paced_downlink) begin
+    longint unsigned slot;
+    slot = dl_slot_beats() != 0 ? paced_dl_beats / dl_slot_beats() : 0;
+    if (measuring && s_axis_dl_tvalid && !s_axis_dl_tready && slot < MeasureSlots)
+      slot_dl_stall[slot]++;
+    if (s_axis_dl_tvalid && s_axis_dl_tready) begin
+      paced_dl_beats++;
+      if (slot < MeasureSlots) slot_dl_last_taken[slot] = cycle;
+    end
+
+    slot = paced_dliq_beats / DliqSlotBeats;
+    if (slot < MeasureSlots) begin
+      if (dliq_inside_symbol && !m_axis_dliq_tvalid) slot_dliq_gaps[slot]++;
+      if (m_axis_dliq_tvalid && !m_axis_dliq_tready) slot_dliq_stall[slot]++;
+    end
+    if (m_axis_dliq_tvalid && m_axis_dliq_tready) begin
+      check_dliq_framing(m_axis_dliq_tuser, m_axis_dliq_tlast, paced_dliq_beats);
+      paced_dliq_beats++;
+      dliq_inside_symbol = !m_axis_dliq_tlast;
+      if (slot < MeasureSlots) begin
+        slot_dliq_beats[slot]++;
+        slot_dliq_last[slot] = cycle;
+      end
+    end
+  end
+end
+
+// The lag is how late the slot's last symbol beat was taken against its
+// place in the pace, and the margin how early its last antenna beat left
+// before the next slot period starts.
+function automatic void report_downlink();
+  int unsigned slots = int'(setting("slots"));
+  longint unsigned beats = longint'(setting("dl_symbol_beats"));
+  longint unsigned scheduled;
+  longint lag;
+  longint margin;
+  int unsigned late = 0;
+
+  $display("measure: dl slot  stall  lag  gaps  dliq stall  last dliq  margin  beats");
+  for (int unsigned s = 0; s < slots && s < MeasureSlots; s++) begin
+    scheduled = symbol_start(s, SlotSymbols - 1) + (beats - 1) * BeatsPerRe;
+    lag       = longint'(slot_dl_last_taken[s]) - longint'(scheduled);
+    margin    = longint'(symbol_start(s + 1, 0)) - longint'(slot_dliq_last[s]);
+    $display("measure: dl %4d  %5d  %3d  %4d  %10d  %9d  %6d  %0d/%0d", s, slot_dl_stall[s],
+             lag, slot_dliq_gaps[s], slot_dliq_stall[s], slot_dliq_last[s], margin,
+             slot_dliq_beats[s], DliqSlotBeats);
+    if (slot_dliq_beats[s] != DliqSlotBeats || margin < 0) late++;
+  end
+  $display("measure: downlink slots %0d, %0d symbol beats taken, %0d antenna beats, %0d slots late or short",
+           slots, paced_dl_beats, paced_dliq_beats, late);
+  if (late != 0)
+    fail($sformatf("%0d downlink slots not sent within their slot period", late));
+endfunction
+
+// ----------------------------------------------------------------------------
+// measure, paced: slots at the air-interface pace beside the downlink
+// ----------------------------------------------------------------------------
+task automatic run_paced(output logic ok);
+  open_paced_run(ok);
+  if (!ok) return;
+  fork
+    post_ahead();
+    send_paced_uplink();
+    if (paced_downlink) send_paced_downlink();
+  join
+  wait_measure_outputs();
+  repeat (setting("settle_cycles")) @(posedge clk);
+endtask
+
+// ----------------------------------------------------------------------------
 // Counter samples
 // ----------------------------------------------------------------------------
 // The counters are read as each slot start is seen, so each reading lags its
@@ -292,19 +552,27 @@ task automatic wait_measure_outputs();
   longint unsigned last_change = cycle;
   longint unsigned last_beats = llr_sink.beats_received;
   int unsigned     last_records = records_received;
-  while ((frame_blocks < frames.size() || records_missing() != 0)
+  longint unsigned last_dliq = paced_dliq_beats;
+  while ((frame_blocks < frames.size() || records_missing() != 0
+          || paced_dliq_beats < paced_dliq_expected())
          && cycle - last_change < longint'(setting("stall_cycles"))) begin
     @(posedge clk);
-    if (llr_sink.beats_received != last_beats || records_received != last_records) begin
+    if (llr_sink.beats_received != last_beats || records_received != last_records
+        || paced_dliq_beats != last_dliq) begin
       last_change  = cycle;
       last_beats   = llr_sink.beats_received;
       last_records = records_received;
+      last_dliq    = paced_dliq_beats;
     end
   end
   if (frame_blocks < frames.size() || records_missing() != 0)
     fail($sformatf("no output for %0d cycles, %0d of %0d LLR blocks and %0d records missing",
                    setting("stall_cycles"), frames.size() - frame_blocks, frames.size(),
                    records_missing()));
+  if (paced_dliq_beats < paced_dliq_expected())
+    fail($sformatf("no output for %0d cycles, %0d of %0d downlink antenna beats missing",
+                   setting("stall_cycles"), paced_dliq_expected() - paced_dliq_beats,
+                   paced_dliq_expected()));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -362,6 +630,8 @@ function automatic void report_measure();
            TargetLatencyCycles, missing);
 
   if (slots_started != slots) fail($sformatf("%0d slot starts, %0d slots sent", slots_started, slots));
+  if (paced() && input_stall != 0)
+    fail($sformatf("%0d input stall cycles at the air-interface pace, target 0", input_stall));
   if (worst_period > TargetSlotCycles)
     fail($sformatf("slot period %0d above the target of %0d cycles", worst_period,
                    TargetSlotCycles));
@@ -412,15 +682,19 @@ task automatic test_measure();
     collect_records();
     sample_counters();
     begin
-      post_descriptors();
-      wait_descriptors_taken(setting("ul_desc_count") - setting("ul_desc_late"), ok);
-      if (ok) begin
-        measuring = 1'b1;
-        send_antenna_stream(folder, ok);
-      end
-      if (ok) begin
-        wait_measure_outputs();
-        repeat (setting("settle_cycles")) @(posedge clk);
+      if (paced()) begin
+        run_paced(ok);
+      end else begin
+        post_descriptors();
+        wait_descriptors_taken(setting("ul_desc_count") - setting("ul_desc_late"), ok);
+        if (ok) begin
+          measuring = 1'b1;
+          send_antenna_stream(folder, ok);
+        end
+        if (ok) begin
+          wait_measure_outputs();
+          repeat (setting("settle_cycles")) @(posedge clk);
+        end
       end
       collecting = 1'b0;
     end
@@ -429,6 +703,7 @@ task automatic test_measure();
   if (!ok) return;
 
   report_measure();
+  if (paced_downlink) report_downlink();
   report_stages();
   if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
   check_measure_registers();
