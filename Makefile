@@ -98,10 +98,10 @@ synth:
 # ----------------------------------------------------------------------------
 .PHONY: measure-throughput measure-sinr measure-iteration measure-precoder
 
-MEASURE_RUN := $(BUILD_DIR)/test/run/top_full_load_large
+MEASURE_RUN := $(BUILD_DIR)/test/run/top_throughput_large
 
 measure-throughput:
-	$(PYTHON) dv/scripts/run_tests.py --group long -j 2 -k '^top_full_load_large$$'; \
+	$(PYTHON) dv/scripts/run_tests.py --group long -j 2 -k '^top_throughput_large$$'; \
 	status=$$?; grep -h '^measure:' $(MEASURE_RUN)/sim.log; exit $$status
 
 measure-sinr:
