@@ -37,7 +37,7 @@ listed below.
                        ``top_multi_job_large``. ``make ci`` runs this target
    ``make test-full``  Model self-tests and every test of every group
    ``make test-long``  The ``long`` group alone, the full-size zm_ingest tests and the
-                       full-load runs of section 7.1
+                       full-load and throughput runs of section 7.1
    ==================  ==================================================================
 
 The ``full`` group holds every large-build top-level test of section 6.4 except
@@ -1547,11 +1547,9 @@ sections 7.1 to 7.3 give the figures of the runs that exist.
    ======================  ============================================================  ==========================
    Target                  Method                                                        State
    ======================  ============================================================  ==========================
-   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Single-pass slots without
-                           on the large build, cycles per slot and last-LLR latency      downlink run (section
-                                                                                         7.1), two passes and the
-                                                                                         downlink not built (R1,
-                                                                                         R10, R12, R18)
+   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Run on both builds, input
+                           on the large build, cycles per slot and last-LLR latency      stall and output period
+                                                                                         missed (section 7.1)
    SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
                            against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), bit-true
                            layer within 1 dB                                             model measured (sections
@@ -1570,14 +1568,165 @@ sections 7.1 to 7.3 give the figures of the runs that exist.
 7.1 Throughput and latency
 --------------------------
 
-``make measure-throughput`` runs the long test ``top_full_load_large`` on the large build and
-prints its figures. The case comes from ``gen_full_load.py`` and the definition
-``dv/tests/cases/top/full_load.json``, whose ``slot_jobs`` are repeated in every slot with the slot
-number set to the slot index and the tags stepped by the number of jobs. A slot holds two
-DFT-spread jobs of 270 and 3 PRBs, so all 3,276 subcarriers, with 16 layers of 256QAM, granule 4,
-exact inversion and one pass. The two channel tables and noise tables are in memory from the start
-and are shared by every slot, and every descriptor is in the queue before the first beat, so the
-tables and descriptors of each slot are ready more than one slot period ahead. The testbench draws
+``make measure-throughput`` runs the long test ``top_throughput_large`` on the large build and
+prints its figures. ``top_throughput_small`` runs the same protocol on the small build. The case
+comes from ``gen_full_load.py`` and the definition ``dv/tests/cases/top/throughput.json``, whose
+``slot_jobs`` are repeated in 8 slots with the slot number set to the slot index and the tags
+stepped by the number of jobs. A slot holds two DFT-spread jobs of 270 and 3 PRBs, so all 3,276
+subcarriers, with every layer at 256QAM, granule 4, exact inversion and two passes. Every slot
+also has one downlink job of every layer over 273 PRBs in exact mode with alpha 0.5, tags 128 and
+up.
+
+The testbench (``+test=measure`` with ``pace_slot_cycles`` in the case) sends the slots at the
+air-interface pace of 245,760 cycles per slot. The symbol periods are listed below.
+
+.. table:: Symbol pace of the throughput run
+
+   ===========================  ===============  ===============
+   Quantity                     Large build      Small build
+   ===========================  ===============  ===============
+   Period of symbol 0           17,792 cycles    17,792 cycles
+   Period of symbols 1 to 13    17,536 cycles    17,536 cycles
+   Antenna beats per symbol     13,104           6,552
+   Downlink beats per symbol    3,276            3,276
+   Cycles per downlink beat     4                2
+   ===========================  ===============  ===============
+
+The antenna beats of a symbol are offered one per cycle from the start of its period, with
+samples and exponents drawn at random. The downlink symbol beats, also random, are offered one
+every ``NUM_ANT``/16 cycles from the start of the same period, which is the rate at which their
+antenna beats leave. ``m_axis_llr_tready`` and ``m_axis_dliq_tready`` stay high. The descriptors
+of slot 0, uplink and downlink, are posted before the run, and those of slot n+1 at the start of
+slot n. The pace starts in the cycle in which the first downlink beat of slot 0 is taken, since
+that beat waits for the weights of slot 0. The uplink channel and noise tables and the downlink
+channel table are in memory from the start and are shared by every slot.
+
+The test checks the framing of every LLR block and every completion record as the full-rate runs
+below do, and the framing of every ``m_axis_dliq`` beat (slot number, slot start and ``tlast``
+at the end of each symbol). It fails when a slot has an input stall cycle, an output period
+above 245,760 cycles or a last-LLR latency above 491,520 cycles, or when the antenna beats of a
+downlink slot are not all out before the next slot period starts. The figures are defined below.
+
+.. table:: Figures of the throughput run
+
+   ==================  ======================================================================
+   Figure              Definition
+   ==================  ======================================================================
+   Input stall         Cycles with ``s_axis_ul_tvalid`` high and ``tready`` low, counted
+                       against the slot of the beat on offer
+   Output period       Cycles between the last LLR beats of two consecutive slots
+   Last-LLR latency    Cycles from the slot's last accepted input beat to the ``tlast`` beat of
+                       its last LLR block
+   Downlink stall      Cycles with ``s_axis_dl_tvalid`` high and ``tready`` low
+   Downlink lag        Cycles by which the slot's last downlink beat was taken after its place
+                       in the pace
+   ``dliq`` gaps       Cycles inside an antenna symbol on ``m_axis_dliq`` without a valid beat
+   Downlink margin     Cycles from the slot's last ``m_axis_dliq`` beat to the start of the
+                       next slot period
+   ==================  ======================================================================
+
+The Interface Specification does not require ``m_axis_dliq`` to be continuous within a symbol,
+so its gaps and the downlink stall are reported and not checked.
+
+The small build (``top_throughput_small``, seed 151) gave the uplink figures below. It was run
+with ``python3 dv/scripts/run_tests.py --group long -j 2 -k '^top_throughput_small$'`` and took
+2,564 seconds of wall time for 2,143,024 cycles. The pace started at cycle 40,501.
+
+.. table:: Throughput figures, small build, 8 slots at the air-interface pace
+
+   ====  =========  ======  =========  =========  =======  ========  ============
+   Slot  Start      Input   Last beat  Last LLR   Output   Latency   Blocks
+                    stall                         period
+   ====  =========  ======  =========  =========  =======  ========  ============
+   0     40,502     4       275,277    447,629    \-       172,352   224 of 224
+   1     286,262    4       521,037    693,263    245,634  172,226   224 of 224
+   2     532,022    4       766,797    938,251    244,988  171,454   224 of 224
+   3     777,782    4       1,012,557  1,183,092  244,841  170,535   224 of 224
+   4     1,023,542  4       1,258,317  1,429,184  246,092  170,867   224 of 224
+   5     1,269,302  4       1,504,077  1,675,211  246,027  171,134   224 of 224
+   6     1,515,062  4       1,749,837  1,913,954  238,743  164,117   224 of 224
+   7     1,760,822  4       1,995,597  2,138,894  224,940  143,297   224 of 224
+   ====  =========  ======  =========  =========  =======  ========  ============
+
+Every job completed with status ``OK``, no slot was dropped and ``CNT_IN_STALL`` read 32, equal to
+the port count. The test fails on two targets. The input stalls for 4 cycles at every slot start,
+which is the slot binding of zm_ingest, whose ``ul.ready`` is low in the QUERY, ANSWER and FIRST
+states (zm_ingest specification, section 4.1). The stall follows the slot-start beat and delays
+the rest of symbol 0 by 4 cycles, which the end of the symbol period absorbs. The output periods of slots 4
+and 5 are 246,092 and 246,027 cycles, 332 and 267 cycles above the slot period. At this pace the
+output period averages the input period, so it varies with the latency by a few hundred cycles.
+The latency does not grow from slot to slot and stays below 172,400 cycles, and the last LLRs of
+slots 0 and 6 are 1,466,325 cycles apart, 244,388 cycles per slot. The second pass of slot 6 runs
+in the last slot period, in which zm_dlw computes no weights of a following slot on the shared
+zm_gram and zm_inv, and slot 7 in addition has no later first pass beside it, which fits their
+shorter latencies.
+
+The downlink of the same run gave the figures below.
+
+.. table:: Downlink figures, small build
+
+   ======  ===============  ===  =====  ======  ================
+   Slot    Downlink stall   Lag  Gaps   Margin  ``dliq`` beats
+   ======  ===============  ===  =====  ======  ================
+   0       45,863           2    3      10,974  91,728 of 91,728
+   1 to 7  45,867 each      2    0      10,974  91,728 of 91,728
+   ======  ===============  ===  =====  ======  ================
+
+Each downlink beat waited one cycle before it was taken, 45,867 stall cycles for 45,864 beats,
+which fits a zm_prec that takes a symbol beat in every second cycle out of phase with the paced
+offers. The lag stays at 2 cycles, so the downlink keeps the pace, and every slot's antenna beats
+were out 10,974 cycles before the next slot period. ``m_axis_dliq`` had 3 gap cycles in slot 0 and none after, and was never held.
+
+The large build (``top_throughput_large``, seed 150) gave the uplink figures below. It was run
+with ``python3 dv/scripts/run_tests.py --group long -j 1 -k '^top_throughput_large$'``, the test
+that ``make measure-throughput`` runs, and took 2,892 seconds of wall time for 2,376,543 cycles.
+The pace started at cycle 150,259, since the weights of the first downlink slot took longer in
+this build.
+
+.. table:: Throughput figures, large build, 8 slots at the air-interface pace
+
+   ====  =========  ======  =========  =========  =======  ========  ============
+   Slot  Start      Input   Last beat  Last LLR   Output   Latency   Blocks
+                    stall                         period
+   ====  =========  ======  =========  =========  =======  ========  ============
+   0     150,260    4       391,587    662,987    \-       271,400   448 of 448
+   1     396,020    4       637,347    908,497    245,510  271,150   448 of 448
+   2     641,780    4       883,107    1,154,238  245,741  271,131   448 of 448
+   3     887,540    4       1,128,867  1,400,103  245,865  271,236   448 of 448
+   4     1,133,300  4       1,374,627  1,645,983  245,880  271,356   448 of 448
+   5     1,379,060  4       1,620,387  1,891,532  245,549  271,145   448 of 448
+   6     1,624,820  4       1,866,147  2,128,549  237,017  262,402   448 of 448
+   7     1,870,580  4       2,111,907  2,372,312  243,763  260,405   448 of 448
+   ====  =========  ======  =========  =========  =======  ========  ============
+
+Every job completed with status ``OK``, no slot was dropped and ``CNT_IN_STALL`` read 32, equal to
+the port count. The large build misses the same two targets. The input stalls for 4 cycles at
+every slot start, and the output periods of slots 3 and 4 are 245,865 and 245,880 cycles, 105 and
+120 cycles above the slot period. The latency stays between 260,405 and 271,400 cycles, below the
+limit of 491,520, and does not grow. The last LLRs of slots 0 and 6 are 1,465,562 cycles apart,
+244,260 cycles per slot.
+
+The downlink of the large run gave the figures below.
+
+.. table:: Downlink figures, large build
+
+   ======  ===============  ===  =====  ======  ==================
+   Slot    Downlink stall   Lag  Gaps   Margin  ``dliq`` beats
+   ======  ===============  ===  =====  ======  ==================
+   0       137,589          4    5      4,421   183,456 of 183,456
+   1 to 7  137,595 each     4    0      4,421   183,456 of 183,456
+   ======  ===============  ===  =====  ======  ==================
+
+Each downlink beat waited 3 cycles before it was taken, and the lag stays at 4 cycles, so the
+downlink keeps the pace here too. The margin of 4,421 cycles is the gap of 4,432 cycles after the
+last symbol of a slot less 11 cycles from the last symbol beat to the last antenna beat.
+``m_axis_dliq`` had 5 gap cycles in slot 0 and none after, and was never held.
+
+The full-rate runs ``top_full_load_large`` and ``top_full_load_small`` (group ``long``) remain.
+They use the definition ``dv/tests/cases/top/full_load.json``, the same slot with one pass and no
+downlink. The two channel tables and noise tables are in memory from the start and are shared by
+every slot, and every descriptor is in the queue before the first beat, so the tables and
+descriptors of each slot are ready more than one slot period ahead. The testbench draws
 the antenna samples and exponents at random (``ul_slots.txt``), sends the slots back to back
 without gaps and holds ``m_axis_llr_tready`` high.
 
@@ -1607,9 +1756,8 @@ above 491,520 cycles (``check_throughput.py`` reads the periods and latencies fr
 output period is checked because the two slot buffers absorb a processing rate below the input
 rate for about two slots, so a short run shows it there first and as input stall only later.
 
-The run of the large build used 3 back-to-back slots (seed 140) and took 36 minutes of wall time,
-so the 8 slots of the target were not run. The target's second pass and its concurrent downlink
-slot are not built, so these are single-pass figures of the uplink alone. They are given below.
+The full-rate run of the large build used 3 back-to-back slots (seed 140) and took 36 minutes of
+wall time. Its figures are those of one pass of the uplink alone, and are given below.
 
 .. table:: Full-load figures, large build, 3 slots
 

@@ -26,9 +26,10 @@ buffer of zm_prec, and zm_prec precodes `s_axis_dl` onto `m_axis_dliq`. The elev
 downlink cases, among them a full slot of 273 PRBs in exact mode, a Neumann-mode slot, several
 jobs per slot, aborts and a flush, give every output beat and completion record bit exact, and
 the full slot, alone and beside an uplink slot, does so in the large build as well. The engine is
-not complete: the throughput run of the target configuration, 24 cycles per slot of the first
-pass at the full input rate, the synthesis of several units and the CI time are open (see Known
-issues).
+not complete: the throughput target, which its run at the air-interface pace misses by 4 input
+stall cycles at every slot start and by output periods up to 120 cycles above the slot period in
+the large build, 24 cycles per slot of the first pass at the full input rate, the synthesis of
+several units and the CI time are open (see Known issues).
 
 ## Block diagram
 
@@ -203,8 +204,16 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_dlw cycles per PRB, 40 PRBs (target 256 / 64) | large / small | 252.15 / 99.28 | `dlw_rate_large`, `dlw_rate_small` |
 | zm_dma_regs read and write data beats per cycle | large | 1.000 / 1.000 | `dma_data_rate` |
 | zm_ingest beats per cycle within a slot | both | 1.000 | `ingest_full_large`, `ingest_full_small` |
-| Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots, before the change to the zm_mf channel queue | `make measure-throughput` |
-| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 181,665, 227,525, 273,385 cycles over 3 slots, before the change to the zm_mf channel queue | `make measure-throughput` |
+| Target slots at the air-interface pace beside a downlink slot, 8 slots, input stall cycles per slot (target 0) | small | 4 in every slot, at the slot start, on the RTL of commit 3a0c57f | `top_throughput_small` (`make test-long`) |
+| Target slots at the air-interface pace, LLR output period (target 245,760 cycles) | small | 244,841 to 246,092 cycles for slots 1 to 5, 238,743 and 224,940 for slots 6 and 7, on the RTL of commit 3a0c57f | `top_throughput_small` (`make test-long`) |
+| Target slots at the air-interface pace, last LLR after the slot's last input beat (limit 491,520 cycles) | small | 143,297 to 172,352 cycles, on the RTL of commit 3a0c57f | `top_throughput_small` (`make test-long`) |
+| Downlink slot beside the target slots, margin of the last antenna beat before the next slot period | small | 10,974 cycles in every slot, every symbol beat taken 2 cycles after its place in the pace, on the RTL of commit 3a0c57f | `top_throughput_small` (`make test-long`) |
+| Target slots at the air-interface pace beside a downlink slot, 8 slots, input stall cycles per slot (target 0) | large | 4 in every slot, at the slot start, on the RTL of commit 3a0c57f | `top_throughput_large` (`make measure-throughput`) |
+| Target slots at the air-interface pace, LLR output period (target 245,760 cycles) | large | 245,510 to 245,880 cycles for slots 1 to 5, 237,017 and 243,763 for slots 6 and 7, on the RTL of commit 3a0c57f | `top_throughput_large` (`make measure-throughput`) |
+| Target slots at the air-interface pace, last LLR after the slot's last input beat (limit 491,520 cycles) | large | 260,405 to 271,400 cycles, on the RTL of commit 3a0c57f | `top_throughput_large` (`make measure-throughput`) |
+| Downlink slot beside the target slots, margin of the last antenna beat before the next slot period | large | 4,421 cycles in every slot, every symbol beat taken 4 cycles after its place in the pace, on the RTL of commit 3a0c57f | `top_throughput_large` (`make measure-throughput`) |
+| Loaded single-pass slots at the full input rate, LLR output period (target 245,760 cycles per slot, two passes) | large | 229,320 cycles over 3 slots, before the change to the zm_mf channel queue | `top_full_load_large` (`make test-long`) |
+| Last LLR after the slot's last input beat (limit 491,520 cycles) | large | 181,665, 227,525, 273,385 cycles over 3 slots, before the change to the zm_mf channel queue | `top_full_load_large` (`make test-long`) |
 | Loaded single-pass slots at the full input rate, LLR output period | small | 91,756 cycles over 2 slots, against an input period of 91,732, on the RTL of commit 5d486f5 | `top_full_load_small` (`make test-long`) |
 | Last LLR after the slot's last input beat | small | 47,212 and 47,236 cycles, on the RTL of commit 5d486f5 | `top_full_load_small` (`make test-long`) |
 | zm_dft samples per cycle in and out, 200 blocks of large and small sizes alternating | both | 4.000 / 4.000 | `dft_alternate` |
@@ -227,7 +236,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Feedback passes, open points | Every feedback case of `dv/tb/top/tests.list` passes bit exact on this RTL in both builds and none carries `known` (test section). Before the buffer hand-over, the model was corrected to the zm_sched specification in four places. A failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7). The job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). A spill write error of the first slot fails its job during pass 0, so its erasures belong to pass 1 (sections 5.2, 8.1 and 8.5), and the model refuses a spill write error outside the first slot, where the pass depends on timing. `top_abort_queued_feedback_small` aborts a two-pass job of a third slot that waits in the queue without a buffer, and `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job while the next slot's two-pass job is in its first pass. Both place their event by an LLR block count, and neither checks by itself that the next slot is in its first pass at that point. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, each slot-store region records its owner entry, and a slot-corrupt event is matched by buffer and slot number (zm_sched specification, section 8.6). The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench. Of the top-level runs that the review gives for those rows, only that of R39 (`top_feedback_region_owner_small`) has been made, and the throughput run over two-pass slots of R18, R23 and R35 has not. With the hand-over, a job aborted during a feedback re-inversion can have its record sent while its `fb_weight_stats` is still due, and its tag can then be reused by a job of a later slot in the same buffer, which would take the late figures. Holding a tag until its figures have arrived would close this, and no test reaches it. A `symbol_done` of a flushed slot that arrives after the sequencer has passed that symbol is taken by a new slot that already owns the region (zm_sched specification, section 10) |
 | Neumann products take 32 cycles, not 16 | Each of the 2(P - 1) products loads its two operands from the matrix stores in 16 cycles before its 16-cycle run, so Neumann requests with P = 4 follow each other every 271 cycles in the large build, against the plan's 16 cycles per product. No request of any mode is accepted while the unit is busy, so exact requests behind a Neumann request wait as well. Operand registers loaded during the previous run would remove the load time |
 | Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases (`top_dl_*_small`, `doc/verification.rst`, section 4.8) pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well on the RTL of commit 93960a4 and no longer carry `known`. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. The zm_inv product-engine rework and the downlink share under full uplink load are not done |
-| Throughput target not measurable, input rate not held | The target configuration has two passes and a concurrent downlink slot, which cannot run yet. `make measure-throughput` drives three loaded single-pass slots into the large build back to back at the full input rate of one beat per cycle, 183,460 cycles per slot, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, from the command pace of the zm_sched sequencer or the credits of the first group, and the trial was not kept. The cause of the 24 cycles per slot is not yet found (`doc/verification.rst`, section 7.1). The large build has not been measured since the change to zm_mf |
+| Throughput target missed, `top_throughput_large` and `top_throughput_small` fail (known) | `make measure-throughput` runs `top_throughput_large`, 8 target slots (two two-pass DFT-spread jobs of 270 and 3 PRBs, 16 layers of 256QAM, granule 4, exact inversion) at the air-interface pace of 245,760 cycles per slot, beside a downlink slot of 273 PRBs in every slot period (`doc/verification.rst`, section 7.1). Both it and its small twin `top_throughput_small` ran to the end and fail on two targets. zm_ingest holds `s_axis_ul_tready` low for 4 cycles at every slot start, the round trip of its slot binding (zm_ingest specification, section 4.1), against a target of no input backpressure. In the large build the last LLRs of slots 3 and 4 left 245,865 and 245,880 cycles after those of the slot before, and in the small build those of slots 4 and 5 left 246,092 and 246,027 cycles after. At this pace the output period averages the input period and varies with the latency, which stayed between 260,405 and 271,400 cycles in the large build (143,297 to 172,352 in the small one) and did not grow, well within the limit of 491,520. The downlink kept the pace, with every slot's antenna beats out 4,421 cycles (small build 10,974) before the next slot period. Offered one per `NUM_ANT`/16 cycles, each downlink symbol beat still waited 3 cycles in the large build and 1 in the small one before it was taken, a constant lag that does not grow. The uplink and downlink tables are shared by every slot and are in memory from the start, so only the descriptors are posted one slot ahead |
+| Full-rate single-pass runs, 24 cycles per slot | `top_full_load_large` and `top_full_load_small` drive loaded single-pass slots back to back at the full input rate of one beat per cycle, 183,460 cycles per slot in the large build, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, from the command pace of the zm_sched sequencer or the credits of the first group, and the trial was not kept. The cause of the 24 cycles per slot is not yet found (`doc/verification.rst`, section 7.1). The large build has not been measured since the change to zm_mf |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in every top-level feedback case, but the BER sweep was not simulated on the RTL |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
