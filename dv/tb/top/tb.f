@@ -5,4 +5,5 @@
 -f dv/bfm/bfm.f
 +incdir+dv/tb/top
 dv/tb/top/tb_zm_top_checker.sv
+dv/tb/top/tb_zm_share_checker.sv
 dv/tb/top/tb_zm_top.sv
