@@ -949,7 +949,7 @@ above a job's layer count carry random values.
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact`` and
-``dl_with_ul`` have large-build twins.
+``dl_with_ul`` have large-build twins. The last three are the share cases of section 4.9.
 
 .. table:: Downlink cases
 
@@ -975,6 +975,12 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
    ``dl_abort``              Abort of one of two jobs after 30,000 antenna beats with the sink
                              ready 70% of the time, then the next slot
    ``dl_flush``              Flush after 30,000 antenna beats of a slot of two jobs
+   ``dl_share``              Three loaded uplink slots, each beside a downlink slot of every
+                             layer over 273 PRBs posted one slot ahead (section 4.9)
+   ``dl_grant_share``        A Neumann-mode uplink job on 273 PRBs beside a downlink slot over
+                             273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
+   ``dl_burst_feedback``     A two-pass job run twice, with a downlink burst during the second
+                             run's feedback re-inversion (section 4.9)
    ========================  ====================================================================
 
 The specification leaves the points below open, and the model takes the reading given.
@@ -1013,6 +1019,105 @@ The specification leaves the points below open, and the model takes the reading 
 The testbench starts ``s_axis_dl`` only once ``DL_RING_HEAD`` has reached the downlink descriptor
 count, because a downlink slot start with no queued job is discarded. The model therefore takes
 every job to have its weights before its slot start is decided.
+
+4.9 Downlink share
+------------------
+
+Three cases check how the downlink shares zm_gram and zm_inv with the uplink (Interface
+Specification, sections 11.3 and 14). Every LLR block, antenna beat and completion record is
+compared with the bit-true model as in the case test, and each case adds the timing check given
+below. The cases are listed in the following table.
+
+.. table:: Downlink share cases
+
+   =====================  ===========================  ================================================
+   Case                   Test                         Content
+   =====================  ===========================  ================================================
+   ``dl_share``           ``+test=dl_share``           Three uplink slots with the content of
+                                                       ``full_load``, two DFT-spread 256QAM jobs of
+                                                       every layer on 270 and 3 PRBs in granules of
+                                                       4, and three downlink slots of one job of every
+                                                       layer over 273 PRBs in exact mode
+   ``dl_grant_share``     ``+test=case``               One OFDM job of every layer on 273 PRBs in
+                                                       granules of 4, Neumann mode with 4 factors,
+                                                       only symbol 0 active, beside one downlink job
+                                                       of every layer over 273 PRBs, all posted
+                                                       together, ``DL_SHARE`` 3
+   ``dl_burst_feedback``  ``+test=dl_burst_feedback``  One two-pass OFDM job of every layer on 273
+                                                       PRBs in granules of 4 with symbols 0 and 13
+                                                       active, sent twice, and five downlink jobs in
+                                                       exact mode over two slots of 273 PRBs each
+   =====================  ===========================  ================================================
+
+``gen_top_case.py`` writes the first two cases and ``gen_dl_burst.py`` the third.
+
+``+test=dl_share`` posts every uplink descriptor before the antenna stream and sends the three
+uplink slots back to back. The descriptors of downlink slot k are posted once the first beat of
+uplink slot k has been sent, and the beats of downlink slot k are queued on ``s_axis_dl`` when
+uplink slot k + 1 starts, those of the last slot when the antenna stream ends. Each downlink slot
+therefore computes its weights during one uplink slot, while the first pass of that slot and the
+Grams and inverses of the next keep zm_gram and zm_inv busy. A slot start whose weights are READY
+is taken after the decision cycle, the two cycles that load the first PRB entry and the
+``NUM_ANT``/16 positions of subcarrier 0 (zm_prec specification, sections 5.1 and 7.3), so the
+test fails when a downlink slot start is taken more than 3 + ``NUM_ANT``/16 cycles after it is
+first offered. Every downlink job must complete as ``OK``.
+
+``gen_dl_burst.py`` writes ``dl_burst_feedback`` with its single uplink slot repeated under a
+second tag and slot number, with the same tables and samples. ``+test=dl_burst_feedback`` sends
+the first run and waits for its blocks and record, then posts the second descriptor and sends the
+second slot. The first read of the second run in the Gram spill region marks the start of its
+feedback re-inversion, and the test then posts the downlink descriptors and, once they are taken,
+sends both downlink slots. The AXI memory answers every request after 8 cycles, so both runs see
+the same memory timing. For each run the test takes the span from the first spill read to the last
+LLR beat, and the second span may exceed the first by at most 2 ``NUM_LAYER`` cycles for every
+downlink request that zm_inv accepted while ``feedback_burst`` was high. This bound comes from
+section 14 of the Interface Specification, which serves the feedback context first and suspends
+the downlink guarantee during a feedback re-inversion, and section 11.3, which states that the
+downlink never stalls the uplink. The one delay left is that of a downlink request that was
+granted while no uplink request waited, because zm_inv takes a granted request whole and then
+waits ``NUM_LAYER`` idle cycles in exact mode (zm_inv specification, section 2.2). The test
+also prints, for each run, the cycles in which a feedback request waited at zm_inv and in which
+a downlink result was held, both counted while ``feedback_burst`` was high.
+
+The bound checkers of ``dv/tb/top/tb_zm_share_checker.sv`` are bound to zm_inv and zm_gram in
+every top-level test and watch only their ports. The zm_inv checker takes a grant as the
+acceptance of beat 0 of a request. It fails a first-pass grant while a feedback request waits, a
+downlink grant ahead of a waiting uplink request during a feedback re-inversion or before N' - 1
+uplink grants have passed, and an uplink grant after N' - 1 uplink grants while the downlink
+waits, with N' = ``DL_SHARE`` or 1 for zero. The zm_gram checker counts the downlink rows of each
+granule of ``NUM_ANT`` rows on ``dl_rows`` and the granules on ``gram_out``, which leave in grant
+order. Between two downlink granules in whose gap the downlink held a job with ``dl_rows`` valid
+in every cycle, it fails more than N' - 1 uplink granules. Both print their counts when the
+simulation ends, and ``dv/scripts/check_share.py``, the post check of
+``top_dl_grant_share_small``, fails unless each unit granted the downlink by its share at least
+once and never passed more than N' - 1 uplink grants.
+
+The runs below were made on the RTL of commit 2552ae1 with ``run_tests.py``, the share cases of
+``make test`` and ``make test-full``. Their figures are given in the following table.
+
+.. table:: Downlink share results
+
+   ===============================  =========================================================  ======
+   Test                             Figures                                                    Result
+   ===============================  =========================================================  ======
+   ``top_dl_share_small``           Every downlink slot start taken 4 cycles after it was      Pass
+                                    offered (bound 5). In zm_gram 272 gaps checked, 265 with
+                                    3 uplink granules, none with more. In zm_inv no uplink
+                                    grant came while the downlink waited, so its share was
+                                    not reached
+   ``top_dl_grant_share_small``     In zm_inv 204 of 273 downlink inversions granted by the    Pass
+                                    share, at most 2 uplink grants while the downlink waited.
+                                    In zm_gram 105 gaps checked, 102 with 2 uplink granules
+   ``top_dl_burst_feedback_small``  183 downlink inversions accepted during the re-inversion,  Fail
+                                    bound 2,928 cycles. Last LLR 34,995 and 38,159 cycles
+                                    after the first reload read, 3,164 cycles later. Feedback
+                                    requests waited 2,378 cycles at zm_inv in the second run
+                                    and none in the first
+   ===============================  =========================================================  ======
+
+``top_dl_share_small`` and ``top_dl_grant_share_small`` run in ``make test``, because each
+simulation took less than 4 processor-minutes (201 and 119 seconds). ``top_dl_burst_feedback_small``
+took 243 seconds and is in the ``full`` group, with ``known`` set (README, known issues).
 
 5. Bus-functional models
 ========================
@@ -1231,6 +1336,12 @@ every top-level test.
                                 compared in every record. For a job that ends ``OK``, words 1 to
                                 47 are compared bit for bit, and for a failed job as well when
                                 the case sets ``check_failed_words``
+   Downlink share               In zm_inv, feedback requests ahead of first-pass requests, and
+                                a downlink grant after N' - 1 uplink grants while it waits, never
+                                earlier, and never ahead of an uplink request during a feedback
+                                re-inversion. In zm_gram, at most N' - 1 uplink granules between
+                                two downlink granules while the downlink waits (bound checkers,
+                                section 4.9)
    gamma                        For every job that ends ``OK``, the ``gamma`` of each of its
                                 layers lies within 16 of 16,384 (2^-10 of 1.0 in Q2.14)
    Watchdog                     ``watchdog_cycles`` of the case, or ``+max_cycles``
