@@ -338,6 +338,7 @@ task automatic test_dl_burst_feedback();
   logic ok;
   longint span [BurstRuns];
   longint bound;
+  logic control = $test$plusargs("burst_control") != 0;
 
   if (!$value$plusargs("case=%s", folder)) folder = "case";
   load_share_case(folder, ok);
@@ -386,15 +387,21 @@ task automatic test_dl_burst_feedback();
       if (ok) begin
         push_ul_slot(1);
         while (reload_first[1] < 0) @(posedge clk);
-        reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
-        $display("share: downlink burst of %0d jobs posted at cycle %0d, first reload read at cycle %0d",
-                 setting("dl_desc_count"), cycle, reload_first[1]);
 
-        // A downlink slot start with no queued job would be discarded
-        wait_dl_descriptors_taken(int'(setting("dl_desc_count")), ok);
-        for (int unsigned k = 0; k < slot_count(dl_stream); k++) push_dl_slot(k);
-        ul_source.wait_done();
-        wait_outputs();
+        if (control) begin
+          ul_source.wait_done();
+          wait_run_outputs(blocks_expected, 2);
+        end else begin
+          reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
+          $display("share: downlink burst of %0d jobs posted at cycle %0d, first reload read at cycle %0d",
+                   setting("dl_desc_count"), cycle, reload_first[1]);
+
+          // A downlink slot start with no queued job would be discarded
+          wait_dl_descriptors_taken(int'(setting("dl_desc_count")), ok);
+          for (int unsigned k = 0; k < slot_count(dl_stream); k++) push_dl_slot(k);
+          ul_source.wait_done();
+          wait_outputs();
+        end
         repeat (setting("settle_cycles")) @(posedge clk);
       end
       collecting = 1'b0;
@@ -402,6 +409,14 @@ task automatic test_dl_burst_feedback();
   join
   if (!ok) return;
 
+  // A control run leaves the downlink out, so both spans must be equal
+  if (control) begin
+    $display("share: control run, spans %0d and %0d cycles", last_llr_beat[0] - reload_first[0],
+             last_llr_beat[1] - reload_first[1]);
+    if (last_llr_beat[0] - reload_first[0] != last_llr_beat[1] - reload_first[1])
+      fail("the two runs differ without the downlink");
+    return;
+  end
   finish_case_checks();
   feedback_wait[1] = tb_zm_share_pkg::inv_feedback_wait_cycles - feedback_wait[0];
   result_held[1]   = tb_zm_share_pkg::inv_downlink_result_held - result_held[0];
