@@ -1077,7 +1077,9 @@ downlink never stalls the uplink. The one delay left is that of a downlink reque
 granted while no uplink request waited, because zm_inv takes a granted request whole and then
 waits ``NUM_LAYER`` idle cycles in exact mode (zm_inv specification, section 2.2). The test
 also prints, for each run, the cycles in which a feedback request waited at zm_inv and in which
-a downlink result was held, both counted while ``feedback_burst`` was high.
+a downlink result was held, both counted while ``feedback_burst`` was high. With
+``+burst_control`` (``top_dl_burst_control_small``) the test leaves the downlink out and fails
+unless both spans are equal, which checks that the two runs are alike.
 
 The bound checkers of ``dv/tb/top/tb_zm_share_checker.sv`` are bound to zm_inv and zm_gram in
 every top-level test and watch only their ports. The zm_inv checker takes a grant as the
@@ -1113,11 +1115,14 @@ The runs below were made on the RTL of commit 2552ae1 with ``run_tests.py``, the
                                     after the first reload read, 3,164 cycles later. Feedback
                                     requests waited 2,378 cycles at zm_inv in the second run
                                     and none in the first
+   ``top_dl_burst_control_small``   Both spans 34,995 cycles without the downlink              Pass
    ===============================  =========================================================  ======
 
 ``top_dl_share_small`` and ``top_dl_grant_share_small`` run in ``make test``, because each
 simulation took less than 4 processor-minutes (201 and 119 seconds). ``top_dl_burst_feedback_small``
-took 243 seconds and is in the ``full`` group, with ``known`` set (README, known issues).
+took 243 seconds and is in the ``full`` group, with ``known`` set (README, known issues). Its
+control run ``top_dl_burst_control_small`` (140 seconds) is in the ``full`` group as well,
+without ``known``.
 
 5. Bus-functional models
 ========================
