@@ -174,6 +174,35 @@ module tb_sched
   endfunction
 
   // --------------------------------------------------------------------------
+  // Slot length counter
+  // --------------------------------------------------------------------------
+  // Each slot_cycles load must equal the cycles from the acceptance of its
+  // buffer to that buffer's symbol 13, both counted here
+  int unsigned accept_cycle[2];
+  bit          accept_seen [2];
+  bit          length_due;
+  int unsigned length_expected;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_seen <= '{default: 1'b0};
+      length_due  <= 1'b0;
+    end else begin
+      if (slot_event_valid && slot_event.kind == zm_ingest_pkg::SLOT_ACCEPTED) begin
+        accept_cycle[slot_event.buffer] <= cycle;
+        accept_seen[slot_event.buffer]  <= 1'b1;
+      end
+      length_due <= symbol_done_valid && 32'(symbol_done.symbol) == NumSymbol - 1 &&
+          accept_seen[symbol_done.buffer];
+      length_expected <= cycle - accept_cycle[symbol_done.buffer];
+      if (length_due && slot_cycles_valid && slot_cycles != length_expected) begin
+        fail($sformatf("slot_cycles %0d, expected %0d", slot_cycles, length_expected));
+      end
+      if (length_due && !slot_cycles_valid) fail("slot_cycles not loaded after symbol 13");
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Expected jobs, written by the scenarios
   // --------------------------------------------------------------------------
   typedef struct {
