@@ -88,10 +88,13 @@ clean:
 UNIT  ?= zm_inv
 BUILD ?= large
 
+# Resident-memory guard of one flow run, in kB
+SYNTH_MEMORY_LIMIT_KB ?= 7000000
+
 .PHONY: synth
 
 synth:
-	syn/synth.sh $(UNIT) $(BUILD)
+	ZM_MEMORY_LIMIT_KB=$(SYNTH_MEMORY_LIMIT_KB) syn/synth.sh $(UNIT) $(BUILD)
 
 # ----------------------------------------------------------------------------
 # Target measurements (large build, outside the per-landing run)

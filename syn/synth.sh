@@ -9,7 +9,7 @@ set -euo pipefail
 main() {
   unit=${1:?unit name, e.g. zm_inv}
   build=${2:-large}
-  memory_limit_kb=${ZM_MEMORY_LIMIT_KB:-12000000}
+  memory_limit_kb=${ZM_MEMORY_LIMIT_KB:-7000000}
 
   repo=$(pwd)
   top=${unit}_flat
