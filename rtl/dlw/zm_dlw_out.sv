@@ -307,6 +307,7 @@ module zm_dlw_out
   logic                                              rsqrt_in_valid;
   logic                                              rsqrt_out_valid;
   ufloat_t                                           rsqrt_out_value;
+  ufloat_t     [NUM_LAYER-1:0]                       root_power_q;
   logic        [NUM_LAYER-1:0][          31:0]       gain_product_q;
   wide_exp_t   [NUM_LAYER-1:0]                       gain_product_exp_q;
   logic        [NUM_LAYER-1:0][          15:0]       gain_mant_q;
@@ -370,7 +371,7 @@ module zm_dlw_out
 
   always_ff @(posedge clk) begin
     if (scalar_active) begin
-      // 0: exponents, energy and power as floats
+      // 0: exponents, energy and powers as floats
       if (step_q == StepWidth'(0)) begin
         for (int l = 0; l < NUM_LAYER; l++) begin
           column_exp_q[l] <= wide_exp_t'(signed'(info_exp[half_q][l])) -
@@ -380,6 +381,7 @@ module zm_dlw_out
               exp: wide_exp_t'(job_power[meta.job][l].exp),
               mant: job_power[meta.job][l].mant
           };
+          root_power_q[l] <= job_root_power[meta.job][l];
         end
       end
 
@@ -453,8 +455,8 @@ module zm_dlw_out
       // Root power times the inverse norm
       if (gain_stage) begin
         for (int l = 0; l < NUM_LAYER; l++) begin
-          gain_product_q[l] <= 32'(job_root_power[meta.job][l].mant) * 32'(rsqrt_out_value.mant);
-          gain_product_exp_q[l] <= wide_exp_t'(job_root_power[meta.job][l].exp) +
+          gain_product_q[l] <= 32'(root_power_q[l].mant) * 32'(rsqrt_out_value.mant);
+          gain_product_exp_q[l] <= wide_exp_t'(root_power_q[l].exp) +
               wide_exp_t'(rsqrt_out_value.exp);
         end
       end
