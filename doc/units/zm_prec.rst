@@ -175,7 +175,10 @@ each ``NumPrb`` x ``NUM_ANT``/16 words of ``NUM_LAYER`` x 32 bits. Antenna a of
 PRB p is word p x ``NUM_ANT``/16 + a/16 of the RAM of lane a mod 16. The large
 build holds 2 x 16 RAMs of 1,092 x 512 bits (17.9 Mbit), and the small build
 2 x 16 of 546 x 256 bits. A bank is written only while its buffer loads and
-read only while it is active, so a single port suffices. The layer count and
+read only while it is active, so a single port suffices. Each RAM takes its
+enable, write enable and address from registers of its own lane, loaded in
+the cycle of the write or read request, so a row is written in the cycle after
+it is taken and a word is read in the cycle after its issue. The layer count and
 exponent of each PRB are kept in one ``zm_ram_1r1w`` of 273 x 9 bits per
 buffer, and one flop per PRB marks the PRBs written since the buffer was
 taken.
@@ -206,10 +209,10 @@ F s and at most 1 LSB below it.
 Unallocated subcarriers, and every position after an error (section 5.3),
 give x = 0 on all antennas.
 
-The pipeline from the issue of a position to the output queue is 1 register
+The pipeline from the issue of a position to the output queue is 2 registers
 for the symbol operand and the weight read, 1 operand register, 2 stages of
 ``zm_cmul``, log2(``NUM_LAYER``) tree stages, 1 rounding add and 1 stage of
-shift and saturation: 10 cycles in the large build and 9 in the small build.
+shift and saturation: 11 cycles in the large build and 10 in the small build.
 
 5. Slot handling
 ================

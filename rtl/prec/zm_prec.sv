@@ -339,12 +339,17 @@ module zm_prec
   logic                        issue_q;
   prec_token_t                 token_q;
   cplx16_t     [NUM_LAYER-1:0] symbol_q;
+  logic                        operand_valid_q;
+  prec_token_t                 operand_token_q;
+  cplx16_t     [NUM_LAYER-1:0] operand_symbol_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issue_q <= 1'b0;
+      issue_q         <= 1'b0;
+      operand_valid_q <= 1'b0;
     end else begin
-      issue_q <= issue;
+      issue_q         <= issue;
+      operand_valid_q <= issue_q;
     end
   end
 
@@ -354,6 +359,12 @@ module zm_prec
       symbol_q[l] <= LayerCntWidth'(l) < cur_info.num_layers ? head.data[l*CplxWidth+:CplxWidth]
                                                              : '0;
     end
+  end
+
+  // Weight words leave the store two cycles after the issue
+  always_ff @(posedge clk) begin
+    operand_token_q  <= token_q;
+    operand_symbol_q <= symbol_q;
   end
 
   // --------------------------------------------------------------------------
@@ -370,10 +381,10 @@ module zm_prec
   ) u_array (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_q),
-      .in_token (token_q),
+      .in_valid (operand_valid_q),
+      .in_token (operand_token_q),
       .in_weight(read_word),
-      .in_symbol(symbol_q),
+      .in_symbol(operand_symbol_q),
       .out_valid(array_valid),
       .out_beat (array_beat),
       .out_last (array_last)

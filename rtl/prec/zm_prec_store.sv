@@ -47,8 +47,6 @@ module zm_prec_store
   // --------------------------------------------------------------------------
   logic                      staged_valid;
   logic                      staged_bank;
-  logic      [AddrWidth-1:0] staged_addr;
-  logic      [LaneWidth-1:0] staged_lane;
   logic      [ RowWidth-1:0] staged_row;
   logic      [ PrbWidth-1:0] staged_prb;
   prb_info_t                 staged_info;
@@ -64,8 +62,6 @@ module zm_prec_store
   always_ff @(posedge clk) begin
     if (write_valid) begin
       staged_bank <= write_bank;
-      staged_addr <= AddrWidth'(write_prb * Groups) + AddrWidth'(write_antenna[AntWidth-1:LaneWidth]);
-      staged_lane <= write_antenna[LaneWidth-1:0];
       staged_row <= write_row;
       staged_prb <= write_prb;
       staged_info <= write_info;
@@ -76,24 +72,49 @@ module zm_prec_store
   // Weight banks, one RAM per antenna lane
   // --------------------------------------------------------------------------
   logic [AddrWidth-1:0] read_addr;
+  logic [AddrWidth-1:0] write_addr;
+  logic                 read_valid_q;
   logic                 read_bank_q;
-  logic [ RowWidth-1:0] lane_data   [2][AntPerBeat];
+  logic                 read_bank_late;
+  logic [ RowWidth-1:0] lane_data     [2][AntPerBeat];
 
-  assign read_addr = AddrWidth'(read_prb * Groups) + AddrWidth'(read_group);
+  assign read_addr  = AddrWidth'(read_prb * Groups) + AddrWidth'(read_group);
+  assign write_addr = AddrWidth'(write_prb * Groups) + AddrWidth'(write_antenna[AntWidth-1:LaneWidth]);
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic read_hit;
     logic write_hit;
 
     assign read_hit      = read_valid && read_bank == 1'(b);
-    assign write_hit     = staged_valid && staged_bank == 1'(b);
+    assign write_hit     = write_valid && write_bank == 1'(b);
     assign bank_read[b]  = read_hit;
-    assign bank_write[b] = write_hit;
+    assign bank_write[b] = staged_valid && staged_bank == 1'(b);
 
     for (genvar a = 0; a < AntPerBeat; a++) begin : g_lane
-      logic lane_write;
+      logic                 lane_write;
+      logic                 ram_en_q;
+      logic                 ram_we_q;
+      logic [AddrWidth-1:0] ram_addr_q;
 
-      assign lane_write = write_hit && staged_lane == LaneWidth'(a);
+      assign lane_write = write_hit && write_antenna[LaneWidth-1:0] == LaneWidth'(a);
+
+      // Each lane registers its own RAM controls, loaded on its own write
+      // select, so synthesis keeps one copy per lane. A shared address drove
+      // the 160 macros of a bank from one gate.
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          ram_en_q <= 1'b0;
+        end else begin
+          ram_en_q <= read_hit || lane_write;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_hit || lane_write) begin
+          ram_we_q   <= !read_hit;
+          ram_addr_q <= read_hit ? read_addr : write_addr;
+        end
+      end
 
       // A bank is written only while it loads and read only while it is active
       zm_ram_sp #(
@@ -102,9 +123,9 @@ module zm_prec_store
       ) u_ram (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (read_hit || lane_write),
-          .we   (!read_hit),
-          .addr (read_hit ? read_addr : staged_addr),
+          .en   (ram_en_q),
+          .we   (ram_we_q),
+          .addr (ram_addr_q),
           .wdata(staged_row),
           .rdata(lane_data[b][a])
       );
@@ -112,14 +133,25 @@ module zm_prec_store
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_valid) begin
       read_bank_q <= read_bank;
+    end
+    if (read_valid_q) begin
+      read_bank_late <= read_bank_q;
     end
   end
 
   always_comb begin
     for (int a = 0; a < AntPerBeat; a++) begin
-      read_word[a] = lane_data[read_bank_q][a];
+      read_word[a] = lane_data[read_bank_late][a];
     end
   end
 
