@@ -88,7 +88,7 @@ module zm_prec_store
     assign read_hit      = read_valid && read_bank == 1'(b);
     assign write_hit     = write_valid && write_bank == 1'(b);
     assign bank_read[b]  = read_hit;
-    assign bank_write[b] = staged_valid && staged_bank == 1'(b);
+    assign bank_write[b] = write_hit;
 
     for (genvar a = 0; a < AntPerBeat; a++) begin : g_lane
       logic                 lane_write;
