@@ -173,11 +173,20 @@ module zm_dlw_array
 
   // Column shifts against the largest active exponent
   logic signed [          7:0]      load_exp_max;
+  logic        [NUM_LAYER-1:0][7:0] load_exp_q;
   logic        [NUM_LAYER-1:0][7:0] load_exp_masked;
 
-  for (genvar k = 0; k < NUM_LAYER; k++) begin : g_exp_mask
-    assign load_exp_masked[k] = (LayerCntWidth'(k) < load_layers) ? row_exp[load_buffer_q][k] :
-        8'h80;
+  // The exponents of the buffer being loaded are kept once more, with absent
+  // rows at the floor of the maximum tree, so the shifts start from registers
+  always_ff @(posedge clk) begin
+    if (capture_q) begin
+      for (int p = 0; p < NUM_LAYER; p++) begin
+        if (capture_row_q == LayerIndexWidth'(p)) begin
+          load_exp_q[p]      <= (LayerCntWidth'(p) < load_layers) ? x_exp : '0;
+          load_exp_masked[p] <= (LayerCntWidth'(p) < load_layers) ? x_exp : 8'h80;
+        end
+      end
+    end
   end
 
   zm_max_tree #(
@@ -194,7 +203,7 @@ module zm_dlw_array
       exp_max[load_buffer_q] <= load_exp_max;
       for (int k = 0; k < NUM_LAYER; k++) begin
         logic signed [9:0] amount;
-        amount = 10'(TermShift) + 10'(load_exp_max) - 10'(signed'(row_exp[load_buffer_q][k]));
+        amount = 10'(TermShift) + 10'(load_exp_max) - 10'(signed'(load_exp_q[k]));
         shift[load_buffer_q][k] <= (amount > 10'sd33) ? ShiftWidth'(MaxShift) : ShiftWidth'(amount);
       end
     end
