@@ -52,16 +52,18 @@ they are used with, and the unit is synthesized with them as black boxes
 (``SYNTH_BLACKBOXES``). Every run uses the flow settings of section 4 and maps its
 design flat. The leaf blocks are listed below.
 
-=======  =======================  ==========  =============================================
-Unit     Leaf block               Instances   Parameter sets
-=======  =======================  ==========  =============================================
-zm_mf    ``zm_cmul``              256         One, conjugated first operand
-zm_inv   ``zm_inv_product_lane``  32          One, an output column of a product engine
-zm_inv   ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
-zm_gram  ``zm_cmul``              64          One, conjugated first operand
-zm_prec  ``zm_cmul``              256         One, plain operands
-zm_dlw   ``zm_cmul``              64          One, plain operands
-=======  =======================  ==========  =============================================
+========  =======================  ==========  =============================================
+Unit      Leaf block               Instances   Parameter sets
+========  =======================  ==========  =============================================
+zm_mf     ``zm_cmul``              256         One, conjugated first operand
+zm_inv    ``zm_inv_product_lane``  32          One, an output column of a product engine
+zm_inv    ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
+zm_gram   ``zm_cmul``              64          One, conjugated first operand
+zm_prec   ``zm_cmul``              256         One, plain operands
+zm_dlw    ``zm_cmul``              64          One, plain operands
+zm_demap  ``zm_demap_llr``         8           One, the LLR codes of one sample
+zm_demap  ``zm_demap_soft``        8           One, the soft symbol of one sample
+========  =======================  ==========  =============================================
 
 The cell count and area of the unit add the figures of one leaf netlist for each of
 its instances. The timing of section 5 covers the paths inside each leaf, between
@@ -93,24 +95,31 @@ summary are written to the unit's folder.
 
 The flow is asked for the netlist (``1_2_yosys.v``) and not for its database, which
 is a layout input and whose reader takes no parameters on a black-box instance. The
-command fails when a flow run, a timing run or the summary fails. A flow run
-is stopped, and the command fails, when the resident memory of its processes exceeds
-12 GB (``ZM_MEMORY_LIMIT_KB``), because eight builds share the machine's 24 GB. The
-runs of section 6.1 other than ``zm_mf`` were made with a limit of 7 GB
-(``ZM_MEMORY_LIMIT_KB=7000000``).
+command fails when a flow run, a timing run or the summary fails.
+
+A flow run is stopped, and the command fails, when the resident memory of its
+processes exceeds the guard ``SYNTH_MEMORY_LIMIT_KB`` of the Makefile, in kB. Several
+builds share the machine's 24 GB, so the guard is 7 GB unless it is raised on the
+command line, as below.
+
+.. code-block:: sh
+
+   make synth UNIT=zm_dft BUILD=large SYNTH_MEMORY_LIMIT_KB=11000000
 
 The flow refuses any inferred memory of more than 4,096 bits, and it counts the
 constant tables that Yosys turns into read-only memories. The constant tables of
 ``zm_dft`` give 44 of them, the largest 512 words of 32 bits, so its first run stopped
-at that check after 1.4 minutes. The runs of ``zm_dft`` and the later units were
-therefore made with ``SYNTH_MEMORY_MAX_BITS=16384`` in the environment, and the memory
-list of each run (``mem.json``) was read for memories over 4,096 bits with a write
-port, which the raised limit lets through as flops. ``zm_dft`` and ``zm_ingest`` have
+at that check after 1.4 minutes. The flow settings therefore raise the limit to 16,384
+bits (``SYNTH_MEMORY_MAX_BITS`` in ``syn/config.mk.in``) for every run. A memory over
+4,096 bits with a write port then passes as flops, so the memory list of a run
+(``mem.json``) is read for such memories. ``zm_dft`` and ``zm_ingest`` have
 none. ``zm_gram`` has three, of two or three words each, which its RTL holds in
 registers. They are the slot registers ``slot_plain`` and ``slot_weighted`` of
 ``zm_gram_array`` (3 words of 4,096 bits each) and the two-word prefetch buffer of the
-result FIFO of ``zm_gram_store`` (2 words of 2,081 bits). With the default limit the
-flow would have refused ``zm_gram``.
+result FIFO of ``zm_gram_store`` (2 words of 2,081 bits). ``zm_prec`` has one, the
+two-word operand register ``operand_weight`` of ``zm_prec_array`` (2 words of 4,096
+bits with 3 write ports), and ``zm_dlw`` has none. With the flow's own limit the flow
+would have refused ``zm_gram`` and ``zm_prec``.
 
 The summary holds the fields below.
 
@@ -198,63 +207,89 @@ port or an output, and is reported.
 -------------------
 
 Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, one run at
-a time, in the background while other builds shared the machine, with a memory limit
-of 7 GB. ``zm_sched`` and ``zm_demap`` were run on the RTL of commit dce911b. The runs
-of ``zm_dma_regs``, ``zm_dft``, ``zm_ingest``, ``zm_gram`` and ``zm_prec`` were made
-on commit 17f7c02, which registers the reorder-RAM read address of ``zm_dma_regs`` and
-leaves the RTL of the other units as in commit 4877f86. The figures of ``zm_mf`` come
-from an earlier run, on RTL before its channel queue was deepened from 8 to 16 words,
-and were not repeated.
+a time, in the background while other builds shared the machine. ``zm_sched`` was run
+on the RTL of commit dce911b, and ``zm_dma_regs`` and ``zm_gram`` on commit 17f7c02,
+with a memory guard of 7 GB. ``zm_dlw`` and ``zm_prec`` were run with a guard of
+11 GB (``SYNTH_MEMORY_LIMIT_KB=11000000``), on the commits listed. The figures of
+``zm_mf`` come from an earlier run, on RTL before its channel queue was deepened from 8
+to 16 words, and were not repeated.
 
 Cells and area count every leaf instance. The logic area is that of the standard cells
 and the macro area that of the RAM macros, both from the Liberty views. The memory is
 the largest resident set of one flow process, and the run time is the wall-clock time
 of the flow runs, without the timing. The figures are listed below.
 
-===========  =========  ==========  =======================  ==========  ===========  ========  ===========
-Unit         Cells      Logic area  Macros                   Macro area  Peak memory  Run time  Worst setup
-             \          (um2)       \                        (um2)       \            \          slack (ps)
-===========  =========  ==========  =======================  ==========  ===========  ========  ===========
-zm_dma_regs  128,886    17,853.9    32 fakeregfile_128x64    8,806.0     0.4 GB       3.8 min   +451.4
-zm_sched     295,547    40,418.4    39 fakeregfile_128x64    10,732.3    1.3 GB       61 min    +126.2
-zm_gram      972,220    123,016.0   82 fakeregfile_32x46     6,757.9     1.5 GB       24 min    +196.0
-zm_mf        2,513,275  Not split   Not split                Not split   1.9 GB       32 min    +394
-===========  =========  ==========  =======================  ==========  ===========  ========  ===========
+===========  =========  ==========  ===========================  ==========  ===========  ========  ===========  =======
+Unit         Cells      Logic area  Macros                       Macro area  Peak memory  Run time  Worst setup  Commit
+             \          (um2)       \                            (um2)       \            \          slack (ps)   \
+===========  =========  ==========  ===========================  ==========  ===========  ========  ===========  =======
+zm_dma_regs  128,886    17,853.9    32 fakeregfile_128x64        8,806.0     0.4 GB       3.8 min   +451.4       17f7c02
+zm_sched     295,547    40,418.4    39 fakeregfile_128x64        10,732.3    1.3 GB       61 min    +126.2       dce911b
+zm_gram      972,220    123,016.0   82 fakeregfile_32x46         6,757.9     1.5 GB       24 min    +196.0       17f7c02
+zm_dlw       1,086,557  137,592.2   57 fakeregfile_128x64,       16,757.1    2.5 GB       35 min    -49.4        b999dcb
+                                    13 fakeregfile_32x46
+zm_prec      2,454,129  298,980.3   320 fakeram7_256x256,        881,591.5   1.7 GB       9.0 min   +353.0       161857b
+                                    12 fakeregfile_32x46
+zm_mf        2,513,275  Not split   Not split                    Not split   1.9 GB       32 min    +394         Earlier
+===========  =========  ==========  ===========================  ==========  ===========  ========  ===========  =======
 
 The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
-together. Over ``zm_dma_regs`` and ``zm_gram`` (commit 17f7c02) and ``zm_sched``
-(commit dce911b), the sum is 1,396,653 cells, 181,288.3 um2 of logic and 26,296.2 um2
-of macros. The cells of ``zm_gram`` count its 64 ``zm_cmul`` leaf instances. On commit
-dce911b, before its read address was registered, ``zm_dma_regs`` gave 111,725 cells,
-15,541.1 um2 of logic and a worst slack of -880.2 ps in 6.1 minutes. The units that
-did not reach figures are listed below with the point at which their run stopped.
+together. The sum over the other five units of the table is 4,937,339 cells,
+617,860.8 um2 of logic and 924,644.8 um2 of macros. The cells of ``zm_gram`` count
+its 64 ``zm_cmul`` leaf instances, those of ``zm_dlw`` its 64 and those of ``zm_prec``
+its 256. ``zm_dlw`` misses the clock on the figures above, and the paths of both units
+and their changes are given in section 6.2. On commit dce911b, before its read address
+was registered, ``zm_dma_regs`` gave 111,725 cells, 15,541.1 um2 of logic and a worst
+slack of -880.2 ps in 6.1 minutes.
+
+The earlier runs of ``zm_dlw`` and ``zm_prec``, each on the RTL before the change that
+followed it, are listed below. Commit af82306 and commit 6ad32fb hold the RTL of both
+units as it was before these changes.
+
+=======  =======  =========  ==========  ===========  ========  ===========  ================
+Unit     Commit   Cells      Logic area  Peak memory  Run time  Worst setup  Total negative
+                  \          (um2)       \            \          slack (ps)   slack (ps)
+=======  =======  =========  ==========  ===========  ========  ===========  ================
+zm_dlw   af82306  1,085,923  137,511.1   2.5 GB       41 min    -83.3        -1,306.4
+zm_dlw   b999dcb  1,086,557  137,592.2   2.5 GB       35 min    -49.4        -2,944.4
+zm_prec  6ad32fb  2,449,265  298,264.5   1.7 GB       11 min    -7,525.1     -19,102,496.0
+=======  =======  =========  ==========  ===========  ========  ===========  ================
+
+The units that did not reach figures are listed below with the state of their last
+run.
 
 ============  =====================================================================
 Unit          State
 ============  =====================================================================
-zm_demap      Stopped by the 7 GB guard at 6.9 GB after 22.5 minutes, in the
-              mapping of the generic cells to gates (Yosys ``techmap``), before cell
-              mapping. No netlist was written.
-zm_dft        Stopped by the 7 GB guard at 7.0 GB after 39 minutes, as the cell
-              mapping (Yosys ``abc``) began to write out the gate netlist. No
-              netlist was written.
-zm_ingest     Stopped by the 7 GB guard at 6.8 GB after 15 minutes, in the cell
-              mapping (Yosys ``abc``), with Yosys holding 3.8 GB and the mapper
-              2.5 GB two minutes before the stop. No netlist was written.
-zm_prec       Stopped by hand after 3 minutes, in the fine optimization of the
-              unit run at 1.3 GB, to end the runs before the deadline of this
-              version. Its ``zm_cmul`` leaf (plain operands) was synthesized at
-              0.2 GB but not timed. No netlist of the unit was written.
-zm_dlw        Not run.
+zm_demap      Not run on this version. On commit dce911b the run was stopped by
+              the 7 GB guard at 6.9 GB after 22.5 minutes, in the mapping of the
+              generic cells to gates (Yosys ``techmap``), before cell mapping. Its
+              LLR and soft-symbol blocks have since become leaf blocks (section 2),
+              and no run has used them yet.
+zm_dft        Not run on this version. On commit 17f7c02 the run was stopped by the
+              7 GB guard at 7.0 GB after 39 minutes, as the cell mapping (Yosys
+              ``abc``) began to write out the gate netlist.
+zm_ingest     Started on commit 6ad32fb with a guard of 11 GB and stopped by hand
+              after 2 minutes, in the first Yosys step, to free the machine for a
+              run of ``zm_dlw``. On commit 17f7c02 the run was stopped by the 7 GB
+              guard at 6.8 GB after 15 minutes, in the cell mapping, with Yosys
+              holding 3.8 GB and the mapper 2.5 GB two minutes before the stop.
+zm_dfe        Not run (section 6.5).
+zm_inv        Not run on this version (section 6.3).
 ============  =====================================================================
 
+None of these runs wrote a netlist.
+
 The leaf blocks were synthesized and timed on their own. Their figures are listed
-below, for one instance.
+below, for one instance. The ``zm_cmul`` with plain operands has 256 instances in
+``zm_prec`` and 64 in ``zm_dlw``, and its figures come from the ``zm_prec`` run on
+commit 6ad32fb. The runs of ``zm_dlw`` gave the same cells, area and slack.
 
 =====================  ========  ==========  =========  =========  ===================
 Leaf block             Cells     Area (um2)  Instances  Run time   Own worst slack
 =====================  ========  ==========  =========  =========  ===================
 zm_cmul                8,019     976.0       256        1.6 min    +765 ps
+zm_cmul, plain         8,070     973.7       256, 64    0.7 min    +650.7 ps
 zm_inv_product_lane    144,549   18,072.2    32         20 min     +240 ps
 zm_inv_ldl_lane        9,828     1,179.4     256        1.8 min    +703 ps
 =====================  ========  ==========  =========  =========  ===================
@@ -269,7 +304,11 @@ average of 2 to 22 on the eight cores. Their timing took 28 seconds at a peak of
 61 minutes of ``zm_sched``, 53 went to the cell mapping (Yosys ``abc``) of its 232,481
 generic gates. The runs on commit 17f7c02 were made with a load average of 13 to 14.
 Their timing took 20 seconds at a peak of 0.5 GB for ``zm_dma_regs`` and 54 seconds
-at a peak of 1.3 GB for ``zm_gram``.
+at a peak of 1.3 GB for ``zm_gram``. The runs of ``zm_dlw`` and ``zm_prec`` were made
+with a load average of 11 to 16. Their timing took 44 to 53 seconds at a peak of
+1.7 GB for ``zm_dlw`` and 62 seconds at a peak of 1.3 GB for ``zm_prec``. Of the 41 minutes of the
+first ``zm_dlw`` run, about half an hour went to the cell mapping of 564,542 generic
+gates.
 
 6.2 Worst paths
 ---------------
@@ -309,6 +348,46 @@ spread that bit to the compares that find its entry, which take 350 ps, and the 
 then selects the outstanding-write count of the spill unit
 (``u_sched.u_spill.outstanding[23]``), which arrives at 1,889 ps. No path of
 ``zm_sched`` misses the clock.
+
+The first run of ``zm_dlw`` (commit af82306) missed the clock by 83.3 ps on the gain
+products of its output stage. The path starts at ``half_q`` of ``zm_dlw_out``, which
+selects the PRB entry of the half being sent. The entry gives the job, the job selects
+the root powers of its 16 layers from the job table, and each root power is multiplied
+by the inverse norm into ``gain_product_q``, which it reaches at 2,109.8 ps. The root
+powers of a job are final before its first PRB leaves the idle state, so commit b999dcb
+loads them into registers at the first step of the scalar sequence, where the powers
+of the same job are loaded, and the multiply starts from those registers. The results
+are bit exact and the latency is unchanged.
+
+On commit b999dcb no gain product is among the 20 worst endpoints, and the unit misses
+by 49.4 ps in ``zm_dlw_array`` instead. That path starts at the layer count of the
+buffer being loaded (``buffer_meta``), masks the 16 row exponents with it, takes their
+maximum through a tree of 15 signed compares, subtracts each row exponent and clamps
+the result into the column shift ``shift[177]`` at 2,075.0 ps. Every one of the 20
+worst endpoints is a bit of ``shift``. Commit 0269ec8 keeps a second copy of the row
+exponents of the buffer being loaded, written as each row is captured, one with absent
+rows at zero and one with absent rows at the floor of the maximum tree, so the shifts
+start from registers without the layer-count mask. A run on that commit was started
+and had not finished when these figures were written, so the best figure of
+``zm_dlw`` is the -49.4 ps of commit b999dcb.
+
+The first run of ``zm_prec`` (commit 6ad32fb) missed the clock by 7,525.1 ps. The
+path starts at the input port ``dl_in_valid`` (508.5 ps), which decides the issue of a
+position and with it the read select of the weight bank. One buffer drives that
+select to 169 loads in 2,610 ps, and one AO21 gate per address bit then drives the
+``addr_in`` pins of all 160 macros of the bank (800 fF) in 6,214 ps, to 9,509.1 ps.
+The 16 lane RAMs of a bank shared one address, so synthesis kept one gate for it.
+Commit 493e52c gives each lane RAM registers of its own for the enable, the write
+enable and the address, loaded in the cycle of the request and enabled by the lane's
+own write select, so that synthesis does not merge them. A word is therefore read in
+the cycle after its issue, and the pipeline from the issue to the output queue grows
+from 10 to 11 cycles in the large build (``zm_prec`` specification, section 4). The
+output rate stays at 0.2500 RE per cycle (``prec_rate_large``). On commit 161857b, which differs from 493e52c only in the checker
+outputs, ``zm_prec`` meets the clock with 353.0 ps to spare. Its worst paths run from
+each bit of the staged write row in ``zm_prec_store`` through its load enable back to
+itself. Each bit of ``staged_row`` drives the ``wd_in`` pins of the 160 macros that share it, 800 fF on one unbuffered
+net, which takes 1,388 ps and which placement will have to buffer. The paths inside its
+``zm_cmul`` leaves have 650.7 ps of slack.
 
 The worst setup path of ``zm_mf`` starts at a register that synthesis left unnamed
 and ends at side data register 2038 of the channel RAM in ``zm_mf_fetch``
@@ -386,12 +465,11 @@ to give the machine to the next run.
 6.5 Not run
 -----------
 
-``zm_dlw`` and ``zm_dfe`` have shells and were not run, ``zm_prec`` was stopped early
-(section 6.1), and ``zm_inv`` was not run again. The leaf rows of ``zm_prec`` and
-``zm_dlw`` in ``syn/leaves.txt`` have not been timed, so their instance counts in
-section 2 come from the RTL and not from a netlist. ``zm_dfe`` has no leaf row. The
+``zm_dfe`` has a shell and was not run. It has no leaf row, because the 1,024
 products of its 16 by 16 array are written inline in ``zm_dfe_array`` and not in a
-module of their own, so a run would map them flat. The small build was not
-synthesized with the leaf blocks. A path of ``zm_inv`` outside its two leaf blocks has
-not been timed. The fast corner, hold timing, placement and a gate-level simulation of
-a netlist were not run.
+module of their own, so a run would map them flat. No flattened run of ``zm_mf``,
+with as many products, reached a netlist (section 6.4). ``zm_demap``, ``zm_dft`` and ``zm_ingest`` were not run to the end
+on this version (section 6.1), and ``zm_inv`` was not run again. The small build was
+not synthesized with the leaf blocks. A path of ``zm_inv`` outside its two leaf blocks
+has not been timed. The fast corner, hold timing, placement and a gate-level
+simulation of a netlist were not run.
