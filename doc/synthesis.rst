@@ -226,7 +226,7 @@ Unit         Cells      Logic area  Macros                       Macro area  Pea
 zm_dma_regs  128,886    17,853.9    32 fakeregfile_128x64        8,806.0     0.4 GB       3.8 min   +451.4       17f7c02
 zm_sched     295,547    40,418.4    39 fakeregfile_128x64        10,732.3    1.3 GB       61 min    +126.2       dce911b
 zm_gram      972,220    123,016.0   82 fakeregfile_32x46         6,757.9     1.5 GB       24 min    +196.0       17f7c02
-zm_dlw       1,086,557  137,592.2   57 fakeregfile_128x64,       16,757.1    2.5 GB       35 min    -49.4        b999dcb
+zm_dlw       1,087,378  137,797.7   57 fakeregfile_128x64,       16,757.1    2.5 GB       28 min    +116.0       0269ec8
                                     13 fakeregfile_32x46
 zm_prec      2,454,129  298,980.3   320 fakeram7_256x256,        881,591.5   1.7 GB       9.0 min   +353.0       161857b
                                     12 fakeregfile_32x46
@@ -234,11 +234,11 @@ zm_mf        2,513,275  Not split   Not split                    Not split   1.9
 ===========  =========  ==========  ===========================  ==========  ===========  ========  ===========  =======
 
 The area of ``zm_mf`` was recorded only as a total of 0.319 mm2, cells and macros
-together. The sum over the other five units of the table is 4,937,339 cells,
-617,860.8 um2 of logic and 924,644.8 um2 of macros. The cells of ``zm_gram`` count
+together. The sum over the other five units of the table is 4,938,160 cells,
+618,066.3 um2 of logic and 924,644.8 um2 of macros. The cells of ``zm_gram`` count
 its 64 ``zm_cmul`` leaf instances, those of ``zm_dlw`` its 64 and those of ``zm_prec``
-its 256. ``zm_dlw`` misses the clock on the figures above, and the paths of both units
-and their changes are given in section 6.2. On commit dce911b, before its read address
+its 256. The paths of ``zm_dlw`` and ``zm_prec`` and their changes are given in
+section 6.2. On commit dce911b, before its read address
 was registered, ``zm_dma_regs`` gave 111,725 cells, 15,541.1 um2 of logic and a worst
 slack of -880.2 ps in 6.1 minutes.
 
@@ -367,9 +367,9 @@ the result into the column shift ``shift[177]`` at 2,075.0 ps. Every one of the 
 worst endpoints is a bit of ``shift``. Commit 0269ec8 keeps a second copy of the row
 exponents of the buffer being loaded, written as each row is captured, one with absent
 rows at zero and one with absent rows at the floor of the maximum tree, so the shifts
-start from registers without the layer-count mask. A run on that commit was started
-and had not finished when these figures were written, so the best figure of
-``zm_dlw`` is the -49.4 ps of commit b999dcb.
+start from registers without the layer-count mask. On commit 0269ec8 ``zm_dlw`` meets
+the clock with 116.0 ps to spare, on a path from the masked exponents through the
+maximum tree to ``shift[11]`` at 1,898.9 ps, and no path misses.
 
 The first run of ``zm_prec`` (commit 6ad32fb) missed the clock by 7,525.1 ps. The
 path starts at the input port ``dl_in_valid`` (508.5 ps), which decides the issue of a
