@@ -97,6 +97,7 @@ module zm_dlw_gain
   wide_exp_t                                             norm_exp_q;
   logic        [ TreeLevels:0][     NUM_LAYER-1:0][31:0] sum_q;
   ufloat_t                                               norm_q;
+  ufloat_t     [NUM_LAYER-1:0]                           root_power_q;
   logic        [NUM_LAYER-1:0][              31:0]       gain_product_q;
   wide_exp_t   [NUM_LAYER-1:0]                           gain_product_exp_q;
   logic        [NUM_LAYER-1:0][              15:0]       gain_mant_q;
@@ -140,7 +141,7 @@ module zm_dlw_gain
   end
 
   always_ff @(posedge clk) begin
-    // Start: exponents, energy and power as floats
+    // Start: exponents, energy and powers as floats
     if (start) begin
       meta_q       <= start_meta;
       column_max_q <= start_max;
@@ -152,6 +153,7 @@ module zm_dlw_gain
             exp: wide_exp_t'(job_power[start_meta.job][l].exp),
             mant: job_power[start_meta.job][l].mant
         };
+        root_power_q[l] <= job_root_power[start_meta.job][l];
       end
     end
 
@@ -226,8 +228,8 @@ module zm_dlw_gain
       // Root power times the inverse norm
       if (gain_stage) begin
         for (int l = 0; l < NUM_LAYER; l++) begin
-          gain_product_q[l] <= 32'(job_root_power[meta_q.job][l].mant) * 32'(rsqrt_out_value.mant);
-          gain_product_exp_q[l] <= wide_exp_t'(job_root_power[meta_q.job][l].exp) +
+          gain_product_q[l] <= 32'(root_power_q[l].mant) * 32'(rsqrt_out_value.mant);
+          gain_product_exp_q[l] <= wide_exp_t'(root_power_q[l].exp) +
               wide_exp_t'(rsqrt_out_value.exp);
         end
       end
