@@ -61,17 +61,17 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-rtl:
-	$(PYTHON) dv/scripts/run_tests.py --recipe -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS)
 
 # Every group, outside the per-landing run
 test-full: test-model test-rtl-full
 
 test-rtl-full:
-	$(PYTHON) dv/scripts/run_tests.py --recipe --all -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --all -j $(JOBS)
 
 # Long measurements alone
 test-long:
-	$(PYTHON) dv/scripts/run_tests.py --recipe --group long -j $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --group long -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate one-line faults, applied to copies only)

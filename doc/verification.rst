@@ -1961,7 +1961,7 @@ The unit test ``dft_alternate`` streams such blocks at one beat per cycle. With 
 measured an output rate of 3.991 samples per cycle against 4.000 at the input. The wait is now
 removed (zm_dft specification, section 5), and the test measures 4.000 at both ends. The same
 small-build test then gave the figures below. It was run with ``python3 dv/scripts/run_tests.py
---recipe --all -j 2 -k '^top_full_load_small$'``, the test that ``make test-long`` runs, and
+--all -j 2 -k '^top_full_load_small$'``, the test that ``make test-long`` runs, and
 passed.
 
 .. table:: Full-load figures, small build, 2 slots, after the change to zm_dft

@@ -33,6 +33,7 @@ seed is common, and each then runs its own post command on its output.
 Verilation, C++ compiles and simulations share job slots through a make
 jobserver, the calling make's when it runs with -j and otherwise one of -j
 slots, so a large model compiles on every slot the small tests leave free.
+Each run keeps one slot of its own and takes the others from the pipe.
 Work with the longest time limit starts first, and among simulations the
 one that took longest in an earlier run in this build folder, whose
 processor seconds are kept in build/test/durations.tsv.
@@ -58,6 +59,7 @@ import os
 import pathlib
 import queue
 import re
+import select
 import shlex
 import shutil
 import signal
@@ -128,9 +130,17 @@ def build_key(test):
 
 
 class JobSlots:
-    """A make jobserver on a named pipe, the calling make's when there is one."""
+    """A make jobserver on a named pipe, the calling make's when there is one.
 
-    def __init__(self, jobs, recipe):
+    A run keeps one slot of its own, as make gives every recipe, and takes
+    tokens from the pipe only for work beside it. A run that lent its own
+    slot to the pipe could lose it to a run that then waits for a build lock
+    that the first run holds, and on a machine of two slots both would stop.
+    """
+
+    OWN = b""
+
+    def __init__(self, jobs):
         found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         self.jobs = jobs
         self.owned = found is None
@@ -142,26 +152,45 @@ class JobSlots:
             os.mkfifo(self.path)
         else:
             self.path = pathlib.Path(found.group(1))
-        self.fd = os.open(self.path, os.O_RDWR)
-
-        # A make recipe holds one slot without a token, so that slot is lent
-        # to the pipe for as long as this run lasts
-        self.lent = 0 if self.owned or not recipe else 1
-        os.write(self.fd, b"+" * (jobs if self.owned else self.lent))
+        self.fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
+        if self.owned:
+            os.write(self.fd, b"+" * (jobs - 1))
+        self.own_free = True
+        self.own_lock = threading.Lock()
+        self.wake_read, self.wake_write = os.pipe()
+        os.set_blocking(self.wake_read, False)
 
     def acquire(self):
-        return os.read(self.fd, 1)
+        while True:
+            with self.own_lock:
+                if self.own_free:
+                    self.own_free = False
+                    return self.OWN
+            try:
+                return os.read(self.fd, 1)
+            except BlockingIOError:
+                pass
+            select.select([self.fd, self.wake_read], [], [])
+            try:
+                os.read(self.wake_read, 64)
+            except BlockingIOError:
+                pass
 
     def release(self, token):
-        os.write(self.fd, token)
+        if token == self.OWN:
+            with self.own_lock:
+                self.own_free = True
+            os.write(self.wake_write, b"+")
+        else:
+            os.write(self.fd, token)
 
     def make_environment(self):
         return dict(os.environ, MAKEFLAGS=f"-j{self.jobs} --jobserver-auth=fifo:{self.path}")
 
     def close(self):
-        if self.lent:
-            os.read(self.fd, 1)
         os.close(self.fd)
+        os.close(self.wake_read)
+        os.close(self.wake_write)
         if self.owned:
             self.path.unlink()
 
@@ -360,7 +389,6 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--group", choices=GROUPS, default="", help="run this group instead")
     parser.add_argument("--all", action="store_true", help="run every group")
-    parser.add_argument("--recipe", action="store_true", help="lend the make recipe's own job slot")
     parser.add_argument("--build-only", action="store_true", help="build the models and run nothing")
     parser.add_argument("--plus", default="", help="plusargs added to every simulation (quoted)")
     options = parser.parse_args()
@@ -397,7 +425,7 @@ def main():
     by_name = {test["name"]: test for test in tests}
     results = {}
     locks = {}
-    slots = JobSlots(options.jobs, options.recipe)
+    slots = JobSlots(options.jobs)
     finished = queue.Queue()
     ready = []
     order = itertools.count()
