@@ -59,7 +59,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, maximum tree, reciprocal, inverse square root) | Built, unit tests (the maximum tree through the zm_inv and zm_mf tests), recip and rsqrt bit exact |
 | zm_ingest (antenna stream, slot store, exponent store, framing, feedback mf read port) | Built, unit tests, top |
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
-| zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents) | Built, unit tests against numpy and scipy, bit exact in both modes, top (Neumann mode in `top_neumann_small`) |
+| zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents, two product engines shared by both modes) | Built, unit tests against numpy and scipy, bit exact in both modes, request intervals of both modes measured (`inv_neumann_rate_p1` to `_p4`, `inv_mixed_rate`), top (Neumann mode in `top_neumann_small` and `top_dl_neumann_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
 | zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top |
 | zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (all three) |
@@ -150,7 +150,9 @@ Each testbench is built once for each set of Verilator arguments, and tests with
 share one simulation and run their own checks on it. The test runner verilates, compiles and
 simulates in separate steps that take their slots from the jobserver, and it starts the work with
 the longest time limit first, so the large top-level testbench is verilated at once and its C++
-compiles on every slot that the shorter tests leave free. Among the simulations, those that took the
+compiles on every slot that the shorter tests leave free. Each run of the runner keeps one slot
+of its own and takes the others from the jobserver, so a run can always go on with its own work
+while another run waits for a build lock that it holds. Among the simulations, those that took the
 most processor time in an earlier run in the same build folder start first, and the runner keeps
 these times in `build/test/durations.tsv`. The top-level testbenches compile the code that runs in
 every cycle with `-O1` and the code that runs once at start-up with `-O0`, given as `-MAKEFLAGS
@@ -159,9 +161,7 @@ of zm_dlw (large build), zm_dfe, zm_sched and zm_inv compile all their C++ with 
 `OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL` in the same way, because at `-Os` their compiles cost far
 more processor time than their short simulations gain. The other unit testbenches keep the `-Os` of
 the Verilator makefile. The large top-level testbench is verilated with `--output-split-cfuncs
-2000`, which cuts its largest functions into pieces that gcc compiles in much less time. The large
-top-level testbench is verilated with `--output-split-cfuncs 2000`, which cuts its largest functions
-into pieces that gcc compiles in much less time. A model whose sources and arguments are unchanged
+2000`, which cuts its largest functions into pieces that gcc compiles in much less time. A model whose sources and arguments are unchanged
 since its last verilation in the same build folder is neither verilated nor compiled again. The C++
 compiles go through ccache when it is installed, with the cache in `build/ccache`. The runner takes
 the wall and processor time of every verilation, compile and simulation, writes them to
@@ -248,7 +248,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 128,886 cells, 17,853.9 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), +451.4 ps from `m_axi_arready` through the AR load enable to the burst address counter of read client 0, 0.4 GB, 3.8 min | `make synth UNIT=zm_dma_regs BUILD=large` |
 | zm_sched cells, logic area, macros, worst setup slack, before placement | large | 295,547 cells, 40,418.4 µm² of logic, 39 fakeregfile_128x64 (10,732.3 µm²), +126.2 ps from the job tag of a spilled Gram beat through its entry lookup to an outstanding-write count of the spill unit, 1.3 GB, 61 min | `make synth UNIT=zm_sched BUILD=large` |
 | zm_gram cells, logic area, macros, worst setup slack, before placement | large | 972,220 cells with 64 zm_cmul leaves, 123,016.0 µm² of logic, 82 fakeregfile_32x46 (6,757.9 µm²), +196.0 ps from `chan_store_gnt` through a buffer of 55 loads to the bypass flag of the result FIFO RAM, 1.5 GB, 24 min | `make synth UNIT=zm_gram BUILD=large` |
-| zm_dlw cells, logic area, macros, worst setup slack, before placement | large | 1,087,378 cells with 64 zm_cmul leaves, 137,797.7 µm² of logic, 57 fakeregfile_128x64 and 13 fakeregfile_32x46 (16,757.1 µm²), +116.0 ps from the registered exponents through the maximum tree of zm_dlw_array to a column shift, 2.5 GB, 28 min, commit 0269ec8 | `make synth UNIT=zm_dlw BUILD=large` |
+| zm_dlw cells, logic area, macros, worst setup slack, before placement | large | 1,087,378 cells with 64 zm_cmul leaves, 137,797.7 µm² of logic, 57 fakeregfile_128x64 and 13 fakeregfile_32x46 (16,757.1 µm²), +116.0 ps from the registered exponents through the maximum tree of zm_dlw_array to a column shift, 2.5 GB, 28 min, commit 0269ec8, before the output stage gained its scaled W store and its own norm-step module, which have not been synthesized | `make synth UNIT=zm_dlw BUILD=large` |
 | zm_prec cells, logic area, macros, worst setup slack, before placement | large | 2,454,129 cells with 256 zm_cmul leaves, 298,980.3 µm² of logic, 320 fakeram7_256x256 and 12 fakeregfile_32x46 (881,591.5 µm²), +353.0 ps on the staged write row of the weight store, one register bit driving 160 RAM macros, 1.7 GB, 9.0 min, commit 161857b | `make synth UNIT=zm_prec BUILD=large` |
 | zm_demap, zm_dft, zm_ingest, zm_dfe synthesis | large | No figures. On earlier RTL zm_demap was stopped by the 7 GB memory guard at 6.9 GB after 22.5 min, zm_dft at 7.0 GB after 39 min and zm_ingest at 6.8 GB after 15 min. zm_ingest was started again with an 11 GB guard and stopped by hand after 2 min. zm_demap and zm_dft were not run on this version, and zm_dfe was never run | `make synth UNIT=<unit> BUILD=large` |
 | Synthesis sum over the units with figures | large | zm_dma_regs and zm_gram (commit 17f7c02), zm_sched (commit dce911b), zm_dlw (commit 0269ec8) and zm_prec (commit 161857b): 4,938,160 cells, 618,066.3 µm² of logic, 924,644.8 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
@@ -268,7 +268,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
-| zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | `make ci` does not fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The `.ci/run` of this version took 44 minutes 36 seconds on 8 cores with two other test runs of five jobs in all beside it, and 225 processor-minutes, so two cores would need at least 113 minutes. No run on an unloaded machine and no two-core run were made. The processor time goes to the C++ compiles of the testbenches (90 minutes, of which 25 are the large top-level testbench and 14 the small one), the mutants (64 minutes, each row compiling its own copy), the simulations (38 minutes), both elaborations (13 minutes) the verilations (7 minutes) and lint and the model self-tests (about 6 minutes). The per-landing run held seventeen small top-level cases in that run and now holds nineteen, one or two per feature, and `top_multi_job_large`, and the other small cases run in `make test-full`. A perf profile of `top_multi_job_small` puts 88% of the simulation in the design's clocked logic, so a C++ clock would gain about 4%. Shorter compiles (fewer build keys among the unit tests, a precompiled common part) and a mutant run that stops at the first failing check are the remaining levers |
