@@ -24,7 +24,8 @@ built from ``zm_ram_1r1w`` wrappers.
 The unit has three modules below ``zm_ingest``: ``zm_ingest_frame`` (framing,
 binding, credits and events), ``zm_ingest_store`` (banks, exponent store and
 ports) and ``zm_ingest_read_mux`` (the registered region select of a read
-port). The slot binding records are in ``zm_ingest_pkg``, and the store
+port). An eight-entry ``zm_fifo`` between the ``ul`` port and
+``zm_ingest_frame`` keeps the port's ready independent of the framing. The slot binding records are in ``zm_ingest_pkg``, and the store
 addresses and the mf and soft-symbol words are the slot store views of
 ``zm_pkg``, which zm_mf and the later units use as well.
 
@@ -40,7 +41,7 @@ Port                   Direction    Type                                 Use
 =====================  ===========  ===================================  ===============================================
 ``clk``                input        ``logic``                            Clock
 ``rst_n``              input        ``logic``                            Synchronous active-low reset
-``ul``                 sink         ``zm_pkg::ul_beat_t``                Antenna stream (``s_axis_ul``)
+``ul``                 sink         ``zm_pkg::ul_beat_t``                Antenna stream (``s_axis_ul``), into the input FIFO
 ``query``              source       ``slot_query_t``                     Slot number of a slot start, to the scheduler
 ``answer``             sink         ``slot_answer_t``                    Binding decision for the last query
 ``release_valid``      input        ``logic``                            Release one region
@@ -162,13 +163,37 @@ The large build uses 4,664 macros (15.3 mm^2 with halo) and the small build
 4. Antenna stream
 =================
 
-4.1 Framing and writing
+4.1 Input FIFO
+--------------
+
+Every beat of ``ul`` passes through an input FIFO (``zm_fifo``, eight entries
+of beat and ``last``), and the framing logic takes the beats from its head. A
+beat taken at the port is at the head in the next cycle at the earliest.
+``ul.ready`` is high while ``rst_n`` is high and the FIFO is not full. It is
+the FIFO's registered room and depends on no input of the cycle, neither
+``ul.valid`` nor ``ul.last`` nor ``ul.data.user``, which takes the framing
+decisions of sections 4.4 and 6.1 off the port's timing path.
+
+The framing logic refuses the head beat during the binding of a slot (section
+4.3) and while a beat waits for its region (section 4.4). Such refusals fill
+the FIFO first and reach ``ul.ready`` only when it is full. A refusal of R
+consecutive cycles inside a run of back-to-back beats raises the occupancy to
+R + 1, since the FIFO already holds one beat while beats flow through it, and
+a full FIFO lowers ``ul.ready``. The depth must therefore be at least R + 2.
+The binding takes R = 4 cycles when the answer comes two cycles after the
+query is taken, as zm_sched gives it, so the eight entries also absorb an
+answer up to two cycles later. The occupancy falls by one in every
+cycle without a beat, so the idle gap after each symbol at the air-interface
+pace empties the FIFO before the next slot start.
+
+4.2 Framing and writing
 -----------------------
 
-The framing logic has the states below.
+The framing logic has the states below. In the rest of this section and in
+section 6 a beat is taken when the framing logic takes it from the FIFO.
 
 ==========  ===================================================================  ============
-State       Action                                                               ``ul.ready``
+State       Action                                                               Head taken
 ==========  ===================================================================  ============
 IDLE        Out of reset and after the last beat of a slot. A beat without       1
             ``slot_start`` is dropped and reported as a stray beat, then
@@ -177,14 +202,14 @@ DISCARD     Beats are dropped                                                   
 QUERY       ``query`` offers the slot number until it is taken                   0
 ANSWER      ``answer`` is taken. Accept gives FIRST, drop gives DISCARD          0
 FIRST       The slot-start beat, kept from IDLE, DISCARD or WRITE, is written    0
-WRITE       Beats of the bound slot are written. A slot start gives QUERY        see 4.3
+WRITE       Beats of the bound slot are written. A slot start gives QUERY        see 4.4
 ==========  ===================================================================  ============
 
 In IDLE and DISCARD a beat with ``slot_start`` set is taken, kept in a
 register and begins the binding in QUERY. In WRITE such a beat first ends the
 bound slot as a framing error (section 6.1) and is then kept in the same way.
-The slot-start beat is therefore handshaken before the answer, and
-``ul.ready`` stays low from the next cycle until the beat has been written.
+The slot-start beat is therefore taken before the answer, and no beat is taken
+from the next cycle until the slot-start beat has been written.
 
 A bound slot is written in stream order. The beat of group g, subcarrier k of
 symbol s goes to row k of region (b, s), field "antenna group g", and when k
@@ -195,7 +220,7 @@ taken. After group A-1 of symbol s the unit asserts ``symbol_done`` with
 region accepted in the same cycle or later returns the new data. After symbol
 13 the state returns to IDLE.
 
-4.2 Slot binding
+4.3 Slot binding
 ----------------
 
 The slot number of the slot-start beat is offered on ``query``. The scheduler
@@ -206,7 +231,7 @@ one beat per cycle up to the next slot start and is not checked. The unit
 makes no decision of its own on slot numbers, so a repeated or unknown number
 is dropped only when the scheduler says so.
 
-4.3 Region credits
+4.4 Region credits
 ------------------
 
 The unit keeps one released bit per region. Reset sets all 28 bits. A release
@@ -216,19 +241,21 @@ subcarrier 0) is taken only while the bit of its region is set, and taking it
 clears the bit. The other beats of a symbol are taken without a check. The
 slot-start beat in FIRST waits for the bit of symbol 0 in the same way.
 
-While ``ul.valid`` is high in WRITE, ``ul.ready`` is high when the beat is not
-the first of a symbol, when its region is released, or when the beat is
-misframed (section 6.1). A misframed beat is taken without its region, so the
-ready output depends on ``ul.last`` and ``ul.data.user.slot_start`` through
-logic only.
+In WRITE the head beat is taken when it is not the first of a symbol, when
+its region is released, or when it is misframed (section 6.1). A misframed
+beat is taken without its region, so this decision depends on the ``last``
+and ``slot_start`` of the head beat through logic only. It drives the read
+side of the FIFO and not ``ul.ready``.
 
 The cost of a slot start is the binding round trip. From the cycle in which the
 slot-start beat is taken, ``query`` is valid in the next cycle, and the second
 beat of the slot can be taken two cycles after the answer. A slot start inside
-a slot costs the same. Within a slot the unit takes one beat per cycle as long
-as the regions are released.
+a slot costs the same. The port keeps accepting beats during the round trip
+while the FIFO has room, so the cost shows as FIFO occupancy, which the next
+idle cycles of the stream remove. Within a slot the unit takes one beat per
+cycle as long as the regions are released.
 
-4.4 Slot events
+4.5 Slot events
 ---------------
 
 At most one slot event is raised per cycle, in the cycle after its cause. The
@@ -343,10 +370,12 @@ Beats before any slot start, and beats between the end of a slot and the next
 slot start, are dropped at one beat per cycle, and the first of each such run
 raises ``SLOT_STRAY``.
 
-Reset returns the framing to IDLE, sets every released bit and empties the
-read pipelines, but does not clear the RAMs. In the first cycle after reset
-``ul.ready`` is high, so a slot-start beat is taken in that cycle and queried
-in the next.
+Reset returns the framing to IDLE, empties the input FIFO, sets every
+released bit and empties the read pipelines, but does not clear the RAMs.
+Beats held in the FIFO are lost with their slot. ``ul.ready`` is low while
+``rst_n`` is low and high in the first cycle after reset, so a slot-start beat
+is accepted at the port in that cycle, taken by the framing logic in the next
+and queried in the one after.
 
 7. Verification
 ===============
@@ -364,11 +393,15 @@ the stream the testbench reads back every region that it holds through
 sections 4 and 6 runs the same stream and answers, and the check script
 compares the queries, slot events and ``symbol_done`` events in order and
 every row and exponent word read back with the model. It also applies the
-timing checks: the beats of a slot from the first beat of symbol 1 to its last
-beat are taken in consecutive cycles when the source has no gaps and the
-regions were released early, a beat waiting for a region is taken in the cycle
-after its release reaches the unit, and the slot start after a reset is taken
-in the first cycle after it.
+timing checks. The beats of a slot from the first beat of symbol 1 to its
+last beat are accepted at the port in consecutive cycles when the source has
+no gaps and the regions were released early. A beat waiting for a region is
+taken by the framing logic in the cycle after its release reaches the unit.
+The slot start after a reset is accepted at the port in the first cycle after
+it. In the paced tests the port may not stall at all. The testbench counts the
+cycles with ``ul.valid`` high and ``ul.ready`` low, and it follows the input
+FIFO with its own list of the beats accepted at the port, emptied at reset, so
+that it knows which beat the framing logic takes.
 
 In some tests the mf, feedback mf and soft-symbol ports carry random writes
 and reads on few regions during the stream, so that writes and reads meet on
@@ -382,7 +415,8 @@ checkers assert that a region is opened only while released, that every write
 follows the previous one in group and subcarrier order, that ``symbol_done``
 follows exactly the last beat of the symbol, that a free region takes one beat
 per cycle, that no bank sees two accesses in one cycle and that every request
-address is legal. They also assert that a slot start taken in WRITE is offered
+address is legal. The ``zm_fifo`` checker on the input FIFO asserts its
+occupancy, a stable head while it is refused and a low ready in reset. They also assert that a slot start taken in WRITE is offered
 on ``query`` in the next cycle, and that ``fb_mf_rd`` never shares an mf bank
 with another port in one cycle and is granted whenever no first-pass mf access
 of its region is granted. The testbench has a cycle watchdog.
@@ -395,10 +429,9 @@ The tests below are in ``dv/tb/ingest/tests.list`` and are run with
 ``NUM_SUBCARRIER`` = 48, and the full tests send real groups of 3,276 beats.
 The full large build instantiates about 5,000 macro models, and it is built
 with ``--output-split-cfuncs 2000`` because its C++ otherwise compiled for
-more than 30 minutes. The eleven tests with N = 48 passed with the slot
-start inside a slot handled as in section 6.1, and so did ``ingest_full_small``
-(``--group long``). ``ingest_full_large`` was not run again after ``fb_mf_rd``
-was added.
+more than 30 minutes. The thirteen tests with N = 48 passed with the input
+FIFO of section 4.1. ``ingest_full_small`` and ``ingest_full_large``
+(``--group long``) have not been run with the input FIFO.
 
 =====================  ========  =====  ==================================================================
 Test                   Antennas  N      Contents
@@ -420,10 +453,14 @@ ingest_gaps            64        48     Source gaps on half the beats, slow answ
 ingest_reset           64        48     Reset in symbol 5, slot start in the first cycle after reset
 ingest_feedback        64        48     Two slots, 4,000 mf and soft-symbol operations on two regions,
                                         so that ``fb_mf_rd`` meets the first-pass mf ports
+ingest_paced           64        48     Eight slots into alternating buffers, an idle gap of 60 cycles
+                                        before every symbol, every answer two cycles late, no port stall
+                                        allowed
 ingest_small_basic     32        48     As ingest_basic
 ingest_small_framing   32        48     As ingest_framing
 ingest_small_reset     32        48     As ingest_reset
 ingest_small_feedback  32        48     As ingest_feedback
+ingest_small_paced     32        48     As ingest_paced
 ingest_full_large      64        3276   Three full slots, line rate checked on each
 ingest_full_small      32        3276   As ingest_full_large
 =====================  ========  =====  ==================================================================
@@ -431,7 +468,8 @@ ingest_full_small      32        3276   As ingest_full_large
 7.3 Measured figures
 --------------------
 
-The figures below were measured by the tests named in the table. The read
+The figures below were measured by the tests named in the table. The two
+line-rate figures date from before the input FIFO was added. The read
 latency of section 5.3 is a property of the pipeline. The tests check the
 order and contents of returned reads but do not time them.
 
@@ -440,4 +478,6 @@ Figure                                  Target  Measured    Command
 ======================================  ======  ==========  ============================================
 Beats per cycle within a slot, 64 ant   1       1           ``-k ingest_full_large``
 Beats per cycle within a slot, 32 ant   1       1           ``-k ingest_full_small``
+Port stall cycles, paced slots, 64 ant  0       0           ``-k ingest_paced``
+Port stall cycles, paced slots, 32 ant  0       0           ``-k ingest_small_paced``
 ======================================  ======  ==========  ============================================

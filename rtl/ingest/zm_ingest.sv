@@ -33,11 +33,16 @@ module zm_ingest
     zm_mem_if.responder soft_rd
 );
 
-  logic                          write_valid;
-  beat_write_t                   write_beat;
-  logic        [  NumRegion-1:0] region_released;
-  logic                          open_valid;
-  logic        [RegionWidth-1:0] open_region;
+  localparam int unsigned InputDepth = 8;
+  localparam int unsigned InputWidth = $bits(ul_beat_t) + 1;
+
+  logic                                   write_valid;
+  beat_write_t                            write_beat;
+  logic        [           NumRegion-1:0] region_released;
+  logic                                   open_valid;
+  logic        [         RegionWidth-1:0] open_region;
+  logic        [          InputWidth-1:0] input_head;
+  logic        [$clog2(InputDepth+1)-1:0] unused_input_count;
 
   if (NUM_ANT != 64 && NUM_ANT != 32) begin : g_ant_check
     $error("zm_ingest: NUM_ANT must be 64 or 32");
@@ -47,13 +52,49 @@ module zm_ingest
     $error("zm_ingest: NUM_SUBCARRIER must be a multiple of 12 up to 3276");
   end
 
+  // --------------------------------------------------------------------------
+  // Input FIFO
+  // --------------------------------------------------------------------------
+  // The FIFO takes the beats that arrive while the framer waits for a slot's
+  // binding, so the port's ready is the FIFO's room alone. A refusal of R
+  // cycles within a burst fills R + 1 entries and a full FIFO closes the
+  // port, so the depth must be at least R + 2. The binding round trip is
+  // four cycles, and eight entries leave two cycles for a slower answer.
+  zm_stream_if #(
+      .payload_t(ul_beat_t)
+  ) frame_ul (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  zm_fifo #(
+      .WIDTH(InputWidth),
+      .DEPTH(InputDepth)
+  ) u_input_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ul.valid),
+      .in_ready (ul.ready),
+      .in_data  ({ul.last, ul.data}),
+      .out_valid(frame_ul.valid),
+      .out_ready(frame_ul.ready),
+      .out_data (input_head),
+      .count    (unused_input_count)
+  );
+
+  assign frame_ul.last = input_head[InputWidth-1];
+  assign frame_ul.data = input_head[InputWidth-2:0];
+
+  // --------------------------------------------------------------------------
+  // Framer and store
+  // --------------------------------------------------------------------------
   zm_ingest_frame #(
       .NUM_ANT       (NUM_ANT),
       .NUM_SUBCARRIER(NUM_SUBCARRIER)
   ) u_frame (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ul               (ul),
+      .ul               (frame_ul),
       .query            (query),
       .answer           (answer),
       .release_valid    (release_valid),

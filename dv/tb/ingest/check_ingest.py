@@ -22,11 +22,12 @@ def main():
     errors = []
 
     # Event log
-    queries, events, dones, releases, marks, resets = [], [], [], [], {}, []
+    queries, events, dones, releases, marks, frame_marks, resets = [], [], [], [], {}, {}, []
     finished = False
     last_done = {}
     last_release = {}
     last_reset = -1
+    port_stalls = None
     for raw in open("events.txt"):
         words = raw.split()
         if not words:
@@ -44,15 +45,21 @@ def main():
             last_release[tuple(values[1:])] = values[0]
         elif kind == "M":
             marks[values[1]] = values[0]
+        elif kind == "N":
+            frame_marks[values[1]] = values[0]
         elif kind == "X":
             resets.append(values[0])
             last_reset = values[0]
+        elif kind == "S":
+            port_stalls = values[0]
         elif kind == "F":
             finished = True
         else:
             errors.append(f"events.txt: unparsed line {raw.strip()}")
     if not finished:
         errors.append("events.txt: the testbench did not finish")
+    if port_stalls is None:
+        errors.append("events.txt: no port stall count")
 
     if queries != model.queries:
         errors.append(f"queries {queries} differ from the model {model.queries}")
@@ -122,13 +129,16 @@ def main():
             if first is None or last is None or last - first != check["beats"] - 1:
                 errors.append(f"line rate: {check['beats']} beats took cycles {first} to {last}")
         elif check["type"] == "after_release":
-            taken = marks.get(check["mark"])
+            taken = frame_marks.get(check["mark"])
             region = (check["buffer"], check["symbol"])
             before = [cycle for cycle, b, s in releases if (b, s) == region and
                       taken is not None and cycle < taken]
             if taken is None or not before or taken != before[-1] + 1:
                 errors.append(f"region {region}: first beat at {taken}, release at "
                               f"{before[-1] if before else None}")
+        elif check["type"] == "no_stall":
+            if port_stalls != 0:
+                errors.append(f"port stalled in {port_stalls} cycles, none allowed")
         elif check["type"] == "first_after_reset":
             taken = marks.get(check["mark"])
             if taken is None or taken not in resets:
@@ -136,7 +146,8 @@ def main():
 
     waits = sum(1 for check in setup["checks"] if check["type"] == "after_release")
     print(f"check_ingest: {len(queries)} queries, {len(events)} slot events, {len(dones)} symbols, "
-          f"{len(held)} regions and {len(seen_rows)} rows read back, {waits} release waits")
+          f"{len(held)} regions and {len(seen_rows)} rows read back, {waits} release waits, "
+          f"{port_stalls} port stall cycles")
     for error in errors[:20]:
         print("ERROR:", error)
     sys.exit(1 if errors else 0)

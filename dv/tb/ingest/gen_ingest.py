@@ -19,7 +19,7 @@ LAST_SC = -1
 
 class Slot:
     def __init__(self, num, accept=True, buffer=0, error=None, reset_at=None,
-                 stray_before=0, gap=0, release_delay=0, line_rate=False):
+                 stray_before=0, gap=0, release_delay=0, line_rate=False, symbol_gap=0):
         self.num = num
         self.accept = accept
         self.buffer = buffer
@@ -29,6 +29,7 @@ class Slot:
         self.gap = gap
         self.release_delay = release_delay
         self.line_rate = line_rate
+        self.symbol_gap = symbol_gap
 
 
 def build_case(case, rng, groups):
@@ -72,6 +73,13 @@ def build_case(case, rng, groups):
         slots = [Slot(90, buffer=0), Slot(91, buffer=1)]
         config["mem_ops"] = 4000
         config["mem_regions"] = 2
+    elif case == "paced":
+        # Symbols arrive in bursts with idle gaps, as on the air interface
+        slots = [Slot(100 + i, buffer=i % 2, symbol_gap=60) for i in range(8)]
+        # Every answer two cycles late, the most the input FIFO absorbs
+        config["answer_wait"] = 2
+        config["answer_fixed"] = 1
+        config["no_stall"] = 1
     elif case == "full":
         slots = [Slot(80, buffer=0, line_rate=True), Slot(81, buffer=1, line_rate=True),
                  Slot(82, buffer=0, line_rate=True)]
@@ -138,6 +146,8 @@ def build_stream(slots, groups, num_sc, rng, checks):
                     gap = 0
                     if slot.gap and rng.randrange(100) < slot.gap:
                         gap = rng.randrange(1, 4)
+                    if slot.symbol_gap and group == 0 and sc == 0:
+                        gap = slot.symbol_gap
                     entries.append(ingest_model.Beat(gap, last, start, number & 0xff, beat_mark,
                                                      rng.getrandbits(64), random_data(rng)))
                     if slot.reset_at == (symbol, group, sc):
@@ -218,6 +228,8 @@ def main():
     groups = args.ant // 16
     slots, config = build_case(args.case, rng, groups)
     checks = []
+    if config.pop("no_stall", 0):
+        checks.append({"type": "no_stall"})
     entries, answers = build_stream(slots, groups, args.sc, rng, checks)
     model = ingest_model.Model(args.ant, args.sc).run(entries, answers)
     if model.answers_used != len(answers):

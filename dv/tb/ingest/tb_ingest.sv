@@ -40,6 +40,7 @@ module tb_ingest
   region_t       release_target[$];
   int unsigned   max_cycles;
   int unsigned   answer_wait;
+  int unsigned   answer_fixed;
   int unsigned   mem_ops;
   int unsigned   mem_regions;
   int            event_file;
@@ -69,12 +70,13 @@ module tb_ingest
       while ($fscanf(file, "%s %d", name, value) == 2) setting[name] = value;
       $fclose(file);
     end
-    max_cycles  = get("max_cycles", 2000000);
-    answer_wait = get("answer_wait", 4);
-    mem_ops     = get("mem_ops", 0);
-    mem_regions = get("mem_regions", 2);
+    max_cycles   = get("max_cycles", 2000000);
+    answer_wait  = get("answer_wait", 4);
+    answer_fixed = get("answer_fixed", 0);
+    mem_ops      = get("mem_ops", 0);
+    mem_regions  = get("mem_regions", 2);
 
-    file        = $fopen("stream.txt", "r");
+    file         = $fopen("stream.txt", "r");
     if (file == 0) $fatal(1, "stream.txt missing");
     while ($fscanf(
         file, "%s", kind
@@ -254,6 +256,8 @@ module tb_ingest
   int unsigned reset_step = 0;
   bit          stream_done = 1'b0;
   int unsigned last_take = 0;
+  int unsigned port_marks         [$];
+  int unsigned port_stalls = 0;
 
   initial begin
     ul.valid = 1'b0;
@@ -291,6 +295,7 @@ module tb_ingest
         if (stream[beat_index].mark != 0) begin
           $fwrite(event_file, "M %0d %0d\n", cycle, stream[beat_index].mark);
         end
+        port_marks.push_back(stream[beat_index].mark);
         last_take  = cycle;
         beat_index = beat_index + 1;
         ul.valid <= 1'b0;
@@ -311,6 +316,29 @@ module tb_ingest
   end
 
   // --------------------------------------------------------------------------
+  // Port stalls and beats taken by the framer
+  // --------------------------------------------------------------------------
+  // Region waits are timed where the framer takes a beat, behind the input
+  // FIFO. Reset empties the FIFO, so the marks it held are dropped with it.
+  always @(posedge clk) begin
+    if (rst_n && ul.valid && !ul.ready) port_stalls = port_stalls + 1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_marks.delete();
+    end else if (u_dut.frame_ul.valid && u_dut.frame_ul.ready) begin
+      if (port_marks.size() == 0) begin
+        $display("TEST FAILED: framer took a beat the port never took at cycle %0d", cycle);
+        tb_failed = 1'b1;
+      end else begin
+        if (port_marks[0] != 0) $fwrite(event_file, "N %0d %0d\n", cycle, port_marks[0]);
+        void'(port_marks.pop_front());
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Scheduler model: answers, releases and event log
   // --------------------------------------------------------------------------
   int unsigned answer_count = 0;
@@ -324,7 +352,7 @@ module tb_ingest
   bit          tb_failed = 1'b0;
 
   // Mutant runs end at the first failing check
-  bit stop_on_fail;
+  bit          stop_on_fail;
 
   initial stop_on_fail = $test$plusargs("stop_on_fail");
 
@@ -357,7 +385,7 @@ module tb_ingest
       if (query.valid && query.ready) begin
         $fwrite(event_file, "Q %0d %0d\n", cycle, query.data.slot_num);
         answer_pending = 1'b1;
-        answer_timer   = $urandom_range(answer_wait, 0);
+        answer_timer   = answer_fixed != 0 ? answer_wait : $urandom_range(answer_wait, 0);
         query.ready <= 1'b0;
       end else if (answer.valid && answer.ready) begin
         answer.valid <= 1'b0;
@@ -736,6 +764,7 @@ module tb_ingest
     $display(
         "tb_ingest: %0d feedback mf reads checked, %0d waits, %0d mf and %0d soft reads of the row written the cycle before",
         fb_checks, fb_waits, fb_follows, soft_follows);
+    $fwrite(event_file, "S %0d\n", port_stalls);
     $fwrite(event_file, "F %0d %0d\n", cycle, mem_checks);
     $fclose(event_file);
     $fclose(read_file);
