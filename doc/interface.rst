@@ -151,9 +151,18 @@ arrives before its slot start is accepted as usual.
 4.3 Backpressure
 ----------------
 
+The port feeds an input FIFO of eight beats, and ``s_axis_ul_tready`` is high while ``rst_n`` is
+high and that FIFO is not full. The ready output therefore depends on no input of the same cycle,
+neither ``s_axis_ul_tvalid`` nor ``s_axis_ul_tlast`` nor ``s_axis_ul_tuser``. The engine spends
+four cycles binding a slot at its slot start (section 4.2), and the FIFO takes the beats that
+arrive meanwhile. When the beats of each symbol arrive back to back and an idle gap follows each
+symbol, as at the air-interface pace, the FIFO empties in every gap and a slot start does not
+lower ``s_axis_ul_tready``.
+
 Symbol s of a slot is written only into a symbol region that has been released (section 11.2).
-While the next beat's region is still referenced, ``s_axis_ul_tready`` is held low. Otherwise the
-stream is accepted at one beat per cycle.
+While the next beat's region is still referenced, the engine takes no beat from the FIFO, and
+``s_axis_ul_tready`` goes low once the FIFO is full. Otherwise the stream is accepted at one beat
+per cycle. A reset empties the FIFO, and the beats held in it are lost with the slot.
 
 4.4 Framing errors
 ------------------
@@ -584,7 +593,7 @@ record and exactly one LLR set per RE.
    Antenna framing error                       Section 4.4
    Downlink framing error, slot mismatch,      Section 6
    downlink abort
-   No released symbol region                   ``s_axis_ul_tready`` held low
+   No released symbol region                   Input FIFO fills, then ``s_axis_ul_tready`` low
    Singular pivot, residual above bound        Counted in the completion record
    Abort of one job or of all                  Section 13.1, status ``ABORTED``
    ==========================================  ====================================================
