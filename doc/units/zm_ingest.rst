@@ -155,10 +155,14 @@ Antenna group      3,276 x 512      fakeram7_256x256      26      28 A banks
 mf                 3,276 x 520      fakeram7_2048x39      28      28 banks
 Soft symbols       3,276 x 512      fakeram7_256x256      26      28 banks
 Exponent group     7,644 x 64       fakeregfile_128x64    60      A banks
+Input FIFO         8 x 593          fakeregfile_32x46     13      1 bank
 =================  ===============  ====================  ======  =======================
 
-The large build uses 4,664 macros (15.3 mm^2 with halo) and the small build
-3,088 macros (10.5 mm^2).
+The large build uses 4,677 macros (15.3 mm^2 with halo) and the small build
+3,101 macros (10.5 mm^2). The input FIFO of section 4.1 holds 4,744 bits,
+above the 4,096-bit flop limit of ``zm_fifo``, so its entries are kept in
+macros behind a two-entry flop prefetch buffer. A depth of six would keep it in
+flops but leave no margin for a late answer.
 
 4. Antenna stream
 =================
