@@ -434,11 +434,11 @@ The tests below are in ``dv/tb/ingest/tests.list`` and are run with
 The full large build instantiates about 5,000 macro models, and it is built
 with ``--output-split-cfuncs 2000`` because its C++ otherwise compiled for
 more than 30 minutes. The thirteen tests with N = 48 passed with the input
-FIFO of section 4.1, and so did ``ingest_full_small`` (``--group long``).
-``ingest_full_large`` has not been run with the input FIFO. The full tests send
-their slots with no idle cycle between them, so the round trips of successive
-slot starts add up in the FIFO, and ``ingest_full_small`` counted 14 port
-stall cycles outside its line-rate windows.
+FIFO of section 4.1, and so did ``ingest_full_small`` and
+``ingest_full_large`` (``--group long``). The full tests send their slots with
+no idle cycle between them, so the round trips of successive slot starts add
+up in the FIFO, and both counted 14 port stall cycles outside their line-rate
+windows.
 
 =====================  ========  =====  ==================================================================
 Test                   Antennas  N      Contents
@@ -475,10 +475,13 @@ ingest_full_small      32        3276   As ingest_full_large
 7.3 Measured figures
 --------------------
 
-The figures below were measured by the tests named in the table. The
-64-antenna line-rate figure dates from before the input FIFO was added. The read
-latency of section 5.3 is a property of the pipeline. The tests check the
-order and contents of returned reads but do not time them.
+The figures below were measured by the tests named in the table. The last
+row comes from the top-level throughput run of the small build, eight slots
+at the air-interface pace, which counts the cycles with ``s_axis_ul_tvalid``
+high and ``s_axis_ul_tready`` low. That run still fails on its output period,
+which is outside this unit. The read latency of section 5.3 is a property of
+the pipeline. The tests check the order and contents of returned reads but do
+not time them.
 
 ======================================  ======  ==========  ============================================
 Figure                                  Target  Measured    Command
@@ -487,4 +490,5 @@ Beats per cycle within a slot, 64 ant   1       1           ``-k ingest_full_lar
 Beats per cycle within a slot, 32 ant   1       1           ``-k ingest_full_small``
 Port stall cycles, paced slots, 64 ant  0       0           ``-k ingest_paced``
 Port stall cycles, paced slots, 32 ant  0       0           ``-k ingest_small_paced``
+Port stall cycles, top level, small     0       0           ``--all -k top_throughput_small``
 ======================================  ======  ==========  ============================================
