@@ -1669,7 +1669,10 @@ sections 7.1 to 7.3 give the figures of the runs that exist.
    ======================  ============================================================  ==========================
    Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Run on both builds, input
                            on the large build, cycles per slot and last-LLR latency      stall and output period
-                                                                                         missed (section 7.1)
+                                                                                         missed, input stall met
+                                                                                         on the small build with
+                                                                                         the input FIFO
+                                                                                         (section 7.1)
    SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
                            against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), bit-true
                            layer within 1 dB                                             model measured (sections
@@ -1769,10 +1772,10 @@ with ``python3 dv/scripts/run_tests.py --group long -j 2 -k '^top_throughput_sma
    ====  =========  ======  =========  =========  =======  ========  ============
 
 Every job completed with status ``OK``, no slot was dropped and ``CNT_IN_STALL`` read 32, equal to
-the port count. The test fails on two targets. The input stalls for 4 cycles at every slot start,
-which is the slot binding of zm_ingest, whose ``ul.ready`` is low in the QUERY, ANSWER and FIRST
-states (zm_ingest specification, section 4.1). The stall follows the slot-start beat and delays
-the rest of symbol 0 by 4 cycles, which the end of the symbol period absorbs. The output periods of slots 4
+the port count. The test failed on two targets. The input stalled for 4 cycles at every slot
+start, which was the slot binding of zm_ingest, whose framer refuses beats in its QUERY, ANSWER and
+FIRST states (zm_ingest specification, section 4.3). The stall followed the slot-start beat and delays
+the rest of symbol 0 by 4 cycles, which the end of the symbol period absorbed. The output periods of slots 4
 and 5 are 246,092 and 246,027 cycles, 332 and 267 cycles above the slot period. At this pace the
 output period averages the input period, so it varies with the latency by a few hundred cycles.
 The latency does not grow from slot to slot and stays below 172,400 cycles, and the last LLRs of
@@ -1781,7 +1784,15 @@ in the last slot period, in which zm_dlw computes no weights of a following slot
 zm_gram and zm_inv, and slot 7 in addition has no later first pass beside it, which fits their
 shorter latencies.
 
-The downlink of the same run gave the figures below.
+The run was repeated on the RTL of commit d14113f, which places an input FIFO of 8 beats ahead
+of the zm_ingest framer (zm_ingest specification, section 4.1), so the port no longer waits for
+the slot binding. ``CNT_IN_STALL`` then read 0 and the port showed no stall cycle in the 8 slots.
+The output periods of slots 1 to 6 were 246,075, 244,696, 245,844, 245,676, 245,760 and 240,029
+cycles, those of slots 1 and 3 above the slot period, and the latency stayed between 143,298 and
+170,913 cycles. The test still fails, on the output period alone. The large build has not been
+run with the FIFO.
+
+The downlink of the first run gave the figures below.
 
 .. table:: Downlink figures, small build
 
