@@ -1097,8 +1097,9 @@ simulation ends, and ``dv/scripts/check_share.py``, the post check of
 ``top_dl_grant_share_small``, fails unless each unit granted the downlink by its share at least
 once and never passed more than N' - 1 uplink grants.
 
-The runs below were made on the RTL of commit 2552ae1 with ``run_tests.py``, the share cases of
-``make test`` and ``make test-full``. Their figures are given in the following table.
+The runs below were made with ``run_tests.py``, the share cases of ``make test`` and
+``make test-full``, on the RTL of commit 2552ae1, and that of ``top_dl_burst_feedback_small`` on
+the RTL of commit 44531ff. Their figures are given in the following table.
 
 .. table:: Downlink share results
 
@@ -1113,19 +1114,24 @@ The runs below were made on the RTL of commit 2552ae1 with ``run_tests.py``, the
    ``top_dl_grant_share_small``     In zm_inv 204 of 273 downlink inversions granted by the    Pass
                                     share, at most 2 uplink grants while the downlink waited.
                                     In zm_gram 105 gaps checked, 102 with 2 uplink granules
-   ``top_dl_burst_feedback_small``  183 downlink inversions accepted during the re-inversion,  Fail
-                                    bound 2,928 cycles. Last LLR 34,995 and 38,159 cycles
-                                    after the first reload read, 3,164 cycles later. Feedback
-                                    requests waited 2,378 cycles at zm_inv in the second run
+   ``top_dl_burst_feedback_small``  259 downlink inversions accepted during the re-inversion,  Pass
+                                    bound 4,144 cycles. Last LLR 34,995 and 38,860 cycles
+                                    after the first reload read, 3,865 cycles later. Feedback
+                                    requests waited 3,005 cycles at zm_inv in the second run
                                     and none in the first
    ``top_dl_burst_control_small``   Both spans 34,995 cycles without the downlink              Pass
    ===============================  =========================================================  ======
 
 ``top_dl_share_small`` and ``top_dl_grant_share_small`` run in ``make test``, because each
 simulation took less than 4 processor-minutes (201 and 119 seconds). ``top_dl_burst_feedback_small``
-took 243 seconds and is in the ``full`` group, with ``known`` set (README, known issues). Its
-control run ``top_dl_burst_control_small`` (140 seconds) is in the ``full`` group as well,
-without ``known``.
+took 243 seconds and is in the ``full`` group, as is its control run
+``top_dl_burst_control_small`` (140 seconds). The RTL of commit 44531ff runs the Neumann products of
+zm_inv on the two engines of the exact path. Before that change, zm_inv accepted 183 downlink inversions during the
+re-inversion, which allowed 2,928 cycles, and the last LLR came 3,164 cycles later, so the test
+failed. Its delay still includes cycles that arise before the zm_inv input, which the reload reads
+and the downlink channel reads sharing the AXI read port and its reorder slots (zm_dma_regs
+specification, section 3.1) are the likely source of, and the contention rules of the Interface
+Specification do not bound that share.
 
 5. Bus-functional models
 ========================
