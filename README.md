@@ -58,7 +58,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 |---|---|
 | Package, unit interfaces, stream and RAM-port checkers | Built, `base_layouts` |
 | Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, maximum tree, reciprocal, inverse square root) | Built, unit tests (the maximum tree through the zm_inv and zm_mf tests), recip and rsqrt bit exact |
-| zm_ingest (antenna stream, slot store, exponent store, framing, feedback mf read port) | Built, unit tests, top |
+| zm_ingest (antenna stream through an input FIFO of 8 beats, slot store, exponent store, framing, feedback mf read port) | Built, unit tests (among them `ingest_paced` and `ingest_small_paced`, with no port stall at slot starts), top |
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
 | zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents, two product engines shared by both modes) | Built, unit tests against numpy and scipy, bit exact in both modes, request intervals of both modes measured (`inv_neumann_rate_p1` to `_p4`, `inv_mixed_rate`), top (Neumann mode in `top_neumann_small` and `top_dl_neumann_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
@@ -67,9 +67,9 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (both lanes) |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass built, unit tests (`sched_handover_overlap`, `sched_spill_set_wait`, `sched_handover_wait`, `sched_heir_arrival`, `sched_late_figures`) and twelve small top-level cases run with it (see Known issues) |
 | zm_dma_regs (APB registers, rings, AXI4 manager, reorder buffer, completion ring) | Built, unit tests, top |
-| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4) |
-| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4), taking only the Gram beats and inverter results of the downlink. At the W array's rate in both builds (`dlw_rate_large`, `dlw_rate_small`) |
-| zm_sched downlink control, zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`) and with them in the loop (`sched_dl_chain`), top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 93960a4) |
+| zm_prec (downlink precoding apply, slot handling) | Built, unit tests, top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 44531ff) |
+| zm_dlw (per-PRB channel read shared with zm_gram, inverter feed, W = H^H X at 64 CMAC per cycle, per-PRB Frobenius norm with layer powers, weight rows to zm_prec, done records) | Built, unit tests with zm_gram and zm_inv in the loop, bit exact. Top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 44531ff), taking only the Gram beats and inverter results of the downlink. At the W array's rate in both builds (`dlw_rate_large`, `dlw_rate_small`) |
+| zm_sched downlink control, zm_sched_dl (downlink queue of 64 jobs, validation, slots closed in ring order, missing-slot rule, aborts passed on by tag, AXI errors, downlink completion records and their merge with the uplink records, flush) | Built, unit tests with models of zm_dlw and zm_prec (`sched_dl_*`) and with them in the loop (`sched_dl_chain`), top (the eleven `top_dl_*_small` cases, `top_dl_exact_large` and `top_dl_with_ul_large`, on the RTL of commit 44531ff) |
 
 ## Documents
 
@@ -115,37 +115,28 @@ group, which holds the other small-build and large-build top-level cases, and th
 which holds the full-size zm_ingest tests and the full-load runs. `make test-long` runs the `long`
 group alone. A test keeps its `known` flag in either group.
 
-Runs of this version, 2026-12-21, on the RTL of commit 5d486f5. Later commits change documents
-and one known flag, and rewrite the hand-over condition of zm_sched with its existing entry-job
-mask, the same logic, after which `make lint`, the 46 zm_sched unit tests and six small feedback
-and first-pass top-level cases passed. The last zm_sched change, which matches each `symbol_done` to the entry last bound to its buffer, holds a reused tag at the table reader until late feedback figures arrive and asserts the bound of the first-pass command count, was followed by `make lint` on both builds, the 55 tests of `dv/tb/sched/tests.list` and the small top-level cases `top_three_pass_small`, `top_pass_mix_small`, `top_two_pass_ofdm_64qam_small`, `top_abort_small`, `top_flush_small`, `top_back_to_back_small`, `top_reset_overlap_small`, `top_feedback_region_owner_small`, `top_abort_queued_feedback_small` and `top_full_load_small`, which all passed. No `.ci/run`, mutant run or large-build case was made after it. A `.ci/run` of a clean clone passed on the 8-core, 24 GB machine in 44 minutes 36 seconds
-of wall time and 225 processor-minutes, with two other test runs of five jobs in all beside it.
-`make lint` passed on both builds, `make elab-small` took 208 seconds at a peak of 8.4 GB and
-`make elab-large` 728 seconds at a peak of 3.0 GB, and the model self-tests gave 468 passed and 3
-expected failures. `make test` passed 300 tests with 0 failures, and the two known-issue tests
-`dfe_soft_hold_small` and `dlw_rate_small` failed as listed. Its C++ compiles took 90
-processor-minutes, of which 25 were the large top-level testbench and 14 the small one, its
-simulations 38 and its verilations 7. `make mutants` ran the 45 rows in 64 processor-minutes. 41
-were killed, M14 and M28 are waived as equivalent, and M42 and M46 survive as known issues. No
-two-core run was made (see Known issues).
+Runs of this version, 2026-12-21. A `.ci/run` of a clean clone of commit 5039f8a passed on the
+8-core, 24 GB machine in 27 minutes 39 seconds of wall time and 145 processor-minutes, with a
+`make test-full` run of five jobs beside it. `make lint` and `make elab` passed on both builds,
+and the model self-tests gave 468 passed and 3 expected failures. `make test` passed 320 tests
+with 0 failures, and the known-issue test `dfe_soft_hold_small` failed as listed. Its C++
+compiles took 37 processor-minutes, of which 13 were the large top-level testbench and 10 the
+small one, its simulations 32 and its verilations 6. `make mutants` ran the 48 rows in 49
+processor-minutes, 20 of them in the base builds that `make test` then reused. 42 were killed,
+M14 and M28 are waived as equivalent, and M42, M46, M48 and M49 survive as known issues. Later
+commits change documents and the `known` flag of one test of the `full` group.
 
-`make test-full` was run in part on the same RTL, beside the `.ci/run` above. All 68
-small-build top-level cases of the `full` group passed, among them every feedback and downlink
-case, and so did its 10 large-build cases, among them the two-, three- and four-pass twins,
-`top_two_pass_dfts_full_large`, which no longer carries `known`, and both downlink twins. Of the
-`long` group only `top_full_load_small` was run, and it passed with an output period of 91,756
-cycles against an input period of 91,732 and last-LLR latencies of 47,212 and 47,236 cycles. The
-full-size zm_ingest tests, `top_full_load_large` and `top_slot_drop_large` were not run.
-
-Three later commits change the RTL. They move `to_ufloat` from zm_dfe_pkg into zm_pkg, rebuild
-the zm_dlw output stage so that it reads each PRB once through a scaled W store, and make
-`make elab` list every buffer fed by a constant with x bits. On that RTL, `make lint` passed on
-both builds, and `python3 dv/scripts/run_tests.py --all` passed all 17 zm_dlw tests, among them
-`dlw_rate_small`, 36 zm_dfe tests, 17 zm_demap tests and all eleven small-build downlink cases
-`top_dl_*_small`, while `dfe_soft_hold_small` failed as listed. `make elab-small` passed in 6
-minutes 21 seconds at a peak of 8.6 GB and `make elab-large` in 17 minutes 4 seconds at a peak of
-3.0 GB, each beside one test simulation, and neither found such a buffer. The other tests of
-`make test`, the large-build downlink cases and `make mutants` were not run on it.
+`make test-full` was run beside it on the RTL of commit 44531ff with the slot-length check of the
+zm_sched testbench, which differs from the RTL of the CI run by the zm_ingest input FIFO alone,
+with `run_tests.py --all` on five jobs. It left out the `long` group's full-size zm_ingest tests,
+`top_full_load_large`, `top_slot_drop_large` and the two throughput runs. The other 402 tests
+passed and `dfe_soft_hold_small` failed as listed. They include every small-build and large-build
+top-level case of the `full` group, among them the two-, three- and four-pass large twins,
+`top_dl_exact_large` and `top_dl_with_ul_large`, as well as `top_full_load_small` and
+`top_dl_burst_feedback_small`, which no longer carries `known`. The zm_ingest input FIFO was
+tested on its own branch by every zm_ingest unit test, `ingest_full_small`, `ingest_full_large`,
+ten small top-level cases and `top_throughput_small`, and then by the `make test` of the
+`.ci/run` above.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -193,9 +184,10 @@ The small build is checked flat, so loops that pass through module ports are fou
 every instance is checked in place. The large build keeps its hierarchy, because the check pass
 does not finish on it flat. The frontend then gives each instance a module of its own, so every
 module definition with every parameter set of the large build is checked at least once, but a loop
-that passes through a module port is found only in the small build. `make elab-small` took
-4 minutes 11 seconds at a peak of 7.4 GB, and `make elab-large` took 9 minutes 4 seconds at a
-peak of 2.8 GB, both measured on a shared machine with the two targets running side by side.
+that passes through a module port is found only in the small build. On the RTL with the
+rebuilt zm_dlw output stage, `make elab-small` took 6 minutes 21 seconds at a peak of 8.6 GB and
+`make elab-large` 17 minutes 4 seconds at a peak of 3.0 GB, each on a shared machine beside one
+test simulation. The `.ci/run` above peaked at 8.6 GB of resident memory in one process.
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput`, `make measure-sinr`, `make measure-iteration`
@@ -260,7 +252,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|
 | Feedback passes, open points | Every feedback case of `dv/tb/top/tests.list` passes bit exact on this RTL in both builds and none carries `known` (test section). Before the buffer hand-over, the model was corrected to the zm_sched specification in four places. A failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7). The job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). A spill write error of the first slot fails its job during pass 0, so its erasures belong to pass 1 (sections 5.2, 8.1 and 8.5), and the model refuses a spill write error outside the first slot, where the pass depends on timing. `top_abort_queued_feedback_small` aborts a two-pass job of a third slot that waits in the queue without a buffer, and `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job while the next slot's two-pass job is in its first pass. Both place their event by an LLR block count, and neither checks by itself that the next slot is in its first pass at that point. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, each slot-store region records its owner entry, and a slot-corrupt event is matched by buffer and slot number (zm_sched specification, section 8.6). The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench. Of the top-level runs that the review gives for those rows, that of R39 is `top_feedback_region_owner_small`, and the throughput run over two-pass slots of R18, R23 and R35 is `top_throughput_large` with its small twin, which ran 8 back-to-back two-pass slots with no slot dropped and every job `OK`. A job aborted during a feedback re-inversion can send its record while its `fb_weight_stats` is still due. The table reader now holds a later job with the same tag in the same buffer until those figures have arrived (zm_sched specification, section 8.3, `sched_late_figures`). Each `symbol_done` is matched to the entry last bound to its buffer, so a heir's arrival on a region that the owner's slot never wrote stays with the heir (section 8.6, `sched_heir_arrival`). The same-cycle and flushed-slot cases of that match are reached by no test (section 10) |
 | Neumann requests limited by one matrix in the Neumann unit | The Neumann products run on the two product engines of the exact path in the slots that exact runs leave free, and each product loads its operands while the run before it is in the engine (zm_inv specification, section 10.7). Exact requests are accepted while the unit works, but the unit holds one matrix at a time, so a Neumann request waits for the one before it. Neumann requests follow each other every 68, 140, 176 and 204 cycles for P = 1 to 4 in the large build (`inv_neumann_rate_p1` to `_p4`), and three exact requests with one Neumann request of P = 4 take 4 x 56.94 cycles instead of 4 x 40 (`inv_mixed_rate`). A Neumann request waiting for the unit holds the grant, so a request of another client behind it waits as well. The Neumann result must be ready when its slot in the output format comes, which the assertion `a_series_on_time` checks in every test but which is not proven for every traffic pattern. zm_inv_neumann and zm_inv_nscale each keep their own row-scaling pipeline |
-| Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases of `doc/verification.rst`, section 4.8, other than the three share cases, pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well on the RTL of commit 93960a4 and no longer carry `known`. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. Three share cases load the downlink beside the uplink (`doc/verification.rst`, section 4.9). `top_dl_share_small` runs three loaded uplink slots with a downlink slot of 273 PRBs each, posted one slot ahead, and every downlink slot start was taken 4 cycles after it was offered, against a bound of 5, with both outputs bit exact (`make test`). `top_dl_grant_share_small` keeps zm_inv busy with Neumann-mode uplink requests at `DL_SHARE` 3, and the bound checkers of zm_inv and zm_gram found no grant against the rules, with 204 of 273 downlink inversions and 102 downlink granules granted by the share (`make test`). Both pass and run in `make test`. `top_dl_burst_feedback_small` posts a burst of five downlink jobs while a two-pass job re-inverts, and the last LLR may come at most 2 NUM_LAYER cycles later for each downlink inversion that zm_inv accepts during the re-inversion, since Interface Specification section 14 suspends the downlink guarantee then. It failed before the zm_inv rework (3,164 cycles later against a bound of 2,928) and passes on the RTL of commit 44531ff (3,865 against 4,144, `make test-full`). Part of that delay arises before the zm_inv input, most likely from the reload reads sharing the AXI read port and its reorder slots with the downlink channel reads (zm_dma_regs specification, section 3.1), a share that the contention rules of the Interface Specification do not bound |
+| Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases of `doc/verification.rst`, section 4.8, other than the three share cases, pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well, last on the RTL of commit 44531ff. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. Three share cases load the downlink beside the uplink (`doc/verification.rst`, section 4.9). `top_dl_share_small` runs three loaded uplink slots with a downlink slot of 273 PRBs each, posted one slot ahead, and every downlink slot start was taken 4 cycles after it was offered, against a bound of 5, with both outputs bit exact (`make test`). `top_dl_grant_share_small` keeps zm_inv busy with Neumann-mode uplink requests at `DL_SHARE` 3, and the bound checkers of zm_inv and zm_gram found no grant against the rules, with 204 of 273 downlink inversions and 102 downlink granules granted by the share (`make test`). Both pass and run in `make test`. `top_dl_burst_feedback_small` posts a burst of five downlink jobs while a two-pass job re-inverts, and the last LLR may come at most 2 NUM_LAYER cycles later for each downlink inversion that zm_inv accepts during the re-inversion, since Interface Specification section 14 suspends the downlink guarantee then. It failed before the zm_inv rework (3,164 cycles later against a bound of 2,928) and passes on the RTL of commit 44531ff (3,865 against 4,144, `make test-full`). Part of that delay arises before the zm_inv input, most likely from the reload reads sharing the AXI read port and its reorder slots with the downlink channel reads (zm_dma_regs specification, section 3.1), a share that the contention rules of the Interface Specification do not bound |
 | Throughput target missed, `top_throughput_large` and `top_throughput_small` fail (known) | `make measure-throughput` runs `top_throughput_large`, 8 target slots (two two-pass DFT-spread jobs of 270 and 3 PRBs, 16 layers of 256QAM, granule 4, exact inversion) at the air-interface pace of 245,760 cycles per slot, beside a downlink slot of 273 PRBs in every slot period (`doc/verification.rst`, section 7.1). Both it and its small twin `top_throughput_small` ran to the end on the RTL of commit 3a0c57f and failed on two targets. zm_ingest held `s_axis_ul_tready` low for 4 cycles at every slot start, the round trip of its slot binding, against a target of no input backpressure. In the large build the last LLRs of slots 3 and 4 left 245,865 and 245,880 cycles after those of the slot before, and in the small build those of slots 4 and 5 left 246,092 and 246,027 cycles after. zm_ingest now takes the stream through an input FIFO of 8 beats (zm_ingest specification, section 4.1), and `top_throughput_small` on the RTL of commit d14113f counted no input stall cycle, while the last LLRs of its slots 1 and 3 left 246,075 and 245,844 cycles after those of the slot before, so it still fails on the output period. The large build has not been run with the FIFO. Over slots 0 to 6 the large build's mean output period was 244,260 cycles. At this pace the output period averages the input period and varies with the latency, which stayed between 260,405 and 271,400 cycles in the large build (143,297 to 172,352 in the small one) and did not grow, well within the limit of 491,520. The downlink kept the pace, with every slot's antenna beats out 4,421 cycles (small build 10,974) before the next slot period. Offered one per `NUM_ANT`/16 cycles, each downlink symbol beat still waited 3 cycles in the large build and 1 in the small one before it was taken, a constant lag that does not grow. The uplink and downlink tables are shared by every slot and are in memory from the start, so only the descriptors are posted one slot ahead |
 | Full-rate single-pass runs, 24 cycles per slot | `top_full_load_large` and `top_full_load_small` drive loaded single-pass slots back to back at the full input rate of one beat per cycle, 183,460 cycles per slot in the large build, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, and the trial was not kept. Counters in zm_sched then showed its sequencer holding the next matched-filter request in 183,273 cycles in which zm_mf was busy, and a run with the same trial showed zm_mf_fetch reading in every cycle from each request to its last read, with no credit wait and the next request already valid at 55 of the 56 job ends, and still the same period. The cause is therefore neither the command pace of the sequencer nor the request intake or credits of zm_mf_fetch, and it is not found. After these attempts the miss stands at 24 cycles per slot in the small build, 91,756 against 91,732 cycles (`top_full_load_small`, on the RTL of commit aef291e). At the air-interface pace the latency does not grow (`top_throughput_small`). The large build has not been measured at the full input rate since the change to zm_mf |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
@@ -271,13 +263,13 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage or formal targets | `make coverage` and `make formal` do not exist yet |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` does not fit its time | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The `.ci/run` of this version took 44 minutes 36 seconds on 8 cores with two other test runs of five jobs in all beside it, and 225 processor-minutes, so two cores would need at least 113 minutes. No run on an unloaded machine and no two-core run were made. The processor time goes to the C++ compiles of the testbenches (90 minutes, of which 25 are the large top-level testbench and 14 the small one), the mutants (64 minutes, each row compiling its own copy), the simulations (38 minutes), both elaborations (13 minutes) the verilations (7 minutes) and lint and the model self-tests (about 6 minutes). The per-landing run held seventeen small top-level cases in that run and now holds nineteen, one or two per feature, and `top_multi_job_large`, and the other small cases run in `make test-full`. A perf profile of `top_multi_job_small` puts 88% of the simulation in the design's clocked logic, so a C++ clock would gain about 4%. Shorter compiles (fewer build keys among the unit tests, a precompiled common part) and a mutant run that stops at the first failing check are the remaining levers |
+| `make ci` on two cores not measured | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The `.ci/run` of this version took 27 minutes 39 seconds on 8 cores beside a `make test-full` run of five jobs, and 145 processor-minutes against 225 before, so two cores need at least 73 minutes. The unit testbenches of zm_dlw (large build), zm_dfe, zm_sched and zm_inv now compile at `-O0`, the large top-level testbench is verilated with `--output-split-cfuncs 2000`, which halved its compile, a model whose sources have not changed is not built again, and the mutant simulations end at their first failing check. A first two-core run (`taskset -c 0,1`, `JOBS=2`) of commit e2f62d2 stopped after 66 minutes with `make test` and the base build of the mutant run both waiting for a jobserver token, because the test runner lent its recipe's own slot to the jobserver and lost it to the other run. Each run of the runner now keeps a slot of its own. A second two-core run, of commit cbcca37, was stopped unfinished after 21 minutes for lack of time, so no two-core run has finished. |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer, and have not been run since. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5 |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are equivalent by reading. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and M49 the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. An eqy proof of M48 (`dv/mutants/M48.eqy`) was stopped after 25 minutes among 24,557 partitions, and none was tried for M49, so both are listed as known |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
 | Feedback gain of a layer with rho near 1 | A probe of the bit-true model found that for a layer at Delta_p = 2^-12 that shares its channel with another layer, 1 - X_pp is about 2^-12 of a 16-bit X_pp, so the feedback gain came out with up to 25% error, and in one of six draws X_pp rounded to 1.0, which saturates the gain and gives zero LLRs. `kappa` saturates at 8.0 whenever g_p is below 1/8. The formats of Algorithm Specification section 6 have to carry 1 - X_pp with its own exponent to fix it |
