@@ -46,6 +46,7 @@ module zm_dfe_soft
 
   typedef struct packed {
     logic           last;
+    logic           erasure;
     eq_done_t       done;
     slot_row_addr_t addr;
     soft_word_t     data;
@@ -162,8 +163,7 @@ module zm_dfe_soft
   logic                         dft_first     [Lanes];
   logic                         in_block_end  [Lanes];
   logic                         retire        [Lanes];
-  logic                         release_words [Lanes];
-  logic   [      BeatWidth-1:0] release_count [Lanes];
+  logic                         release_word  [Lanes];
   logic                         ring_block_end[Lanes];
   logic                         ring_from_dft [Lanes];
   logic                         route_ok;
@@ -256,7 +256,7 @@ module zm_dfe_soft
       end else begin
         free_q[lane] <= free_q[lane] -
             (claim[lane] ? RingCountWidth'(cmd_words[lane]) : '0) +
-            (release_words[lane] ? RingCountWidth'(release_count[lane]) : '0);
+            RingCountWidth'(release_word[lane]);
         inflight_q[lane] <= inflight_q[lane] + EntryCountWidth'(claim[lane]) -
             EntryCountWidth'(retire[lane]);
         outstanding_q[lane] <= outstanding_q[lane] + BlockCountWidth'(dft_first[lane]) -
@@ -393,162 +393,139 @@ module zm_dfe_soft
   end
 
   // --------------------------------------------------------------------------
-  // Row writer
+  // Row writers
   // --------------------------------------------------------------------------
-  // One command at a time, lanes in turn. The first word of the next command
-  // is read in the cycle that loads the last row of the current one, so
-  // back-to-back commands write one row per cycle. Rows leave through a
+  // Each lane has its own writer, and the two share the row queue one row at
+  // a time. The lane of the beat at the head of soft_in loads first, so a lane
+  // whose intake waits for ring words gets one word back every four cycles.
+  // A ring word is freed once its four rows are loaded. Rows leave through a
   // two-row queue, so the grant does not reach the ring read enables.
-  logic                           writer_q;
-  logic                           writer_lane_q;
-  logic                           last_lane_q;
-  logic       [    BeatWidth-1:0] word_q;
-  logic       [    BeatWidth-1:0] word_end_q;
-  logic       [              1:0] row_q;
-  logic       [RingAddrWidth-1:0] next_addr_q;
-  logic       [      ScWidth-1:0] subcarrier_q;
-  logic       [    NUM_LAYER-1:0] layer_mask_q;
-  eq_done_t                       writer_done_q;
-  row_t                           row_in;
-  row_t                           row_head;
-  logic                           row_valid;
-  logic                           row_room;
-  logic       [              1:0] row_count;
-  logic                           done_hold_q;
-  eq_done_t                       done_hold_rec_q;
-  logic                           any_written;
-  logic                           pick;
-  entry_t                         pick_entry;
-  logic                           load;
-  logic                           load_last;
-  logic                           written_start;
-  logic                           erasure_start;
-  logic                           row_start;
-  logic                           row_take;
-  logic                           done_fire;
-  soft_word_t                     row_data;
-  logic       [    NUM_LAYER-1:0] pick_mask;
+  logic                         active_q         [Lanes];
+  logic                         erasure_q        [Lanes];
+  logic     [    BeatWidth-1:0] word_q           [Lanes];
+  logic     [    BeatWidth-1:0] word_end_q       [Lanes];
+  logic     [              1:0] row_q            [Lanes];
+  logic     [RingAddrWidth-1:0] next_addr_q      [Lanes];
+  logic     [      ScWidth-1:0] subcarrier_q     [Lanes];
+  logic     [    NUM_LAYER-1:0] layer_mask_q     [Lanes];
+  eq_done_t                     writer_done_q    [Lanes];
+  entry_t                       next_entry       [Lanes];
+  logic                         grant            [Lanes];
+  logic                         load             [Lanes];
+  logic                         load_last        [Lanes];
+  logic                         word_last        [Lanes];
+  row_t                         lane_row         [Lanes];
+  logic                         head_first;
+  logic                         last_lane_q;
+  row_t                         row_in;
+  row_t                         row_head;
+  logic                         row_push;
+  logic                         row_valid;
+  logic                         row_room;
+  logic                         row_take;
+  logic                         row_pop;
+  logic                         record_pop;
+  logic     [              1:0] unused_row_count;
+  logic                         done_fire;
+  logic                         done_hold_q;
+  eq_done_t                     done_hold_rec_q;
 
-  assign any_written = (written_q[0] != '0) || (written_q[1] != '0);
-  // Both lanes ready: the lane whose intake waits for ring words goes first,
-  // otherwise the lanes take turns
-  logic blocked_q[Lanes];
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_writer
+    logic [NUM_LAYER-1:0] entry_mask;
+    logic [  ScWidth-1:0] entry_subcarrier;
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_blocked
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        blocked_q[lane] <= 1'b0;
-      end else begin
-        blocked_q[lane] <= head_valid && (head_lane == 1'(lane)) && cmd_valid[lane] &&
-            !claim_ok[lane];
+    assign next_entry[lane] = entry_q[lane][write_ptr_q[lane]];
+    assign load[lane] = grant[lane] && row_room;
+    assign word_last[lane] = (row_q[lane] == 2'd3) && (word_q[lane] == word_end_q[lane]);
+    assign load_last[lane] = load[lane] && (erasure_q[lane] || word_last[lane]);
+    assign release_word[lane] = load[lane] && !erasure_q[lane] && (row_q[lane] == 2'd3);
+    assign retire[lane] = load_last[lane];
+
+    // The next command starts in the cycle that loads the last row of the
+    // current one, so a lane's commands follow each other without a gap
+    assign start[lane] = (written_q[lane] != '0) && (!active_q[lane] || load_last[lane]);
+    assign read_en[lane] = (start[lane] && !next_entry[lane].erasure) ||
+        (release_word[lane] && !word_last[lane]);
+    assign read_addr[lane] = start[lane] ? next_entry[lane].base : next_addr_q[lane];
+
+    assign entry_subcarrier = ScWidth'({next_entry[lane].prb_start, 3'b000}) +
+        ScWidth'({next_entry[lane].prb_start, 2'b00});
+
+    always_comb begin
+      for (int layer = 0; layer < NUM_LAYER; layer++) begin
+        entry_mask[layer] = (LayerBits'(layer) <= next_entry[lane].layer_end);
       end
     end
-  end
-
-  always_comb begin
-    if (written_q[0] == '0 || written_q[1] == '0) begin
-      pick = (written_q[1] != '0);
-    end else if (blocked_q[0] != blocked_q[1]) begin
-      pick = blocked_q[1];
-    end else begin
-      pick = !last_lane_q;
-    end
-  end
-  assign pick_entry = entry_q[pick][write_ptr_q[pick]];
-
-  assign row_take = soft_wr.req && soft_wr.gnt;
-  assign load = writer_q && row_room;
-  assign load_last = load && (row_q == 2'd3) && (word_q == word_end_q);
-
-  // An erasure command writes no row, and its record waits for an empty row
-  // register so that it stays behind the record of its lane's previous command
-  assign written_start = any_written &&
-      (pick_entry.erasure ? (!writer_q && (row_count == '0) && !done_hold_q) : (!writer_q || load_last));
-  assign erasure_start = written_start && pick_entry.erasure;
-  assign row_start = written_start && !pick_entry.erasure;
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_writer_lane
-    assign start[lane] = written_start && (pick == 1'(lane));
-    assign retire[lane] = (start[lane] && pick_entry.erasure) ||
-        (load_last && (writer_lane_q == 1'(lane)));
-    assign release_words[lane] = load_last && (writer_lane_q == 1'(lane));
-    assign release_count[lane] = word_end_q + BeatWidth'(1);
-    assign read_en[lane] = (row_start && (pick == 1'(lane))) ||
-        (load && (row_q == 2'd3) && (word_q != word_end_q) && (writer_lane_q == 1'(lane)));
-    assign read_addr[lane] = (row_start && (pick == 1'(lane))) ? pick_entry.base : next_addr_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        active_q[lane]    <= 1'b0;
         write_ptr_q[lane] <= '0;
       end else if (start[lane]) begin
+        active_q[lane]    <= 1'b1;
         write_ptr_q[lane] <= write_ptr_q[lane] + EntryPtrWidth'(1);
+      end else if (load_last[lane]) begin
+        active_q[lane] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start[lane]) begin
+        erasure_q[lane] <= next_entry[lane].erasure;
+        writer_done_q[lane] <= next_entry[lane].done;
+        word_q[lane] <= '0;
+        word_end_q[lane] <= next_entry[lane].beat_end;
+        row_q[lane] <= '0;
+        next_addr_q[lane] <= next_word(next_entry[lane].base);
+        subcarrier_q[lane] <= entry_subcarrier;
+        layer_mask_q[lane] <= entry_mask;
+      end else if (load[lane]) begin
+        row_q[lane]        <= row_q[lane] + 2'd1;
+        subcarrier_q[lane] <= subcarrier_q[lane] + ScWidth'(1);
+        if (row_q[lane] == 2'd3) begin
+          word_q[lane]      <= word_q[lane] + BeatWidth'(1);
+          next_addr_q[lane] <= next_word(next_addr_q[lane]);
+        end
+      end
+    end
+
+    // Lanes at or above num_layers, and above NUM_LAYER, are written as zero.
+    // An erasure command loads one entry that carries its record only.
+    always_comb begin
+      lane_row[lane] = '{
+          last: erasure_q[lane] || word_last[lane],
+          erasure: erasure_q[lane],
+          done: writer_done_q[lane],
+          addr: '{
+              buffer: writer_done_q[lane].buffer,
+              symbol: writer_done_q[lane].symbol,
+              subcarrier: subcarrier_q[lane]
+          },
+          data: '0
+      };
+      for (int layer = 0; layer < NUM_LAYER; layer++) begin
+        if (layer_mask_q[lane][layer]) begin
+          lane_row[lane].data.layer[layer] =
+              bank_data[lane][layer][CplxWidth*row_q[lane]+:CplxWidth];
+        end
       end
     end
   end
 
-  always_comb begin
-    for (int layer = 0; layer < NUM_LAYER; layer++) begin
-      pick_mask[layer] = (LayerBits'(layer) <= pick_entry.layer_end);
-    end
-  end
-
-  // Lanes at or above num_layers, and above NUM_LAYER, are written as zero
-  always_comb begin
-    row_data = '0;
-    for (int layer = 0; layer < NUM_LAYER; layer++) begin
-      if (layer_mask_q[layer]) begin
-        row_data.layer[layer] = bank_data[writer_lane_q][layer][CplxWidth*row_q+:CplxWidth];
-      end
-    end
-  end
+  // Head lane first, otherwise the lanes take turns row by row
+  assign head_first = head_valid ? head_lane : !last_lane_q;
+  assign grant[0] = active_q[0] && (!active_q[1] || !head_first);
+  assign grant[1] = active_q[1] && (!active_q[0] || head_first);
+  assign row_push = load[0] || load[1];
+  assign row_in = grant[1] ? lane_row[1] : lane_row[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      writer_q    <= 1'b0;
       last_lane_q <= 1'b0;
-    end else begin
-      if (row_start) begin
-        writer_q <= 1'b1;
-      end else if (load_last) begin
-        writer_q <= 1'b0;
-      end
-      if (written_start) begin
-        last_lane_q <= pick;
-      end
+    end else if (row_push) begin
+      last_lane_q <= grant[1];
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (row_start) begin
-      writer_lane_q <= pick;
-      writer_done_q <= pick_entry.done;
-      word_q <= '0;
-      word_end_q <= pick_entry.beat_end;
-      row_q <= '0;
-      next_addr_q <= next_word(pick_entry.base);
-      subcarrier_q   <= ScWidth'({pick_entry.prb_start, 3'b000}) +
-          ScWidth'({pick_entry.prb_start, 2'b00});
-      layer_mask_q <= pick_mask;
-    end else if (load) begin
-      row_q        <= row_q + 2'd1;
-      subcarrier_q <= subcarrier_q + ScWidth'(1);
-      if (row_q == 2'd3) begin
-        word_q      <= word_q + BeatWidth'(1);
-        next_addr_q <= next_word(next_addr_q);
-      end
-    end
-  end
-
-  assign row_in = '{
-          last: (row_q == 2'd3) && (word_q == word_end_q),
-          done: writer_done_q,
-          addr: '{
-              buffer: writer_done_q.buffer,
-              symbol: writer_done_q.symbol,
-              subcarrier: subcarrier_q
-          },
-          data: row_data
-      };
 
   zm_fifo #(
       .WIDTH($bits(row_t)),
@@ -556,20 +533,22 @@ module zm_dfe_soft
   ) u_rows (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (load),
+      .in_valid (row_push),
       .in_ready (row_room),
       .in_data  (row_in),
       .out_valid(row_valid),
-      .out_ready(row_take),
+      .out_ready(row_pop),
       .out_data (row_head),
-      .count    (row_count)
+      .count    (unused_row_count)
   );
 
   // The last row of a command waits while an earlier record is still held
-  assign soft_wr.req   = row_valid && !(row_head.last && done_hold_q);
+  assign soft_wr.req   = row_valid && !row_head.erasure && !(row_head.last && done_hold_q);
   assign soft_wr.write = 1'b1;
   assign soft_wr.addr  = row_head.addr;
   assign soft_wr.wdata = row_head.data;
+  assign row_take      = soft_wr.req && soft_wr.gnt;
+  assign row_pop       = row_take || record_pop;
 
   logic unused_read_return;
   assign unused_read_return = soft_wr.rvalid ^ (^soft_wr.rdata);
@@ -577,22 +556,22 @@ module zm_dfe_soft
   // --------------------------------------------------------------------------
   // Completion records
   // --------------------------------------------------------------------------
-  // A record leaves in the cycle of its last row write and is held here only
-  // when soft_done is not ready in that cycle
-  assign done_fire = row_take && row_head.last;
+  // A record leaves in the cycle of its last row write, or of its entry at the
+  // head of the queue for an erasure, and is held here only when soft_done is
+  // not ready in that cycle
+  assign record_pop = row_valid && row_head.erasure && !done_hold_q;
+  assign done_fire = (row_take && row_head.last) || record_pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_hold_q <= 1'b0;
     end else begin
-      done_hold_q <= erasure_start || (soft_done.valid && !soft_done.ready);
+      done_hold_q <= soft_done.valid && !soft_done.ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (erasure_start) begin
-      done_hold_rec_q <= pick_entry.done;
-    end else if (!done_hold_q) begin
+    if (!done_hold_q) begin
       done_hold_rec_q <= row_head.done;
     end
   end

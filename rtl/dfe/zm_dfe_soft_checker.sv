@@ -15,6 +15,9 @@ module zm_dfe_soft_checker (
     input logic dft_return,
     input logic dft_owned,
     input logic dft_last_match,
+    input logic writer_grants,
+    input logic head_writer_ready,
+    input logic head_writer_load,
     input logic row_request,
     input logic row_write,
     input logic record_valid,
@@ -45,6 +48,13 @@ module zm_dfe_soft_checker (
   assert property (@(posedge clk) disable iff (!rst_n) dft_return |-> dft_last_match)
   else $error("zm_dfe_soft: transform block last flag does not match its length");
 
+  // One writer loads per cycle, the head lane's whenever it can
+  assert property (@(posedge clk) disable iff (!rst_n) !writer_grants)
+  else $error("zm_dfe_soft: both row writers granted in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_writer_ready |-> head_writer_load)
+  else $error("zm_dfe_soft: head lane's row writer passed over");
+
   // Rows are writes, and a record leaves only with a last row or an erasure
   assert property (@(posedge clk) disable iff (!rst_n) row_request |-> row_write)
   else $error("zm_dfe_soft: soft row request is not a write");
@@ -74,8 +84,11 @@ bind zm_dfe_soft zm_dfe_soft_checker u_zm_dfe_soft_checker (
     .dft_return(return_take),
     .dft_owned(outstanding_q[return_lane] != '0),
     .dft_last_match(soft_dft_out.last == ring_block_end[return_lane]),
+    .writer_grants(grant[0] && grant[1]),
+    .head_writer_ready(head_valid && active_q[head_lane] && row_room),
+    .head_writer_load(load[head_lane]),
     .row_request(soft_wr.req),
     .row_write(soft_wr.write),
     .record_valid(soft_done.valid),
-    .record_row(done_hold_q || (soft_wr.req && soft_wr.gnt && row_head.last))
+    .record_row(done_hold_q || record_pop || (soft_wr.req && soft_wr.gnt && row_head.last))
 );

@@ -3,9 +3,9 @@
 # soft_check.py : compare the soft return's rows and records with the model
 # ============================================================================
 """Run in the test folder after tb_dfe_soft. Every written row must be the
-next expected row of the command whose record follows, in address and data,
-every record must be the next expected one of its lane, and no record may
-leave before the last row of its command is written."""
+next expected row of one lane, in address and data, every record must be the
+next expected one of its lane, and no record may leave before the last row of
+its command is written."""
 
 import argparse
 import json
@@ -28,14 +28,51 @@ def main():
     if "reset" in lines:
         lines = lines[len(lines) - lines[::-1].index("reset"):]
     failures = []
-    pending = []
+    rows_done = [0, 0]
+    row_next = [0, 0]
+    last_row_cycle = [{}, {}]
     position = [0, 0]
+
+    def next_row(lane):
+        """Command index and expected row of the lane's next row write."""
+        while rows_done[lane] < len(expected[lane]):
+            rows = expected[lane][rows_done[lane]]["rows"]
+            if row_next[lane] < len(rows):
+                return rows_done[lane], rows[row_next[lane]]
+            rows_done[lane] += 1
+            row_next[lane] = 0
+        return None, None
+
     for line in lines:
         words = line.split()
         if not words:
             continue
         if words[0] == "row":
-            pending.append((int(words[1]), int(words[2], 16), int(words[3], 16)))
+            # Rows of the two lanes interleave, so each row must be the next
+            # expected row of exactly one lane
+            cycle, address, data = int(words[1]), int(words[2], 16), int(words[3], 16)
+            heads = [next_row(lane) for lane in range(2)]
+            matches = [lane for lane, (_, row) in enumerate(heads)
+                       if row and row[0] == address and int(row[1], 16) == data]
+            if not matches:
+                matches = [lane for lane, (_, row) in enumerate(heads) if row and row[0] == address]
+                if len(matches) == 1:
+                    index, row = next_row(matches[0])
+                    failures.append(f"cycle {cycle}: lane {matches[0]} command {index} "
+                                    f"row {row_next[matches[0]]}: {address:05x} {data:x}, "
+                                    f"expected {row[0]:05x} {row[1]}")
+            if len(matches) != 1:
+                failures.append(f"cycle {cycle}: row {address:05x} {data:x} matches "
+                                f"{'both lanes' if matches else 'neither lane'}, next rows "
+                                + ", ".join(f"lane {lane} command {index} {row[0]:05x} {row[1]}"
+                                            if row else f"lane {lane} none"
+                                            for lane, (index, row) in enumerate(heads)))
+                continue
+            lane = matches[0]
+            index, _ = next_row(lane)
+            row_next[lane] += 1
+            if row_next[lane] == len(expected[lane][index]["rows"]):
+                last_row_cycle[lane][index] = cycle
             continue
         if words[0] != "done":
             failures.append(f"unparsed line '{line}'")
@@ -45,29 +82,26 @@ def main():
         if position[lane] >= len(expected[lane]):
             failures.append(f"cycle {cycle}: record {record:x} beyond the commands of lane {lane}")
             continue
-        command = expected[lane][position[lane]]
+        index = position[lane]
+        command = expected[lane][index]
         position[lane] += 1
         if record != command["done"]:
             failures.append(f"cycle {cycle}: record {record:x}, expected {command['done']:x} "
-                            f"(lane {lane} command {position[lane] - 1})")
-        rows = command["rows"]
-        if len(pending) < len(rows):
-            failures.append(f"cycle {cycle}: record with {len(pending)} of {len(rows)} rows written")
-            pending = []
+                            f"(lane {lane} command {index})")
+        if not command["rows"]:
             continue
-        written, pending = pending[:len(rows)], pending[len(rows):]
-        for n, ((row_cycle, address, data), (exp_address, exp_data)) in enumerate(zip(written, rows)):
-            if address != exp_address or data != int(exp_data, 16):
-                failures.append(f"cycle {row_cycle}: lane {lane} command {position[lane] - 1} row {n}: "
-                                f"{address:05x} {data:x}, expected {exp_address:05x} {exp_data}")
-        if rows:
-            if cycle < written[-1][0]:
-                failures.append(f"cycle {cycle}: record before its last row (cycle {written[-1][0]})")
-            if args.same_cycle and cycle != written[-1][0]:
-                failures.append(f"cycle {cycle}: record after its last row (cycle {written[-1][0]})")
-    if pending:
-        failures.append(f"{len(pending)} rows written without a record")
+        if index not in last_row_cycle[lane]:
+            written = row_next[lane] if next_row(lane)[0] == index else 0
+            failures.append(f"cycle {cycle}: lane {lane} command {index} record with {written} "
+                            f"of {len(command['rows'])} rows written")
+            continue
+        if args.same_cycle and cycle != last_row_cycle[lane][index]:
+            failures.append(f"cycle {cycle}: record after its last row "
+                            f"(cycle {last_row_cycle[lane][index]})")
     for lane in range(2):
+        index, _ = next_row(lane)
+        if index is not None:
+            failures.append(f"lane {lane}: rows from command {index} on not written")
         if position[lane] != len(expected[lane]):
             failures.append(f"lane {lane}: {position[lane]} of {len(expected[lane])} records")
 
