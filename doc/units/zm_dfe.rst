@@ -758,16 +758,23 @@ layer banks of 1,638 words of 128 bits, word t of bank p holding samples 4 t to
 last layer block of the command is in, word t is read from all banks at once
 for t = 0 to N / 4 - 1 and written as four slot-store rows, one per cycle, RE
 4 t + i to row {buffer, symbol, 12 prb_start + 4 t + i} with layer p in bits
-32 p + 31 to 32 p. Lanes at or above num_layers are written as zero. The words
-are freed after the last row is written, and a ``soft_done`` record (tag,
-buffer, symbol and pass of the command) leaves in the same cycle, in command
-order per lane. The blocks of an erasure command write nothing, and their
-``soft_done`` leaves when the last of them is in. A ring holds 6,552 REs, two
-full symbols, so one command is written while the next arrives.
+32 p + 31 to 32 p. Lanes at or above num_layers are written as zero. A word
+is freed once its four rows are loaded for writing. A ``soft_done`` record
+(tag, buffer, symbol and pass of the command) leaves after the last row of its
+command, in command order per lane. The blocks of an erasure command write
+nothing, and their ``soft_done`` leaves after the last of them is in and after
+the records of the lane's earlier commands. A ring holds 6,552 REs, two full
+symbols, so one command is written while the next arrives.
 
-The soft return writes one row per cycle while ``soft_wr`` grants and accepts
-one soft beat per cycle, so a lane is never held by it for more than the
-rows of one command.
+The soft return writes one row per cycle while ``soft_wr`` grants, and accepts
+one soft beat per cycle. A lane is never held by it for more than the rows of
+one command. A beat of the lane that is offered on ``soft_in`` waits at most R
+consecutive cycles, R being the row count (12 ``prb_count``) of the largest of
+the lane's commands that still hold ring words, or of the beat's own command
+if that is larger. The bound applies while ``soft_wr`` grants and
+``soft_done`` is ready in every cycle, every command is sent before its
+blocks, and no DFT-spread block is inside zm_dft #1. Each erasure command of
+the lane in flight can add one cycle to it.
 
 The soft return is built as the module ``zm_dfe_soft`` with its checker
 ``zm_dfe_soft_checker``, tested on its own (section 9.4) and placed in zm_dfe.
@@ -796,27 +803,31 @@ shared transform. A beat of layer p is written into bank p of the ring in the cy
 after it is taken from ``soft_in`` (OFDM and erasure blocks) or in the cycle
 it returns from zm_dft, and the command becomes ready for the writer with its
 last block. An erasure block is taken and counted but not written.
-The writer takes the ready commands one whole command at a time. When both
-lanes have one, the lane whose intake waited for ring words in the previous
-cycle goes first, and otherwise the lanes take turns. The writer reads word t
-from all banks of the lane and loads its four rows into a queue of two rows,
-from which ``soft_wr`` is requested, so the grant does not reach the ring read
-enables. It reads the first word of the next command in the cycle that loads
-the last row of the current one, so rows follow each other without a gap.
 
-``soft_done`` is offered in the cycle in which the last row is granted. When
-it is not ready in that cycle, the record is held and offered until taken,
-and the last row of the next command waits meanwhile, so no record leaves
-before its rows. The record of an erasure is offered once the row queue is empty
-and no record is held. ``soft_done.valid``
-therefore follows ``soft_wr.gnt`` within the cycle.
+Each lane has a row writer, which takes the lane's ready commands in order.
+It reads word t from all banks of the lane and loads its four rows, one per
+cycle, into a queue of two rows shared by both writers, from which
+``soft_wr`` is requested, so the grant does not reach the ring read enables.
+A writer reads the first word of its next command in the cycle that loads the
+last row of the current one, so its rows follow each other without a gap.
+An erasure command loads a single queue entry that carries its record and
+writes nothing.
 
-The claim that a lane is never held for more than the rows of one command is
-met when one lane sends soft blocks. With both lanes sending short blocks of
-one or two layers, the single write port is the bottleneck, and a lane can
-wait for one command of the other lane and then for its own. The test
-``dfe_soft_hold_small`` measures 3,777 cycles against 3,264 rows for the
-largest command and is listed as a known failure.
+The two writers load one entry per cycle between them. When both have one,
+the writer of the lane of the beat at the head of the two-beat intake queue
+behind ``soft_in`` loads, and when no beat is there they take turns entry by
+entry. A lane whose intake waits for ring words therefore has the queue to
+itself and gets one word back every four cycles. The rows of one command are
+written in order, and rows of the two lanes can interleave. Their order
+between lanes is free.
+
+``soft_done`` is offered in the cycle in which the last row of a command is
+granted on ``soft_wr``, or an erasure entry reaches the head of the queue.
+When it is not ready in that cycle, the record is held and offered until
+taken. Meanwhile the last row or erasure entry at the head of the queue waits,
+and other rows are still written. No record therefore leaves before the last
+row of its command. When ``soft_done`` is ready in every cycle, the record of
+a command with rows is taken in the cycle in which its last row is granted.
 
 8.7 Flow control and reset
 --------------------------
