@@ -94,7 +94,7 @@ packages these use and runs `make ci`.
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
 test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and nineteen small-build top-level tests chosen so that each feature keeps one case in the
+slot, and twenty small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. They are listed below.
 
 | Feature | Small-build tests in `make test` |
@@ -106,6 +106,7 @@ per-landing run. They are listed below.
 | Descriptor rejects, AXI read error on a table | `top_rejects_small`, `top_table_error_small` |
 | Slot start inside a slot, which ends the cut slot as a framing error | `top_slot_start_inside_small` |
 | Neumann-mode uplink inversion | `top_neumann_small` |
+| Feedback pass of a layer at Delta_p = 2^-12 that shares its channel | `top_two_pass_shared_rho_small` |
 | Feedback passes, two, three, and one, two and four in one slot | `top_two_pass_ofdm_64qam_small`, `top_three_pass_small`, `top_pass_mix_small` |
 | Downlink, exact and Neumann mode | `top_dl_exact_small`, `top_dl_neumann_small` |
 | Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_small`, `top_dl_grant_share_small` |
@@ -267,10 +268,10 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
-| Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
+| Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 25 points of `dv/model/tests/test_dfe_rho.py` (5 of the gain and weight sweep, 18 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
 | Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are equivalent by reading. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and M49 the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. An eqy proof of M48 (`dv/mutants/M48.eqy`) was stopped after 25 minutes among 24,557 partitions, and none was tried for M49, so both are listed as known |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
-| Feedback gain of a layer with rho near 1 | A probe of the bit-true model found that for a layer at Delta_p = 2^-12 that shares its channel with another layer, 1 - X_pp is about 2^-12 of a 16-bit X_pp, so the feedback gain came out with up to 25% error, and in one of six draws X_pp rounded to 1.0, which saturates the gain and gives zero LLRs. `kappa` saturates at 8.0 whenever g_p is below 1/8. The formats of Algorithm Specification section 6 have to carry 1 - X_pp with its own exponent to fix it |
+| Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain and the demapper weight from 1 - X_pp with X_pp a 16-bit value, and `kappa` as fix(kj, 12), which saturates at 8.0 whenever g_p is below 1/8. `test_dfe_rho.py` sweeps Delta_p of one layer from 1 to 2^-12 against the double-precision receiver on the same Gram (Verification Plan, section 4.7). On random channels every figure stays within 0.5%. On two layers that share one channel, the gain error in exact mode is 3.3% at Delta_p = 1, at most 23% down to 2^-10 and 45% at 2^-11, and in Neumann mode, whose series passes the residual check from 2^-10 on, it reaches 166% for the gain and 173% for the weight. In one draw of `test_dfe_feedback.py` (seed 26) X_pp rounds to 1.0, which saturates the gain and gives a zero weight and zero LLRs. The points past the 1 dB allowed to the worst layer, and `kappa` from Delta_p = 2^-4 on, are expected failures of that test. In the top-level runs a small Delta_p follows from a high SINR in the pass before, and the layers at the clamp in `top_two_pass_shared_rho_small` have 1 - X_pp of 0.073 to 0.113 with `kappa` saturated. Carrying 1 - X_pp with its own exponent, formed as (S X S G)_pp where X_pp is near 1, and a `kappa` field with an exponent in the completion record are not built |
 | Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 975 lines) are past the 600 lines of logic at which a module is split |
