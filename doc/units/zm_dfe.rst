@@ -1013,17 +1013,16 @@ from 0 to above NUM_LAYER, and random means for every block, and interleaves
 whole blocks of the two lanes. The expected rows apply the layout of section
 8.6 to those means, with each DFT-spread block first transformed by the
 bit-true model of zm_dft (``dv/model/zm_model/dft.py``).
-``dv/tb/dfe_soft/soft_check.py`` takes each ``soft_done`` record in turn,
-requires it to be the next record of its lane, compares the oldest N rows
-written before it with the command's expected rows in address and data, and
-requires that no record leaves before the last of its rows. The stream and
+``dv/tb/dfe_soft/soft_check.py`` requires every row written to be the next
+expected row of exactly one lane in address and data, every ``soft_done``
+record to be the next record of its lane, and every record to leave after the
+last row of its command. The stream and
 RAM port checkers and ``zm_dfe_soft_checker`` are bound, and a reset in
 mid-traffic restarts every input, after which only the later outputs are
 compared.
 
 The tests are listed in ``dv/tb/dfe_soft/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k dfe_soft_``. All passed except
-``dfe_soft_hold_small``, a known failure (section 8.6).
+``python3 dv/scripts/run_tests.py -k dfe_soft_``. All passed.
 
 ===========================  =====  ==============================================================
 Test                         Build  Contents
@@ -1044,7 +1043,7 @@ dfe_soft_rate_large          16     Four OFDM commands per lane of 20 to 50 PRBs
 dfe_soft_rate_small          8      As above with 8 layers
 dfe_soft_hold_lane_small     8      Ten OFDM commands of 100 to 273 PRBs and 1 or 2 layers on
                                     lane 0 only, no stalls, longest hold of a lane
-dfe_soft_hold_small          8      As above on both lanes (known failure)
+dfe_soft_hold_small          8      As above on both lanes
 ===========================  =====  ==============================================================
 
 The figures below were measured by the named tests. The intake rate counts the
@@ -1060,9 +1059,9 @@ Soft beats per cycle            16     1                            1.000, 12,57
                                                                     (``-k dfe_soft_rate_large``)
 Soft beats per cycle            8      1                            1.000, 6,792 beats
                                                                     (``-k dfe_soft_rate_small``)
-Longest hold, one lane          8      Rows of one command (3,204)  3,021 cycles
+Longest hold, one lane          8      Rows of one command (3,204)  2,529 cycles
                                                                     (``-k dfe_soft_hold_lane_small``)
-Longest hold, two lanes         8      Rows of one command (3,264)  3,777 cycles
+Longest hold, two lanes         8      Rows of one command (3,264)  2,625 cycles
                                                                     (``-k dfe_soft_hold_small``)
 ==============================  =====  ===========================  ==================================
 
