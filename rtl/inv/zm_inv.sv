@@ -61,6 +61,7 @@ module zm_inv
     logic signed [7:0]        exp;
     logic [LayerCntWidth-1:0] layers;
     layer_norm_t              norm;
+    logic                     series;
   } resid_info_t;
 
   typedef struct packed {
@@ -860,7 +861,8 @@ module zm_inv
           singular: fmt_singular_q,
           exp: fmt_exp_q,
           layers: fmt_layers_q,
-          norm: fmt_norm_all
+          norm: fmt_norm_all,
+          series: fmt_kind_q.series
       };
 
   zm_fifo #(
@@ -896,6 +898,7 @@ module zm_inv
       .matrix_exp     (info_out.exp),
       .matrix_layers  (info_out.layers),
       .matrix_norm    (info_out.norm),
+      .matrix_series  (info_out.series),
       .matrix_tag     (info_out.tag),
       .matrix_singular(info_out.singular),
       .first          (resid_first),

@@ -1,5 +1,5 @@
 // ============================================================================
-// zm_inv_resid.sv : largest entry of R = I - M X and the flags
+// zm_inv_resid.sv : largest residual entry and the flags
 // ============================================================================
 
 module zm_inv_resid
@@ -17,6 +17,7 @@ module zm_inv_resid
     input  logic signed [              7:0]      matrix_exp,
     input  logic        [LayerCntWidth-1:0]      matrix_layers,
     input  logic signed [    NUM_LAYER-1:0][5:0] matrix_norm,
+    input  logic                                 matrix_series,
     input  inv_tag_t                             matrix_tag,
     input  logic        [LayerCntWidth-1:0]      matrix_singular,
     output logic                                 first,
@@ -28,8 +29,10 @@ module zm_inv_resid
 );
 
   localparam int unsigned Levels = $clog2(NUM_LAYER);
+  localparam int unsigned IndexWidth = $clog2(NUM_LAYER);
 
   typedef logic signed [5:0] norm_t;
+  typedef logic signed [10:0] floor_exp_t;
 
   assign first = in_valid && (in_row == '0);
 
@@ -41,7 +44,11 @@ module zm_inv_resid
   logic     [LayerCntWidth-1:0] layers_q    [2];
   inv_tag_t                     tag_q       [2];
   logic     [LayerCntWidth-1:0] singular_q  [2];
+  logic                         series_q    [2];
+  logic     [             31:0] floor_q     [2];
   norm_t                        norm_max;
+  floor_exp_t                   floor_exp;
+  logic     [             31:0] floor_value;
 
   always_comb begin
     norm_max = -norm_t'(32);
@@ -60,11 +67,24 @@ module zm_inv_resid
     end
   end
 
+  // Rounding floor of a Neumann result, 2^(2 (v_max + ey_max) - 15) in Q8.24
+  always_comb begin
+    floor_exp   = ((floor_exp_t'(norm_max) + floor_exp_t'(matrix_exp)) <<< 1) + floor_exp_t'(9);
+    floor_value = '0;
+    if (floor_exp > floor_exp_t'(30)) begin
+      floor_value = 32'h8000_0000;
+    end else if (floor_exp >= floor_exp_t'(0)) begin
+      floor_value = 32'd1 << floor_exp[4:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (first) begin
       layers_q[!parity_q]   <= matrix_layers;
       tag_q[!parity_q]      <= matrix_tag;
       singular_q[!parity_q] <= matrix_singular;
+      series_q[!parity_q]   <= matrix_series;
+      floor_q[!parity_q]    <= matrix_series ? floor_value : '0;
       for (int q = 0; q < NUM_LAYER; q++) begin
         lane_shift_q[!parity_q][q] <= shift_t'(norm_max) + shift_t'($signed(matrix_norm[q])) +
             (shift_t'(matrix_exp) <<< 1) - shift_t'(1);
@@ -106,10 +126,23 @@ module zm_inv_resid
   end
 
   // Step 1: register the row
+  // A Neumann result takes the shift of its row in every lane, which scales
+  // R_pq by 2^(v_p - v_q) and leaves the identity as it is. Without it the
+  // rows of a user with a small diagonal would be held far below the bound.
   slot_t [NUM_LAYER-1:0] data1_q;
+  logic                  series1_q;
+  shift_t                row_shift1_q;
 
   always_ff @(posedge clk) begin
     data1_q <= in_data;
+    if (first) begin
+      series1_q    <= matrix_series;
+      row_shift1_q <= shift_t'(norm_max) + shift_t'($signed(matrix_norm[0])) +
+          (shift_t'(matrix_exp) <<< 1) - shift_t'(1);
+    end else begin
+      series1_q    <= series_q[parity_q];
+      row_shift1_q <= lane_shift_q[parity_q][in_row[IndexWidth-1:0]];
+    end
   end
 
   // Step 2: scale to Q8.24
@@ -117,8 +150,10 @@ module zm_inv_resid
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_LAYER; q++) begin
-      half2_q[q][0] <= scale_step(wide_t'(data1_q[q].re), lane_shift_q[info_q[1].parity][q]);
-      half2_q[q][1] <= scale_step(wide_t'(data1_q[q].im), lane_shift_q[info_q[1].parity][q]);
+      shift_t shift;
+      shift = series1_q ? row_shift1_q : lane_shift_q[info_q[1].parity][q];
+      half2_q[q][0] <= scale_step(wide_t'(data1_q[q].re), shift);
+      half2_q[q][1] <= scale_step(wide_t'(data1_q[q].im), shift);
     end
   end
 
@@ -204,13 +239,14 @@ module zm_inv_resid
     end
   end
 
-  // Running maximum over the rows of one matrix
+  // Running maximum over the rows of one matrix, from the floor
   logic [31:0] largest_q;
   logic [31:0] largest;
   row_info_t row_end;
 
   assign row_end = info_q[Depth];
-  assign largest = (row_end.row == '0) ? tree_q[Nodes-1] : larger(tree_q[Nodes-1], largest_q);
+  assign largest = larger(tree_q[Nodes-1], (row_end.row == '0) ? floor_q[row_end.parity]
+                                                                 : largest_q);
 
   always_ff @(posedge clk) begin
     if (valid_q[Depth]) begin

@@ -256,8 +256,8 @@ def residual_operand(rows):
     return [[cscale16(m_full[p][k], -2) for k in range(size)] for p in range(size)]
 
 
-def residual(operand, x, v, g, num_layers):
-    """Largest entry of I - M' X' as ufloat_t."""
+def residual_entries(operand, x, v, g, num_layers, by_row):
+    """Largest entry of I - M' X', each product lane scaled by v_q or by the row's v_p."""
     size = len(x)
     v_max = max(v[:num_layers])
     b_operand = [[x[k][q] if q >= k else conj(x[q][k]) for q in range(size)]
@@ -268,10 +268,29 @@ def residual(operand, x, v, g, num_layers):
     for p in range(num_layers):
         for q in range(num_layers):
             identity = 1 << 24 if p == q else 0
-            term = cscale(check[p][q], v_max + v[q] + 2 * g - 1, 32)
+            term = cscale(check[p][q], v_max + (v[p] if by_row else v[q]) + 2 * g - 1, 32)
             entry = (sat32(identity - term[0]), sat32(-term[1]))
             largest = max(largest, abs(entry[0]), abs(entry[1]))
-    return ufl(largest, 24)
+    return largest
+
+
+def residual(operand, x, v, g, num_layers):
+    """Largest entry of I - M' X' as ufloat_t."""
+    return ufl(residual_entries(operand, x, v, g, num_layers, False), 24)
+
+
+def neumann_floor(v, g, num_layers):
+    """2^(2 (v_max + g) - 15) in Q8.24, the rounding floor of a Neumann result."""
+    exponent = 2 * (max(v[:num_layers]) + g) + 9
+    if exponent > 30:
+        return 1 << 31
+    return 1 << exponent if exponent >= 0 else 0
+
+
+def neumann_residual(operand, x, v, g, num_layers):
+    """Largest entry of K R K^-1 with K = diag(2^v_p), or the rounding floor if larger."""
+    largest = residual_entries(operand, x, v, g, num_layers, True)
+    return ufl(max(largest, neumann_floor(v, g, num_layers)), 24)
 
 
 # ----------------------------------------------------------------------------
@@ -376,7 +395,7 @@ def invert(request, size=16, pivot_min=0x0100, resid_bound=(0x8000, -5)):
     factors = effective_factors(request.get("neumann_factors", 1))
     product, g = neumann_series(operand, num_layers, factors)
     x, exponents, diag, v = output_format(product, params, g, num_layers)
-    resid = residual(operand, x, v, g, num_layers)
+    resid = neumann_residual(operand, x, v, g, num_layers)
     if ufloat_greater(resid, resid_bound):
         result["fallback"] = 1
         result["neumann_residual"] = resid
