@@ -282,6 +282,20 @@ def recomputed_residual(request, result, size=16):
     return largest, largest * 2.0**-4 + 2.0**-14 * layers * peak
 
 
+def recomputed_neumann_residual(request, result, size=16):
+    """Row-scaled residual of a delivered Neumann result with its rounding floor."""
+    matrix = exact_matrix(request, size)
+    layers = matrix.shape[0]
+    shift = np.diag(2.0 ** -np.array(result["f"][:layers], dtype=float))
+    scaled_x = np.linalg.inv(shift) @ delivered(result, layers) @ np.linalg.inv(shift)
+    a = np.array(result["row_exp"][:layers]) + np.array(result["f"][:layers])
+    residual = (np.eye(layers) - shift @ matrix @ shift @ scaled_x) \
+        * 2.0 ** (a[:, None] - a[None, :])
+    largest = max(float(np.max(np.maximum(np.abs(residual.real), np.abs(residual.imag)))),
+                  2.0 ** (2 * int(a.max()) - 15))
+    return largest, largest * 2.0**-4 + 2.0**-14 * layers * 2.0 ** (2 * int(a.max()))
+
+
 def reported(result):
     return result["residual"][0] * 2.0 ** (result["residual"][1] - 15)
 
@@ -315,10 +329,12 @@ def test_neumann_against_truncated_series(factors, antennas, layers, size, downl
         request = neumann_request(gram, beta, factors, layers, scales, size)
         result = inv.invert(request, size, PIVOT_MIN, RESID_BOUND)
 
-        largest, allowed = recomputed_residual(request, result, size)
-        assert abs(reported(result) - largest) <= allowed
         if result["fallback"]:
+            largest, allowed = recomputed_residual(request, result, size)
+            assert abs(reported(result) - largest) <= allowed
             continue
+        largest, allowed = recomputed_neumann_residual(request, result, size)
+        assert abs(reported(result) - largest) <= allowed
         delivered_count += 1
         assert result["ill_conditioned"] == 0 and reported(result) <= 2.0**-3
         matrix = exact_matrix(request, size)
@@ -425,3 +441,48 @@ def test_exact_mode_ignores_factors():
     for factors in (0, 1, 4, 7):
         moded = dict(plain, inv_mode=0, neumann_factors=factors)
         assert inv.invert(moded, 16, PIVOT_MIN, RESID_BOUND) == base
+
+
+# ----------------------------------------------------------------------------
+# Neumann entry error over a power spread
+# ----------------------------------------------------------------------------
+NEUMANN_ENTRY = 2.0  # entry error of a delivered Neumann result, in units of resid_bound
+
+
+def spread_gram(seed, antennas, layers, spread_db, snr_db=20.0):
+    """Gram of users whose powers fall evenly in dB over the spread, plus the unit load."""
+    h = channel(seed, antennas, layers)
+    power = 10.0 ** (-spread_db / 10.0 * np.linspace(0.0, 1.0, layers))
+    h = h * np.sqrt(power)[None, :]
+    return h.conj().T @ h * 10.0 ** (snr_db / 10.0)
+
+
+@pytest.mark.parametrize("bound_exp", [-3, -8])
+@pytest.mark.parametrize("spread_db", [0, 10, 20, 30])
+@pytest.mark.parametrize("factors", [1, 2, 3, 4])
+def test_neumann_entry_error_over_power_spread(factors, spread_db, bound_exp):
+    bound = (0x8000, bound_exp)
+    for seed in range(4):
+        gram = spread_gram(seed + 200, 64, 4, spread_db)
+        request = neumann_request(gram, 1.0, factors, 4)
+        result = inv.invert(request, 16, PIVOT_MIN, bound)
+        if result["fallback"]:
+            exact = inv.invert(dict(request, inv_mode=0), 16, PIVOT_MIN, bound)
+            assert exact_fields(result) == exact_fields(exact)
+            assert inv.ufloat_greater(result["neumann_residual"], bound)
+            continue
+        assert result["ill_conditioned"] == 0
+        matrix = exact_matrix(request)
+        reference = np.linalg.inv(matrix)
+        norm = np.sqrt(np.outer(np.diag(reference).real, np.diag(reference).real))
+        entry = np.max(np.abs(delivered(result, 4) - reference) / norm)
+        assert entry <= NEUMANN_ENTRY * 2.0**bound_exp
+
+
+def test_small_diagonal_user_falls_back():
+    # four users over 20 dB: the weakest diagonal leaves Q2.14 too few bits for 2^-8
+    for seed in range(4):
+        request = neumann_request(spread_gram(seed + 200, 64, 4, 20.0), 1.0, 4, 4)
+        result = inv.invert(request, 16, PIVOT_MIN, (0x8000, -8))
+        assert result["fallback"] == 1
+        assert result["neumann_residual"][1] >= -8

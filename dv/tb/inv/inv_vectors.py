@@ -33,6 +33,7 @@ KAPPA_GOOD = 1.0e3         # residual below the bound up to this condition numbe
 KAPPA_BAD = 3.0e4          # flag raised from this condition number on
 KAPPA_X = 1.0e2            # entry and X_pp bounds hold up to this condition number
 SERIES_MARGIN = 2.0 ** -4  # relative band around the bound where either result may be delivered
+NEUMANN_ENTRY = 2.0        # entry error of a delivered Neumann result, in units of the bound
 
 
 # ----------------------------------------------------------------------------
@@ -370,7 +371,7 @@ def check(options):
     if missing:
         print(f"FAIL no result for requests {missing[:10]}")
         failures += 1
-    worst = {"x": 0.0, "diag": 0.0, "twin": 0.0, "series": 0.0}
+    worst = {"x": 0.0, "diag": 0.0, "twin": 0.0, "series": 0.0, "neumann": 0.0}
     resid_table = []
     counts = {"neumann": 0, "fallback": 0}
     for index, res in sorted(by_job.items()):
@@ -405,18 +406,34 @@ def check(options):
             counts["fallback"] += res["fallback"]
             factors = max(1, min(4, req["factors"]))
             series = truncated_series(m, factors)
-            series_resid = largest_entry(np.eye(layers) - mp @ (
-                series * 2.0 ** (f[:, None] + f[None, :])))
+            series_p = series * 2.0 ** (f[:, None] + f[None, :])
+
+            # the unit scales row p of R by sqrt(X'_pp / X'_qq) within a factor of 2 and
+            # raises the result to its rounding floor near 2^-15 max X'_pp
+            root = np.sqrt(np.abs(np.diag(series_p)))
+            series_resid = largest_entry((np.eye(layers) - mp @ series_p)
+                                         * (root[:, None] / root[None, :]))
+            series_floor = 2.0 ** -15 * float(np.max(np.abs(np.diag(series_p))))
             floor = 2.0 ** -14 * layers * float(np.max(np.abs(series))
                                                 * 2.0 ** (2 * f.max()))
             band = info["resid_bound"] * SERIES_MARGIN + floor
-            if delivered_series and series_resid > info["resid_bound"] + band:
+            if delivered_series and (series_resid > 2 * info["resid_bound"] + band
+                                     or series_floor > info["resid_bound"] + band):
                 print(f"FAIL request {index}: Neumann result delivered, series residual "
-                      f"{series_resid:.3e}")
+                      f"{series_resid:.3e}, floor {series_floor:.3e}")
                 bad = True
-            if res["fallback"] and series_resid < info["resid_bound"] - band:
-                print(f"FAIL request {index}: fallback with series residual {series_resid:.3e}")
+            if res["fallback"] and 2 * series_resid < info["resid_bound"] - band \
+                    and 4 * series_floor < info["resid_bound"] - band:
+                print(f"FAIL request {index}: fallback with series residual {series_resid:.3e}, "
+                      f"floor {series_floor:.3e}")
                 bad = True
+            if delivered_series:
+                exact_err = np.abs(x - scipy.linalg.inv(m)) / np.sqrt(np.outer(
+                    np.abs(np.diag(scipy.linalg.inv(m))), np.abs(np.diag(scipy.linalg.inv(m)))))
+                worst["neumann"] = max(worst["neumann"], float(exact_err.max()))
+                if exact_err.max() > NEUMANN_ENTRY * info["resid_bound"]:
+                    print(f"FAIL request {index}: Neumann entry error {exact_err.max():.3e}")
+                    bad = True
             if delivered_series and (res["ill"] or res["residual"] > info["resid_bound"]):
                 print(f"FAIL request {index}: Neumann result with flag {res['ill']}, residual "
                       f"{res['residual']:.3e}")
@@ -439,6 +456,12 @@ def check(options):
         # M' of the unit differs from the exact E M E by its forming and by the
         # Q2.14 operand rounding of the residual product, together below 2^-14
         floor = 2.0 ** -14 * layers * float(np.max(np.abs(xp)))
+        if delivered_series:
+            # row-scaled residual of a Neumann result with its rounding floor
+            a = e + f
+            resid_max = max(largest_entry(resid * 2.0 ** (a[:, None] - a[None, :])),
+                            2.0 ** (2 * int(a.max()) - 15))
+            floor = 2.0 ** -14 * layers * 2.0 ** (2 * int(a.max()))
         if abs(res["residual"] - resid_max) > 2.0 ** -4 * resid_max + floor + 2.0 ** -20:
             print(f"FAIL request {index}: residual {res['residual']:.4e}, double {resid_max:.4e}")
             bad = True
@@ -497,7 +520,8 @@ def check(options):
           f"worst X_pp error {worst['diag']:.3e}, worst twin-case error {worst['twin']:.3e}")
     if counts["neumann"]:
         print(f"{counts['neumann']} Neumann requests, {counts['fallback']} fallbacks, worst "
-              f"error against the truncated series {worst['series']:.3e}")
+              f"error against the truncated series {worst['series']:.3e}, against the "
+              f"inverse {worst['neumann']:.3e}")
     if failures:
         print(f"CHECK FAILED {failures}")
         return 1
