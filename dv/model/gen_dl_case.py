@@ -5,7 +5,8 @@
 
 gen_top_case.py calls build_downlink when a case definition has a
 "downlink" section. The section holds "jobs" (descriptor fields, with
-"alpha" and "layer_power" as real numbers, "gain" for the channel and
+"alpha" and "layer_power" as real numbers, "gain" for the channel,
+"power_spread_db" for user powers falling evenly in dB over the layers and
 "identical_layers" for users with equal channels), "slots" in stream order
 and optional "config" keys of the testbench.
 """
@@ -68,6 +69,8 @@ def channel_table(rng, entry, desc, num_ant):
     shape = (desc.prb_count, layers, num_ant)
     gain = entry.get("gain", 1.0)
     value = gain * np.sqrt(0.5) * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
+    steps = np.linspace(0.0, 1.0, layers) if layers > 1 else np.zeros(1)
+    value *= 10.0 ** (-entry.get("power_spread_db", 0.0) * steps / 20.0)[None, :, None]
     for left, right in entry.get("identical_layers", []):
         if max(left, right) < layers:
             value[:, right] = value[:, left]

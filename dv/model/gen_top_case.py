@@ -18,7 +18,7 @@ sys.path.insert(0, str(HERE))
 from zm_ideal import channel as channel_model  # noqa: E402
 from zm_ideal import constellation, quantizer  # noqa: E402
 from gen_dl_case import add_downlink, write_downlink  # noqa: E402
-from zm_model import records, top  # noqa: E402
+from zm_model import inv, records, top  # noqa: E402
 from zm_model.memory import (NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory,  # noqa: E402
                              slot_beats)
 
@@ -44,6 +44,10 @@ FEEDBACK_STALL_CYCLES = 1_500_000
 
 SAMPLE_SCALE = 2.0**12
 WAVEFORMS = {"ofdm": 0, "dfts": 1}
+
+# Entry error of a delivered Neumann result against the exact inverse, in
+# units of resid_bound (zm_inv Specification, section 11)
+NEUMANN_ENTRY = 2.0
 
 DEFAULTS = {
     "resid_bound": 0x0100,
@@ -143,6 +147,7 @@ class Job:
         for layer, gain_db in case.get("layer_gain_db", {}).items():
             if int(layer) < layers:
                 response[:, :, int(layer)] *= 10.0 ** (gain_db / 20.0)
+        response *= spread_gains(case.get("power_spread_db", 0.0), layers)[None, None, :]
         self.channel = channel_model.hold_per_granule(response, desc.granule)
 
         self.symbols = np.zeros((NUM_SYMBOL, count, layers), complex)
@@ -159,6 +164,12 @@ class Job:
 
     def received(self):
         return np.einsum("krp,tkp->tkr", self.channel, self.symbols)
+
+
+def spread_gains(spread_db, layers):
+    """Amplitudes of users whose powers fall evenly in dB from 0 to -spread_db."""
+    steps = np.linspace(0.0, 1.0, layers) if layers > 1 else np.zeros(1)
+    return 10.0 ** (-spread_db * steps / 20.0)
 
 
 def antenna_gains(rng, num_ant, case):
@@ -532,6 +543,60 @@ def write_case(out, config, memory, beats, result):
         " ".join(f"{word:08x}" for word in record.words()) + "\n" for record in result.completions))
 
 
+# ----------------------------------------------------------------------------
+# Neumann results against the exact inverse
+# ----------------------------------------------------------------------------
+class NeumannRecorder:
+    """Keeps every Neumann-mode inversion of the model runs of a case."""
+
+    def __init__(self):
+        self.calls = []
+        self.invert = inv.invert
+
+    def __call__(self, request, size=16, pivot_min=0x0100, resid_bound=(0x8000, -5)):
+        result = self.invert(request, size, pivot_min, resid_bound)
+        if request.get("inv_mode", 0):
+            self.calls.append((request, size, resid_bound, result))
+        return result
+
+
+def request_matrix(request, size):
+    """M = S G S + beta I of an inverter request in double precision."""
+    layers = inv.effective_layers(request["num_layers"], size)
+    gram = np.zeros((layers, layers), dtype=complex)
+    for p in range(layers):
+        for q in range(p, layers):
+            value = complex(*request["gram"][p][q]) * 2.0 ** (request["gram_exp"] - 15)
+            gram[p, q] = value.real if p == q else value
+            gram[q, p] = np.conj(gram[p, q])
+    scales = np.array([min(s, 0x8000) / 32768 for s in request["layer_scale"][:layers]])
+    beta = request["diag_mant"] * 2.0 ** (request["diag_exp"] - 15)
+    return scales[:, None] * gram * scales[None, :] + beta * np.eye(layers)
+
+
+def check_neumann_results(calls):
+    """Fail the generation when a delivered Neumann result is outside its bound."""
+    delivered = fallen = 0
+    worst = 0.0
+    for request, size, bound, result in calls:
+        if result["fallback"]:
+            fallen += 1
+            continue
+        delivered += 1
+        matrix = request_matrix(request, size)
+        reference = np.linalg.inv(matrix)
+        norm = np.sqrt(np.outer(np.diag(reference).real, np.diag(reference).real))
+        value = np.array([[inv.delivered_value(result, p, q) for q in range(matrix.shape[0])]
+                          for p in range(matrix.shape[0])])
+        limit = bound[0] * 2.0 ** (bound[1] - 15)
+        worst = max(worst, float(np.max(np.abs(value - reference) / norm)) / limit)
+    if calls:
+        print(f"Neumann inversions: {delivered} delivered, worst entry error {worst:.2f} "
+              f"resid_bound, {fallen} fallen back")
+    if worst > NEUMANN_ENTRY:
+        raise SystemExit("a delivered Neumann result is outside its entry-error bound")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True)
@@ -541,12 +606,16 @@ def main():
     args = parser.parse_args()
 
     case = load_case(args.case)
+    recorder = NeumannRecorder()
+    inv.invert = recorder
     config, memory, beats, _ = build_case(case, args.build, args.seed)
     result = expected(config, memory, beats, case)
     config["expect_drop_slots"] = result.dropped_slots
     downlink = add_downlink(case, args.seed, config, memory)
     write_case(args.out, config, memory, beats, result)
     write_downlink(args.out, downlink)
+    inv.invert = recorder.invert
+    check_neumann_results(recorder.calls)
     print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "
           f"{len(result.completions)} completions, {len(beats)} stream beats")
     return 0
