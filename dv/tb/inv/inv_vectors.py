@@ -34,6 +34,7 @@ KAPPA_BAD = 3.0e4          # flag raised from this condition number on
 KAPPA_X = 1.0e2            # entry and X_pp bounds hold up to this condition number
 SERIES_MARGIN = 2.0 ** -4  # relative band around the bound where either result may be delivered
 NEUMANN_ENTRY = 2.0        # entry error of a delivered Neumann result, in units of the bound
+SPREAD_EXACT = ((1.0e1, 2.0 ** -10), (1.0e2, 2.0 ** -7), (1.0e3, 2.0 ** -4))
 
 
 # ----------------------------------------------------------------------------
@@ -499,6 +500,13 @@ def check(options):
             if err.max() > X_BOUND or diag_err.max() > DIAG_BOUND:
                 print(f"FAIL request {index} (Neumann, {kind}): error against the series "
                       f"{err.max():.3e}, X_pp {diag_err.max():.3e}")
+                bad = True
+        elif kind == "spread":
+            # exact results of a power spread against the accuracy table by condition number
+            limit = next((bound for top, bound in SPREAD_EXACT if kappa <= top), None)
+            if limit is not None and max(err.max(), diag_err.max()) > limit:
+                print(f"FAIL request {index} (spread): X error {err.max():.3e}, X_pp error "
+                      f"{diag_err.max():.3e} at cond {kappa:.2e}")
                 bad = True
         elif kind.startswith("kappa"):
             if kappa <= KAPPA_GOOD and res["ill"]:
