@@ -183,7 +183,11 @@ In Neumann mode the inverse of A (or of M on the uplink) is approximated as
 costs 2(P - 1) matrix products and gives the series up to E^(2^P - 1), its first 2^P terms.
 A residual R = I - A X is computed after every inversion. When its largest entry exceeds ``RESID_BOUND``, a
 Neumann result falls back to the exact inverse and the fallback is counted, and an exact result is
-counted as ill-conditioned. A pivot below ``PIVOT_MIN`` is clamped to it and counted as singular.
+counted as ill-conditioned. For a Neumann result the entries of R are weighted by
+sqrt(X_pp / X_qq), and the largest is raised to a floor set by the rounding of A, so that a
+delivered Neumann result keeps an entry error of at most 2 ``RESID_BOUND`` against the inverse
+(zm_inv Specification, sections 10.5 and 11). A pivot below ``PIVOT_MIN`` is clamped to it and
+counted as singular.
 
 9. Rounding and saturation
 ==========================

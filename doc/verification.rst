@@ -312,6 +312,8 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
    ``next_slot_bound``     1 when the flush or abort of all comes after the start of the next
                            slot was accepted, so that slot's jobs fail in their first pass
    ``layer_gain_db``       Channel gain of a layer in dB against the others, by layer index
+   ``power_spread_db``     User powers falling evenly in dB from 0 on layer 0 to minus this
+                           value on the last layer of each job
    ``spill_write_error``   ``descriptor`` and ``granule`` of the Gram spill record whose write
                            returns SLVERR
    ``reload_error``        ``descriptor`` and ``granule`` of the Gram spill record whose reload
@@ -426,6 +428,8 @@ samples within int16.
    ``antenna_extremes``      Antenna 3 silent (zero samples, channel rows and variance),         30 dB
                              antenna 17 saturated (every part at full scale, exponent 0)
    ``identical_users``       Layers 0 and 1 with one channel                                     30 dB
+   ``neumann_spread``        Four users whose powers fall evenly over 20 dB, Neumann mode with   30 dB
+                             1 to 4 factors, ``RESID_BOUND`` 2^-5
    ``ofdm_low_snr``          OFDM, QPSK to 256QAM over the layers, 2 PRBs                        -3 dB
    ``dfts_low_snr``          DFT-spread, 16QAM, 4 PRBs, granule 12                               -3 dB
    ``quantized_qpsk``        Two-bit converters, D and the channel from the Bussgang model,      20 dB
@@ -910,6 +914,8 @@ given below.
    ``identical_layers``     Pairs of layers of a job that share one channel
    ``near_identical``       ``[prb, layer, scale]``, the layer is layer 0 of that PRB plus
                             noise of the given relative size
+   ``power_spread_db``      User powers of a job falling evenly in dB from 0 on layer 0 to minus
+                            this value on its last layer
    ``slots``                Slot numbers in stream order. ``symbols`` sends only the first n
                             symbols, ``early_last`` ``[symbol, k]`` sets ``tlast`` on the k-th
                             allocated RE of a symbol, and ``stray_beats`` sends a slot start of n
@@ -951,8 +957,8 @@ above a job's layer count carry random values.
    ``dliq_ready_percent``    Cycles with ``m_axis_dliq_tready`` high, in percent
    ========================  ======================================================================
 
-The downlink cases are listed below. All of them use the small build, and ``dl_exact`` and
-``dl_with_ul`` have large-build twins. The last three are the share cases of section 4.9.
+The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
+``dl_with_ul`` and ``dl_neumann_spread`` have large-build twins. The last three are the share cases of section 4.9.
 
 .. table:: Downlink cases
 
@@ -965,6 +971,8 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
                              outputs checked
    ``dl_neumann``            Neumann mode with 1 to 4 factors in four jobs, one PRB with two
                              nearly identical users whose Neumann result falls back
+   ``dl_neumann_spread``     Neumann mode with 1 to 4 factors in four jobs of four users whose
+                             powers fall evenly over 20 dB, ``RESID_BOUND`` 2^-5
    ``dl_multi_job``          Two slots of six jobs with 1 to ``NUM_LAYER`` layers, different
                              powers (one zero), gains and modulations, alpha 0
    ``dl_identical_users``    Two users with identical channels and alpha 0, exact mode and
@@ -1461,6 +1469,8 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``symbol_mask``, ``back_to_back``               Small       Symbol masks, consecutive slots
    ``antenna_extremes``                            Small       Silent and saturated antenna
    ``identical_users``                             Small       R15
+   ``neumann_spread``                              Both        Neumann entry-error bound, 20 dB
+                                                               power spread
    ``quantized_qpsk``                              Small       Two-bit inputs
    ``slot_no_job``, ``job_no_slot``,               Small       R5
    ``duplicate_slot``, ``duplicate_descriptor``,

@@ -167,7 +167,8 @@ singular_count   5       Pivots clamped to pivot_min (same on every beat)
 ill_conditioned  1       Residual above resid_bound (same on every beat)
 fallback         1       Neumann result replaced by the exact inverse (same
                          on every beat). Always 0 in exact mode
-residual         24      ufloat_t largest residual entry (same on every beat)
+residual         24      ufloat_t largest residual entry (same on every beat),
+                         of section 10.5 for a Neumann result
 x_row            16x32   cplx16_t x_pq in lane q for q >= p, zero elsewhere
 ===============  ======  ======================================================
 
@@ -420,7 +421,30 @@ result then has the format of the exact result, because
 X'_pq = C_pq 2^(2 g - 26) approximates (H T H)_pq.
 
 The residual of the Neumann result is formed as in section 9 from the same
-M' operand, the delivered Neumann x_pq, their v_p and g.
+M' operand, the delivered Neumann x_pq, their v_p and g, with two changes that
+keep the error of a user with a small diagonal from being hidden.
+
+1. In step 2 every lane of row p is scaled with the shift of that row,
+   v_max + v_p + 2 g - 1, in place of v_q. Steps 2 and 3 then form the
+   entries of K R' K^-1 with K = diag(2^a_p) and a_p = v_p + g, because the
+   scaling leaves the identity unchanged. 2^a_p lies within a factor of 2 of
+   sqrt(X'_pp), so entry (p, q) of R' is weighted by about
+   sqrt(X'_pp / X'_qq), the form in which the residual bounds the entry error
+   of section 11.
+2. The largest entry of step 3 is raised to at least the rounding floor
+   2^(2 a_max - 15), with a_max = v_max + g, before it is converted. In Q8.24
+   the floor is 2^(2 a_max + 9), taken as 2^31 when 2 a_max + 9 is above 30
+   and as zero when it is negative.
+
+The floor stands for the rounding of M' to Q2.14 (at most 2^-15 per part).
+The Neumann unit inverts the rounded matrix, and the residual is formed from
+the same operand, so that rounding never shows in R'. Its effect on the entry
+error is close to 2^-15 max X'_pp, which 2^(2 a_max - 15) exceeds by a factor
+of 1 to 4. For four users whose powers fall evenly over 20 dB the floor is
+about 2^-7, and over 30 dB about 2^-4.
+
+An exact result, including the exact result of a Neumann request, keeps the
+residual of section 9 with neither change.
 
 10.6 Fallback and flags
 -----------------------
@@ -506,8 +530,9 @@ been derived.
 The mode adds a Neumann operand set of 16,384 flops to each of the two
 product engines and a multiplexer in front of their multipliers, 128
 multipliers for E and the result scaling, one zm_rsqrt and one
-zm_inv_ufloat, the stores listed in section 1 and the two shift registers
-that forecast the exact runs. The exact path computes the same values as
+zm_inv_ufloat, the stores listed in section 1, the two shift registers
+that forecast the exact runs, and in the residual tail the row shift and the
+rounding floor of each of its two matrix banks. The exact path computes the same values as
 without the mode, so exact results are the same with or without Neumann
 requests in the traffic. Exact requests keep the interval of section 12
 unless a Neumann request waiting for the unit holds the grant.
@@ -565,9 +590,47 @@ for 6 of the 16 matrices. The error and the residual grow roughly as 2 to
 16 bits. Between 10^3 and 3 10^4 the flag depends on the matrix and follows
 the reported residual.
 
-A delivered Neumann result has a residual of at most resid_bound by the
-rule of section 10.6. No other accuracy bound is given for it, because the
-truncated series converges only when the spectral radius of E is below 1.
+The entry error of a delivered Neumann result, measured as above against the
+inverse of M, is at most 2 resid_bound for any number of factors. The bound
+applies to the uplink and to the downlink requests alike. A Neumann result is
+delivered only when its residual of section 10.5 is at most resid_bound, and
+otherwise the exact result is delivered with fallback set (section 10.6).
+Whether the truncated series converges does not enter the bound, because a
+series that does not converge leaves a large residual. The bound was
+measured, not derived, by the model test
+``test_neumann_entry_error_over_power_spread`` of ``dv/model/tests/test_inv.py``
+(``python3 -m pytest -q dv/model/tests/test_inv.py -k power_spread``). It
+draws four users on 64 antennas at 20 dB, whose powers fall evenly in dB over
+a spread of 0, 10, 20 and 30 dB, with P = 1 to 4, resid_bound 2^-3 and 2^-8
+and four channels per setting. The worst delivered entry errors are given
+below in units of resid_bound. A dash marks a setting in which every result
+fell back.
+
+==========  ===========  =====  =====  =====  =====
+Bound       Spread       P = 1  P = 2  P = 3  P = 4
+==========  ===========  =====  =====  =====  =====
+2^-3        0 dB         0.66   0.07   0.00   0.00
+2^-3        10 dB        0.66   0.08   0.01   0.01
+2^-3        20 dB        0.68   0.10   0.05   0.05
+2^-3        30 dB        1.07   0.65   0.61   0.61
+2^-8        0 dB         \-     0.65   0.10   0.10
+2^-8        10 dB        \-     0.68   0.24   0.24
+2^-8        20 dB        \-     \-     \-     \-
+2^-8        30 dB        \-     \-     \-     \-
+==========  ===========  =====  =====  =====  =====
+
+The bound is 1.87 times the worst value of this sweep and 1.83 times the
+worst value of the unit tests of section 14 (1.09 resid_bound). With
+resid_bound 2^-8 every result with a spread of 20 dB or more falls back,
+because the rounding floor of section 10.5 is above the bound.
+
+The top-level case generator checks the bound on every delivered Neumann
+result of its model run and fails the case otherwise. With resid_bound 2^-5
+and four users over 20 dB, the uplink case of top_neumann_spread_small
+delivered 14 Neumann results with a worst error of 0.77 resid_bound and fell
+back in 7, and the downlink case of top_dl_neumann_spread_small delivered 7
+with a worst error of 0.18 resid_bound and fell back in 2. Both tests pass bit
+exact.
 
 The residual is held in Q8.24 and saturates near 2^7. Pivots were clamped
 in 10 of the 16 matrices at 10^5 and in every matrix at 10^6, and the
@@ -744,13 +807,21 @@ inv_small_mix      2.4e-4                2.2e-4       not applicable
 inv_small_layers   1.6e-4                1.6e-4       not applicable
 =================  ====================  ===========  ====================
 
-The Neumann mode has ten more tests, described in the following table. Their
-requests come from the Neumann case of ``inv_vectors.py``, which mixes
-uplink requests with layer scales, downlink requests with a diagonal load,
-channels with 16 and with 4 antennas per layer, two identical users and one
-exact request in seven. Its check compares every Neumann result with the
-truncated series in double precision and every exact or fallback result as
-above, and checks the fallback rule of section 10.6.
+The Neumann mode has twelve more tests, described in the following table.
+Most of their requests come from the Neumann case of ``inv_vectors.py``,
+which mixes uplink requests with layer scales, downlink requests with a
+diagonal load, channels with 16 and with 4 antennas per layer, two identical
+users and one exact request in seven. The spread case draws four users on 64
+antennas whose powers fall evenly in dB over a spread drawn from 0 to 30 dB,
+with P = 1 to 4 in turn and every third request from the downlink. The check
+compares every delivered Neumann result with the truncated series in double
+precision, except in the spread case, where the rounding floor of section
+10.5 keeps it off the series. It compares every delivered Neumann result with
+the inverse against the bound of section 11 and every exact or fallback
+result as above, except that the exact results of the spread case are held
+to the bounds of section 11 by condition number. It checks the fallback rule of section 10.6 on a residual
+recomputed in double precision, within a factor of 2 for the row scaling and
+of 4 for the floor.
 
 ===========================  =====  ============================================
 Test                         Build  Content
@@ -759,9 +830,12 @@ inv_neumann_p1 to _p4        16     24 requests with P = 1 to 4, 70% valid,
                                     50% result ready
 inv_neumann_reset            16     30 requests with P = 3 and a reset in
                                     mid-traffic
+inv_neumann_spread           16     24 requests of the spread case, 70% valid,
+                                    50% result ready
 inv_small_neumann_p1 to _p4  8      As inv_neumann_p1 to _p4
 inv_small_neumann_reset      8      30 requests with P = 2 and a reset in
                                     mid-traffic
+inv_small_neumann_spread     8      As inv_neumann_spread
 ===========================  =====  ============================================
 
 Ten rate tests send full-layer requests on 16 antennas per layer back to
@@ -780,11 +854,16 @@ inv_small_neumann_rate_p1 to _p4  8      As inv_neumann_rate_p1 to _p4
 inv_small_mixed_rate              8      As inv_mixed_rate
 ================================  =====  =======================================
 
-The twenty Neumann tests pass, and so do the twelve bit-exact tests that
-rerun the Neumann and mixed tests with the checker of the bit-true model. Of
-the 21 to 23 Neumann requests of each Neumann test, 5 to 9 fell back to the
+The twenty-two Neumann tests pass, and so do the fourteen bit-exact tests
+that rerun the Neumann, spread and mixed tests with the checker of the
+bit-true model. Of the 21 to 23 Neumann requests of each of inv_neumann_p1 to
+_p4, inv_neumann_reset and their small-build twins, 5 to 9 fell back to the
 exact result, and the worst error of a delivered Neumann result against the
-truncated series was 7.9 10^-4.
+truncated series was 7.9 10^-4. Against the inverse, the worst error of a
+delivered Neumann result in all twenty-two tests was 0.137 (1.09
+resid_bound, inv_small_neumann_rate_p1), and in the spread tests 0.100. Of the
+24 requests of each spread test, 1 (large build) and 0 (small build) fell
+back.
 
 In inv_cond the residual stayed below 2^-3 and the flag stayed clear for
 every matrix up to a condition number of 5.5 10^3, and the flag was set for
