@@ -60,7 +60,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | Shared blocks (RAM wrappers over ASAP7 macros, FIFO, weighted round-robin arbiter, complex multiplier, maximum tree, reciprocal, inverse square root) | Built, unit tests (the maximum tree through the zm_inv and zm_mf tests), recip and rsqrt bit exact |
 | zm_ingest (antenna stream through an input FIFO of 8 beats, slot store, exponent store, framing, feedback mf read port) | Built, unit tests (among them `ingest_paced` and `ingest_small_paced`, with no port stall at slot starts), top |
 | zm_gram (weighted and plain Gram, C = D^-1 H) | Built, unit tests, bit exact, top (uplink) |
-| zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents, two product engines shared by both modes) | Built, unit tests against numpy and scipy, bit exact in both modes, request intervals of both modes measured (`inv_neumann_rate_p1` to `_p4`, `inv_mixed_rate`), top (Neumann mode in `top_neumann_small` and `top_dl_neumann_small`) |
+| zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents, two product engines shared by both modes) | Built, unit tests against numpy and scipy, bit exact in both modes, request intervals of both modes measured (`inv_neumann_rate_p1` to `_p4`, `inv_mixed_rate`), a delivered Neumann result within 2 `RESID_BOUND` of the inverse or fallen back (zm_inv specification, section 11), top (Neumann mode in `top_neumann_small`, `top_dl_neumann_small` and the 20 dB power-spread cases `top_neumann_spread_small` and `top_dl_neumann_spread_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
 | zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top |
 | zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (all three) |
@@ -94,7 +94,7 @@ packages these use and runs `make ci`.
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
 test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and nineteen small-build top-level tests chosen so that each feature keeps one case in the
+slot, and twenty-one small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. They are listed below.
 
 | Feature | Small-build tests in `make test` |
@@ -105,9 +105,9 @@ per-landing run. They are listed below.
 | Abort, flush | `top_abort_small`, `top_flush_small` |
 | Descriptor rejects, AXI read error on a table | `top_rejects_small`, `top_table_error_small` |
 | Slot start inside a slot, which ends the cut slot as a framing error | `top_slot_start_inside_small` |
-| Neumann-mode uplink inversion | `top_neumann_small` |
+| Neumann-mode uplink inversion, 20 dB power spread | `top_neumann_small`, `top_neumann_spread_small` |
 | Feedback passes, two, three, and one, two and four in one slot | `top_two_pass_ofdm_64qam_small`, `top_three_pass_small`, `top_pass_mix_small` |
-| Downlink, exact and Neumann mode | `top_dl_exact_small`, `top_dl_neumann_small` |
+| Downlink, exact and Neumann mode, 20 dB power spread | `top_dl_exact_small`, `top_dl_neumann_small`, `top_dl_neumann_spread_small` |
 | Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_small`, `top_dl_grant_share_small` |
 
 `make test-full` runs the model self-tests and every test of every list. It adds the `full`
@@ -266,7 +266,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | `make ci` on two cores not measured | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The `.ci/run` of this version took 27 minutes 39 seconds on 8 cores beside a `make test-full` run of five jobs, and 145 processor-minutes against 225 before, so two cores need at least 73 minutes. The unit testbenches of zm_dlw (large build), zm_dfe, zm_sched and zm_inv now compile at `-O0`, the large top-level testbench is verilated with `--output-split-cfuncs 2000`, which halved its compile, a model whose sources have not changed is not built again, and the mutant simulations end at their first failing check. A first two-core run (`taskset -c 0,1`, `JOBS=2`) of commit e2f62d2 stopped after 66 minutes with `make test` and the base build of the mutant run both waiting for a jobserver token, because the test runner lent its recipe's own slot to the jobserver and lost it to the other run. Each run of the runner now keeps a slot of its own. A second two-core run, of commit cbcca37, was stopped unfinished after 21 minutes for lack of time, so no two-core run has finished. |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
-| Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
+| Neumann bound measured, precoder fallback share not measured again | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB, not derived. The bit-true Neumann fraction and fallback share of the Verification Plan, section 7.3 (`make measure-precoder`), were measured with the earlier Neumann residual, which had neither the row scaling nor the rounding floor, and have not been measured again. More PRBs can now fall back |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
 | Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are equivalent by reading. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and M49 the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. An eqy proof of M48 (`dv/mutants/M48.eqy`) was stopped after 25 minutes among 24,557 partitions, and none was tried for M49, so both are listed as known |
