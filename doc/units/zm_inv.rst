@@ -601,8 +601,8 @@ measured, not derived, by the model test
 ``test_neumann_entry_error_over_power_spread`` of ``dv/model/tests/test_inv.py``
 (``python3 -m pytest -q dv/model/tests/test_inv.py -k power_spread``). It
 draws four users on 64 antennas at 20 dB, whose powers fall evenly in dB over
-a spread of 0, 10, 20 and 30 dB, with P = 1 to 4, resid_bound 2^-3 and 2^-8
-and four channels per setting. The worst delivered entry errors are given
+a spread of 0, 10, 20 and 30 dB, with P = 1 to 4, resid_bound 2^-3, 2^-5 and
+2^-8 and four channels per setting. The worst delivered entry errors are given
 below in units of resid_bound. A dash marks a setting in which every result
 fell back.
 
@@ -613,6 +613,10 @@ Bound       Spread       P = 1  P = 2  P = 3  P = 4
 2^-3        10 dB        0.66   0.08   0.01   0.01
 2^-3        20 dB        0.68   0.10   0.05   0.05
 2^-3        30 dB        1.07   0.65   0.61   0.61
+2^-5        0 dB         \-     0.29   0.01   0.01
+2^-5        10 dB        \-     0.30   0.03   0.03
+2^-5        20 dB        \-     0.40   0.22   0.22
+2^-5        30 dB        \-     \-     \-     \-
 2^-8        0 dB         \-     0.65   0.10   0.10
 2^-8        10 dB        \-     0.68   0.24   0.24
 2^-8        20 dB        \-     \-     \-     \-
@@ -621,8 +625,12 @@ Bound       Spread       P = 1  P = 2  P = 3  P = 4
 
 The bound is 1.87 times the worst value of this sweep and 1.83 times the
 worst value of the unit tests of section 14 (1.09 resid_bound). With
-resid_bound 2^-8 every result with a spread of 20 dB or more falls back,
-because the rounding floor of section 10.5 is above the bound.
+resid_bound 2^-8 every result with a spread of 20 dB or more falls back, and
+with 2^-5 every result with 30 dB, because the rounding floor of section 10.5
+is above the bound. Without the row scaling and the floor, two results of
+this sweep with 30 dB and resid_bound 2^-5 were delivered with an error of
+2.45 resid_bound, and ``test_small_diagonal_user_falls_back`` checks that the
+results with 20 dB and resid_bound 2^-8 fall back.
 
 The top-level case generator checks the bound on every delivered Neumann
 result of its model run and fails the case otherwise. With resid_bound 2^-5

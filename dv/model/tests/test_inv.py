@@ -457,7 +457,7 @@ def spread_gram(seed, antennas, layers, spread_db, snr_db=20.0):
     return h.conj().T @ h * 10.0 ** (snr_db / 10.0)
 
 
-@pytest.mark.parametrize("bound_exp", [-3, -8])
+@pytest.mark.parametrize("bound_exp", [-3, -5, -8])
 @pytest.mark.parametrize("spread_db", [0, 10, 20, 30])
 @pytest.mark.parametrize("factors", [1, 2, 3, 4])
 def test_neumann_entry_error_over_power_spread(factors, spread_db, bound_exp):
