@@ -33,6 +33,8 @@ KAPPA_GOOD = 1.0e3         # residual below the bound up to this condition numbe
 KAPPA_BAD = 3.0e4          # flag raised from this condition number on
 KAPPA_X = 1.0e2            # entry and X_pp bounds hold up to this condition number
 SERIES_MARGIN = 2.0 ** -4  # relative band around the bound where either result may be delivered
+NEUMANN_ENTRY = 2.0        # entry error of a delivered Neumann result, in units of the bound
+SPREAD_EXACT = ((1.0e1, 2.0 ** -10), (1.0e2, 2.0 ** -7), (1.0e3, 2.0 ** -4))
 
 
 # ----------------------------------------------------------------------------
@@ -177,6 +179,8 @@ def make_case(name, seed, count, max_layer, factors=1):
                     scale=scale)
     elif name == "neumann":
         neumann_case(rng, count, max_layer, factors, add)
+    elif name == "neumann_spread":
+        spread_case(rng, count, add)
     elif name == "neumann_rate":
         rate_case(rng, count, max_layer, factors, add, 1)
     elif name == "mixed_rate":
@@ -222,6 +226,19 @@ def neumann_case(rng, count, max_layer, factors, add):
             gram = weighted_gram(rng, h, rng.uniform(10, 30))
             add(label, client, layers, gram, scale=scale,
                 factors=0 if kind == "exact" else factors)
+
+
+def spread_case(rng, count, add):
+    """Four users on 64 antennas whose powers fall evenly in dB over 0 to 30 dB, P = 1 to 4."""
+    for index in range(count):
+        spread = rng.uniform(0.0, 30.0)
+        h = rayleigh(rng, 4) * 10.0 ** (-spread * np.linspace(0.0, 1.0, 4) / 20.0)
+        factors = index % 4 + 1
+        if index % 3 == 2:
+            alpha = 16.0 * 10.0 ** (-rng.uniform(15, 30) / 10.0)
+            add("neumann:spread", 2, 4, h.conj().T @ h, load=alpha, factors=factors)
+        else:
+            add("neumann:spread", index % 3, 4, weighted_gram(rng, h, 20.0), factors=factors)
 
 
 def rate_case(rng, count, max_layer, factors, add, neumann_every):
@@ -370,7 +387,7 @@ def check(options):
     if missing:
         print(f"FAIL no result for requests {missing[:10]}")
         failures += 1
-    worst = {"x": 0.0, "diag": 0.0, "twin": 0.0, "series": 0.0}
+    worst = {"x": 0.0, "diag": 0.0, "twin": 0.0, "series": 0.0, "neumann": 0.0}
     resid_table = []
     counts = {"neumann": 0, "fallback": 0}
     for index, res in sorted(by_job.items()):
@@ -405,18 +422,34 @@ def check(options):
             counts["fallback"] += res["fallback"]
             factors = max(1, min(4, req["factors"]))
             series = truncated_series(m, factors)
-            series_resid = largest_entry(np.eye(layers) - mp @ (
-                series * 2.0 ** (f[:, None] + f[None, :])))
+            series_p = series * 2.0 ** (f[:, None] + f[None, :])
+
+            # the unit scales row p of R by sqrt(X'_pp / X'_qq) within a factor of 2 and
+            # raises the result to its rounding floor near 2^-15 max X'_pp
+            root = np.sqrt(np.abs(np.diag(series_p)))
+            series_resid = largest_entry((np.eye(layers) - mp @ series_p)
+                                         * (root[:, None] / root[None, :]))
+            series_floor = 2.0 ** -15 * float(np.max(np.abs(np.diag(series_p))))
             floor = 2.0 ** -14 * layers * float(np.max(np.abs(series))
                                                 * 2.0 ** (2 * f.max()))
             band = info["resid_bound"] * SERIES_MARGIN + floor
-            if delivered_series and series_resid > info["resid_bound"] + band:
+            if delivered_series and (series_resid > 2 * info["resid_bound"] + band
+                                     or series_floor > info["resid_bound"] + band):
                 print(f"FAIL request {index}: Neumann result delivered, series residual "
-                      f"{series_resid:.3e}")
+                      f"{series_resid:.3e}, floor {series_floor:.3e}")
                 bad = True
-            if res["fallback"] and series_resid < info["resid_bound"] - band:
-                print(f"FAIL request {index}: fallback with series residual {series_resid:.3e}")
+            if res["fallback"] and 2 * series_resid < info["resid_bound"] - band \
+                    and 4 * series_floor < info["resid_bound"] - band:
+                print(f"FAIL request {index}: fallback with series residual {series_resid:.3e}, "
+                      f"floor {series_floor:.3e}")
                 bad = True
+            if delivered_series:
+                exact_err = np.abs(x - scipy.linalg.inv(m)) / np.sqrt(np.outer(
+                    np.abs(np.diag(scipy.linalg.inv(m))), np.abs(np.diag(scipy.linalg.inv(m)))))
+                worst["neumann"] = max(worst["neumann"], float(exact_err.max()))
+                if exact_err.max() > NEUMANN_ENTRY * info["resid_bound"]:
+                    print(f"FAIL request {index}: Neumann entry error {exact_err.max():.3e}")
+                    bad = True
             if delivered_series and (res["ill"] or res["residual"] > info["resid_bound"]):
                 print(f"FAIL request {index}: Neumann result with flag {res['ill']}, residual "
                       f"{res['residual']:.3e}")
@@ -439,6 +472,12 @@ def check(options):
         # M' of the unit differs from the exact E M E by its forming and by the
         # Q2.14 operand rounding of the residual product, together below 2^-14
         floor = 2.0 ** -14 * layers * float(np.max(np.abs(xp)))
+        if delivered_series:
+            # row-scaled residual of a Neumann result with its rounding floor
+            a = e + f
+            resid_max = max(largest_entry(resid * 2.0 ** (a[:, None] - a[None, :])),
+                            2.0 ** (2 * int(a.max()) - 15))
+            floor = 2.0 ** -14 * layers * 2.0 ** (2 * int(a.max()))
         if abs(res["residual"] - resid_max) > 2.0 ** -4 * resid_max + floor + 2.0 ** -20:
             print(f"FAIL request {index}: residual {res['residual']:.4e}, double {resid_max:.4e}")
             bad = True
@@ -453,11 +492,21 @@ def check(options):
         elif res["singular"] != 0 and kappa <= KAPPA_GOOD:
             print(f"FAIL request {index}: singular count {res['singular']} at cond {kappa:.2e}")
             bad = True
-        if delivered_series:
+        if delivered_series and kind == "spread":
+            # the rounding floor of a small diagonal keeps these off the series
+            pass
+        elif delivered_series:
             worst["series"] = max(worst["series"], float(err.max()))
             if err.max() > X_BOUND or diag_err.max() > DIAG_BOUND:
                 print(f"FAIL request {index} (Neumann, {kind}): error against the series "
                       f"{err.max():.3e}, X_pp {diag_err.max():.3e}")
+                bad = True
+        elif kind == "spread":
+            # exact results of a power spread against the accuracy table by condition number
+            limit = next((bound for top, bound in SPREAD_EXACT if kappa <= top), None)
+            if limit is not None and max(err.max(), diag_err.max()) > limit:
+                print(f"FAIL request {index} (spread): X error {err.max():.3e}, X_pp error "
+                      f"{diag_err.max():.3e} at cond {kappa:.2e}")
                 bad = True
         elif kind.startswith("kappa"):
             if kappa <= KAPPA_GOOD and res["ill"]:
@@ -497,7 +546,8 @@ def check(options):
           f"worst X_pp error {worst['diag']:.3e}, worst twin-case error {worst['twin']:.3e}")
     if counts["neumann"]:
         print(f"{counts['neumann']} Neumann requests, {counts['fallback']} fallbacks, worst "
-              f"error against the truncated series {worst['series']:.3e}")
+              f"error against the truncated series {worst['series']:.3e}, against the "
+              f"inverse {worst['neumann']:.3e}")
     if failures:
         print(f"CHECK FAILED {failures}")
         return 1
@@ -519,7 +569,7 @@ def main():
         reqs, info = make_case(options.case, options.seed, options.count, options.layers,
                                options.factors)
         write_requests(reqs, "requests.hex")
-        if options.case in ("neumann", "neumann_rate", "mixed_rate"):
+        if options.case in ("neumann", "neumann_spread", "neumann_rate", "mixed_rate"):
             write_modes(reqs, "modes.hex")
         pathlib.Path("requests.json").write_text("\n".join(json.dumps(r) for r in reqs) + "\n")
         pathlib.Path("case.json").write_text(json.dumps(info))
