@@ -246,8 +246,10 @@ above the job's layer count are ignored. A slot has 14 symbols.
    15:9     reserved         Ignored
    =======  ===============  ===============================================================
 
-The symbols of slot m are accepted only once every downlink job of slot m has its weights. Until
-then ``s_axis_dl_tready`` is low.
+The symbols of slot m are accepted only once every downlink job of slot m has either all its
+weights or its failure (section 11.3). Until then ``s_axis_dl_tready`` is low. The weights and the
+outcome of every job of a slot are therefore settled before any of its REs is precoded, whatever
+the order in which the slot start, the weights and a failure arrive.
 
 When a downlink slot start carries number s, every downlink job of an older slot completes with
 status ``SLOT_MISSING`` and its weight buffer is released, and then the weights of slot s are
@@ -555,9 +557,12 @@ uplink. The buffer is released when the slot's last symbol has been precoded.
 The weights are computed slot by slot in ring order. A downlink slot is closed by a descriptor with
 ``last_in_slot``, by a descriptor of another slot or by the slot's own slot start on
 ``s_axis_dl``, so a slot start also finds the weights of a slot whose last descriptor lacked the
-flag. A downlink job whose channel table read fails completes as ``AXI_ERROR``, and its slot is
-sent as zeros with ``error`` set as for an aborted job (section 6). Its other jobs complete as
-``INPUT_ERROR``.
+flag. A downlink job whose channel table read fails (SLVERR or DECERR on any beat) has failed once
+its weights have been computed, and the failure is known to the precoder before its slot can
+start (section 6). The job completes as ``AXI_ERROR``, and every symbol of its slot is sent on
+``m_axis_dliq`` as zeros with ``error`` set, with the input of the slot consumed and dropped. The
+other jobs of that slot complete as ``INPUT_ERROR``, or as ``SLOT_MISSING`` when a newer slot
+starts first.
 
 A downlink completion record carries ``desc_type`` 0x91, the tag, slot number and status, and the
 singular, residual and fallback counts summed over the job's PRBs. ``passes_done`` and the
@@ -626,6 +631,57 @@ the aborted jobs' completion records, and empties the queues. The registers keep
 ``CTRL.FLUSH`` reads as one until the flush is complete, and then ``FlushDone`` is set. Stream input
 that arrives during a flush is consumed and dropped.
 
+The flush covers the downlink in the same way. Every downlink job that has not ended when the
+flush begins completes as ``ABORTED``, and its record is written during the flush, with the
+singular, residual and fallback counts zero unless its weights were complete. The table below
+gives the outcome on ``m_axis_dliq`` by the state of the job when the flush begins.
+
+.. table:: Downlink jobs caught by a flush
+
+   ==========================================  ====================================================
+   Job state                                   Outcome on ``m_axis_dliq``
+   ==========================================  ====================================================
+   Queued, or weights being computed           Nothing is sent. No further PRB of the job is
+                                               started, and its weights are not used
+   Weights complete, slot not started          Nothing is sent. The weights are discarded
+   Slot being precoded                         The slot is completed at one beat per cycle. The
+                                               beats issued from the second cycle of the flush on
+                                               are zeros with ``error`` set, and the earlier beats
+                                               are sent normally
+   ==========================================  ====================================================
+
+``s_axis_dl`` input that arrives during the flush, slot starts included, is consumed and dropped,
+and after the flush the input is dropped up to the next slot start. A slot start of a flushed
+slot that arrives after the flush has no job and is discarded (section 6). Channel table rows of
+reads issued before the flush that arrive after it are consumed and dropped.
+
+When the flush ends, no job of either direction is held and ``STATUS.IDLE`` is one. With t = 0 at
+the ``CTRL`` write, the flush ends by the cycle
+
+    T = T_AXI + max(T_UL, T_DL) + R,
+
+where the terms are given in the following table.
+
+.. table:: Flush bound terms
+
+   =========  ===========================================================================
+   Term       Cycles
+   =========  ===========================================================================
+   T_AXI      From t = 0 to the last R or B beat of the requests issued before the flush
+   T_UL       The uplink part, in which the blocks in flight and the erasures of the
+              aborted jobs leave on ``m_axis_llr`` (section 5.3)
+   T_DL       max(P + S_DL + 32, 8 T_PRB)
+   P          Beats of the slot being precoded that remain at t = 0, at most
+              14 x 3,276 x ``NUM_ANT``/16 (183,456 in the large build and 91,728
+              in the small one), and zero when no slot is being precoded
+   S_DL       Cycles with ``m_axis_dliq_tvalid`` high and ``m_axis_dliq_tready`` low
+   T_PRB      ``NUM_ANT`` x ``NUM_LAYER``/4 + 4 ``NUM_ANT`` + T_G + T_I + 64, the time of one
+              PRB through the weight unit, with T_G and T_I the time that zm_gram and zm_inv
+              take for one downlink request including its wait behind uplink requests
+   R          Completion records, one per ended job of either direction, at one per cycle
+              while the completion ring has room
+   =========  ===========================================================================
+
 13.3 Reset
 ----------
 
@@ -666,6 +722,10 @@ Where requests meet on one resource, the outcome is given below.
                                                      block an erasure
    Every job of a slot aborted or failed before      The jobs complete without waiting for the slot,
    its slot start                                    and the slot start is dropped (section 4.2)
+   Downlink slot start offered before, with or       The slot start waits for the weights or the
+   after the failure of one of its jobs              failure of every job of the slot, and every
+                                                     symbol of the slot is zeros with ``error`` set
+   Flush while a downlink slot is being precoded     Section 13.2
    Framing error while blocks of the slot are in     Blocks in flight finish, the rest are erasures
    flight                                            with ``error`` set (sections 4.4 and 5.3)
    ================================================  ================================================

@@ -107,6 +107,7 @@ Port              Direction  Payload                         Use
 ``free_buffers``  input      2 bits                          ``free_buffers`` of zm_prec
 ``abort_valid``   input      ``logic``                       Abort the job named by ``abort_tag``
 ``abort_tag``     input      8 bits                          Tag of the job to abort
+``flush``         input      ``logic``                       Flush in progress (``flush_req``)
 ================  =========  ==============================  =======================================================
 
 ``gram_in`` and ``inv_in`` are always ready outside reset. A beat of another
@@ -237,11 +238,17 @@ NUM_ANT - 1, each row with ``prb``, ``antenna``, the PRB's weight exponent
 ``num_layers`` are zero. ``last`` is set on the final row of a job with
 ``last_in_slot``.
 
+The final row of a job carries ``aborted`` set when a channel row or a Gram
+beat of the job carried ``error``, and every other row carries it clear. The
+final row depends on the Gram of the job's last PRB, so every error of the
+job is known when it is sent, and zm_prec learns of the failure before the
+last beat of the slot (zm_prec specification, section 3.1).
+
 2.7 Done record
 ---------------
 
 A ``dlw_done_t`` record is sent for every job once its last weight row has
-been taken by zm_prec. Its fields, most significant first, are listed below.
+been taken by zm_prec, and in a flush as section 6.6 gives. Its fields, most significant first, are listed below.
 The scheduler copies the counts into the job's completion record (Interface
 Specification, section 9.5).
 
@@ -526,6 +533,33 @@ computed and sent as usual, and zm_prec completes it as ``ABORTED``. A hit
 on a job whose record has already been offered has no effect in zm_dlw,
 because zm_prec compares the tag itself.
 
+6.6 Flush
+---------
+
+``flush`` is high from the first cycle of a flush to its end. While it is
+high, no PRB is started, and the reads, Gram requests and inverter requests
+of the PRBs already started are completed as follows.
+
+* A row that a started PRB still owes to zm_gram is sent as a zero row, and
+  written as zero into the H store, in every cycle in which no row of that
+  read is at ``chan_data``. A read that zm_dma_regs holds back until the end
+  of the flush therefore never stops zm_gram. Each zero row sent adds one to
+  a count of late rows, and the next rows that arrive on ``chan_data``, during
+  or after the flush, are taken and dropped until the count is zero.
+* The PRBs in flight pass through zm_gram, zm_inv, the W array and the
+  output stage as usual, and their job records and weight rows are dropped at
+  the output queue instead of being offered on ``weight_out``. A beat that was
+  offered before the flush stays offered until it is taken.
+* Once no PRB is in flight, the output queue is empty and no beat or done
+  record is offered, every job left in the table gets its done record, oldest
+  first, with ``error`` and the counts that it has reached.
+
+The channel read of a PRB that was offered before the flush stays offered,
+and no PRB is started until it has been taken. The late rows of that read
+then come before the rows of any later read. The unit holds no job when its
+last done record has been taken, and the flush takes at most the time of the
+PRBs in flight, eight at most, through zm_gram, zm_inv and the unit.
+
 7. Special cases
 ================
 
@@ -638,6 +672,13 @@ dlw_many_jobs_large        64/16  slot, no input gaps and 60% back-pressure on `
                                   so that the issue reaches table entries still in use
 dlw_rate_small             32/8   One job of 40 PRBs with L layers, no gaps or back-pressure,
 dlw_rate_large             64/16  the cycles per PRB against the rate of the W array
+dlw_fail_small             32/8   A channel row with ``error`` in the second of three PRBs of a
+                                  job: ``aborted`` on the job's last row only, done record with
+                                  ``error``
+dlw_flush_small            32/8   Flush in the middle of a job of 12 PRBs while the channel
+                                  memory holds back its answers: no PRB started during the
+                                  flush, the zero rows, the late rows dropped, one done record
+                                  per job, then a job after the flush checked as usual
 =========================  =====  ==============================================================
 
 9.3 Measured figures

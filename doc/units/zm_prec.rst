@@ -69,6 +69,7 @@ Port                Direction  Type                 Use
 ``slot_seen``       output     ``logic``            A slot start was accepted or discarded
 ``framing_error``   output     ``logic``            One-cycle pulse per downlink framing error
 ``slot_discard``    output     ``logic``            One-cycle pulse per discarded slot start
+``flush``           input      ``logic``            Flush in progress (``flush_req``)
 ==================  =========  ===================  ===============================================
 
 Parameters ``NUM_ANT`` and ``NUM_LAYER`` select the build (64/16 or 32/8).
@@ -109,7 +110,8 @@ Field           Bits       Meaning
 ``prb_start``   554:546    First PRB of the job (job record)
 ``prb_count``   545:537    Number of PRBs of the job (job record)
 ``num_layers``  536:532    Layer count of the job, 1 to ``NUM_LAYER`` (job record)
-``aborted``     531        The job was aborted before its record was offered (job record)
+``aborted``     531        The job was aborted before its record was offered (job record),
+                           or the job failed (weight row)
 ``prb``         530:522    PRB of the row (weight row)
 ``antenna``     521:516    Antenna of the row, below ``NUM_ANT`` (weight row)
 ``exponent``    515:512    Weight exponent e of the PRB, 0 to 15 (weight row)
@@ -122,6 +124,11 @@ its weight rows. A job's rows cover every PRB of its range with all
 exponent. Lanes at or above ``NUM_LAYER`` are ignored. ``last`` is set on the
 final beat of the slot, and the buffer is READY after that beat. A slot has
 at most 32 jobs on disjoint PRB ranges.
+
+A weight row with ``aborted`` set marks the job of the last job record as
+failed, and its slot fails as in section 5.3. zm_dlw sets it on the last row
+of a job whose channel read failed. Because that row comes before the last
+beat of the slot, the failure is always known when the buffer becomes READY.
 
 The first beat of a slot must be a job record, and it is taken only when a
 buffer is FREE. zm_dlw should start the work for a slot only while
@@ -163,8 +170,12 @@ Status                Cause
 ====================  ================================================================
 ``OK``                The slot was precoded without error
 ``SLOT_MISSING``      A newer slot started before this slot did
-``INPUT_ERROR``       A framing error, or an abort of another job, in the job's slot
-``ABORTED``           The job itself was aborted while its buffer was held or active
+``INPUT_ERROR``       A framing error, or an abort or failure of another job, in the
+                      job's slot
+``AXI_ERROR``         The job failed (a weight row with ``aborted``), and it was not
+                      aborted
+``ABORTED``           The job itself was aborted while its buffer was held or active, or
+                      its buffer was held or active in a flush
 ====================  ================================================================
 
 3.4 Weight store
@@ -233,6 +244,14 @@ released. Its events are sent and it becomes FREE.
 of an allocated subcarrier, and while beats are being dropped. Until the
 weights of the slot at the head are READY, ``dl_in`` is held low.
 
+A buffer is READY only after the last weight beat of its slot, which follows
+every weight row of every job of the slot together with any failure that
+they carry (section 3.1). A slot start is accepted only for a READY buffer,
+so the weights and the outcome of every job are settled before the first
+position of the slot is issued. A slot with a failed job is accepted as an
+aborted one is (section 5.3), and every beat of it is zero with ``error``
+set.
+
 5.2 Slot start at the head
 --------------------------
 
@@ -292,7 +311,23 @@ as ``ABORTED`` and the other jobs of its slot as ``INPUT_ERROR`` (or
 ``SLOT_MISSING`` when the slot never started). An abort does not pulse
 ``framing_error``, and an abort whose tag matches no held job has no effect.
 
-5.4 Reset
+5.4 Flush
+---------
+
+``flush`` is high from the first cycle of a flush to its end. In the first
+cycle in which it is high, every job of every LOADING, READY or ACTIVE buffer
+is marked as aborted and its slot as failed. A LOADING or READY buffer is
+released at once, and an ACTIVE one at the end of its slot, whose positions
+are then issued without input as zeros with ``error`` set, from the second
+cycle of the flush on. Every event of a flushed buffer carries ``ABORTED``.
+
+While ``flush`` is high, ``weight_in`` and ``dl_in`` are ready and every beat
+is dropped, no slot start is decided and ``slot_seen``, ``slot_discard`` and
+``framing_error`` stay low. The load in progress is closed, so the first
+weight beat after the flush opens a buffer. After the flush the input is
+dropped up to the next slot start without a ``framing_error`` pulse.
+
+5.5 Reset
 ---------
 
 While ``rst_n`` is low both streams are not ready, ``dliq_out`` and
@@ -334,8 +369,9 @@ The testbench ``dv/tb/prec/tb_prec.sv`` drives the weight stream and the
 symbol stream from vector files, with random gaps, and takes the output and
 the events with random backpressure. A scheduler model answers
 ``query_queued`` from the weight beats that have not yet been taken, and sets
-``aborted`` in the records of an aborted job that have not yet been offered. Aborts
-and resets are placed by the number of output beats. The generator
+``aborted`` in the records of an aborted job that have not yet been offered. Aborts,
+flushes and resets are placed by the number of output beats, and a failure
+mark can be put on the last row of any job. The generator
 ``gen_prec.py`` writes the vectors, and ``check_prec.py`` computes every
 expected beat from section 4 with numpy and compares the output exactly,
 together with the events, the slot starts seen and the error pulses. It also
@@ -350,7 +386,7 @@ testbench has a cycle watchdog.
 
 The tests are listed in ``dv/tb/prec/tests.list`` and run with
 ``python3 dv/scripts/run_tests.py -k prec``. Slots have 3 symbols unless
-stated. All 15 tests pass.
+stated.
 
 ========================  =====================================================================
 Test                      Content
@@ -370,6 +406,18 @@ prec_abort_large          Abort of a job in the middle of its active slot
 prec_abort_ready_large    Abort of a job of the next slot while its weights are held
 prec_abort_loading_small  Abort of a job of the next slot while its buffer loads and before
                           its record is offered, with 97% weight stream gaps
+prec_fail_before_small    A job of the next slot fails while the slot start already waits at
+                          the head: the whole slot is zeros with ``error``, events
+                          ``AXI_ERROR`` and ``INPUT_ERROR``, then a normal slot
+prec_fail_with_large      As above with the failed row and the last beat of the slot taken
+                          in the cycle in which the slot start arrives
+prec_fail_after_small     As above with the slot start offered long after the failed row
+prec_flush_loading_small  Flush while a buffer loads and another is READY: the weight
+                          stream is dropped, both buffers release ``ABORTED``, then a normal
+                          slot after the flush
+prec_flush_active_large   Flush in the middle of an active slot: the rest of the slot is
+                          zeros with ``error`` at full rate, the input is dropped, then a
+                          normal slot after the flush
 prec_reset_large          Reset in the middle of a slot, then a slot start and a weight beat
                           in the first cycle after reset
 prec_reset_small          As above in the small build

@@ -56,7 +56,7 @@ Port                  Direction  Type                         Use
 ``abort_tag``         input      8 bits                       Tag of that abort
 ``abort_out_valid``   output     ``logic``                    Abort to zm_dlw and zm_prec
 ``abort_out_tag``     output     8 bits                       Tag of that abort
-``flush_req``         input      ``logic``                    Flush in progress
+``flush_req``         input      ``logic``                    Flush in progress, also to zm_dlw and zm_prec
 ``ul_flush_done``     input      ``logic``                    ``flush_done`` pulse of zm_sched
 ``flush_done``        output     ``logic``                    ``flush_done`` pulse to zm_dma_regs
 ``dl_idle``           output     ``logic``                    No downlink job is held
@@ -158,12 +158,17 @@ The channel table of each PRB is read by zm_dlw on the downlink channel port
 of zm_dma_regs (zm_dlw specification, section 2.3). A read that received
 SLVERR or DECERR sets ``error`` on its beats, and zm_dlw reports it in the
 job's done record. zm_sched_dl then marks the job as ``AXI_ERROR``, which is
-its final status unless it was aborted before, and sends an abort with the
-job's tag to zm_prec. zm_prec fails the job's slot, so its symbols leave as
-zeros with ``error`` set, and the other jobs of that slot complete as
-``INPUT_ERROR``. The done record comes after the job's last weight row, so a
-slot whose start is accepted in the few cycles between the two sends those
-first positions with the job's weights before the abort takes effect.
+its final status unless it was aborted before. No abort is sent for it.
+
+The failure reaches zm_prec with the weights instead. zm_dlw sets ``aborted``
+on the last weight row of the failed job (zm_dlw specification, section 2.6),
+zm_prec fails the job's slot when it takes that row, and its buffer becomes
+READY only after the last row of the slot. zm_prec accepts a slot start only
+for a READY buffer, so every job of the slot has sent all its weight rows and
+its failure before the first position is precoded, whatever the order in
+which the slot start and the rows arrive. The symbols of the slot leave as
+zeros with ``error`` set, the failed job's event carries ``AXI_ERROR`` and
+the other jobs of the slot complete as ``INPUT_ERROR`` (or ``SLOT_MISSING``).
 
 7. Slot starts and missing slots
 ================================
@@ -190,7 +195,8 @@ an older one is rejected with ``REJ_SLOT_DONE``.
 
 A job ends when both its zm_dlw done record and its zm_prec event have
 arrived, or at once when it is aborted. Its status is the first one reached,
-in the order below.
+in the order below. A job whose job record zm_prec never took, which happens
+only in a flush, is owed no event once its done record has arrived.
 
 ================  ===============================================================
 Status            Reached when
@@ -199,7 +205,7 @@ Status            Reached when
                   the job has ended or reached ``AXI_ERROR``
 ``AXI_ERROR``     Its done record carries ``error``
 event status      The zm_prec event arrives (``OK``, ``SLOT_MISSING``,
-                  ``INPUT_ERROR`` or ``ABORTED``)
+                  ``INPUT_ERROR``, ``AXI_ERROR`` or ``ABORTED``)
 ================  ===============================================================
 
 Done records and events are matched with the job by tag. A job whose record
@@ -246,8 +252,8 @@ rejection ahead of pending uplink job records.
 ==================
 
 ``CTRL.ABORT_TAG`` reaches zm_dlw and zm_prec through ``abort_out``
-unchanged. ``ABORT_ALL``, a flush and an AXI error abort jobs by tag through
-the same port. Every job that owes such an abort and has been taken by zm_dlw
+unchanged. ``ABORT_ALL`` and a flush abort jobs by tag through the same
+port. Every job that owes such an abort and has been taken by zm_dlw
 gets one, lowest entry first, one per cycle in cycles without a register
 abort.
 
@@ -262,11 +268,15 @@ A descriptor taken from the ring while an abort or a flush is in progress,
 or held in validation when one arrives, is aborted unless validation rejects
 it. Its record is written at once.
 
-A flush aborts every job. The unit's ``flush_done`` pulses once every job has
-been handed to the record port and zm_sched's ``flush_done`` pulse has come.
-Jobs that zm_dlw or zm_prec still hold are not waited for, because zm_dlw's
-channel reads are not issued during a flush. They are finished after it, and
-``dl_idle`` stays low until they have been.
+A flush aborts every job, and ``flush_req`` also reaches zm_dlw and zm_prec,
+which end their work on the flushed jobs without the channel reads that the
+flush holds back (zm_dlw specification, section 6.6, and zm_prec
+specification, section 5.4). The unit's ``flush_done`` pulses once every job
+has been handed to the record port, every entry has been freed and zm_sched's
+``flush_done`` pulse has come. An entry is freed when its record has been
+handed on and the job was dropped before zm_dlw, or its done record has
+arrived and, when zm_prec took its job record, its event too. ``dl_idle`` is
+therefore high when ``flush_done`` pulses.
 
 10. Reset
 =========
@@ -312,7 +322,10 @@ zm_prec and returns a done record with counts derived from the tag and with
 ``error`` for chosen tags. A model of zm_prec starts a slot by holding
 ``head_start`` until ``query_queued`` falls, pulses ``slot_seen`` and sends
 events, ``SLOT_MISSING`` for loaded jobs of older slots, ``ABORTED`` for jobs
-whose tag was aborted and ``OK`` otherwise. The completion port is stalled
+whose tag was aborted, ``AXI_ERROR`` for a job whose done record carried
+``error`` and ``OK`` otherwise. In a flush the model drops the job records
+that are still to be loaded and sends the done records of the jobs it holds
+without events for them. The completion port is stalled
 one cycle in three. The expected records and job flags are written in the
 test from this specification. The testbench has a watchdog.
 
@@ -320,7 +333,7 @@ test from this specification. The testbench has a watchdog.
 ----------
 
 The tests are in ``dv/tb/sched/tests.list`` and run with
-``python3 dv/scripts/run_tests.py -k '^sched_dl_'``. All six pass.
+``python3 dv/scripts/run_tests.py -k '^sched_dl_'``.
 
 ======================  =========================================================================
 Test                    Content
@@ -333,13 +346,17 @@ sched_dl_reject         A field status passed on, ``REJ_DUPLICATE``, ``REJ_OVERL
 sched_dl_abort          Abort of a queued job behind an offered one (dropped, record at once),
                         then ``ABORT_ALL`` with a job in the weight unit (record at once, abort
                         passed on by tag, no second record when its event comes)
-sched_dl_axi            A done record with ``error``, the abort passed on and ``AXI_ERROR``
+sched_dl_axi            A done record with ``error``, no abort passed on, ``AXI_ERROR`` kept
+                        against the event
 sched_dl_missing        Jobs of slots 20 and 21 and a slot start of 21 while the weight unit
                         stalls: the start waits for slot 20 to load, which ends ``SLOT_MISSING``,
                         and a later descriptor of slot 20 is rejected
 sched_dl_flush          Flush with an offered job and a queued one: both recorded ``ABORTED``,
                         ``flush_done`` after the uplink pulse, the offered job sent and aborted,
                         the queued one dropped, ``dl_idle`` only after the sent job's event
+sched_dl_flush_held     Flush with one job loaded into the weight unit and one taken by it but
+                        never loaded: ``flush_done`` only after both done records and the
+                        loaded job's event, ``dl_idle`` high at ``flush_done``
 ======================  =========================================================================
 
 12.3 Coverage limits
