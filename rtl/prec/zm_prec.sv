@@ -26,7 +26,8 @@ module zm_prec
     output logic [1:0] free_buffers,
     output logic       slot_seen,
     output logic       framing_error,
-    output logic       slot_discard
+    output logic       slot_discard,
+    input  logic       flush
 );
 
   localparam int unsigned Groups = NUM_ANT / AntPerBeat;
@@ -54,10 +55,23 @@ module zm_prec
   status_e                        buf_status   [2];
   logic       [     TagWidth-1:0] buf_tag      [2] [MaxJobPerSlot];
   logic       [MaxJobPerSlot-1:0] buf_aborted  [2];
+  logic       [MaxJobPerSlot-1:0] buf_job_failed[2];
   logic       [       NumPrb-1:0] buf_prb_valid[2];
 
   logic       [              1:0] buf_free;
   logic       [              1:0] buf_held;
+  logic                           flush_q;
+  logic                           flush_rise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
+  assign flush_rise = flush && !flush_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_state
     assign buf_free[b] = buf_state[b] == BUF_FREE;
@@ -78,19 +92,24 @@ module zm_prec
   logic                             job_take;
   logic                             job_open;
   logic                             row_take;
+  logic                             row_failed;
   logic         [     PrbWidth-1:0] job_end;
 
+  // Weight beats are dropped in a flush
   assign weight_beat     = weight_in.data;
-  assign weight_in.ready = rst_n && (load_active || |buf_free);
-  assign weight_take     = weight_in.valid && weight_in.ready;
+  assign weight_in.ready = rst_n && (flush || load_active || |buf_free);
+  assign weight_take     = weight_in.valid && weight_in.ready && !flush;
   assign load_target     = load_active ? load_buffer : !buf_free[0];
   assign job_take        = weight_take && weight_beat.kind == WEIGHT_JOB;
   assign job_open        = job_take && !load_active;
   assign row_take        = weight_take && weight_beat.kind == WEIGHT_ROW && load_active;
+  assign row_failed      = row_take && weight_beat.job.aborted;
   assign job_end         = weight_beat.job.prb_start + weight_beat.job.prb_count - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      load_active <= 1'b0;
+    end else if (flush) begin
       load_active <= 1'b0;
     end else if (weight_take) begin
       load_active <= !weight_in.last && (load_active || job_take);
@@ -161,7 +180,7 @@ module zm_prec
     assign release_missing[b] = deciding && older[b] && buf_state[b] == BUF_READY;
   end
 
-  assign deciding = seq_state == SEQ_IDLE && head_valid && head_start;
+  assign deciding = seq_state == SEQ_IDLE && head_valid && head_start && !flush;
   assign wait_older = |(older & ~release_missing);
   assign accept_buffer = !(match[0] && buf_state[0] == BUF_READY);
   assign accept        = deciding && !(|release_missing) && !wait_older
@@ -169,7 +188,7 @@ module zm_prec
   assign older_than_held = |buf_held && &(newer | ~buf_held);
   assign hold_start = |match || (query_queued && !older_than_held);
   assign discard = deciding && !(|release_missing) && !wait_older && !hold_start;
-  assign stray = seq_state == SEQ_IDLE && head_valid && !head_start;
+  assign stray = seq_state == SEQ_IDLE && head_valid && !head_start && !flush;
   assign slot_seen = accept || discard;
 
   // --------------------------------------------------------------------------
@@ -194,7 +213,7 @@ module zm_prec
   assign failed = buf_failed[active];
   assign allocated = cur_valid && !failed;
   assign last_expected = prb == buf_last_prb[active] && sc == 4'(LastSc);
-  assign frame_error   = seq_state == SEQ_RUN && allocated && group == '0 && head_valid
+  assign frame_error   = seq_state == SEQ_RUN && allocated && group == '0 && head_valid && !flush
                       && ((head_start && !expect_start) || (dl_in.last != last_expected));
   assign credit_ok = fifo_count + in_flight < CountWidth'(FifoDepth);
   assign issue = seq_state == SEQ_RUN && credit_ok && (!allocated || head_valid);
@@ -206,7 +225,7 @@ module zm_prec
   assign dropping = seq_state == SEQ_IDLE || failed;
 
   assign dl_in.ready = rst_n && (sequence_take || (head_valid && !head_start && dropping)
-                              || discard || (accept && buf_failed[accept_buffer]));
+                              || discard || (accept && buf_failed[accept_buffer]) || flush);
 
   assign token.zero = !allocated || frame_error;
   assign token.error = failed || frame_error;
@@ -247,7 +266,7 @@ module zm_prec
           end
         end
       endcase
-      if (seq_state != SEQ_IDLE && (failed || frame_error)) begin
+      if (flush || (seq_state != SEQ_IDLE && (failed || frame_error))) begin
         quiet <= 1'b1;
       end
     end
@@ -451,7 +470,7 @@ module zm_prec
     if (!rst_n) begin
       abort_armed <= 1'b0;
     end else begin
-      abort_armed <= (abort_armed || abort_offered) && !weight_take;
+      abort_armed <= (abort_armed || abort_offered) && !weight_take && !flush;
     end
   end
 
@@ -475,8 +494,16 @@ module zm_prec
 
   assign event_data.tag = buf_tag[event_buffer][event_index];
   assign event_data.slot_num = buf_slot[event_buffer];
-  assign event_data.status   = buf_aborted[event_buffer][event_index] ? ST_ABORTED
-                                                                      : buf_status[event_buffer];
+  always_comb begin
+    if (buf_aborted[event_buffer][event_index]) begin
+      event_data.status = ST_ABORTED;
+    end else if (buf_job_failed[event_buffer][event_index]) begin
+      event_data.status = ST_AXI_ERROR;
+    end else begin
+      event_data.status = buf_status[event_buffer];
+    end
+  end
+
   assign event_done          = event_out.valid && event_out.ready
                             && JobCountWidth'(event_index) == buf_jobs[event_buffer] - 1'b1;
 
@@ -518,14 +545,16 @@ module zm_prec
         buf_state[b]     <= BUF_FREE;
         buf_failed[b]    <= 1'b0;
         buf_aborted[b]   <= '0;
+        buf_job_failed[b] <= '0;
         buf_prb_valid[b] <= '0;
       end
     end else begin
       if (job_open) begin
-        buf_state[load_target]     <= BUF_LOADING;
-        buf_failed[load_target]    <= 1'b0;
-        buf_aborted[load_target]   <= '0;
-        buf_prb_valid[load_target] <= '0;
+        buf_state[load_target]      <= BUF_LOADING;
+        buf_failed[load_target]     <= 1'b0;
+        buf_aborted[load_target]    <= '0;
+        buf_job_failed[load_target] <= '0;
+        buf_prb_valid[load_target]  <= '0;
       end
       if (weight_take && weight_in.last && (load_active || job_take)) begin
         buf_state[load_target] <= BUF_READY;
@@ -549,6 +578,12 @@ module zm_prec
         buf_failed[load_target]                <= 1'b1;
       end
 
+      // A failed row belongs to the last job record taken
+      if (row_failed) begin
+        buf_job_failed[load_buffer][JobIndexWidth'(buf_jobs[load_buffer] - 1'b1)] <= 1'b1;
+        buf_failed[load_buffer] <= 1'b1;
+      end
+
       if (accept) begin
         buf_state[accept_buffer] <= BUF_ACTIVE;
       end
@@ -560,6 +595,19 @@ module zm_prec
       end
       if (event_done) begin
         buf_state[event_buffer] <= BUF_FREE;
+      end
+
+      // Flush: every held job is aborted, and only an active slot runs on
+      if (flush_rise) begin
+        for (int b = 0; b < 2; b++) begin
+          if (buf_state[b] != BUF_FREE && buf_state[b] != BUF_RELEASE) begin
+            buf_aborted[b] <= '1;
+            buf_failed[b]  <= 1'b1;
+          end
+          if (buf_held[b]) begin
+            buf_state[b] <= BUF_RELEASE;
+          end
+        end
       end
     end
   end

@@ -122,6 +122,8 @@ def parse(path):
                 summary[words[0]] = [int(w) for w in words[1:]]
             elif words[0] == "A":
                 summary["A"] = [int(words[1])]
+            elif words[0] == "F":
+                summary["F"] = [int(words[1])]
             else:
                 raise SystemExit(f"check_prec: cannot parse line '{line.strip()}'")
     return epochs, summary

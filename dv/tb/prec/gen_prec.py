@@ -57,7 +57,8 @@ def make_slot(rng, num, jobs, ant, layers, mode):
             "exponent": exponent.astype(np.int64)}
 
 
-def weight_lines(slot, ant, layers):
+def weight_lines(slot, ant, layers, fail_tag=None):
+    """The last field holds last in bit 0 and the failure mark of a job's last row in bit 1."""
     lines = []
     jobs = slot["jobs"]
     for j, job in enumerate(jobs):
@@ -70,8 +71,10 @@ def weight_lines(slot, ant, layers):
                     re = int(slot["f_re"][prb, a, l]) & 0xFFFF
                     im = int(slot["f_im"][prb, a, l]) & 0xFFFF
                     word |= (re | (im << 16)) << (32 * l)
-                last = int(j == len(jobs) - 1 and prb == job["prb_start"] + job["prb_count"] - 1
-                           and a == ant - 1)
+                job_last = prb == job["prb_start"] + job["prb_count"] - 1 and a == ant - 1
+                last = int(j == len(jobs) - 1 and job_last)
+                if job_last and job["tag"] == fail_tag:
+                    last |= 2
                 lines.append((WEIGHT_ROW,) + head + (prb, a, int(slot["exponent"][prb]), last,
                                                     f"{word:x}"))
     return lines
@@ -131,6 +134,7 @@ def main():
     parser.add_argument("--in-gap", type=int, default=0)
     parser.add_argument("--weight-gap", type=int, default=None)
     parser.add_argument("--abort-beat", type=int, default=None)
+    parser.add_argument("--fail-when", choices=("before", "with", "after"), default="after")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -234,6 +238,52 @@ def main():
         epochs[0]["slots"] += [{"num": 74, "kind": "normal"}, {"num": 75, "kind": "zero"}]
         epochs[0]["events"] += ok_events(good)
         epochs[0]["events"] += [[j["tag"], 75, 1 if j["tag"] == tag else 3] for j in hit["jobs"]]
+    elif case == "fail":
+        # the failure arrives before, with or after the slot start is offered
+        hit = new_slot(90, 3, 45, 1)
+        good = new_slot(91, 2, 30, 5)
+        failed = hit["jobs"][0] if args.fail_when == "before" else hit["jobs"][-1]
+        hit_lines = weight_lines(hit, ant, layers, failed["tag"])
+        weights += hit_lines + weight_lines(good, ant, layers)
+        stream += symbol_lines(hit["num"], hit["values"]) + symbol_lines(good["num"], good["values"])
+        config["symbol_wait"] = {"before": len(hit_lines), "with": len(hit_lines) - 1,
+                                 "after": 0}[args.fail_when]
+        epochs[0]["slots"] += [{"num": 90, "kind": "zero"}, {"num": 91, "kind": "normal"}]
+        epochs[0]["events"] += [[j["tag"], 90, 4 if j["tag"] == failed["tag"] else 3]
+                                for j in hit["jobs"]]
+        epochs[0]["events"] += ok_events(good)
+    elif case == "flush_loading":
+        # one slot READY and the next one loading when the flush comes, a third slot after it
+        ready = new_slot(100, 2, 30, 1)
+        loading = new_slot(101, 3, 45, 5)
+        after = new_slot(102, 2, 30, 9)
+        ready_lines = weight_lines(ready, ant, layers)
+        loading_lines = weight_lines(loading, ant, layers)
+        weights += ready_lines + loading_lines
+        config["flush_weight"] = len(ready_lines) + len(loading_lines) // 2
+        config["weight_restart"] = len(weights)
+        config["symbol_wait"] = len(weights)
+        config["flush_cycles"] = 20
+        weights += weight_lines(after, ant, layers)
+        stream += symbol_lines(after["num"], after["values"])
+        taken = [line[1] for line in loading_lines[:len(loading_lines) // 2] if line[0] == WEIGHT_JOB]
+        epochs[0]["slots"].append({"num": 102, "kind": "normal"})
+        epochs[0]["events"] += ok_events(ready, 1) + [[tag, 101, 1] for tag in taken]
+        epochs[0]["events"] += ok_events(after)
+    elif case == "flush_active":
+        # flush in the middle of an active slot, while the next slot's weights are held
+        active = new_slot(110, 3, 45, 1)
+        after = new_slot(111, 2, 30, 5)
+        weights += weight_lines(active, ant, layers)
+        config["weight_restart"] = len(weights)
+        weights += weight_lines(after, ant, layers)
+        stream += symbol_lines(active["num"], active["values"])
+        config["symbol_restart"] = len(stream)
+        stream += symbol_lines(after["num"], after["values"])
+        config["flush_beat"] = beats_per_slot // 2 + 33
+        config["flush_cycles"] = 20
+        epochs[0]["slots"] += [{"num": 110, "kind": "abort"}, {"num": 111, "kind": "normal"}]
+        epochs[0]["events"] += ok_events(after, 1) + ok_events(active, 1) + ok_events(after)
     elif case == "reset":
         cut = new_slot(80, 2, 30, 1)
         after = new_slot(81, 2, 30, 5)

@@ -31,6 +31,10 @@ module tb_prec
   int unsigned  expect_beats;
   int unsigned  expect_events;
   int unsigned  max_cycles;
+  int unsigned  symbol_wait;
+  int unsigned  flush_weight;
+  int unsigned  flush_beat;
+  int unsigned  flush_cycles;
 
   weight_beat_t weight_mem      [$];
   logic         weight_last_mem [$];
@@ -68,6 +72,10 @@ module tb_prec
     expect_beats    = get("expect_beats", 0);
     expect_events   = get("expect_events", 0);
     max_cycles      = get("max_cycles", 100000);
+    symbol_wait     = get("symbol_wait", 0);
+    flush_weight    = get("flush_weight", 0);
+    flush_beat      = get("flush_beat", 0);
+    flush_cycles    = get("flush_cycles", 0);
 
     file            = $fopen("weights.txt", "r");
     if (file == 0) $fatal(1, "TEST FAILED: no weights.txt");
@@ -92,13 +100,13 @@ module tb_prec
       beat.job.prb_start  = PrbWidth'(field[3]);
       beat.job.prb_count  = PrbWidth'(field[4]);
       beat.job.num_layers = LayerCntWidth'(field[5]);
-      beat.job.aborted    = 1'b0;
+      beat.job.aborted    = field[9][1];
       beat.prb            = PrbWidth'(field[6]);
       beat.antenna        = AntWidth'(field[7]);
       beat.exponent       = WeightExpWidth'(field[8]);
       beat.row            = row;
       weight_mem.push_back(beat);
-      weight_last_mem.push_back(field[9] != 0);
+      weight_last_mem.push_back(field[9][0]);
     end
     $fclose(file);
 
@@ -190,6 +198,7 @@ module tb_prec
   logic                    slot_seen;
   logic                    framing_error;
   logic                    slot_discard;
+  logic                    flush;
 
   zm_prec #(
       .NUM_ANT   (NUM_ANT),
@@ -209,14 +218,57 @@ module tb_prec
       .free_buffers (free_buffers),
       .slot_seen    (slot_seen),
       .framing_error(framing_error),
-      .slot_discard (slot_discard)
+      .slot_discard (slot_discard),
+      .flush        (flush)
   );
+
+  // --------------------------------------------------------------------------
+  // Flush: the sources pause, the flush is held until every buffer is free,
+  // and the sources then restart at the vectors after the flush
+  // --------------------------------------------------------------------------
+  int unsigned weight_index;
+  int unsigned symbol_index;
+  logic        pause;
+  logic        flush_done;
+  int unsigned flush_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pause       <= 1'b0;
+      flush       <= 1'b0;
+      flush_done  <= 1'b0;
+      flush_count <= 0;
+    end else begin
+      if (!pause && !flush_done && ((flush_weight != 0 && weight_index >= flush_weight)
+                                    || (flush_beat != 0 && epoch_beats >= flush_beat))) begin
+        pause <= 1'b1;
+      end
+      if (pause && !flush && !flush_done) begin
+        flush_count <= flush_count + 1;
+        if (flush_count == 3) begin
+          flush       <= 1'b1;
+          flush_count <= 0;
+          $fwrite(out_file, "F %0d\n", cycle);
+          $display("tb_prec: flush at cycle %0d, buffer states %0d %0d", cycle,
+                   u_dut.buf_state[0], u_dut.buf_state[1]);
+        end
+      end
+      if (flush) begin
+        flush_count <= flush_count + 1;
+        if (flush_count >= flush_cycles && u_dut.buf_state[0] == BUF_FREE
+            && u_dut.buf_state[1] == BUF_FREE && !weight_in.valid && !dl_in.valid) begin
+          flush      <= 1'b0;
+          pause      <= 1'b0;
+          flush_done <= 1'b1;
+          $display("tb_prec: flush ended at cycle %0d", cycle);
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Weight and symbol sources
   // --------------------------------------------------------------------------
-  int unsigned weight_index;
-  int unsigned symbol_index;
   logic        abort_sent;
   logic        abort_fire;
 
@@ -241,8 +293,13 @@ module tb_prec
           end
         end
       end
+      if (flush && !weight_in.valid && flush_count >= flush_cycles) begin
+        next = weight_restart;
+        weight_index <= next;
+      end
       if (!weight_in.valid || weight_in.ready) begin
-        weight_in.valid <= next < weight_count && $urandom_range(99) >= weight_gap;
+        weight_in.valid <= next < weight_count && $urandom_range(99) >= weight_gap && !pause
+                        && !(flush_weight != 0 && !flush_done && next >= flush_weight);
       end
     end
   end
@@ -252,12 +309,17 @@ module tb_prec
     if (!rst_n) begin
       next = restarted ? symbol_restart : 0;
       symbol_index <= next;
-      dl_in.valid  <= next < symbol_count;
+      dl_in.valid  <= next < symbol_count && symbol_wait == 0;
     end else begin
       next = symbol_index + 32'(dl_in.valid && dl_in.ready);
       symbol_index <= next;
+      if (flush && !dl_in.valid && flush_count >= flush_cycles) begin
+        next = symbol_restart;
+        symbol_index <= next;
+      end
       if (!dl_in.valid || dl_in.ready) begin
-        dl_in.valid <= next < symbol_count && $urandom_range(99) >= in_gap;
+        dl_in.valid <= next < symbol_count && $urandom_range(99) >= in_gap && !pause
+                    && weight_index + 32'(weight_in.valid && weight_in.ready) >= symbol_wait;
       end
     end
   end
