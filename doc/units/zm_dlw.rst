@@ -675,7 +675,7 @@ dlw_rate_large             64/16  the cycles per PRB against the rate of the W a
 dlw_fail_small             32/8   A channel row with ``error`` in the second of three PRBs of a
                                   job: ``aborted`` on the job's last row only, done record with
                                   ``error``
-dlw_flush_small            32/8   Flush in the middle of a job of 12 PRBs while the channel
+dlw_flush_small            32/8   Flush in the middle of a job of 24 PRBs while the channel
                                   memory holds back its answers: no PRB started during the
                                   flush, the zero rows, the late rows dropped, one done record
                                   per job, then a job after the flush checked as usual

@@ -25,7 +25,8 @@ module zm_dlw
 
     input logic [         1:0] free_buffers,
     input logic                abort_valid,
-    input logic [TagWidth-1:0] abort_tag
+    input logic [TagWidth-1:0] abort_tag,
+    input logic                flush
 );
 
   localparam int unsigned HDepth = NumPrbSlot * NUM_ANT;
@@ -105,6 +106,7 @@ module zm_dlw
   logic                           bank_release;
   logic                           slot_record_taken;
   logic                           gram_issued;
+  logic                           prb_start;
   logic                           h_wr_en;
   logic      [$clog2(HDepth)-1:0] h_wr_addr;
   logic      [        HWidth-1:0] h_wr_data;
@@ -122,6 +124,7 @@ module zm_dlw
       .job_record       (job_record),
       .job_slot_first   (job_slot_first),
       .free_buffers     (free_buffers),
+      .flush            (flush),
       .chan_req         (chan_req),
       .chan_data        (chan_data),
       .gram_req         (gram_req),
@@ -136,6 +139,7 @@ module zm_dlw
       .h_wr_data        (h_wr_data),
       .slot_meta        (slot_meta),
       .gram_issued      (gram_issued),
+      .prb_start        (prb_start),
       .row_error        (row_error),
       .row_error_job    (row_error_job)
   );
@@ -320,8 +324,12 @@ module zm_dlw
       .job_singular     (job_singular),
       .job_residual     (job_residual),
       .job_fallback     (job_fallback),
+      .job_valid        (job_valid),
+      .oldest_job       (oldest_job),
       .release_job      (release_job),
       .slot_record_taken(slot_record_taken),
+      .flush            (flush),
+      .prb_start        (prb_start),
       .weight_out       (weight_out),
       .done_out         (done_out)
   );

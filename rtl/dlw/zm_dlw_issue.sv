@@ -16,6 +16,7 @@ module zm_dlw_issue
     input dlw_job_t [NumJobSlot-1:0] job_record,
     input logic     [NumJobSlot-1:0] job_slot_first,
     input logic     [           1:0] free_buffers,
+    input logic                      flush,
 
     zm_stream_if.source chan_req,
     zm_stream_if.sink   chan_data,
@@ -36,6 +37,7 @@ module zm_dlw_issue
 
     output prb_meta_t [  NumPrbSlot-1:0] slot_meta,
     output logic                         gram_issued,
+    output logic                         prb_start,
     output logic                         row_error,
     output logic      [JobSlotWidth-1:0] row_error_job
 );
@@ -69,7 +71,9 @@ module zm_dlw_issue
   assign slot_gate = !(first_prb && job_slot_first[job_q]) ||
       (free_buffers != '0 && slots_waiting_q == '0);
   assign start = job_valid[job_q] && !job_issued_q[job_q] && !chan_pending_q && !gram_pending_q &&
-      slots_used_q < SlotCountWidth'(NumPrbSlot) && banks_used_q < 2'(NumGramBank) && slot_gate;
+      slots_used_q < SlotCountWidth'(NumPrbSlot) && banks_used_q < 2'(NumGramBank) && slot_gate &&
+      !flush;
+  assign prb_start = start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,6 +104,14 @@ module zm_dlw_issue
       banks_used_q <= banks_used_q + 2'(start) - 2'(bank_release);
       slots_waiting_q <= slots_waiting_q + 2'(start && first_prb && job_slot_first[job_q]) -
           2'(slot_record_taken);
+
+      // A flush drops the job records still to be taken and ends every job of the table,
+      // so the issue restarts at the oldest entry
+      if (flush) begin
+        slots_waiting_q <= '0;
+        job_q           <= oldest_job;
+        prb_index_q     <= '0;
+      end
     end
   end
 
@@ -156,29 +168,50 @@ module zm_dlw_issue
   // --------------------------------------------------------------------------
   // Rows to zm_gram and the H store
   // --------------------------------------------------------------------------
-  // Rows without a read outstanding are taken and dropped
-  logic [RowCountWidth-1:0] rows_due_q;
+  // Rows owed to zm_gram are counted from the PRB start. Rows without a read outstanding are
+  // taken and dropped.
+  logic [RowCountWidth-1:0] rows_owed_q;
+  logic [RowCountWidth-1:0] rows_late_q;
   logic [ PrbSlotWidth-1:0] row_slot_q;
   logic [AntIndexWidth-1:0] row_antenna_q;
   logic                     row_expected;
+  logic                     late_due;
+  logic                     fill_hold_q;
+  logic                     row_fill;
+  logic                     row_pass;
   logic                     row_take;
+  logic                     fill_take;
+  logic                     late_drop;
 
-  assign row_expected    = rows_due_q != '0;
-  assign gram_rows.valid = rst_n && chan_data.valid && row_expected;
-  assign gram_rows.last  = chan_data.last;
-  assign gram_rows.data  = chan_data.data;
-  assign chan_data.ready = rst_n && (row_expected ? gram_rows.ready : 1'b1);
-  assign row_take        = chan_data.valid && chan_data.ready && row_expected;
+  assign row_expected = rows_owed_q != '0;
+  assign late_due     = rows_late_q != '0;
+
+  // In a flush, a row that has not arrived is sent as a zero row, because its read may be
+  // held back until the flush ends. The late row is dropped when it comes.
+  assign row_pass = chan_data.valid && row_expected && !late_due && !fill_hold_q;
+  assign row_fill = row_expected && (fill_hold_q || (flush && !row_pass));
+
+  assign gram_rows.valid = rst_n && (row_pass || row_fill);
+  assign gram_rows.last  = row_fill ? row_antenna_q == AntIndexWidth'(NUM_ANT - 1) : chan_data.last;
+  assign gram_rows.data  = row_fill ? '0 : chan_data.data;
+  assign chan_data.ready = rst_n && (row_pass ? gram_rows.ready : !row_fill || late_due ||
+                                                                  !row_expected);
+  assign row_take        = gram_rows.valid && gram_rows.ready;
+  assign fill_take       = row_take && row_fill;
+  assign late_drop       = chan_data.valid && chan_data.ready && late_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rows_due_q    <= '0;
+      rows_owed_q   <= '0;
+      rows_late_q   <= '0;
+      fill_hold_q   <= 1'b0;
       row_slot_q    <= '0;
       row_antenna_q <= '0;
     end else begin
-      rows_due_q <= rows_due_q +
-          ((chan_req.valid && chan_req.ready) ? RowCountWidth'(NUM_ANT) : '0) -
+      rows_owed_q <= rows_owed_q + (start ? RowCountWidth'(NUM_ANT) : '0) -
           RowCountWidth'(row_take);
+      rows_late_q <= rows_late_q + RowCountWidth'(fill_take) - RowCountWidth'(late_drop);
+      fill_hold_q <= row_fill && !gram_rows.ready;
       if (row_take) begin
         row_antenna_q <= row_antenna_q + AntIndexWidth'(1);
         if (row_antenna_q == AntIndexWidth'(NUM_ANT - 1)) begin
@@ -190,8 +223,8 @@ module zm_dlw_issue
 
   assign h_wr_en       = row_take;
   assign h_wr_addr     = {row_slot_q, row_antenna_q};
-  assign h_wr_data     = chan_data.data.data[NUM_LAYER*CplxWidth-1:0];
-  assign row_error     = row_take && chan_data.data.error;
+  assign h_wr_data     = row_fill ? '0 : chan_data.data.data[NUM_LAYER*CplxWidth-1:0];
+  assign row_error     = row_take && !row_fill && chan_data.data.error;
   assign row_error_job = slot_meta[row_slot_q].job;
 
   logic unused_fields;

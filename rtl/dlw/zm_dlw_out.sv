@@ -46,8 +46,14 @@ module zm_dlw_out
     input  logic     [NumJobSlot-1:0][         15:0] job_singular,
     input  logic     [NumJobSlot-1:0][         15:0] job_residual,
     input  logic     [NumJobSlot-1:0][         15:0] job_fallback,
+    input  logic     [NumJobSlot-1:0]                job_valid,
+    input  logic     [JobSlotWidth-1:0]              oldest_job,
     output logic                                     release_job,
     output logic                                     slot_record_taken,
+
+    // Flush
+    input logic flush,
+    input logic prb_start,
 
     zm_stream_if.source weight_out,
     zm_stream_if.source done_out
@@ -546,9 +552,10 @@ module zm_dlw_out
   dlw_done_t    done_q;
   logic         done_block;
 
+  // In a flush the queue is emptied without offering its beats
   assign done_block = head.job_end && done_valid_q;
-  assign out_load   = head_valid && !done_block && (!out_valid_q || weight_out.ready);
-  assign head_take  = out_load;
+  assign out_load   = head_valid && !done_block && (!out_valid_q || weight_out.ready) && !flush;
+  assign head_take  = out_load || (head_valid && flush);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -565,6 +572,8 @@ module zm_dlw_out
       out_q <= head;
       if (head.beat.kind == WEIGHT_JOB) begin
         out_q.beat.job.aborted <= job_aborted[head.job] || abort_hit[head.job];
+      end else if (head.job_end) begin
+        out_q.beat.job.aborted <= job_error[head.job];
       end
     end
   end
@@ -581,10 +590,35 @@ module zm_dlw_out
   assign out_take = weight_out.valid && weight_out.ready;
   assign slot_record_taken = out_take && out_q.beat.kind == WEIGHT_JOB && job_slot_first[out_q.job];
 
+  // PRBs from their start to the push of their last row
+  localparam int unsigned FlightWidth = $clog2(2 * NumPrbSlot + 1);
+
+  logic [FlightWidth-1:0] prbs_in_flight_q;
+  logic                   prb_end;
+  logic                   drain_done;
+  logic                   done_load;
+  logic [JobSlotWidth-1:0] done_job;
+
+  assign prb_end = weight_valid_q && weight_token_q.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prbs_in_flight_q <= '0;
+    end else begin
+      prbs_in_flight_q <= prbs_in_flight_q + FlightWidth'(prb_start) - FlightWidth'(prb_end);
+    end
+  end
+
+  // Once a flush has emptied the unit, the jobs left in the table end oldest first
+  assign drain_done = flush && prbs_in_flight_q == '0 && !head_valid && !queue_push &&
+                      !out_valid_q && !done_valid_q && job_valid[oldest_job];
+  assign done_load  = (out_take && out_q.job_end) || drain_done;
+  assign done_job   = drain_done ? oldest_job : out_q.job;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
-    end else if (out_take && out_q.job_end) begin
+    end else if (done_load) begin
       done_valid_q <= 1'b1;
     end else if (done_out.ready) begin
       done_valid_q <= 1'b0;
@@ -592,14 +626,14 @@ module zm_dlw_out
   end
 
   always_ff @(posedge clk) begin
-    if (out_take && out_q.job_end) begin
+    if (done_load) begin
       done_q <= '{
-          tag: job_record[out_q.job].tag,
-          slot_num: job_record[out_q.job].slot_num,
-          error: job_error[out_q.job],
-          singular_count: job_singular[out_q.job],
-          residual_count: job_residual[out_q.job],
-          fallback_count: job_fallback[out_q.job]
+          tag: job_record[done_job].tag,
+          slot_num: job_record[done_job].slot_num,
+          error: job_error[done_job],
+          singular_count: job_singular[done_job],
+          residual_count: job_residual[done_job],
+          fallback_count: job_fallback[done_job]
       };
     end
   end

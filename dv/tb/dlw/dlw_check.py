@@ -63,6 +63,98 @@ def read_dump(path, tag, after):
     return lines
 
 
+def check_flush(setup, rows, marks):
+    """A job caught by the flush sends a prefix of its beats before the flush, at most one
+    beat after it and its done record, and the job after the flush is checked in full
+    against the bit-true model."""
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+    from zm_model import dlw as model
+    ant, max_layers = setup["ant"], setup["layers"]
+    jobs = setup["jobs"]
+    job_words = [int(line, 16) for line in pathlib.Path("jobs.hex").read_text().split()]
+    results = read_dump("inv.txt", "X", 0)
+    weight_lines = read_dump("weights.txt", "W", 0)
+    dones = [unpack(DONE_FIELDS, int(w[2], 16)) for w in read_dump("done.txt", "D", 0)]
+    failures = []
+    for name in ("F", "E", "L"):
+        if name not in marks:
+            failures.append(f"events.txt has no {name} line")
+    if failures:
+        print("\n".join(failures) + "\nTEST FAILED")
+        return 1
+    compared = 0
+
+    for number, job in enumerate(jobs):
+        words = [int(w[2], 16) for w in results
+                 if unpack(RESP_FIELDS, int(w[2], 16))["job"] == job["tag"]]
+        prbs = len(words) // max_layers
+        beats = []
+        inside = False
+        for cycle, last, word in ((int(w[1]), int(w[2]), int(w[3], 16)) for w in weight_lines):
+            beat = unpack(WEIGHT_FIELDS, word)
+            if beat["kind"] == 1:
+                inside = beat["tag"] == job["tag"]
+            if inside:
+                beat["last"] = last
+                beat["cycle"] = cycle
+                beats.append(beat)
+        caught = number == 0
+        if caught:
+            late = [b for b in beats if b["cycle"] > marks["F"]]
+            if len(late) > 1:
+                failures.append(f"job {job['tag']:#x}: {len(late)} beats taken after the flush")
+            if prbs >= job["prb_count"]:
+                failures.append(f"job {job['tag']:#x}: every PRB started, the flush came late")
+            print(f"dlw_check: flushed job started {prbs} of {job['prb_count']} PRBs and sent "
+                  f"{max(0, len(beats) - 1)} rows, {marks['L']} late rows dropped")
+            if marks["L"] == 0:
+                failures.append("no late row reached the unit after the flush")
+        elif prbs != job["prb_count"] or len(beats) != 1 + prbs * ant:
+            failures.append(f"job {job['tag']:#x}: {prbs} PRBs and {len(beats)} beats")
+        record = model.Job.from_word(job_words[number])
+        full = record.prb_count
+        record.prb_count = max(prbs, 1)
+        results_in = [model.result_from_beats(words[n * max_layers:(n + 1) * max_layers],
+                                              max_layers) for n in range(prbs)]
+        table = rows[job["first_row"]:job["first_row"] + record.prb_count * ant]
+        if prbs:
+            expected, done_model, _ = model.job_beats(record, table, ant, max_layers,
+                                                      results=results_in)
+            for offset, seen in enumerate(beats):
+                want = dict(expected[offset])
+                if offset == 0:
+                    want["prb_count"] = full
+                if not caught or offset < len(beats):
+                    if offset >= len(expected) or not model.beats_match(
+                            want, {**seen, "last": seen["last"] if not caught else want["last"]}):
+                        failures.append(f"job {job['tag']:#x}: beat {offset} differs from the "
+                                        "bit-true model")
+                    compared += 1
+        else:
+            done_model = dict(singular_count=0, residual_count=0, fallback_count=0)
+        done = next((d for d in dones if d["tag"] == job["tag"]), None)
+        if done is None:
+            failures.append(f"job {job['tag']:#x}: no done record")
+            continue
+        for name in ("singular_count", "residual_count", "fallback_count"):
+            if done[name] != done_model[name]:
+                failures.append(f"job {job['tag']:#x}: done {name} {done[name]} model "
+                                f"{done_model[name]}")
+        if done["error"] != 0:
+            failures.append(f"job {job['tag']:#x}: done record with error")
+    if [d["tag"] for d in dones] != [job["tag"] for job in jobs]:
+        failures.append(f"done records {[d['tag'] for d in dones]} in the wrong order")
+    for text in failures[:10]:
+        print("MISMATCH", text)
+    print(f"dlw_check: flush from cycle {marks['F']} to {marks['E']}, {compared} beats compared "
+          "with the bit-true model")
+    if failures or compared == 0:
+        print(f"TEST FAILED ({len(failures)} mismatches)")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--target", type=float, default=0.0,
@@ -75,12 +167,19 @@ def main():
     rows = [int(line, 16) for line in pathlib.Path("rows.hex").read_text().split()]
     reset_cycle = 0
     prbs_cycles = None
+    flush_marks = {}
     for raw in pathlib.Path("events.txt").read_text().splitlines():
         words = raw.split()
         if words[0] == "R":
             reset_cycle = int(words[1])
         elif words[0] == "P":
             prbs_cycles = (int(words[1]), int(words[2]))
+        elif words[0] in ("F", "E", "L"):
+            flush_marks[words[0]] = int(words[1])
+        else:
+            raise SystemExit(f"events.txt: cannot parse '{raw}'")
+    if config.get("hold_job"):
+        return check_flush(setup, rows, flush_marks)
     jobs = setup["jobs"][config.get("restart_job", 0) if reset_cycle else 0:]
 
     results = [unpack(RESP_FIELDS, int(w[2], 16)) for w in read_dump("inv.txt", "X", reset_cycle)]
@@ -174,6 +273,11 @@ def main():
                     exponent = row["exponent"]
                 elif row["exponent"] != exponent:
                     fail(f"job {job['tag']:#x} PRB {n}: exponent changes within the PRB")
+                job_last = n == job["prb_count"] - 1 and a == ant - 1
+                want_aborted = job.get("error", 0) if job_last else 0
+                if row["aborted"] != want_aborted:
+                    fail(f"job {job['tag']:#x} PRB {n} row {a}: aborted {row['aborted']} "
+                         f"expected {want_aborted}")
                 values = lanes(row["row"], 16)
                 if np.any(values[layers:] != 0):
                     fail(f"job {job['tag']:#x} PRB {n}: lanes above the layer count not zero")

@@ -111,6 +111,12 @@ def main():
         slots = [[job(int(rng.integers(1, max_layers + 1)), 1) for _ in range(6)],
                  [job(max_layers, 2), job(1, 1)]]
         config.update(job_gap=0, req_stall=0, data_gap=0, out_stall=60, hold=100)
+    elif case == "fail":
+        slots = [[job(max_layers, 3), job(max_layers // 2, 2)], [job(1, 2)]]
+    elif case == "flush":
+        # a long job caught by the flush, and a job offered after it
+        slots = [[job(max_layers, 24)], [job(max_layers, 2)]]
+        config.update(job_gap=0, hold=100)
     elif case == "rate":
         slots = [[job(max_layers, 40)]]
         config.update(job_gap=0, req_stall=0, data_gap=0, out_stall=0, done_stall=0,
@@ -129,6 +135,8 @@ def main():
             error_prb = None
             if case == "random" and slot_number == 1 and index == 0:
                 error_prb = 0
+            if case == "fail" and slot_number == 0 and index == 0:
+                error_prb = 1
             for n in range(spec["prbs"]):
                 h = draw_channel(rng, ant, max_layers)
                 if spec["twins"]:
@@ -158,6 +166,8 @@ def main():
     if case == "reset":
         config["reset_at"] = 2500 if ant == 64 else 1200
         config["expect_done"] = len(jobs) - config["restart_job"]
+    if case == "flush":
+        config.update(flush_at=700 if ant == 32 else 2500, flush_min=50, hold_job=1)
     if case == "random":
         config["abort_at"] = 40
         config["abort_tag"] = jobs[0]["tag"]

@@ -35,6 +35,9 @@ module tb_dlw
   int unsigned               abort_tag_value;
   int unsigned               expect_done;
   int unsigned               max_cycles;
+  int unsigned               flush_at;
+  int unsigned               flush_min;
+  int unsigned               hold_job;
   logic        [       15:0] pivot_min;
   dlw_job_t                  job_mem         [MaxJobs];
   logic        [RowBits-1:0] row_mem         [MaxRows];
@@ -66,6 +69,9 @@ module tb_dlw
     abort_tag_value = get("abort_tag", 0);
     expect_done     = get("expect_done", job_count);
     max_cycles      = get("max_cycles", 400000);
+    flush_at        = get("flush_at", 0);
+    flush_min       = get("flush_min", 0);
+    hold_job        = get("hold_job", 0);
     pivot_min       = 16'(get("pivot_min", 4));
     $readmemh("jobs.hex", job_mem);
     $readmemh("rows.hex", row_mem);
@@ -223,6 +229,8 @@ module tb_dlw
   // --------------------------------------------------------------------------
   logic    [1:0] free_buffers;
   logic          abort_valid;
+  logic          flush;
+  logic          flush_over;
   ufloat_t       resid_bound;
 
   assign resid_bound = '{exp: -8'sd3, mant: 16'h8000};
@@ -245,7 +253,8 @@ module tb_dlw
       .done_out    (done_out),
       .free_buffers(free_buffers),
       .abort_valid (abort_valid),
-      .abort_tag   (TagWidth'(abort_tag_value))
+      .abort_tag   (TagWidth'(abort_tag_value)),
+      .flush       (flush)
   );
 
   zm_gram #(
@@ -314,7 +323,8 @@ module tb_dlw
       next = job_index + 32'(job_in.valid && job_in.ready);
       job_index <= next;
       if (!job_in.valid || job_in.ready) begin
-        job_in.valid <= next < job_count && $urandom_range(99) >= job_gap;
+        job_in.valid <= next < job_count && $urandom_range(99) >= job_gap
+                     && (hold_job == 0 || next < hold_job || flush_over);
       end
     end
   end
@@ -334,13 +344,15 @@ module tb_dlw
 
   beat_t beats[$];
 
+  // During a flush the memory takes no request and holds back every answer, as zm_dma_regs does
+  // with reads that it has not yet issued
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chan_req.ready  <= 1'b0;
       chan_data.valid <= 1'b0;
       beats.delete();
     end else begin
-      chan_req.ready <= $urandom_range(99) >= req_stall;
+      chan_req.ready <= $urandom_range(99) >= req_stall && !flush;
       if (chan_req.valid && chan_req.ready) begin
         int unsigned count;
         count = (chan_req.data.beats == 0) ? 256 : 32'(chan_req.data.beats);
@@ -353,7 +365,7 @@ module tb_dlw
       if (!chan_data.valid || chan_data.ready) begin
         if (beats.size() > 0 && beats[0].ready_cycle <= cycle && $urandom_range(
                 99
-            ) >= data_gap) begin
+            ) >= data_gap && !flush) begin
           chan_data.valid      <= 1'b1;
           chan_data.last       <= beats[0].last;
           chan_data.data.data  <= row_mem[beats[0].row%MaxRows][AxiDataWidth-1:0];
@@ -486,6 +498,46 @@ module tb_dlw
   end
 
   // --------------------------------------------------------------------------
+  // Flush, held until every job taken before it has its done record
+  // --------------------------------------------------------------------------
+  logic        chan_offer_q;
+  int unsigned late_rows;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush        <= 1'b0;
+      flush_over   <= 1'b0;
+      chan_offer_q <= 1'b0;
+      late_rows    <= 0;
+    end else begin
+      chan_offer_q <= chan_req.valid && !chan_req.ready;
+      if (flush_at != 0 && cycle == flush_at) begin
+        flush <= 1'b1;
+        $fwrite(event_file, "F %0d\n", cycle);
+      end
+      if (flush && cycle >= flush_at + flush_min && done_seen >= hold_job
+          && !weight_out.valid && !done_out.valid) begin
+        flush      <= 1'b0;
+        flush_over <= 1'b1;
+        $fwrite(event_file, "E %0d\n", cycle);
+      end
+      // A new channel read during the flush is an error
+      if (flush && chan_req.valid && !chan_offer_q) begin
+        $display("tb_dlw: channel read offered during the flush at cycle %0d", cycle);
+        errors++;
+      end
+      if (flush_over && chan_data.valid && chan_data.ready && hold_job != 0
+          && chan_data.data.tag == job_mem[0].tag) begin
+        late_rows <= late_rows + 1;
+      end
+    end
+  end
+
+  final begin
+    if (flush_at != 0) $display("tb_dlw: %0d late rows after the flush", late_rows);
+  end
+
+  // --------------------------------------------------------------------------
   // End of test and watchdog
   // --------------------------------------------------------------------------
   initial begin
@@ -493,6 +545,7 @@ module tb_dlw
     if (reset_at != 0) wait (restarted && rst_n === 1'b1);
     wait (done_seen >= expect_done);
     repeat (200) @(posedge clk);
+    if (flush_at != 0) $fwrite(event_file, "L %0d\n", late_rows);
     if (rows_seen > NUM_ANT) begin
       $fwrite(event_file, "P %0d %0d\n", rows_seen / NUM_ANT, last_row_cycle - first_row_cycle);
       $display("tb_dlw: %0d PRBs, %0.2f cycles per PRB", rows_seen / NUM_ANT,
