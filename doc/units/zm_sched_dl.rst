@@ -64,7 +64,8 @@ Port                  Direction  Type                         Use
 ====================  =========  ===========================  ===============================================
 
 At the top level ``weight_job_taken`` is a handshake on zm_prec's
-``weight_in`` with ``kind`` WEIGHT_JOB, and ``head_start`` is
+``weight_in`` with ``kind`` WEIGHT_JOB outside a flush, because zm_prec drops
+the weight beats that it takes during a flush, and ``head_start`` is
 ``s_axis_dl_tvalid`` with the ``slot_start`` bit of ``s_axis_dl_tuser``.
 ``STATUS.IDLE`` is ``dl_idle`` and the idle output of zm_sched together.
 
@@ -352,8 +353,9 @@ sched_dl_missing        Jobs of slots 20 and 21 and a slot start of 21 while the
                         stalls: the start waits for slot 20 to load, which ends ``SLOT_MISSING``,
                         and a later descriptor of slot 20 is rejected
 sched_dl_flush          Flush with an offered job and a queued one: both recorded ``ABORTED``,
-                        ``flush_done`` after the uplink pulse, the offered job sent and aborted,
-                        the queued one dropped, ``dl_idle`` only after the sent job's event
+                        the offered job sent and aborted, the queued one dropped, no
+                        ``flush_done`` while the sent job owes its done record, then
+                        ``flush_done`` with ``dl_idle`` high
 sched_dl_flush_held     Flush with one job loaded into the weight unit and one taken by it but
                         never loaded: ``flush_done`` only after both done records and the
                         loaded job's event, ``dl_idle`` high at ``flush_done``

@@ -544,8 +544,9 @@ module zm_sched_dl
     assign new_entry = accept && free_entry == DlJobWidth'(e);
     assign abort_hit = entry_live[e] && !entry_ended[e] &&
                        (abort_every || (abort_tag_valid && abort_tag == entry_tag[e]));
+    // A job that zm_prec never loaded, which only a flush leaves, is owed no event
     assign free_now = entry_valid[e] && entry_recorded[e] &&
-                      (entry_dropped[e] || (entry_done[e] && entry_event[e]));
+                      (entry_dropped[e] || (entry_done[e] && (entry_event[e] || !entry_loaded[e])));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -585,9 +586,9 @@ module zm_sched_dl
         end
         if (done_take && done_entry == DlJobWidth'(e)) begin
           entry_done[e] <= 1'b1;
+          // zm_prec learns of the failure from the weight rows, so no abort is owed
           if (dlw_done.data.error && !entry_ended[e] && !abort_hit) begin
-            entry_error[e]      <= 1'b1;
-            entry_abort_owed[e] <= 1'b1;
+            entry_error[e] <= 1'b1;
           end
         end
         if (event_take && event_entry == DlJobWidth'(e)) begin
@@ -681,7 +682,7 @@ module zm_sched_dl
   logic dl_drained;
 
   assign flush_rise = flush_req && !flush_seen;
-  assign dl_drained = !(|entry_live) && !a_valid && !b_valid && !reject_valid && !out_valid;
+  assign dl_drained = !(|entry_valid) && !a_valid && !b_valid && !reject_valid && !out_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -570,7 +570,8 @@ module zm_top
     .free_buffers (prec_free_buffers),
     .slot_seen    (prec_slot_seen),
     .framing_error(prec_framing_error),
-    .slot_discard (prec_slot_discard)
+    .slot_discard (prec_slot_discard),
+    .flush        (flush_req)
   );
 
   assign dl_symbols.valid   = s_axis_dl_tvalid;
@@ -689,12 +690,14 @@ module zm_top
     .done_out    (dlw_done),
     .free_buffers(prec_free_buffers),
     .abort_valid (dl_abort_valid),
-    .abort_tag   (dl_abort_tag)
+    .abort_tag   (dl_abort_tag),
+    .flush       (flush_req)
   );
 
   logic weight_job_taken;
 
-  assign weight_job_taken = prec_weights.valid && prec_weights.ready &&
+  // zm_prec drops the weight beats that it takes during a flush
+  assign weight_job_taken = prec_weights.valid && prec_weights.ready && !flush_req &&
                             prec_weights.data.kind == zm_prec_pkg::WEIGHT_JOB;
 
   zm_sched_dl u_sched_dl (

@@ -168,11 +168,16 @@ module tb_sched_dl
       if (dlw_jobs.size() != 0 && !dlw_stall) begin
         job = dlw_jobs.pop_front();
         repeat (3) @(posedge clk);
-        weight_job_taken <= 1'b1;
-        weight_job_tag   <= job.tag;
-        @(posedge clk);
-        weight_job_taken <= 1'b0;
-        loaded_jobs.push_back(job);
+        // The precoder drops the job records of a flush, so they are not loaded
+        if (!flush_req) begin
+          weight_job_taken <= 1'b1;
+          weight_job_tag   <= job.tag;
+          @(posedge clk);
+          weight_job_taken <= 1'b0;
+          loaded_jobs.push_back(job);
+        end else begin
+          @(posedge clk);
+        end
         repeat (2) @(posedge clk);
         dlw_done.valid               <= 1'b1;
         dlw_done.data.tag            <= job.tag;
@@ -191,13 +196,30 @@ module tb_sched_dl
   // Precoder model: slot starts and completion events
   // --------------------------------------------------------------------------
   prec_event_t event_queue[$];
+  int unsigned flush_event_delay;
+  int unsigned last_event_cycle;
 
   assign prec_event.last = 1'b1;
+
+  // A flush releases every loaded job as ABORTED, after a chosen delay
+  initial begin
+    flush_event_delay = 1;
+    forever begin
+      @(posedge flush_req);
+      repeat (flush_event_delay) @(posedge clk);
+      foreach (loaded_jobs[i]) begin
+        event_queue.push_back('{tag: loaded_jobs[i].tag, slot_num: loaded_jobs[i].slot_num,
+                                status: ST_ABORTED});
+      end
+      loaded_jobs.delete();
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prec_event.valid <= 1'b0;
     end else begin
+      if (prec_event.valid && prec_event.ready) last_event_cycle <= cycle;
       if (prec_event.valid && prec_event.ready) prec_event.valid <= 1'b0;
       if ((!prec_event.valid || prec_event.ready) && event_queue.size() != 0) begin
         prec_event.valid <= 1'b1;
@@ -208,9 +230,12 @@ module tb_sched_dl
 
   // A slot start waits while jobs of it or of an older slot are still to be
   // loaded, then the loaded jobs of older slots end as SLOT_MISSING and those
-  // of the slot itself as OK, or ABORTED when they were aborted
+  // of the slot itself as OK, or ABORTED when they were aborted. A job with a
+  // failed channel read ends as AXI_ERROR and the other jobs of its slot as
+  // INPUT_ERROR.
   task automatic start_slot(int slot, output bit loaded_all);
     dlw_job_t kept[$];
+    bit       slot_failed;
     @(negedge clk);
     head_start = 1'b1;
     query_slot = 8'(slot);
@@ -221,7 +246,13 @@ module tb_sched_dl
     @(negedge clk);
     slot_seen  = 1'b0;
     head_start = 1'b0;
-    loaded_all = 1'b1;
+    loaded_all  = 1'b1;
+    slot_failed = 1'b0;
+    foreach (loaded_jobs[i]) begin
+      if (loaded_jobs[i].slot_num == 8'(slot) && error_tags.exists(int'(loaded_jobs[i].tag))) begin
+        slot_failed = 1'b1;
+      end
+    end
     foreach (dlw_jobs[i]) begin
       if (dlw_jobs[i].slot_num == 8'(slot) || slot_older(dlw_jobs[i].slot_num, 8'(slot))) begin
         loaded_all = 1'b0;
@@ -233,7 +264,9 @@ module tb_sched_dl
             tag: loaded_jobs[i].tag,
             slot_num: loaded_jobs[i].slot_num,
             status: aborted_tags.exists(int'(loaded_jobs[i].tag)) ? ST_ABORTED :
-                    loaded_jobs[i].slot_num == 8'(slot) ? ST_OK : ST_SLOT_MISSING
+                    loaded_jobs[i].slot_num != 8'(slot) ? ST_SLOT_MISSING :
+                    error_tags.exists(int'(loaded_jobs[i].tag)) ? ST_AXI_ERROR :
+                    slot_failed ? ST_INPUT_ERROR : ST_OK
         });
       end else begin
         kept.push_back(loaded_jobs[i]);
@@ -423,11 +456,12 @@ module tb_sched_dl
     post(30, 18, 0, 8, 1'b0);
     post(31, 18, 8, 8, 1'b1);
     settle();
-    if (!aborted_tags.exists(30)) fail("the job with a failed channel read was not aborted");
+    // The failure reaches the precoder with the weight rows, so no abort is passed on
+    if (aborted_tags.exists(30)) fail("the job with a failed channel read was aborted by tag");
     if (aborted_tags.exists(31)) fail("a job without an error was aborted");
     start_slot(18, loaded);
     expect_record(30, ST_AXI_ERROR);
-    expect_record(31, ST_OK);
+    expect_record(31, ST_INPUT_ERROR);
     expect_job(30, 1'b0);
     expect_job(31, 1'b1);
   endtask
@@ -466,23 +500,57 @@ module tb_sched_dl
     ul_flush_done = 1'b1;
     @(negedge clk);
     ul_flush_done = 1'b0;
+    settle(10);
+    if (flush_done) fail("flush done while job 50 still owes its done record");
+    // Job 50 was offered when the flush began, so it is sent and aborted by
+    // tag, and job 51 behind it is dropped. The weight unit ends it in the flush.
+    set_stall(1'b0);
     for (int t = 0; t < 200 && !flush_done; t++) @(posedge clk);
     if (!flush_done) fail("flush did not complete");
+    if (!dl_idle) fail("not idle when the flush completed");
     @(negedge clk);
     flush_req = 1'b0;
     expect_record(50, ST_ABORTED);
     expect_record(51, ST_ABORTED);
-    // Job 50 was offered when the flush began, so it is sent and aborted by
-    // tag, and job 51 behind it is dropped
-    set_stall(1'b0);
-    settle();
     expect_job(50, 1'b0);
     expect_no_job(51);
     if (!aborted_tags.exists(50)) fail("the flush was not passed on for tag 50");
-    if (dl_idle) fail("idle while job 50 is still in the weight unit");
-    start_slot(24, loaded);
     settle();
-    if (!dl_idle) fail("not idle after the flushed job left the precoder");
+    if (!dl_idle) fail("not idle after the flush");
+  endtask
+
+  // One job loaded into the precoder and one taken by the weight unit but
+  // not loaded when the flush begins
+  task automatic scenario_flush_held();
+    int unsigned done_cycle;
+    post(60, 26, 0, 8, 1'b0);
+    post(61, 26, 8, 8, 1'b1);
+    flush_event_delay = 60;
+    for (int t = 0; t < 200 && loaded_jobs.size() == 0; t++) @(posedge clk);
+    if (loaded_jobs.size() != 1) fail("job 60 was not loaded");
+    settle(2);
+    @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b0;
+    for (int t = 0; t < 400 && !flush_done; t++) @(posedge clk);
+    done_cycle = cycle;
+    if (!flush_done) fail("flush did not complete");
+    if (!dl_idle) fail("not idle when the flush completed");
+    if (last_event_cycle == 0 || last_event_cycle >= done_cycle) begin
+      fail($sformatf("flush done at cycle %0d before the event of job 60 (cycle %0d)",
+                     done_cycle, last_event_cycle));
+    end
+    @(negedge clk);
+    flush_req = 1'b0;
+    expect_record(60, ST_ABORTED);
+    expect_record(61, ST_ABORTED);
+    expect_job(60, 1'b0);
+    expect_job(61, 1'b1);
+    settle();
+    if (!dl_idle) fail("not idle after the flush");
   endtask
 
   initial begin
@@ -507,6 +575,7 @@ module tb_sched_dl
       "axi":     scenario_axi();
       "missing": scenario_missing();
       "flush":   scenario_flush();
+      "flush_held": scenario_flush_held();
       default:   fail({"unknown test ", test_name});
     endcase
     settle();
