@@ -46,6 +46,8 @@ module zm_dlw_issue
   localparam int unsigned SlotCountWidth = $clog2(NumPrbSlot + 1);
   localparam int unsigned RowCountWidth = $clog2(NumPrbSlot * NUM_ANT + 1);
   localparam int unsigned RowBytes = AxiDataWidth / 8;
+  // Late rows are those of every read outstanding on AXI and held back by a flush
+  localparam int unsigned LateWidth = RowCountWidth + 2;
 
   // --------------------------------------------------------------------------
   // Issue of one PRB
@@ -171,7 +173,7 @@ module zm_dlw_issue
   // Rows owed to zm_gram are counted from the PRB start. Rows without a read outstanding are
   // taken and dropped.
   logic [RowCountWidth-1:0] rows_owed_q;
-  logic [RowCountWidth-1:0] rows_late_q;
+  logic [    LateWidth-1:0] rows_late_q;
   logic [ PrbSlotWidth-1:0] row_slot_q;
   logic [AntIndexWidth-1:0] row_antenna_q;
   logic                     row_expected;
@@ -210,7 +212,7 @@ module zm_dlw_issue
     end else begin
       rows_owed_q <= rows_owed_q + (start ? RowCountWidth'(NUM_ANT) : '0) -
           RowCountWidth'(row_take);
-      rows_late_q <= rows_late_q + RowCountWidth'(fill_take) - RowCountWidth'(late_drop);
+      rows_late_q <= rows_late_q + LateWidth'(fill_take) - LateWidth'(late_drop);
       fill_hold_q <= row_fill && !gram_rows.ready;
       if (row_take) begin
         row_antenna_q <= row_antenna_q + AntIndexWidth'(1);
