@@ -388,43 +388,45 @@ The tests are listed in ``dv/tb/prec/tests.list`` and run with
 ``python3 dv/scripts/run_tests.py -k prec``. Slots have 3 symbols unless
 stated.
 
-========================  =====================================================================
-Test                      Content
-========================  =====================================================================
-prec_random_large         Two slots back to back in alternating buffers, 3 and 2 jobs with
-                          random layer counts and garbage in unused lanes, 30% output stall,
-                          20% input gaps, an abort of an unknown tag
-prec_random_small         As above in the small build
-prec_saturate_large       Weights and symbols at full scale with exponent 0, 389,500 output
-                          parts (real or imaginary) saturated
-prec_saturate_small       As above in the small build
-prec_missing_large        Slot 40 loaded but never sent, slot 41 sent, stray beats, a slot
-                          start for slot 39 that is discarded, then slot 42
-prec_frame_large          Early ``last`` in symbol 1 of a slot, then a normal slot
-prec_startin_small        A slot start inside symbol 1 of a slot, then that slot
-prec_abort_large          Abort of a job in the middle of its active slot
-prec_abort_ready_large    Abort of a job of the next slot while its weights are held
-prec_abort_loading_small  Abort of a job of the next slot while its buffer loads and before
-                          its record is offered, with 97% weight stream gaps
-prec_fail_before_small    A job of the next slot fails while the slot start already waits at
-                          the head: the whole slot is zeros with ``error``, events
-                          ``AXI_ERROR`` and ``INPUT_ERROR``, then a normal slot
-prec_fail_with_large      As above with the failed row and the last beat of the slot taken
-                          in the cycle in which the slot start arrives
-prec_fail_after_small     As above with the slot start offered long after the failed row
-prec_flush_loading_small  Flush while a buffer loads and another is READY: the weight
-                          stream is dropped, both buffers release ``ABORTED``, then a normal
-                          slot after the flush
-prec_flush_active_large   Flush in the middle of an active slot: the rest of the slot is
-                          zeros with ``error`` at full rate, the input is dropped, then a
-                          normal slot after the flush
-prec_reset_large          Reset in the middle of a slot, then a slot start and a weight beat
-                          in the first cycle after reset
-prec_reset_small          As above in the small build
-prec_rate_large           Two full slots of 273 PRBs back to back, no stall
-prec_slot14_small         Two slots of 14 symbols in the small build
-prec_slot14_large         Two slots of 14 symbols in the large build, 5% output stall
-========================  =====================================================================
+==============================  =====================================================================
+Test                            Content
+==============================  =====================================================================
+prec_random_large               Two slots back to back in alternating buffers, 3 and 2 jobs with
+                                random layer counts and garbage in unused lanes, 30% output stall,
+                                20% input gaps, an abort of an unknown tag
+prec_random_small               As above in the small build
+prec_saturate_large             Weights and symbols at full scale with exponent 0, 389,500 output
+                                parts (real or imaginary) saturated
+prec_saturate_small             As above in the small build
+prec_missing_large              Slot 40 loaded but never sent, slot 41 sent, stray beats, a slot
+                                start for slot 39 that is discarded, then slot 42
+prec_frame_large                Early ``last`` in symbol 1 of a slot, then a normal slot
+prec_startin_small              A slot start inside symbol 1 of a slot, then that slot
+prec_abort_large                Abort of a job in the middle of its active slot
+prec_abort_ready_large          Abort of a job of the next slot while its weights are held
+prec_abort_loading_small        Abort of a job of the next slot while its buffer loads and before
+                                its record is offered, with 97% weight stream gaps
+prec_fail_before_start_small    The first job of a slot fails, and the slot start is offered only
+                                after the last weight beat: the whole slot is zeros with
+                                ``error``, events ``AXI_ERROR`` and ``INPUT_ERROR``, then a
+                                normal slot
+prec_fail_with_start_large      As above with the last job failed and the slot start offered in
+                                the cycle in which its failed row, the slot's last beat, is taken
+prec_fail_after_start_small     As above with the slot start waiting at the head from the first
+                                cycle, before the failed row arrives
+prec_flush_loading_small        Flush while a buffer loads and another is READY: the weight
+                                stream is dropped, both buffers release ``ABORTED``, then a normal
+                                slot after the flush
+prec_flush_active_large         Flush in the middle of an active slot: the rest of the slot is
+                                zeros with ``error`` at full rate, the input is dropped, then a
+                                normal slot after the flush
+prec_reset_large                Reset in the middle of a slot, then a slot start and a weight beat
+                                in the first cycle after reset
+prec_reset_small                As above in the small build
+prec_rate_large                 Two full slots of 273 PRBs back to back, no stall
+prec_slot14_small               Two slots of 14 symbols in the small build
+prec_slot14_large               Two slots of 14 symbols in the large build, 5% output stall
+==============================  =====================================================================
 
 7.3 Measured figures
 --------------------
