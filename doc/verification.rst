@@ -2148,14 +2148,15 @@ build holds.
    32        8       4          1.0000 (1.00)  1.0000 (1.00)  1.0000 (1.00)  0.9993 (0.67)
    64        16      4          1.0000 (1.00)  1.0000 (1.00)  1.0000 (1.00)  0.9999 (0.99)
    32        4       8          1.0000 (1.00)  0.9995 (0.93)  0.9988 (0.10)  0.9998 (0.00)
-   64        8       8          1.0000 (1.00)  1.0000 (1.00)  0.9976 (0.38)  0.9991 (0.01)
+   64        8       8          1.0000 (1.00)  1.0000 (1.00)  0.9979 (0.41)  0.9991 (0.01)
    64        4       16         1.0000 (1.00)  0.9983 (0.64)  0.9995 (0.00)  0.9996 (0.00)
    ========  ======  =========  =============  =============  =============  =============
 
 With the reset value of ``RESID_BOUND`` (2^-8) the delivered sum rate stays within 0.25% of the
 exact mode for every shape and factor count, but at 4 antennas per layer nearly every PRB falls
-back and pays for both inversions. The RTL of zm_dlw is not built, so none of these figures was
-measured on the RTL.
+back and pays for both inversions. The table was taken by ``make measure-precoder`` with the
+row-scaled Neumann residual and its rounding floor (zm_inv specification, section 10.5). None of
+these figures was measured on the RTL.
 
 8. Cover points
 ===============

@@ -267,7 +267,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | `make ci` on two cores not measured | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The `.ci/run` of this version took 27 minutes 39 seconds on 8 cores beside a `make test-full` run of five jobs, and 145 processor-minutes against 225 before, so two cores need at least 73 minutes. The unit testbenches of zm_dlw (large build), zm_dfe, zm_sched and zm_inv now compile at `-O0`, the large top-level testbench is verilated with `--output-split-cfuncs 2000`, which halved its compile, a model whose sources have not changed is not built again, and the mutant simulations end at their first failing check. A first two-core run (`taskset -c 0,1`, `JOBS=2`) of commit e2f62d2 stopped after 66 minutes with `make test` and the base build of the mutant run both waiting for a jobserver token, because the test runner lent its recipe's own slot to the jobserver and lost it to the other run. Each run of the runner now keeps a slot of its own. A second two-core run, of commit cbcca37, was stopped unfinished after 21 minutes for lack of time, so no two-core run has finished. |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
-| Neumann bound measured, precoder fallback share not measured again | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB, not derived. The bit-true Neumann fraction and fallback share of the Verification Plan, section 7.3 (`make measure-precoder`), were measured with the earlier Neumann residual, which had neither the row scaling nor the rounding floor, and have not been measured again. More PRBs can now fall back |
+| Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 25 points of `dv/model/tests/test_dfe_rho.py` (5 of the gain and weight sweep, 18 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only, and it was run before zm_dfe_weights gained the fallback count of the Neumann mode and not repeated since |
 | Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survives as a known issue, because `sched_dl_basic` runs without the merge and the order of an uplink and a downlink record offered in the same cycle after reset is not given by Interface Specification section 9.5. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are equivalent by reading. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and M49 the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. An eqy proof of M48 (`dv/mutants/M48.eqy`) was stopped after 25 minutes among 24,557 partitions, and none was tried for M49, so both are listed as known |
