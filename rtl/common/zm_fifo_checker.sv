@@ -10,6 +10,7 @@ module zm_fifo_checker #(
     input logic                       rst_n,
     input logic                       in_valid,
     input logic                       in_ready,
+    input logic [          WIDTH-1:0] in_data,
     input logic                       out_valid,
     input logic                       out_ready,
     input logic [          WIDTH-1:0] out_data,
@@ -58,6 +59,52 @@ module zm_fifo_checker #(
   else $error("zm_fifo: count does not follow push and pop");
 
   // --------------------------------------------------------------------------
+  // Order, loss and duplication
+  // --------------------------------------------------------------------------
+  // Pushes and pops are numbered, and a push picked at random is watched
+  // until its pop, which must return its data with its own number. These
+  // are the properties of the FIFO proof.
+  localparam int unsigned SerialWidth = CountWidth + 1;
+
+  logic [SerialWidth-1:0] pushed_q;
+  logic [SerialWidth-1:0] popped_q;
+  logic                   watching_q;
+  logic [SerialWidth-1:0] watch_serial_q;
+  logic [      WIDTH-1:0] watch_data_q;
+  logic                   watch_head;
+
+  assign watch_head = watching_q && (watch_serial_q == popped_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushed_q   <= '0;
+      popped_q   <= '0;
+      watching_q <= 1'b0;
+    end else begin
+      pushed_q <= pushed_q + SerialWidth'(push);
+      popped_q <= popped_q + SerialWidth'(pop);
+      if (!watching_q && push && $urandom_range(1, 0) == 1) begin
+        watching_q     <= 1'b1;
+        watch_serial_q <= pushed_q;
+        watch_data_q   <= in_data;
+      end else if (watch_head && pop) begin
+        watching_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) SerialWidth'(count) == pushed_q - popped_q)
+  else $error("zm_fifo: count %0d against %0d pushes and %0d pops", count, pushed_q, popped_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watching_q |-> (watch_serial_q - popped_q) < (pushed_q - popped_q))
+  else $error("zm_fifo: watched entry lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watch_head |-> out_valid && (out_data == watch_data_q))
+  else $error("zm_fifo: head is not entry %0d", watch_serial_q);
+
+  // --------------------------------------------------------------------------
   // Output handshake
   // --------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,6 +126,7 @@ bind zm_fifo zm_fifo_checker #(
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
