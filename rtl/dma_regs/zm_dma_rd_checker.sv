@@ -19,9 +19,13 @@ module zm_dma_rd_checker
     input logic     [AxiDataWidth-1:0] m_axi_rdata,
     input logic     [             1:0] m_axi_rresp,
     input logic                        m_axi_rlast,
+    input logic     [NumRdClients-1:0] req_valid,
+    input logic     [NumRdClients-1:0] req_ready,
+    input rd_req_t                     req_data     [NumRdClients],
     input logic     [NumRdClients-1:0] data_valid,
     input logic     [NumRdClients-1:0] data_ready,
     input rd_data_t                    data_data    [NumRdClients],
+    input logic     [NumRdClients-1:0] data_last,
     input logic     [NumRdClients-1:0] ar_grant,
     input logic     [   SlotWidth-1:0] alloc_slot
 );
@@ -172,8 +176,58 @@ module zm_dma_rd_checker
   end
   /* verilator lint_on BLKSEQ */
 
+  // ==========================================================================
+  // Request boundaries
+  // ==========================================================================
+  // Every beat carries the tag of its request and the last beat of each
+  // request carries data_last, in the order of the client's requests. These
+  // are the properties of the reorder buffer proof.
+  logic        [TagWidth-1:0] request_tag  [NumRdClients][$];
+  int unsigned                request_beats[NumRdClients][$];
+  int unsigned                request_place[NumRdClients];
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        request_tag[c].delete();
+        request_beats[c].delete();
+        request_place[c] = 0;
+      end
+    end else begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        if (data_valid[c] && data_ready[c]) begin
+          rob_request_known :
+          assert (request_tag[c].size() != 0)
+          else $error("client %0d got a beat outside its requests", c);
+          if (request_tag[c].size() != 0) begin
+            rob_request_tag :
+            assert (data_data[c].tag == request_tag[c][0])
+            else $error("client %0d beat has tag %0h, expected %0h", c, data_data[c].tag,
+                        request_tag[c][0]);
+            request_place[c] = request_place[c] + 1;
+            rob_request_last :
+            assert (data_last[c] == (request_place[c] == request_beats[c][0]))
+            else $error("client %0d last flag %0b on beat %0d of %0d", c, data_last[c],
+                        request_place[c], request_beats[c][0]);
+            if (request_place[c] == request_beats[c][0]) begin
+              void'(request_tag[c].pop_front());
+              void'(request_beats[c].pop_front());
+              request_place[c] = 0;
+            end
+          end
+        end
+        if (req_valid[c] && req_ready[c]) begin
+          request_tag[c].push_back(req_data[c].tag);
+          request_beats[c].push_back((req_data[c].beats == 8'd0) ? 256 : int'(req_data[c].beats));
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   logic unused_chk;
-  assign unused_chk = ^{m_axi_rresp[0], data_data[0].tag};
+  assign unused_chk = m_axi_rresp[0];
 
 endmodule
 
@@ -191,9 +245,13 @@ bind zm_dma_rd_mgr zm_dma_rd_checker u_rd_checker (
     .m_axi_rdata  (m_axi_rdata),
     .m_axi_rresp  (m_axi_rresp),
     .m_axi_rlast  (m_axi_rlast),
+    .req_valid    (req_valid),
+    .req_ready    (req_ready),
+    .req_data     (req_data),
     .data_valid   (data_valid),
     .data_ready   (data_ready),
     .data_data    (data_data),
+    .data_last    (data_last),
     .ar_grant     (ar_grant),
     .alloc_slot   (alloc_slot)
 );
