@@ -83,6 +83,44 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # ----------------------------------------------------------------------------
+# Formal proofs (SymbiYosys, small sizes)
+# ----------------------------------------------------------------------------
+# Each proof is one task of a .sby file of dv/formal, named file.task, and
+# passes only when sby reports PASS
+FORMAL_DIR    := $(BUILD_DIR)/formal
+FORMAL_PROOFS := fifo_flop.depth1 fifo_flop.depth3 fifo_flop.depth4 \
+                 wrr_arb.fixed wrr_arb.free dma_rd.order
+
+.PHONY: formal formal-packages
+
+formal:
+	$(MAKE) -k $(addprefix formal-,$(FORMAL_PROOFS))
+
+# The reorder buffer proof reads the packages with two clients, two slots,
+# two-beat bursts and 4-bit data
+formal-packages:
+	mkdir -p $(FORMAL_DIR)/packages
+	sed -e 's/AxiDataWidth  = 512;/AxiDataWidth  = 4;/' \
+	    -e 's/AxiMaxReads   = 32;/AxiMaxReads   = 2;/' \
+	    rtl/zm_pkg.sv > $(FORMAL_DIR)/packages/zm_pkg.sv
+	sed -e 's/NumRdClients = 6;/NumRdClients = 2;/' \
+	    -e 's/MaxBurstBeats = 16;/MaxBurstBeats = 2;/' \
+	    rtl/dma_regs/zm_dma_pkg.sv > $(FORMAL_DIR)/packages/zm_dma_pkg.sv
+	grep -q 'AxiDataWidth  = 4;' $(FORMAL_DIR)/packages/zm_pkg.sv
+	grep -q 'AxiMaxReads   = 2;' $(FORMAL_DIR)/packages/zm_pkg.sv
+	grep -q 'NumRdClients = 2;' $(FORMAL_DIR)/packages/zm_dma_pkg.sv
+	grep -q 'MaxBurstBeats = 2;' $(FORMAL_DIR)/packages/zm_dma_pkg.sv
+
+formal-dma_rd.order: formal-packages
+
+formal-%:
+	mkdir -p $(FORMAL_DIR)
+	sby -f -d $(FORMAL_DIR)/$* $(wildcard dv/formal/*/$(basename $*).sby) $(patsubst .%,%,$(suffix $*)) \
+	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; tail -n 1 $(FORMAL_DIR)/$*.log; \
+	test $$status -eq 0 && grep -q '^PASS' $(FORMAL_DIR)/$*/status
+
+# ----------------------------------------------------------------------------
 # Synthesis, one unit per run (make synth UNIT=zm_inv BUILD=large)
 # ----------------------------------------------------------------------------
 UNIT  ?= zm_inv
