@@ -2135,3 +2135,67 @@ ones marked planned are not counted yet.
    Every DFT size class and modulation     ``ofdm_*`` and ``dfts_*``     Planned
    Neumann fallback to exact               ``neumann``                   Planned
    ======================================  ============================  ==========
+
+9. Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and fails when any of them ends in a
+result other than PASS, an undecided proof included. Each proof is a task of a ``.sby`` file with
+its own harness module, which resets the unit in its first cycle, leaves every other input free
+unless an assumption is listed below, and states the properties as immediate assertions. The same
+properties are in the unit's bound checker, so the unit tests check them at full size. The target
+is not part of ``make ci``.
+
+The proofs are listed in the following table. Every result is from one run of ``make formal``,
+which took 41 seconds of wall time and 22 seconds of processor time on the shared machine.
+
+.. table:: Formal proofs
+
+   =========================================  ==============  ======================  ========  ==========  ======
+   Property                                   Unit            Size                    Engine    Depth       Result
+   =========================================  ==============  ======================  ========  ==========  ======
+   ``count`` equals pushes minus pops,        zm_fifo, flops  DEPTH 1, 3 and 4,       abc pdr   unbounded   PASS
+   ``out_valid`` and ``in_ready`` follow it,                  WIDTH 4
+   no push in reset, and pop n returns push
+   n with its data (no loss, duplication or
+   reordering)
+   Grant one-hot, only to a requester, and    zm_wrr_arb      3 requesters,           abc pdr   unbounded   PASS
+   given whenever there is a request. L is                    SHARE_WIDTH 4, share
+   granted once N' - 1 grants to others have                  free
+   been taken while it waits
+   Fewer than N' grants to others while L     zm_wrr_arb      As above, share         abc pdr   unbounded   PASS
+   waits, and L's grant taken within                          constant while L waits
+   3 N' cycles of the start of its wait
+   Every client beat was asked for and comes  zm_dma_rd_mgr   2 clients, 2 slots,     abc bmc3  18 cycles   PASS
+   in request order with the data of its                      bursts of 2 beats,
+   own address, the tag of its request,                       4-bit data
+   ``last`` on the last beat of each request
+   and no error. No ARID reused while its
+   burst is outstanding, ARLEN below the
+   burst limit, RREADY high
+   =========================================  ==============  ======================  ========  ==========  ======
+
+The arbiter harness assumes that only a granted request is taken and that a grant is taken within
+3 cycles. The reorder buffer proof reads ``zm_pkg`` and ``zm_dma_pkg`` with the sizes of the table,
+written into ``build/formal/packages`` by the target, and keeps ``block`` low. Its AXI subordinate
+accepts an address within 3 cycles, returns the beats of different bursts in any order and
+interleaved with OKAY responses and gives every outstanding burst a beat within 7 cycles, and its
+clients take a waiting beat within 3 cycles. Request n of a client has the length entry n mod 4 of
+a table picked at reset, of 1 to 8 beats, and starts at the beat address where request n - 1 ended,
+so the data of a beat (its beat address mod 16) and its tag (n mod 16) tell every beat in flight
+apart.
+
+The following are not proven.
+
+* zm_fifo with RAM storage. The smallest such FIFO holds 45 register-file macro models, and a
+  bounded run at DEPTH 2 and WIDTH 2,049 did not get past step 5 in 6 minutes. Only
+  ``common_fifo`` covers it.
+* The reorder buffer beyond 18 cycles from reset and at its full size. The latency property of the
+  ``progress`` task of ``dv/formal/dma_rd/dma_rd.sby`` (a client owed beats receives one within 40
+  cycles) was left undecided by abc pdr after 10 minutes and is not in the target. Within 18
+  cycles it cannot fail, so the bounded task leaves it out.
+* The share guarantee while ``share`` changes. With ``share`` lowered while L waits, the checker's
+  property of fewer than N' grants to others fails (share 5, three grants to others, then share 2),
+  although the arbiter then grants L at once. The specification of the shared blocks, section 4.2,
+  does not say whether ``share`` may change while L waits.
+* The slot-store region ownership and credits of zm_sched and its LLR block accounting.

@@ -512,7 +512,8 @@ zm_fifo_checker       ``in_ready`` low in reset, ``count <= DEPTH``, no push whe
                       full, no pop when empty, ``in_ready`` equals
                       ``count != DEPTH``, ``out_valid`` equals ``count != 0``,
                       count follows push and pop, head stable and known while
-                      stalled
+                      stalled, count equal to pushes minus pops, and a push
+                      picked at random returned by the pop of its own number
 zm_wrr_arb_checker    Grant one-hot or zero and only to a requester, some grant
                       whenever there is a request, fewer than N' grants to others
                       while L waits with the guarantee on, and the grant to L

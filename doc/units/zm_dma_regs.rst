@@ -305,6 +305,9 @@ The bound checkers hold the assertions below. They run in every test of the unit
    ``rob_beat_received``         Every client beat was received on R, and is returned once
    ``rob_beat_data``             Client beat data equals the R beat, in client request order
    ``rob_beat_error``            Client error bit equals the OR of the burst's responses
+   ``rob_request_known``         A client beat belongs to a request the client made
+   ``rob_request_tag``           Client beat tag equals the tag of its request, in request order
+   ``rob_request_last``          ``last`` exactly on the final beat of each request
    ``w_after_aw``                A W beat belongs to an address already presented
    ``w_last_place``              ``WLAST`` exactly after ``AWLEN`` + 1 beats
    ``b_after_data``              A B response is taken only after its AW and all its data
