@@ -2147,7 +2147,7 @@ properties are in the unit's bound checker, so the unit tests check them at full
 is not part of ``make ci``.
 
 The proofs are listed in the following table. Every result is from one run of ``make formal``,
-which took 41 seconds of wall time and 22 seconds of processor time on the shared machine.
+which took 41 seconds of wall time and 23 seconds of processor time on the shared machine.
 
 .. table:: Formal proofs
 

@@ -20,6 +20,7 @@ flatten
 gold-nomatch job0_q
 gold-nomatch job_row0_q*
 gold-nomatch job_active0_q
+gold-nomatch scale0_q*
 gold-nomatch gap_sum0_q*
 gold-nomatch nu_sum0_q*
 gold-nomatch granules0_q*
