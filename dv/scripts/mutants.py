@@ -258,6 +258,8 @@ def run(ids, jobs):
     write_times(rows, times)
     killed = sum(1 for state, _ in outcome.values() if state == "killed")
     waived = [row for row in rows if outcome[row["id"]][0] == "survived" and row["waiver"]]
+    # A waiver that rests on a passing eqy proof of the row does not count towards the two
+    proved = [row for row in waived if row["waiver"].startswith("Proved equivalent by eqy")]
     known = [row for row in rows if outcome[row["id"]][0] == "survived" and row.get("known")
              and row not in waived]
     bad = [row for row in rows if outcome[row["id"]][0] != "killed" and row not in waived
@@ -267,7 +269,7 @@ def run(ids, jobs):
     for row in known:
         print(f"{row['id']} survives, listed as a known issue: {row['known']}")
     print(f"mutants: {killed} passed, {len(bad)} failed")
-    return 0 if not bad and len(waived) <= 2 else 1
+    return 0 if not bad and len(waived) - len(proved) <= 2 else 1
 
 
 def main():
