@@ -270,7 +270,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Neumann-mode accuracy not bounded | A delivered Neumann result is bounded only by the residual check against `RESID_BOUND`, and the specification gives no entry-error bound for it. The Neumann unit works on M' rounded to 14 fraction bits, so a user whose diagonal is far below the others loses precision that the residual does not show. This was seen with the bit-true model on four users with a 20 dB power spread, and no committed test measures it |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, and the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py` |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only. It was repeated on the RTL of commit dbc9d44, with the job register `scale0_q`, which is loaded on the mutated line, now left unmatched beside the other job registers, and passed in 29 minutes of wall time with one job (`prove_mutant.py M28 -j 1`) |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are equivalent by reading. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and M49 the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. An eqy proof of M48 (`dv/mutants/M48.eqy`) was stopped after 25 minutes among 24,557 partitions, and none was tried for M49, so both are listed as known |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
 | Feedback gain of a layer with rho near 1 | A probe of the bit-true model found that for a layer at Delta_p = 2^-12 that shares its channel with another layer, 1 - X_pp is about 2^-12 of a 16-bit X_pp, so the feedback gain came out with up to 25% error, and in one of six draws X_pp rounded to 1.0, which saturates the gain and gives zero LLRs. `kappa` saturates at 8.0 whenever g_p is below 1/8. The formats of Algorithm Specification section 6 have to carry 1 - X_pp with its own exponent to fix it |
