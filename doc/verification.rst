@@ -2142,12 +2142,17 @@ ones marked planned are not counted yet.
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and fails when any of them ends in a
 result other than PASS, an undecided proof included. Each proof is a task of a ``.sby`` file with
 its own harness module, which resets the unit in its first cycle, leaves every other input free
-unless an assumption is listed below, and states the properties as immediate assertions. The same
-properties are in the unit's bound checker, so the unit tests check them at full size. The target
-is not part of ``make ci``.
+unless an assumption is listed below, and states the properties as immediate assertions. The FIFO
+properties are also concurrent assertions of ``zm_fifo_checker``, with the watched entry picked at
+random, and the reorder buffer properties are scoreboard checks of ``zm_dma_rd_checker``, where the
+request tag and ``last`` checks were added for the proof. The arbiter's shape and share properties
+were already in ``zm_wrr_arb_checker``. Its wait bound in cycles and the check that no ARID is
+reused while its burst is outstanding rest on the harness alone. ``common_fifo``, ``common_arb``,
+the twelve ``dma_*`` tests and the ``sched_dl_*`` tests pass with these checkers. The target is not
+part of ``make ci``.
 
 The proofs are listed in the following table. Every result is from one run of ``make formal``,
-which took 41 seconds of wall time and 23 seconds of processor time on the shared machine.
+which took 30 seconds of wall time and 24 seconds of processor time on the shared machine.
 
 .. table:: Formal proofs
 
