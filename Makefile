@@ -11,6 +11,10 @@ FLOW_HOME ?= /opt/orfs/flow
 
 export FLOW_HOME
 
+# Each check holds one job slot, so numpy's BLAS runs one thread
+export OPENBLAS_NUM_THREADS ?= 1
+export OMP_NUM_THREADS      ?= 1
+
 MAKEFLAGS += --no-print-directory
 
 .PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-full test-rtl-full test-long mutants clean
