@@ -101,14 +101,17 @@ per-landing run. They are listed below.
 |---|---|
 | Reset, registers, APB in reset | `top_reset_small`, `top_registers_small`, `top_apb_reset_small` |
 | First pass, OFDM and DFT-spread, every modulation | `top_mixed_small` |
-| Several jobs in one slot, back-to-back slots | `top_multi_job_small`, `top_back_to_back_small` |
+| Several jobs in one slot, back-to-back slots | `top_multi_job_small`, `top_back_to_back_short_small` |
 | Abort, flush | `top_abort_small`, `top_flush_small` |
 | Descriptor rejects, AXI read error on a table | `top_rejects_small`, `top_table_error_small` |
 | Slot start inside a slot, which ends the cut slot as a framing error | `top_slot_start_inside_small` |
 | Neumann-mode uplink inversion | `top_neumann_small` |
 | Feedback passes, two, three, and one, two and four in one slot | `top_two_pass_ofdm_64qam_small`, `top_three_pass_small`, `top_pass_mix_small` |
 | Downlink, exact and Neumann mode | `top_dl_exact_small`, `top_dl_neumann_small` |
-| Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_small`, `top_dl_grant_share_small` |
+| Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_small` |
+
+The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
+the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, which run in the `full` group.
 
 `make test-full` runs the model self-tests and every test of every list. It adds the `full`
 group, which holds the other small-build and large-build top-level cases, and the `long` group,
