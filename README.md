@@ -108,10 +108,12 @@ per-landing run. They are listed below.
 | Neumann-mode uplink inversion | `top_neumann_small` |
 | Feedback passes, two, three, and one, two and four in one slot | `top_two_pass_ofdm_64qam_small`, `top_three_pass_small`, `top_pass_mix_small` |
 | Downlink, exact and Neumann mode | `top_dl_exact_small`, `top_dl_neumann_small` |
-| Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_small` |
+| Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_short_small` |
 
 The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
-the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, which run in the `full` group.
+the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, and
+`top_dl_grant_share_short_small` is `top_dl_grant_share_small` on 96 PRBs in place of 273. The
+longer cases run in the `full` group.
 
 `make test-full` runs the model self-tests and every test of every list. It adds the `full`
 group, which holds the other small-build and large-build top-level cases, and the `long` group,
