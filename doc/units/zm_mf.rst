@@ -220,8 +220,9 @@ rounded top bits. An all-zero RE is written as zeros with k = -15.
 
 The testbench (``dv/tb/mf``) drives requests from a file and models the three
 stores as in-order read ports with random grant stalls. Their read latencies
-are the parameters ``SLOT_LATENCY``, ``EXP_LATENCY`` and ``CHAN_LATENCY``, two
-cycles unless a test sets them. The rate tests set them to the latencies of
+are the plusargs ``+slot_latency``, ``+exp_latency`` and ``+chan_latency``, from
+1 to 8 cycles, two cycles unless a test sets them, so one model serves every
+latency. The rate tests set them to the latencies of
 the stores at the top level, 4 cycles for the slot store and the exponent
 store and 1 cycle for the channel store. A Python generator writes the requests, the store images and the
 expected inputs, and a numpy script checks every written row against the

@@ -203,13 +203,35 @@ module tb_mf
   // --------------------------------------------------------------------------
   // Store models, in-order reads after a fixed latency
   // --------------------------------------------------------------------------
-  logic        [SLOT_LATENCY-1:0] slot_pipe;
-  logic        [ EXP_LATENCY-1:0] exp_pipe;
-  logic        [CHAN_LATENCY-1:0] chan_pipe;
-  logic        [AxiDataWidth-1:0] slot_data  [SLOT_LATENCY];
-  logic        [ExpWordWidth-1:0] exp_data   [ EXP_LATENCY];
-  logic        [  StoreWidth-1:0] chan_data  [CHAN_LATENCY];
+  // The latencies are plusargs (+slot_latency=4), so one model serves every
+  // latency up to MaxLatency, and the parameters give their defaults
+  localparam int unsigned MaxLatency = 8;
+
+  logic        [  MaxLatency-1:0] slot_pipe;
+  logic        [  MaxLatency-1:0] exp_pipe;
+  logic        [  MaxLatency-1:0] chan_pipe;
+  logic        [AxiDataWidth-1:0] slot_data    [MaxLatency];
+  logic        [ExpWordWidth-1:0] exp_data     [MaxLatency];
+  logic        [  StoreWidth-1:0] chan_data    [MaxLatency];
+  int unsigned                    slot_latency;
+  int unsigned                    exp_latency;
+  int unsigned                    chan_latency;
   int unsigned                    missing;
+
+  initial begin
+    slot_latency = SLOT_LATENCY;
+    exp_latency  = EXP_LATENCY;
+    chan_latency = CHAN_LATENCY;
+    void'($value$plusargs("slot_latency=%d", slot_latency));
+    void'($value$plusargs("exp_latency=%d", exp_latency));
+    void'($value$plusargs("chan_latency=%d", chan_latency));
+    if (slot_latency < 1 || slot_latency > MaxLatency || exp_latency < 1
+        || exp_latency > MaxLatency || chan_latency < 1 || chan_latency > MaxLatency) begin
+      $display("TEST FAILED: store latencies %0d, %0d, %0d outside 1 to %0d", slot_latency,
+               exp_latency, chan_latency, MaxLatency);
+      $finish;
+    end
+  end
 
   // Write grant held low for write_hold cycles in every 2 * write_hold
   logic                           write_held;
@@ -231,15 +253,11 @@ module tb_mf
     slot_data[0] <= slot_mem.exists(int'(slot_rd.addr)) ? slot_mem[int'(slot_rd.addr)] : 'x;
     exp_data[0]  <= exp_mem.exists(int'(exp_rd.addr)) ? exp_mem[int'(exp_rd.addr)] : 'x;
     chan_data[0] <= chan_mem.exists(int'(chan_rd.addr)) ? chan_mem[int'(chan_rd.addr)] : 'x;
-    for (int s = 1; s < SLOT_LATENCY; s++) begin
+    for (int s = 1; s < MaxLatency; s++) begin
       slot_pipe[s] <= slot_pipe[s-1];
       slot_data[s] <= slot_data[s-1];
-    end
-    for (int s = 1; s < EXP_LATENCY; s++) begin
-      exp_pipe[s] <= exp_pipe[s-1];
-      exp_data[s] <= exp_data[s-1];
-    end
-    for (int s = 1; s < CHAN_LATENCY; s++) begin
+      exp_pipe[s]  <= exp_pipe[s-1];
+      exp_data[s]  <= exp_data[s-1];
       chan_pipe[s] <= chan_pipe[s-1];
       chan_data[s] <= chan_data[s-1];
     end
@@ -248,12 +266,12 @@ module tb_mf
     if (rst_n && chan_rd.req && chan_rd.gnt && !chan_mem.exists(int'(chan_rd.addr))) missing++;
   end
 
-  assign slot_rd.rvalid = slot_pipe[SLOT_LATENCY-1];
-  assign exp_rd.rvalid  = exp_pipe[EXP_LATENCY-1];
-  assign chan_rd.rvalid = chan_pipe[CHAN_LATENCY-1];
-  assign slot_rd.rdata  = slot_data[SLOT_LATENCY-1];
-  assign exp_rd.rdata   = exp_data[EXP_LATENCY-1];
-  assign chan_rd.rdata  = chan_data[CHAN_LATENCY-1];
+  assign slot_rd.rvalid = slot_pipe[slot_latency-1];
+  assign exp_rd.rvalid  = exp_pipe[exp_latency-1];
+  assign chan_rd.rvalid = chan_pipe[chan_latency-1];
+  assign slot_rd.rdata  = slot_data[slot_latency-1];
+  assign exp_rd.rdata   = exp_data[exp_latency-1];
+  assign chan_rd.rdata  = chan_data[chan_latency-1];
   assign mf_wr.rvalid   = 1'b0;
   assign mf_wr.rdata    = '0;
 
