@@ -9,7 +9,8 @@ A list line is ``name key=value ...`` with the keys
   top     testbench top module
   f       file list passed to Verilator with -f
   args    extra Verilator arguments (quoted), of which each -MAKEFLAGS
-          value, such as OPT_FAST=-O1, also goes to the model's make
+          value, such as OPT_FAST=-O1, also goes to the model's make and
+          overrides the default of -O0 for OPT_FAST, OPT_SLOW and OPT_GLOBAL
   plus    run-time plusargs (quoted)
   pre     command run first in the test's run folder (quoted)
   post    command run last in the run folder, a check that must exit 0 (quoted)
@@ -89,6 +90,11 @@ VERILATOR_FLAGS = [
 ]
 
 
+# The unit simulations take seconds, against minutes of C++ compile at the
+# -Os of the Verilator makefile, so every model compiles with -O0 unless its
+# -MAKEFLAGS arguments choose otherwise, as the top-level testbenches do
+MAKE_DEFAULTS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
 GROUPS = ("long", "full")
 
 
@@ -125,7 +131,7 @@ def parse_lists(pattern, group):
 
 
 def build_key(test):
-    text = "|".join([test["top"], test["f"], test.get("args", "")])
+    text = "|".join([test["top"], test["f"], test.get("args", ""), *MAKE_DEFAULTS])
     return test["top"] + "_" + hashlib.sha1(text.encode()).hexdigest()[:10]
 
 
@@ -257,9 +263,9 @@ def compiler_cache():
 
 
 def make_variables(test):
-    """Make variables of the test's -MAKEFLAGS arguments, such as OPT_FAST=-O1."""
+    """The default make variables, then those of the test's -MAKEFLAGS arguments, which win."""
     words = shlex.split(test.get("args", ""))
-    return [value for flag, value in zip(words, words[1:]) if flag == "-MAKEFLAGS"]
+    return MAKE_DEFAULTS + [value for flag, value in zip(words, words[1:]) if flag == "-MAKEFLAGS"]
 
 
 def compile_model(key, test, slots):

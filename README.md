@@ -151,13 +151,11 @@ compiles on every slot that the shorter tests leave free. Each run of the runner
 of its own and takes the others from the jobserver, so a run can always go on with its own work
 while another run waits for a build lock that it holds. Among the simulations, those that took the
 most processor time in an earlier run in the same build folder start first, and the runner keeps
-these times in `build/test/durations.tsv`. The top-level testbenches compile the code that runs in
-every cycle with `-O1` and the code that runs once at start-up with `-O0`, given as `-MAKEFLAGS
-OPT_FAST=-O1` in their arguments, which the runner passes to the model's make. The unit testbenches
-of zm_dlw (large build), zm_dfe, zm_sched and zm_inv compile all their C++ with `-O0`, given as
-`OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL` in the same way, because at `-Os` their compiles cost far
-more processor time than their short simulations gain. The other unit testbenches keep the `-Os` of
-the Verilator makefile. The large top-level testbench is verilated with `--output-split-cfuncs
+these times in `build/test/durations.tsv`. The runner compiles every model with `-O0` for `OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL`,
+because the unit simulations take seconds and at the `-Os` of the Verilator makefile their compiles
+cost several times as much processor time. The top-level testbenches compile the code that runs in
+every cycle with `-O1`, given as `-MAKEFLAGS OPT_FAST=-O1` in their arguments, which the runner
+passes to the model's make after its defaults. The large top-level testbench is verilated with `--output-split-cfuncs
 2000`, which cuts its largest functions into pieces that gcc compiles in much less time. A model whose sources and arguments are unchanged
 since its last verilation in the same build folder is neither verilated nor compiled again. The C++
 compiles go through ccache when it is installed, with the cache in `build/ccache`. The runner takes
