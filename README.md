@@ -101,7 +101,7 @@ per-landing run. They are listed below.
 |---|---|
 | Reset, registers, APB in reset | `top_reset_small`, `top_registers_small`, `top_apb_reset_small` |
 | First pass, OFDM and DFT-spread, every modulation | `top_mixed_small` |
-| Several jobs in one slot, back-to-back slots | `top_multi_job_small`, `top_back_to_back_small` |
+| Several jobs in one slot, back-to-back slots | `top_multi_job_small`, `top_back_to_back_short_small` |
 | Abort, flush | `top_abort_small`, `top_flush_small` |
 | Descriptor rejects, AXI read error on a table | `top_rejects_small`, `top_table_error_small` |
 | Slot start inside a slot, which ends the cut slot as a framing error | `top_slot_start_inside_small` |
@@ -109,7 +109,12 @@ per-landing run. They are listed below.
 | Feedback pass of a layer at Delta_p = 2^-12 that shares its channel | `top_two_pass_shared_rho_small` |
 | Feedback passes, two, three, and one, two and four in one slot | `top_two_pass_ofdm_64qam_small`, `top_three_pass_small`, `top_pass_mix_small` |
 | Downlink, exact and Neumann mode, 20 dB power spread | `top_dl_exact_small`, `top_dl_neumann_small`, `top_dl_neumann_spread_small` |
-| Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_small`, `top_dl_grant_share_small` |
+| Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_short_small` |
+
+The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
+the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, and
+`top_dl_grant_share_short_small` is `top_dl_grant_share_small` on 96 PRBs in place of 273. The
+longer cases run in the `full` group.
 
 `make test-full` runs the model self-tests and every test of every list. It adds the `full`
 group, which holds the other small-build and large-build top-level cases, and the `long` group,
@@ -147,13 +152,11 @@ compiles on every slot that the shorter tests leave free. Each run of the runner
 of its own and takes the others from the jobserver, so a run can always go on with its own work
 while another run waits for a build lock that it holds. Among the simulations, those that took the
 most processor time in an earlier run in the same build folder start first, and the runner keeps
-these times in `build/test/durations.tsv`. The top-level testbenches compile the code that runs in
-every cycle with `-O1` and the code that runs once at start-up with `-O0`, given as `-MAKEFLAGS
-OPT_FAST=-O1` in their arguments, which the runner passes to the model's make. The unit testbenches
-of zm_dlw (large build), zm_dfe, zm_sched and zm_inv compile all their C++ with `-O0`, given as
-`OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL` in the same way, because at `-Os` their compiles cost far
-more processor time than their short simulations gain. The other unit testbenches keep the `-Os` of
-the Verilator makefile. The large top-level testbench is verilated with `--output-split-cfuncs
+these times in `build/test/durations.tsv`. The runner compiles every model with `-O0` for `OPT_FAST`, `OPT_SLOW` and `OPT_GLOBAL`,
+because the unit simulations take seconds and at the `-Os` of the Verilator makefile their compiles
+cost several times as much processor time. The top-level testbenches compile the code that runs in
+every cycle with `-O1`, given as `-MAKEFLAGS OPT_FAST=-O1` in their arguments, which the runner
+passes to the model's make after its defaults. The large top-level testbench is verilated with `--output-split-cfuncs
 2000`, which cuts its largest functions into pieces that gcc compiles in much less time. A model whose sources and arguments are unchanged
 since its last verilation in the same build folder is neither verilated nor compiled again. The C++
 compiles go through ccache when it is installed, with the cache in `build/ccache`. The runner takes
