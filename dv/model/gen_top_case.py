@@ -18,7 +18,7 @@ sys.path.insert(0, str(HERE))
 from zm_ideal import channel as channel_model  # noqa: E402
 from zm_ideal import constellation, quantizer  # noqa: E402
 from gen_dl_case import add_downlink, write_downlink  # noqa: E402
-from zm_model import records, top  # noqa: E402
+from zm_model import invariants, records, top  # noqa: E402
 from zm_model.memory import (NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory,  # noqa: E402
                              slot_beats)
 
@@ -401,7 +401,8 @@ def feedback(config, case, descs, num_layer):
     if all(desc.passes <= 1 for desc in descs if transmitted(desc, num_layer)):
         return
     config["stall_cycles"] = FEEDBACK_STALL_CYCLES
-    timed = ("abort_after_blocks", "flush_after_blocks")
+    timed = ("abort_after_blocks", "flush_after_blocks", "abort_at_slot_start",
+             "flush_at_slot_start")
     if not any(key in case.get("config", {}) for key in timed):
         config["check_failed_words"] = 1
 
@@ -418,6 +419,10 @@ def check_next_slot_bound(case, descs, num_layer):
         return
     position = case.get("flush_slot", case.get("abort_all_slot"))
     timed = ("abort_after_blocks", "flush_after_blocks")
+    placed = case.get("config", {}).get("abort_at_slot_start")
+    if placed is not None and position is not None and placed == position + 1:
+        # the testbench places the abort after that slot start itself
+        return
     if position is None or not any(key in case.get("config", {}) for key in timed):
         raise SystemExit("next_slot_bound needs a flush or abort of all placed by block count")
     if position + 1 >= len(case["slots"]):
@@ -490,7 +495,7 @@ def post_settings(case, count, beats, num_ant):
     return keys
 
 
-def expected(config, memory, beats, case):
+def expected(config, memory, beats, case, figures=None):
     settings = top.Settings(config["num_ant"], config["num_layer"], config["ul_ring_base"],
                             config["ul_ring_size"], config["ul_desc_count"],
                             config["pivot_min"], config["resid_bound"],
@@ -502,7 +507,8 @@ def expected(config, memory, beats, case):
                             spill_base=config["spill_base"],
                             spill_write_error=spill_write_range(config),
                             abort_all_slot=case.get("abort_all_slot"),
-                            next_slot_bound=bool(case.get("next_slot_bound")))
+                            next_slot_bound=bool(case.get("next_slot_bound")),
+                            figures_seen=figures)
     return top.run(settings, memory, beats)
 
 
@@ -538,15 +544,22 @@ def main():
     parser.add_argument("--build", choices=sorted(top.BUILDS), default="small")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--set", action="append", default=[], metavar="KEY=VALUE",
+                        help="testbench setting of the case, such as abort_delay=500")
     args = parser.parse_args()
 
     case = load_case(args.case)
+    for item in args.set:
+        key, _, value = item.partition("=")
+        case.setdefault("config", {})[key] = int(value, 0)
     config, memory, beats, _ = build_case(case, args.build, args.seed)
-    result = expected(config, memory, beats, case)
+    figures = invariants.PassFigures(config["num_layer"])
+    result = expected(config, memory, beats, case, figures)
     config["expect_drop_slots"] = result.dropped_slots
     downlink = add_downlink(case, args.seed, config, memory)
     write_case(args.out, config, memory, beats, result)
     write_downlink(args.out, downlink)
+    figures.write(args.out / "invariants.txt")
     print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "
           f"{len(result.completions)} completions, {len(beats)} stream beats")
     return 0

@@ -421,6 +421,7 @@ module tb_zm_top
   `include "tb_zm_top_downlink.svh"
   `include "tb_zm_top_measure.svh"
   `include "tb_zm_top_reset.svh"
+  `include "tb_zm_top_corner.svh"
   `include "tb_zm_top_share.svh"
 
   initial begin
@@ -437,6 +438,7 @@ module tb_zm_top
       "case": test_case();
       "measure": test_measure();
       "reset_feedback": test_reset_feedback();
+      "reset_backpressure": test_reset_backpressure();
       "dl_share": test_dl_share();
       "dl_burst_feedback": test_dl_burst_feedback();
       default:     fail($sformatf("unknown test %s", test));

@@ -363,8 +363,8 @@ function automatic void llr_error(input string message);
 endfunction
 
 function automatic logic erasure_tail_allowed(input int unsigned tag);
-  if (setting("flush_after_blocks") >= 0) return 1'b1;
-  if (setting("abort_after_blocks") < 0) return 1'b0;
+  if (setting("flush_after_blocks") >= 0 || setting("flush_at_slot_start") >= 0) return 1'b1;
+  if (setting("abort_after_blocks") < 0 && setting("abort_at_slot_start") < 0) return 1'b0;
   return tag == setting("abort_tag") || setting("abort_tag") == AbortAllTag;
 endfunction
 
@@ -616,6 +616,7 @@ function automatic void check_record(input record_t record);
     return;
   end
   record_matched[index] = 1'b1;
+  report_figures(record);
   if (word0[31:24] != record_word(expected_records[index], 0) >> 24)
     fail($sformatf("tag %0d slot %0d: status 0x%02h, expected 0x%02h", word0[15:8], word0[23:16],
                    word0[31:24], record_word(expected_records[index], 0) >> 24));
@@ -992,7 +993,7 @@ task automatic check_final_state();
   reg_read(RegErrAddrLo, data);
   if (expected >= 0 && data != 32'(expected))
     fail($sformatf("ERR_ADDR_LO 0x%08h, expected 0x%08h", data, 32'(expected)));
-  if (setting("flush_after_blocks") >= 0) begin
+  if (setting("flush_after_blocks") >= 0 || setting("flush_at_slot_start") >= 0) begin
     reg_read(RegIntStatus, data);
     if ((data & FlushDoneMask) == '0) fail($sformatf("INT_STATUS 0x%08h without FlushDone", data));
   end
@@ -1068,6 +1069,9 @@ task automatic test_case();
     collect_records();
     abort_at_block();
     flush_at_block();
+    llr_hold_at_block();
+    abort_at_slot_start();
+    flush_at_slot_start();
     send_downlink(folder);
     dl_abort_at_beat();
     dl_flush_at_beat();

@@ -1,0 +1,214 @@
+// ============================================================================
+// tb_zm_top_corner.svh : commands placed by slot start and cycle
+// ============================================================================
+
+localparam int unsigned SlotStartBit = 64;
+
+longint unsigned ul_start_cycles[$];
+
+initial begin
+  settings["llr_hold_after_blocks"] = -1;
+  settings["llr_hold_slot_start"]   = -1;
+  settings["llr_hold_release"]      = 0;
+  settings["abort_at_slot_start"]   = -1;
+  settings["abort_delay"]           = 0;
+  settings["flush_at_slot_start"]   = -1;
+  settings["flush_delay"]           = 0;
+  settings["reset_at_slot_start"]   = -1;
+  settings["reset_delay"]           = 0;
+end
+
+// Slot starts taken on s_axis_ul
+always @(posedge clk) begin
+  if (rst_n && s_axis_ul_tvalid && s_axis_ul_tready && s_axis_ul_tuser[SlotStartBit])
+    ul_start_cycles.push_back(cycle);
+end
+
+// Wait until delay cycles after slot start index, while the case runs
+task automatic wait_slot_start(input longint index, input longint delay, output logic ok);
+  while (collecting && (longint'(ul_start_cycles.size()) <= index
+                        || cycle < ul_start_cycles[index] + longint'(delay)))
+    @(posedge clk);
+  ok = longint'(ul_start_cycles.size()) > index;
+endtask
+
+// The command must meet a held LLR block, or the corner is not reached
+function automatic void check_llr_held(input string command);
+  if (setting("llr_hold_after_blocks") < 0) return;
+  if (!(m_axis_llr_tvalid && !m_axis_llr_tready))
+    fail($sformatf("%s at cycle %0d meets no LLR backpressure (tvalid %b tready %b)", command,
+                   cycle, m_axis_llr_tvalid, m_axis_llr_tready));
+endfunction
+
+// ----------------------------------------------------------------------------
+// LLR sink held from a block count to a slot start
+// ----------------------------------------------------------------------------
+task automatic llr_hold_at_block();
+  longint count = setting("llr_hold_after_blocks");
+  logic ok;
+  if (count < 0) return;
+  while (blocks_received < count && collecting) @(posedge clk);
+  if (!collecting) begin
+    if (failures == 0) fail($sformatf("LLR hold not started, %0d blocks of %0d", blocks_received, count));
+    return;
+  end
+  llr_sink.enabled = 1'b0;
+  $display("case: LLR sink held after %0d blocks at cycle %0d", blocks_received, cycle);
+
+  wait_slot_start(setting("llr_hold_slot_start"), setting("llr_hold_release"), ok);
+  llr_sink.enabled = 1'b1;
+  if (ok)
+    $display("case: LLR sink released at cycle %0d, %0d cycles after slot start %0d", cycle,
+             cycle - ul_start_cycles[setting("llr_hold_slot_start")],
+             setting("llr_hold_slot_start"));
+endtask
+
+// ----------------------------------------------------------------------------
+// Abort and flush at a cycle after a slot start
+// ----------------------------------------------------------------------------
+task automatic abort_at_slot_start();
+  longint start = setting("abort_at_slot_start");
+  longint tag = setting("abort_tag");
+  logic ok;
+  if (start < 0) return;
+  wait_slot_start(start, setting("abort_delay"), ok);
+  if (!ok) begin
+    if (failures == 0) fail($sformatf("abort not issued, %0d slot starts", ul_start_cycles.size()));
+    return;
+  end
+  check_llr_held("abort");
+  if (tag == AbortAllTag) reg_write(RegCtrl, CtrlEnable | CtrlAbortAll);
+  else reg_write(RegCtrl, CtrlEnable | CtrlAbortTag | (32'(tag) << 8));
+  $display("case: abort of %s %0d cycles after slot start %0d, %0d blocks, written at cycle %0d",
+           tag == AbortAllTag ? "every job" : $sformatf("tag %0d", tag), setting("abort_delay"),
+           start, blocks_received, cycle);
+endtask
+
+task automatic flush_at_slot_start();
+  longint start = setting("flush_at_slot_start");
+  logic [ApbDataWidth-1:0] data;
+  logic ok;
+  if (start < 0) return;
+  wait_slot_start(start, setting("flush_delay"), ok);
+  if (!ok) begin
+    if (failures == 0) fail($sformatf("flush not issued, %0d slot starts", ul_start_cycles.size()));
+    return;
+  end
+  check_llr_held("flush");
+  reg_write(RegCtrl, CtrlEnable | CtrlFlush);
+  $display("case: flush %0d cycles after slot start %0d, %0d blocks, written at cycle %0d",
+           setting("flush_delay"), start, blocks_received, cycle);
+  do begin
+    repeat (50) @(posedge clk);
+    reg_read(RegCtrl, data);
+  end while ((data & CtrlFlush) != '0 && !apb.last_timeout);
+  $display("case: flush done at cycle %0d", cycle);
+  if (setting("desc_after_flush") > 0 && setting("ul_desc_late") > 0) begin
+    reg_write(RegUlRingTail, 32'(setting("ul_desc_count")));
+    $display("case: %0d late descriptors posted after the flush", setting("ul_desc_late"));
+  end
+endtask
+
+// Figures of every uplink record, for the post checks
+function automatic void report_figures(input record_t record);
+  logic [31:0] word0 = record_word(record, 0);
+  string gammas = "";
+  if (word0[7:0] != 8'h81) return;
+  for (int layer = 0; layer < 16; layer++)
+    gammas = {gammas, $sformatf(" %0d", record[20*32+16*layer+:16])};
+  $display("figures: tag %0d slot %0d status %0d passes %0d residual_count %0d gamma%s",
+           word0[15:8], word0[23:16], word0[31:24], record_word(record, 2) & 32'h7,
+           record_word(record, 1) >> 16, gammas);
+endfunction
+
+// ----------------------------------------------------------------------------
+// reset_backpressure: reset while held LLRs cross a slot start
+// ----------------------------------------------------------------------------
+task automatic test_reset_backpressure();
+  string first_folder;
+  string folder;
+  longint unsigned at_reset;
+  logic ok;
+
+  if (!$value$plusargs("before_case=%s", first_folder)) first_folder = "before";
+  if (!$value$plusargs("case=%s", folder)) folder = "case";
+  default_settings = settings;
+
+  // Two slots, the reset placed after the second slot start
+  load_case_folder(first_folder, ok);
+  if (!ok) return;
+  if (setting("reset_at_slot_start") < 0 || setting("llr_hold_after_blocks") < 0) begin
+    fail("reset_backpressure needs reset_at_slot_start and llr_hold_after_blocks");
+    return;
+  end
+  max_cycles = longint'(setting("watchdog_cycles"));
+  apply_reset(ResetHoldCycles);
+  @(posedge clk);
+  program_engine();
+  llr_check_enabled = 1'b1;
+  ul_start_cycles.delete();
+  post_descriptors();
+  wait_descriptors_taken(setting("ul_desc_count"), ok);
+  if (!ok) return;
+  load_ul_stream({first_folder, "/ul_stream.txt"}, ok);
+  if (!ok) return;
+  collecting = 1'b1;
+  fork
+    llr_hold_at_block();
+  join_none
+  wait_slot_start(setting("reset_at_slot_start"), setting("reset_delay"), ok);
+  if (!ok) begin
+    fail($sformatf("reset not applied, %0d slot starts", ul_start_cycles.size()));
+    return;
+  end
+  check_llr_held("reset");
+
+  rst_n <= 1'b0;
+  ul_source.idle();
+  repeat (ResetHoldCycles - 1) @(posedge clk);
+  at_reset = blocks_received;
+  rst_n <= 1'b1;
+  collecting = 1'b0;
+  llr_sink.enabled = 1'b1;
+  @(posedge clk);
+  $display("reset_backpressure: reset %0d cycles after slot start %0d, %0d of %0d blocks, cycle %0d",
+           setting("reset_delay"), setting("reset_at_slot_start"), at_reset, blocks_expected,
+           cycle);
+  if (at_reset >= blocks_expected) fail("every block left before the reset");
+  if (ring_writes() != 0) fail("completion record written before the reset");
+  current_bytes.delete();
+
+  // The jobs are lost, and the engine waits with every register at its reset value
+  fork
+    check_reset_values();
+    check_idle(ResetIdleCycles);
+  join
+
+  // A fresh slot, programmed again from the start
+  load_case_folder(folder, ok);
+  if (!ok) return;
+  max_cycles = cycle + longint'(setting("watchdog_cycles"));
+  program_engine();
+  cpl_tail   = '0;
+  collecting = 1'b1;
+  fork
+    collect_records();
+    begin
+      post_descriptors();
+      wait_descriptors_taken(setting("ul_desc_count"), ok);
+      if (ok) send_antenna_stream(folder, ok);
+      if (ok) begin
+        wait_outputs();
+        repeat (longint'(setting("settle_cycles"))) @(posedge clk);
+      end
+      collecting = 1'b0;
+    end
+  join
+  if (!ok) return;
+
+  check_llr_complete();
+  if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
+  check_final_state();
+  $display("reset_backpressure: %0d LLR blocks and %0d completion records after the reset",
+           blocks_received, records_received);
+endtask
