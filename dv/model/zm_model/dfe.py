@@ -95,6 +95,7 @@ def job_statistics(desc, inverses, num_layer):
     sinr = [0] * num_layer
     job_gain = []
     job_weight = []
+    job_gamma = []
     for p in range(layers):
         gsum = sum(row[p]["d"] for row in rows)
         nsum = sum(row[p]["vnu"] for row in rows)
@@ -109,6 +110,7 @@ def job_statistics(desc, inverses, num_layer):
         sinr[p] = max(-32768, min(32767, value))
         job_gain.append(kj)
         job_weight.append(wj)
+        job_gamma.append(gj)
 
     if desc.waveform:
         gains = [job_gain] * count
@@ -123,6 +125,7 @@ def job_statistics(desc, inverses, num_layer):
         "kappa": kappa,
         "gamma": gamma,
         "sinr_log2": sinr,
+        "gj": job_gamma,
         "singular_count": min(sum(result["singular_count"] for result in inverses), 0xFFFF),
         "residual_count": min(sum(result["ill_conditioned"] for result in inverses), 0xFFFF),
     }

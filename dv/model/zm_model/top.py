@@ -57,6 +57,7 @@ class Settings:
     spill_write_error: tuple = None
     abort_all_slot: int = None
     next_slot_bound: bool = False
+    figures_seen: object = None
 
     def post_points(self):
         """(descriptor count, index of the slot it is fetched before) in ring order."""
@@ -293,7 +294,7 @@ def sum_counts(total, statistics):
 
 
 def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
-               codes_seen=None):
+               codes_seen=None, figures_seen=None):
     """Passes 0 to passes - 1 of one job on one received slot.
 
     Returns the LLR blocks of the final pass, its statistics with the counts
@@ -302,7 +303,9 @@ def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
     on are not run, for a job that fails before them, and the Delta returned
     is the one that the job record of pass stop_pass carries. codes_seen, when given,
     is called with the pass, symbol, layer and LLR codes of every block, also
-    of the passes whose codes only feed the soft symbols.
+    of the passes whose codes only feed the soft symbols. figures_seen, when
+    given, is called with the job, pass, inverter requests, results and
+    figures of every pass.
     """
     num_layer = settings.num_layer
     layers = max(1, min(desc.num_layers, num_layer))
@@ -329,6 +332,9 @@ def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
                                    settings.resid_bound_ufloat())
                         for request in pass_requests(requests, scales)]
             statistics = dfe.feedback_statistics(desc, inverses, scales, num_layer)
+        if figures_seen is not None:
+            request_set = requests if pass_number == 0 else pass_requests(requests, scales)
+            figures_seen(desc, pass_number, request_set, inverses, statistics)
         sum_counts(totals, statistics)
         used = list(delta)
         next_soft = {}
@@ -647,7 +653,7 @@ def run(settings, memory, beats):
                 else:
                     job_blocks, statistics, used = multi_pass(
                         desc, settings, weights[id(desc)][:4], weights[id(desc)][4], slot,
-                        deltas)
+                        deltas, figures_seen=settings.figures_seen)
                 blocks.extend(job_blocks)
                 if aborted or desc.tag == settings.abort_tag:
                     completions.append(completion(desc, records.ABORTED))
