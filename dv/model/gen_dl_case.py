@@ -131,11 +131,18 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
     for index, desc in enumerate(descs):
         memory.write_words(config["dl_ring_base"] + index * dltop.DESC_BYTES, desc.words())
     beats = stream(rng, section["slots"], descs, modulation, num_ant)
+    error_job = section.get("error_job")
+    if error_job is not None:
+        desc = descs[error_job["job"]]
+        low = desc.chan_addr + 64 * num_ant * error_job["prb"]
+        memory.error_ranges.append((low, low + 64 * num_ant - 1))
 
     extra = dict(section.get("config", {}))
     settings = dltop.Settings(num_ant, num_layer, config["pivot_min"], config["resid_bound"],
                               abort_tag=extra.get("dl_abort_tag"),
-                              flush_slot=section.get("flush_slot"))
+                              flush_slot=section.get("flush_slot"),
+                              flush_before_slot=section.get("flush_before_slot"),
+                              late_jobs=section.get("late_jobs", 0))
     result = dltop.run(settings, memory, descs, beats)
     check_double_precision(result)
 
@@ -150,8 +157,10 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
                                       if desc.tag == extra["dl_abort_tag"])
     elif "flush_slot" in section:
         config["dl_tail_slot"] = section["flush_slot"]
-    else:
+    elif "flush_before_slot" not in section and error_job is None:
         config["expect_dl_err"] = int(result.dl_errors > 0)
+    if section.get("late_jobs"):
+        config["dl_desc_late"] = section["late_jobs"]
     return descs, beats, result
 
 

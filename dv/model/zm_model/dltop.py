@@ -252,6 +252,8 @@ class Settings:
     resid_bound: int = 0x0100
     abort_tag: int = None
     flush_slot: int = None
+    flush_before_slot: int = None
+    late_jobs: int = 0
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -337,30 +339,52 @@ def run(settings, memory, descs, beats, check=True):
     descs are the descriptors in ring order, beats the s_axis_dl stream. A job
     named by abort_tag, and every job of the slot flush_slot, keeps its normal
     samples here, and the scoreboard accepts a tail of zeros with error in
-    that slot. With check set, the double-precision errors are collected.
+    that slot. A flush before the slot start flush_before_slot (in stream
+    order) finds every held job with its weights in progress. The last
+    late_jobs descriptors are posted after the flush. A job whose channel
+    table read fails sends its whole slot as zeros with error. With check set,
+    the double-precision errors are collected.
     """
     result = Result([], [])
     live = {}
     held = []
     tables = {}
-    for desc in descs:
-        status = static_status(desc, settings.num_layer)
-        if status != records.OK:
-            result.completions.append(completion(desc, status))
-            continue
-        weights, done, rows = job_weights(memory, desc, settings)
-        tables[id(desc)] = (weights, done, rows)
-        if check:
-            result.weight_errors += [(desc.tag, n, error) for n, error in
-                                     enumerate(weight_errors(desc, weights, rows,
-                                                             settings.num_ant,
-                                                             settings.num_layer))]
-        live.setdefault(desc.slot_num, []).append(desc)
-        if desc.slot_num not in held:
-            held.append(desc.slot_num)
+    failed = set()
+    flushing = settings.flush_slot is not None or settings.flush_before_slot is not None
+    early = len(descs) - settings.late_jobs if flushing else len(descs)
 
-    def end(desc, status):
-        result.completions.append(completion(desc, status, tables[id(desc)][1]))
+    def admit(batch):
+        for desc in batch:
+            status = static_status(desc, settings.num_layer)
+            if status != records.OK:
+                result.completions.append(completion(desc, status))
+                continue
+            weights, done, rows = job_weights(memory, desc, settings)
+            tables[id(desc)] = (weights, done, rows)
+            if memory.fails(desc.chan_addr, 64 * settings.num_ant * desc.prb_count):
+                failed.add(id(desc))
+            elif check:
+                result.weight_errors += [(desc.tag, n, error) for n, error in
+                                         enumerate(weight_errors(desc, weights, rows,
+                                                                 settings.num_ant,
+                                                                 settings.num_layer))]
+            live.setdefault(desc.slot_num, []).append(desc)
+            if desc.slot_num not in held:
+                held.append(desc.slot_num)
+
+    def end(desc, status, counts=True):
+        result.completions.append(completion(desc, status,
+                                             tables[id(desc)][1] if counts else None))
+
+    def flush_all(counts):
+        for slot in list(held):
+            held.remove(slot)
+            for desc in live.pop(slot):
+                end(desc, records.ABORTED, counts)
+        admit(descs[early:])
+
+    admit(descs[:early])
+    starts = 0
 
     groups = settings.num_ant // 16
     index = 0
@@ -375,10 +399,14 @@ def run(settings, memory, descs, beats, check=True):
             index += 1
             continue
         number = beat.user >> 1 & 0xFF
+        if starts == settings.flush_before_slot:
+            # weights in progress, so the records carry no counts
+            flush_all(counts=False)
+        starts += 1
         for slot in [slot for slot in held if records.older(slot, number)]:
             held.remove(slot)
             for desc in live.pop(slot):
-                end(desc, records.SLOT_MISSING)
+                end(desc, records.AXI_ERROR if id(desc) in failed else records.SLOT_MISSING)
         if number not in held:
             result.dl_errors += 1
             normal_end = False
@@ -415,10 +443,13 @@ def run(settings, memory, descs, beats, check=True):
                 break
         if error_from is not None:
             result.dl_errors += 1
+        failure = any(id(desc) in failed for desc in slot_descs)
+        if failure:
+            error_from = 0
 
         jobs = [(desc, tables[id(desc)][0]) for desc in slot_descs]
         out = precode_slot(jobs, lanes, settings)
-        if check:
+        if check and not failure:
             result.sample_errors.append(
                 (number, sample_error([(desc, tables[id(desc)][0], tables[id(desc)][2])
                                        for desc in slot_descs], lanes, out, settings)))
@@ -430,6 +461,8 @@ def run(settings, memory, descs, beats, check=True):
         for desc in slot_descs:
             if flush or desc.tag == settings.abort_tag:
                 end(desc, records.ABORTED)
+            elif id(desc) in failed:
+                end(desc, records.AXI_ERROR)
             elif error_from is not None or aborted:
                 end(desc, records.INPUT_ERROR)
             else:
@@ -438,10 +471,7 @@ def run(settings, memory, descs, beats, check=True):
 
         # a flush aborts every other job as well
         if flush:
-            for slot in list(held):
-                held.remove(slot)
-                for desc in live.pop(slot):
-                    end(desc, records.ABORTED)
+            flush_all(counts=True)
 
     if held:
         raise ValueError(f"downlink slots {held} have jobs but never arrive")

@@ -828,7 +828,8 @@ task automatic post_descriptors(input string folder = "");
     $display("case: descriptors posted after %0d antenna beats", ul_source.beats_sent);
   end
   reg_write(RegUlRingTail, 32'(setting("ul_desc_count") - setting("ul_desc_late")));
-  if (setting("dl_desc_count") > 0) reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
+  if (setting("dl_desc_count") > 0)
+    reg_write(RegDlRingTail, 32'(setting("dl_desc_count") - setting("dl_desc_late")));
 endtask
 
 // The ring holds cpl_hold records and CPL_RING_TAIL stays at zero, so the
@@ -1072,6 +1073,8 @@ task automatic test_case();
     llr_hold_at_block();
     abort_at_slot_start();
     flush_at_slot_start();
+    dl_flush_at_read();
+    dl_flush_at_output();
     send_downlink(folder);
     dl_abort_at_beat();
     dl_flush_at_beat();

@@ -212,3 +212,178 @@ task automatic test_reset_backpressure();
   $display("reset_backpressure: %0d LLR blocks and %0d completion records after the reset",
            blocks_received, records_received);
 endtask
+
+// ----------------------------------------------------------------------------
+// Downlink failure and flush
+// ----------------------------------------------------------------------------
+localparam longint DlTableLow        = 64'h2000_0000;
+localparam longint DlTableHigh       = 64'h3000_0000;
+localparam int     DlFlushIssueSlack = 8;
+localparam int     DlFlushGapLimit   = 32;
+localparam logic [ApbDataWidth-1:0] StatusFlushBusy = 32'h0000_0008;
+
+longint dl_first_read_cycle = -1;
+longint dl_reads            = 0;
+longint dl_error_cycle      = -1;
+longint dl_flush_cycle      = -1;
+longint dl_flush_end_cycle  = -1;
+longint dl_beats_seen       = 0;
+longint dl_flush_slot_end   = -1;
+longint dl_flush_idle       = 0;
+longint dl_flush_first_tail = -1;
+logic   dl_late_posted      = 1'b0;
+
+initial begin
+  settings["dl_desc_late"]          = 0;
+  settings["dl_start_after_error"]  = -1;
+  settings["dl_hold_from_slot"]     = -1;
+  settings["dl_flush_after_read"]   = -1;
+  settings["dl_flush_after_output"] = -1;
+end
+
+// Downlink channel reads and the first read error
+always @(posedge clk) begin
+  if (rst_n && m_axi_arvalid && m_axi_arready && longint'(m_axi_araddr) >= DlTableLow
+      && longint'(m_axi_araddr) < DlTableHigh) begin
+    if (dl_first_read_cycle < 0) dl_first_read_cycle = cycle;
+    dl_reads++;
+  end
+  if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00 && dl_error_cycle < 0)
+    dl_error_cycle = cycle;
+end
+
+// The slot being precoded at a flush ends at one beat per cycle, in zeros
+// with error from the second cycle of the flush on. The port may add a few
+// cycles of its own, so beats are checked from DlFlushIssueSlack cycles on.
+always @(posedge clk) begin
+  if (rst_n && dl_flush_cycle >= 0 && setting("dl_flush_after_output") >= 0
+      && dl_beats_seen < dl_flush_slot_end && longint'(cycle) > dl_flush_cycle) begin
+    if (!m_axis_dliq_tvalid) dl_flush_idle++;
+    if (m_axis_dliq_tvalid && m_axis_dliq_tready) begin
+      if ((m_axis_dliq_tuser & DliqError) != '0 && dl_flush_first_tail < 0)
+        dl_flush_first_tail = longint'(cycle) - dl_flush_cycle;
+      if ((m_axis_dliq_tuser & DliqError) == '0
+          && longint'(cycle) > dl_flush_cycle + DlFlushIssueSlack)
+        fail($sformatf("downlink beat %0d without error %0d cycles after the flush",
+                       dl_beats_seen, longint'(cycle) - dl_flush_cycle));
+    end
+  end
+  if (rst_n && m_axis_dliq_tvalid && m_axis_dliq_tready) dl_beats_seen++;
+end
+
+// Flush with a register access in the first cycle after it ends. Only
+// FlushDone is enabled meanwhile, so the rising edge of irq marks the end.
+// The lock is held throughout, so that no other access delays that one.
+task automatic flush_with_edge_access();
+  logic [ApbDataWidth-1:0] data;
+  while (apb_busy) @(posedge clk);
+  apb_busy = 1'b1;
+  apb.write(RegIntEnable, FlushDoneMask);
+  apb.read(RegIntStatus, data);
+  if ((data & FlushDoneMask) != '0) fail("FlushDone set before the flush");
+  apb.write(RegCtrl, CtrlEnable | CtrlFlush);
+  dl_flush_cycle = longint'(cycle);
+  dl_flush_slot_end = (dl_beats_seen + DliqSlotBeats - 1) / DliqSlotBeats * DliqSlotBeats;
+  $display("case: flush written at cycle %0d, %0d downlink channel reads, %0d antenna beats",
+           cycle, dl_reads, dl_beats_seen);
+
+  @(posedge irq);
+  apb.read(RegStatus, data);
+  dl_flush_end_cycle = longint'(cycle);
+  $display("case: flush ended by cycle %0d, STATUS 0x%08h read in the first cycle after it",
+           dl_flush_end_cycle, data);
+  if ((data & StatusIdle) == '0)
+    fail($sformatf("STATUS 0x%08h without IDLE in the first cycle after the flush", data));
+  if ((data & StatusFlushBusy) != '0) fail("FLUSH_BUSY in STATUS after FlushDone");
+  apb.write(RegIntEnable, 32'(setting("int_enable")));
+  if (setting("dl_desc_late") > 0) begin
+    apb.write(RegDlRingTail, 32'(setting("dl_desc_count")));
+    $display("case: %0d late downlink descriptors posted after the flush", setting("dl_desc_late"));
+  end
+  dl_late_posted = 1'b1;
+  apb_busy = 1'b0;
+endtask
+
+task automatic dl_flush_at_read();
+  longint delay = setting("dl_flush_after_read");
+  if (delay < 0) return;
+  while (collecting && (dl_first_read_cycle < 0 || longint'(cycle) < dl_first_read_cycle + delay))
+    @(posedge clk);
+  if (!collecting) begin
+    if (failures == 0) fail("downlink flush not issued, no downlink channel read");
+    return;
+  end
+  flush_with_edge_access();
+endtask
+
+task automatic dl_flush_at_output();
+  longint count = setting("dl_flush_after_output");
+  if (count < 0) return;
+  while (collecting && dl_beats_seen < count) @(posedge clk);
+  if (!collecting) begin
+    if (failures == 0) fail($sformatf("downlink flush not issued, %0d beats of %0d", dl_beats_seen, count));
+    return;
+  end
+  flush_with_edge_access();
+  while (collecting && dl_beats_seen < dl_flush_slot_end) @(posedge clk);
+  $display("case: flushed slot ended with %0d idle cycles, first error beat %0d cycles after the flush",
+           dl_flush_idle, dl_flush_first_tail);
+  if (dl_flush_idle > DlFlushGapLimit)
+    fail($sformatf("%0d idle cycles in the flushed slot, at most %0d", dl_flush_idle, DlFlushGapLimit));
+  if (dl_flush_end_cycle >= 0 && dl_beats_seen >= dl_flush_slot_end && dl_flush_first_tail < 0)
+    fail("no beat with error after the flush");
+endtask
+
+// Downlink stream offered at a cycle after the first channel read error, or
+// with the beats from one slot start on held until the late descriptors
+task automatic send_downlink_placed(input string folder);
+  longint offset = setting("dl_start_after_error");
+  longint hold = setting("dl_hold_from_slot");
+  longint first_jobs = setting("dl_first_jobs");
+  logic [DlUserWidth-1:0] users[$];
+  logic lasts[$];
+  logic [AxisWidth-1:0] words[$];
+  logic [DlUserWidth-1:0] user;
+  logic last;
+  logic [AxisWidth-1:0] data;
+  logic [ApbDataWidth-1:0] head;
+  longint starts = 0;
+  int file;
+
+  file = $fopen({folder, "/dl_stream.txt"}, "r");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s/dl_stream.txt", folder));
+    return;
+  end
+  while ($fscanf(file, "%h %h %h\n", user, last, data) == 3) begin
+    users.push_back(user);
+    lasts.push_back(last);
+    words.push_back(data);
+  end
+  if (!$feof(file)) fail($sformatf("%s/dl_stream.txt line %0d cannot be parsed", folder, users.size() + 1));
+  $fclose(file);
+
+  if (offset >= 0) begin
+    while (collecting && (dl_error_cycle < 0 || longint'(cycle) < dl_error_cycle + offset))
+      @(posedge clk);
+    $display("case: downlink stream offered at cycle %0d, %0d cycles after the read error", cycle,
+             longint'(cycle) - dl_error_cycle);
+  end else begin
+    if (first_jobs < 0) first_jobs = setting("dl_desc_count") - setting("dl_desc_late");
+    do begin
+      repeat (100) @(posedge clk);
+      reg_read(RegDlRingHead, head);
+    end while (longint'(head[15:0]) < first_jobs && collecting && !apb.last_timeout);
+  end
+
+  foreach (users[i]) begin
+    if (users[i][0] && starts++ == hold) begin
+      while (collecting && !dl_late_posted) @(posedge clk);
+      $display("case: downlink slot start %0d offered at cycle %0d", hold, cycle);
+    end
+    void'(dl_source.push(words[i], '1, lasts[i], users[i]));
+  end
+  while (dl_source.beats_sent < users.size() && collecting) @(posedge clk);
+  $display("case: %0d of %0d downlink symbol beats sent by cycle %0d", dl_source.beats_sent,
+           users.size(), cycle);
+endtask

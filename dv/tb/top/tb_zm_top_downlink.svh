@@ -200,6 +200,10 @@ task automatic send_downlink(input string folder);
   longint first_jobs = setting("dl_first_jobs");
 
   if (setting("dl_desc_count") <= 0) return;
+  if (setting("dl_start_after_error") >= 0 || setting("dl_hold_from_slot") >= 0) begin
+    send_downlink_placed(folder);
+    return;
+  end
   if (first_jobs < 0) first_jobs = setting("dl_desc_count");
   start     = cycle;
   moved     = cycle;
