@@ -1252,44 +1252,103 @@ given.
 
 .. table:: Optional case settings of the testbench
 
-   ======================  ===========  ============================================================
-   Key                     Default      Use
-   ======================  ===========  ============================================================
-   ``dl_desc_count``       0            Value written to ``DL_RING_TAIL``
-   ``int_enable``          255          Value written to ``INT_ENABLE``
-   ``llr_ready_percent``   100          Cycles with ``m_axis_llr_tready`` high, in percent
-   ``ul_gap_percent``      0            Idle cycles inserted before an antenna beat, in percent
-   ``axi_latency_min``     1            Least read and write response latency, cycles
-   ``axi_latency_max``     16           Largest read and write response latency, cycles
-   ``axi_stall_percent``   0            Cycles with AXI ready signals low, in percent
-   ``error_range``         none         ``LO HI`` in hexadecimal, byte range whose reads give SLVERR
-   ``write_error_low``     none         First byte whose writes give SLVERR (with
-                                        ``write_error_high``)
-   ``desc_after_beats``    none         ``UL_RING_TAIL`` is written after this many antenna beats,
-                                        without waiting for the descriptors
-   ``ul_desc_first``       none         With ``desc_after_beats``, this many descriptors are posted
-                                        and taken before the stream starts
-   ``desc_after_flush``    0            1 posts the late descriptors as soon as the flush is done
-   ``cpl_hold``            0            Records read before ``CPL_RING_TAIL`` is first written
-   ``cpl_first_tag``       none         Tag of the first record read after that write
-   ``ul_desc_late``        0            The last this many descriptors are posted after the stream
-                                        has been sent and every other record has arrived
-   ``ul_ring_error``       0            1 expects one halt of the uplink ring, which is resumed
-   ``expect_err_detail``   none         Expected bits 8:0 of ``ERR_DETAIL`` at the end, decimal
-   ``expect_err_addr``     none         Expected ``ERR_ADDR_LO`` at the end, decimal
-   ``abort_after_blocks``  none         Abort written once this many LLR blocks have left
-   ``abort_tag``           256          Tag of ``CTRL.ABORT_TAG``, or 256 for ``CTRL.ABORT_ALL``
-   ``flush_after_blocks``  none         ``CTRL.FLUSH`` written once this many LLR blocks have left
-   ``settle_cycles``       4,000        Cycles of extra output checked after the last expected one
-   ``stall_cycles``        200,000      Cycles without output after which the test fails
-   ``expect_drop_slots``   none         Expected ``CNT_DROP_SLOTS`` at the end
-   ``expect_int_status``   none         Expected ``INT_STATUS`` at the end, decimal
-   ``write_error_spill``   0            1 when the write error is on a Gram spill record, so no
-                                        completion ring halt is expected
-   ``check_failed_words``  0            1 compares words 1 to 47 of the records of failed jobs
-   ``stream_beats``        none         Antenna beats expected in the stream, in place of the
-                                        beats of ``slots`` whole slots
-   ======================  ===========  ============================================================
+   ==========================  ===========  ============================================================
+   Key                         Default      Use
+   ==========================  ===========  ============================================================
+   ``dl_desc_count``           0            Value written to ``DL_RING_TAIL``
+   ``int_enable``              255          Value written to ``INT_ENABLE``
+   ``llr_ready_percent``       100          Cycles with ``m_axis_llr_tready`` high, in percent
+   ``ul_gap_percent``          0            Idle cycles inserted before an antenna beat, in percent
+   ``axi_latency_min``         1            Least read and write response latency, cycles
+   ``axi_latency_max``         16           Largest read and write response latency, cycles
+   ``axi_stall_percent``       0            Cycles with AXI ready signals low, in percent
+   ``error_range``             none         ``LO HI`` in hexadecimal, byte range whose reads give SLVERR
+   ``write_error_low``         none         First byte whose writes give SLVERR (with
+                                            ``write_error_high``)
+   ``desc_after_beats``        none         ``UL_RING_TAIL`` is written after this many antenna beats,
+                                            without waiting for the descriptors
+   ``ul_desc_first``           none         With ``desc_after_beats``, this many descriptors are posted
+                                            and taken before the stream starts
+   ``desc_after_flush``        0            1 posts the late descriptors as soon as the flush is done
+   ``cpl_hold``                0            Records read before ``CPL_RING_TAIL`` is first written
+   ``cpl_first_tag``           none         Tag of the first record read after that write
+   ``ul_desc_late``            0            The last this many descriptors are posted after the stream
+                                            has been sent and every other record has arrived
+   ``ul_ring_error``           0            1 expects one halt of the uplink ring, which is resumed
+   ``expect_err_detail``       none         Expected bits 8:0 of ``ERR_DETAIL`` at the end, decimal
+   ``expect_err_addr``         none         Expected ``ERR_ADDR_LO`` at the end, decimal
+   ``abort_after_blocks``      none         Abort written once this many LLR blocks have left
+   ``abort_tag``               256          Tag of ``CTRL.ABORT_TAG``, or 256 for ``CTRL.ABORT_ALL``
+   ``flush_after_blocks``      none         ``CTRL.FLUSH`` written once this many LLR blocks have left
+   ``settle_cycles``           4,000        Cycles of extra output checked after the last expected one
+   ``stall_cycles``            200,000      Cycles without output after which the test fails
+   ``expect_drop_slots``       none         Expected ``CNT_DROP_SLOTS`` at the end
+   ``expect_int_status``       none         Expected ``INT_STATUS`` at the end, decimal
+   ``write_error_spill``       0            1 when the write error is on a Gram spill record, so no
+                                            completion ring halt is expected
+   ``check_failed_words``      0            1 compares words 1 to 47 of the records of failed jobs
+   ``stream_beats``            none         Antenna beats expected in the stream, in place of the
+                                            beats of ``slots`` whole slots
+   ``llr_hold_after_blocks``   none         ``m_axis_llr_tready`` held low once this many LLR blocks
+                                            have left
+   ``llr_hold_slot_start``     none         Index of the slot start taken on ``s_axis_ul`` after which
+                                            the hold ends
+   ``llr_hold_release``        0            Cycles from that slot start to the end of the hold
+   ``abort_at_slot_start``     none         Index of the slot start after which the abort is written
+   ``abort_delay``             0            Cycles from that slot start to the abort write
+   ``flush_at_slot_start``     none         Index of the slot start after which ``CTRL.FLUSH`` is
+                                            written
+   ``flush_delay``             0            Cycles from that slot start to the flush write
+   ``reset_at_slot_start``     none         Index of the slot start after which ``reset_backpressure``
+                                            applies the reset
+   ``reset_delay``             0            Cycles from that slot start to the reset
+   ``dl_desc_late``            0            The last this many downlink descriptors are posted in the
+                                            first cycle after the flush
+   ``dl_start_after_error``    none         ``dl_stream.txt`` is offered this many cycles after the
+                                            first read with SLVERR
+   ``dl_hold_from_slot``       none         Index of the downlink slot start from which the stream
+                                            waits for the late downlink descriptors
+   ``dl_flush_after_read``     none         ``CTRL.FLUSH`` written this many cycles after the first
+                                            read of a downlink channel table
+   ``dl_flush_after_output``   none         ``CTRL.FLUSH`` written once this many ``m_axis_dliq``
+                                            beats have left
+   ==========================  ===========  ============================================================
+
+Slot starts are counted from 0 as ``s_axis_ul`` takes them. An abort, flush or reset placed by a
+slot start while the LLR sink is held must find an LLR beat waiting with ``m_axis_llr_tready``
+low, or the test fails, so the case shows that the command met the backpressure. An abort or
+flush placed in this way lets the aborted jobs end in erasures as one placed by block count does.
+
+A flush placed by ``dl_flush_after_read`` or ``dl_flush_after_output`` is written with only
+``FlushDone`` enabled in ``INT_ENABLE``, so the rising edge of ``irq`` marks its end. The test
+then reads ``STATUS`` in the first cycle after that edge and requires ``IDLE`` set and
+``FLUSH_BUSY`` clear, restores ``INT_ENABLE`` and posts the late downlink descriptors. For a
+flush during precoding it also requires that the flushed slot ends with at most 32 idle cycles
+on ``m_axis_dliq`` (there is no output backpressure in these cases) and that every beat of it
+taken more than 8 cycles after the flush write carries ``error``. The 8 cycles allow for the
+output stages between the issue of a beat and the port.
+
+Every uplink record read by the collector is printed as a ``figures:`` line with its tag, slot,
+status, ``passes_done``, ``residual_count`` and the 16 ``gamma`` fields. The case generator
+writes ``invariants.txt`` next to the case, with the bit-true gamma_p of every layer in every
+pass of every multi-pass job before its rounding to Q2.14, and, for every inversion of those
+passes, the condition number of M = S G S + beta I in double precision, the reported residual
+and the ``ill_conditioned`` and fallback flags. ``dv/scripts/check_invariants.py``, the post
+command of the ``_invariants`` tests and of ``top_two_pass_neumann_small``, requires:
+
+* gamma_p within 2^-10 of 1 in every pass;
+* a residual below 2^-3 for every inversion with a condition number up to 10^3, and the flag set
+  with a residual above 2^-3 from 3 x 10^4 on, in both inversion modes (zm_inv specification,
+  section 11);
+* a delivered Neumann result with a residual at most ``resid_bound``, and every flag equal to
+  the comparison of the residual with ``resid_bound``;
+* for every job that ends ``OK``, a ``figures:`` line whose gamma of each layer equals the
+  model's final-pass field and lies within 16 of 16,384, and whose ``residual_count`` equals the
+  number of flagged inversions of all its passes.
+
+A missing file, a line that cannot be parsed or a case without a multi-pass job fails the check.
+The gamma_p of a non-final pass is not reported by the engine, so for those passes the bit-true
+model, which the final-pass records and LLRs match bit for bit, stands in for it.
 
 The settings of the downlink part are given in section 4.8. When ``dl_desc_count`` is not zero,
 the test waits at most 400,000 cycles until ``DL_RING_HEAD`` has reached it, or has reached
@@ -1376,68 +1435,77 @@ in 2.3 s and ``top_registers`` in 3.2 s.
 
 .. table:: Control tests
 
-   ========================  ==========================================================  =====================
-   Test                      Check                                                       Covers
-   ========================  ==========================================================  =====================
-   ``top_reset``             Both input streams and an APB access held valid through a   Reset requirement,
-                             power-on reset and through a second reset dropped into      Interface section 2
-                             offered traffic. No port accepts a transfer, no output
-                             stream is valid after reset with no job, and ``irq`` stays
-                             low
-   ``top_registers``         ID read in the first cycle after reset. Reset value of      Interface section 10,
-                             every register of the map. ID, VERSION (0x10400001 large,   reset requirement
-                             0x08200001 small) and the ignored address bits 1:0.
-                             Read-back of four patterns in every RW field, every byte
-                             strobe alone, read-only bits and registers unchanged by
-                             writes. Unmapped offsets read zero, ignore writes and
-                             never set PSLVERR. Enabled job rings of size zero halt at
-                             once with ``UlRingErr`` and ``DlRingErr``, halt again
-                             while the cause stays, and resume after the bits are
-                             cleared, with no AXI read. A flush of the idle engine
-                             completes, keeps register values and sets ``FlushDone``.
-                             W1C clearing honours the strobe and clears only the
-                             written bit, and ``irq`` follows the enabled status
-   ``top_apb_reset``         Random register traffic with a reset dropped into a setup   Reset requirement
-                             phase (rounds 0 and 2) and an access phase (rounds 1 and
-                             3), an access in the first cycle after each reset, every
-                             register back at its reset value, then read-back of every
-                             RW register
-   ``top_reset_stream``      Reset at a random beat of a slot with no job, with the      Reset requirement,
-                             next slot start offered through the reset. The beat and an  Interface sections 2
-                             APB read of ``ID`` in the first cycle after reset are both  and 4.2
-                             taken, registers are back at their reset values, and the
-                             slot after the reset is dropped and counted alone with
-                             ``SlotDrop`` and ``irq`` set
-   ``top_reset_feedback``    The case ``two_pass_ofdm_64qam`` (seed 231) runs until 56   Reset requirement,
-                             of its 112 final-pass blocks have left, which places the    Interface sections 2
-                             reset inside the second pass, and ``rst_n`` is held low     and 13.3
-                             for 16 cycles. The blocks before the reset are compared
-                             with the model, and no record may have arrived. Every
-                             register is then at its reset value, and for 2,000 cycles
-                             no LLR beat, AXI request or ``irq`` appears. The engine is
-                             programmed again and runs ``reset_feedback_after`` (seed
-                             232), whose job reuses the lost job's tag and slot number,
-                             as a full case test with a fresh memory image
-   ``top_reset_overlap``     As ``top_reset_feedback``, with the case ``reset_overlap``  Reset requirement,
-                             (seed 241) and the reset after 56 of the 112 final-pass     Interface sections 2
-                             blocks of slot 34, while the beats of slot 35 stream in     and 13.3
-                             and its job runs its first pass. In the run of the test
-                             the reset came after 33,112 beats of slot 35, five of its
-                             symbols. The engine then runs ``reset_overlap_after``
-                             (seed 242), whose jobs reuse both lost tags and the slot
-                             number of the second slot
-   ``top_slot_drop``         Case test of the hand-made case ``slot_drop`` (two slots    R5, Interface section
-                             numbered 7 with no descriptor, 5% input gaps). Both are     4.2
-                             dropped, ``CNT_DROP_SLOTS`` is 2, ``INT_STATUS`` is
-                             ``SlotDrop`` alone, no LLR block and no record
-   ``top_bfm_selftest``      The models against each other (one build only). 500 pushed  Section 5
-                             beats back to back, 2,000 beats with 30% gaps and 40%
-                             backpressure, 300 beats from a vector file into a dump
-                             file, strobed writes checked byte by byte, 200 reads on
-                             four IDs with latency 1 to 40 and reordering required,
-                             read and write error ranges, hex loading, APB wait states,
-                             strobes and PSLVERR
-   ========================  ==========================================================  =====================
+   ============================  ==========================================================  =====================
+   Test                          Check                                                       Covers
+   ============================  ==========================================================  =====================
+   ``top_reset``                 Both input streams and an APB access held valid through a   Reset requirement,
+                                 power-on reset and through a second reset dropped into      Interface section 2
+                                 offered traffic. No port accepts a transfer, no output
+                                 stream is valid after reset with no job, and ``irq`` stays
+                                 low
+   ``top_registers``             ID read in the first cycle after reset. Reset value of      Interface section 10,
+                                 every register of the map. ID, VERSION (0x10400001 large,   reset requirement
+                                 0x08200001 small) and the ignored address bits 1:0.
+                                 Read-back of four patterns in every RW field, every byte
+                                 strobe alone, read-only bits and registers unchanged by
+                                 writes. Unmapped offsets read zero, ignore writes and
+                                 never set PSLVERR. Enabled job rings of size zero halt at
+                                 once with ``UlRingErr`` and ``DlRingErr``, halt again
+                                 while the cause stays, and resume after the bits are
+                                 cleared, with no AXI read. A flush of the idle engine
+                                 completes, keeps register values and sets ``FlushDone``.
+                                 W1C clearing honours the strobe and clears only the
+                                 written bit, and ``irq`` follows the enabled status
+   ``top_apb_reset``             Random register traffic with a reset dropped into a setup   Reset requirement
+                                 phase (rounds 0 and 2) and an access phase (rounds 1 and
+                                 3), an access in the first cycle after each reset, every
+                                 register back at its reset value, then read-back of every
+                                 RW register
+   ``top_reset_stream``          Reset at a random beat of a slot with no job, with the      Reset requirement,
+                                 next slot start offered through the reset. The beat and an  Interface sections 2
+                                 APB read of ``ID`` in the first cycle after reset are both  and 4.2
+                                 taken, registers are back at their reset values, and the
+                                 slot after the reset is dropped and counted alone with
+                                 ``SlotDrop`` and ``irq`` set
+   ``top_reset_feedback``        The case ``two_pass_ofdm_64qam`` (seed 231) runs until 56   Reset requirement,
+                                 of its 112 final-pass blocks have left, which places the    Interface sections 2
+                                 reset inside the second pass, and ``rst_n`` is held low     and 13.3
+                                 for 16 cycles. The blocks before the reset are compared
+                                 with the model, and no record may have arrived. Every
+                                 register is then at its reset value, and for 2,000 cycles
+                                 no LLR beat, AXI request or ``irq`` appears. The engine is
+                                 programmed again and runs ``reset_feedback_after`` (seed
+                                 232), whose job reuses the lost job's tag and slot number,
+                                 as a full case test with a fresh memory image
+   ``top_reset_overlap``         As ``top_reset_feedback``, with the case ``reset_overlap``  Reset requirement,
+                                 (seed 241) and the reset after 56 of the 112 final-pass     Interface sections 2
+                                 blocks of slot 34, while the beats of slot 35 stream in     and 13.3
+                                 and its job runs its first pass. In the run of the test
+                                 the reset came after 33,112 beats of slot 35, five of its
+                                 symbols. The engine then runs ``reset_overlap_after``
+                                 (seed 242), whose jobs reuse both lost tags and the slot
+                                 number of the second slot
+   ``top_reset_backpressure``    The case ``reset_backpressure`` (seed 415) with the LLR     Requirements corner
+                                 sink held from block 24 of slot 80 until after the start    case, Interface
+                                 of slot 81, and ``rst_n`` low for 16 cycles from 200        sections 2 and 5.3
+                                 cycles after that start, which must meet a waiting LLR
+                                 beat. The blocks before the reset are compared with the
+                                 model, no record may have arrived, and the engine is then
+                                 checked and run again as in ``top_reset_feedback`` with
+                                 ``reset_feedback_after`` (seed 416). The large twin
+                                 uses seeds 432 and 433
+   ``top_slot_drop``             Case test of the hand-made case ``slot_drop`` (two slots    R5, Interface section
+                                 numbered 7 with no descriptor, 5% input gaps). Both are     4.2
+                                 dropped, ``CNT_DROP_SLOTS`` is 2, ``INT_STATUS`` is
+                                 ``SlotDrop`` alone, no LLR block and no record
+   ``top_bfm_selftest``          The models against each other (one build only). 500 pushed  Section 5
+                                 beats back to back, 2,000 beats with 30% gaps and 40%
+                                 backpressure, 300 beats from a vector file into a dump
+                                 file, strobed writes checked byte by byte, 200 reads on
+                                 four IDs with latency 1 to 40 and reordering required,
+                                 read and write error ranges, hex loading, APB wait states,
+                                 strobes and PSLVERR
+   ============================  ==========================================================  =====================
 
 ``top_slot_drop_large`` sends two slots of the large build and runs with ``make test-long`` and
 ``make test-full``.
@@ -1507,6 +1575,28 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``abort_queued_feedback``                       Small       R6, abort by tag of a queued job
                                                                while another slot is in a feedback
                                                                pass
+   ``slot_start_inside_tlast``                     Small       Slot start inside a slot on a beat
+                                                               with a ``tlast`` error, which the
+                                                               new slot takes (section 4.4)
+   ``slot_start_repeat``                           Small       Early slot start repeating the
+                                                               accepted number, cut slot and drop
+   ``abort_backpressure``                          Both        ABORT_ALL 200 cycles after a slot
+                                                               start while held LLRs cross it, at
+                                                               16 and 3,000 cycles as well (small)
+   ``abort_tag_backpressure``                      Small       Abort by tag of the held job at the
+                                                               same point
+   ``flush_symbol_edge``                           Small       Flush 6,542 to 6,558 cycles after a
+                                                               slot start, around the end of symbol
+                                                               0, the slot's stream going on after
+                                                               the flush
+   ``two_pass_neumann``                            Small       Two-pass jobs in both inversion
+                                                               modes, with the invariant check
+   ``dl_fail_window``                              Small       Downlink channel read error, slot
+                                                               start offered 0, 1,000, 3,000 and
+                                                               20,000 cycles after it
+   ``dl_flush_weights``,                           Small       Flush during weight computation and
+   ``dl_flush_precoding``                                      during precoding, access in the first
+                                                               cycle after it
    ==============================================  ==========  ====================================
 
 The small-build feedback cases ``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix`` are in
@@ -1533,8 +1623,6 @@ The tests below need features that neither the case test nor the bit-true model 
    Spill order                     Short two-pass job whose descriptor follows its data, memory    R11
                                    with long write latency
    Slot gap at full job count      A gap of three slots of 32 jobs each, 96 queued jobs            R16
-   Residual flag                   Residual below its bound up to the stated condition number,     Invariant
-                                   flag raised above it
    ==============================  ==============================================================  ==================
 
 6.6 Coverage of the control rules
