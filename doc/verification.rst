@@ -1318,6 +1318,11 @@ Slot starts are counted from 0 as ``s_axis_ul`` takes them. An abort, flush or r
 slot start while the LLR sink is held must find an LLR beat waiting with ``m_axis_llr_tready``
 low, or the test fails, so the case shows that the command met the backpressure. An abort or
 flush placed in this way lets the aborted jobs end in erasures as one placed by block count does.
+The model lists the erasures of a multi-pass job of the slot that started before the abort in
+pass 1, as for ``next_slot_bound`` (section 4.5). An abort that lands before that job's pass 0
+begins lets the job take pass 0 as its final pass (zm_sched specification, section 8.5), and the
+start of pass 0 is not seen at the ports, so ``abort_backpressure_early`` gives the slot one-pass
+jobs only.
 
 A flush placed by ``dl_flush_after_read`` or ``dl_flush_after_output`` is written with only
 ``FlushDone`` enabled in ``INT_ENABLE``, so the rising edge of ``irq`` marks its end. The test
@@ -1583,6 +1588,8 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``abort_backpressure``                          Both        ABORT_ALL 200 cycles after a slot
                                                                start while held LLRs cross it, at
                                                                16 and 3,000 cycles as well (small)
+   ``abort_backpressure_early``                    Small       As ``abort_backpressure`` at 16
+                                                               cycles, with one-pass jobs in slot 81
    ``abort_tag_backpressure``                      Small       Abort by tag of the held job at the
                                                                same point
    ``flush_symbol_edge``                           Small       Flush 6,542 to 6,558 cycles after a
