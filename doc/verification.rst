@@ -1330,8 +1330,9 @@ then reads ``STATUS`` in the first cycle after that edge and requires ``IDLE`` s
 ``FLUSH_BUSY`` clear, restores ``INT_ENABLE`` and posts the late downlink descriptors. For a
 flush during precoding it also requires that the flushed slot ends with at most 32 idle cycles
 on ``m_axis_dliq`` (there is no output backpressure in these cases) and that every beat of it
-taken more than 8 cycles after the flush write carries ``error``. The 8 cycles allow for the
-output stages between the issue of a beat and the port.
+taken more than 32 cycles after the flush write carries ``error``. The 32 cycles cover the
+start of the flush, the zm_prec pipeline of at most 11 cycles and its output queue of 16
+entries, which a beat issued before the flush still passes.
 
 Every uplink record read by the collector is printed as a ``figures:`` line with its tag, slot,
 status, ``passes_done``, ``residual_count`` and the 16 ``gamma`` fields. The case generator

@@ -551,7 +551,8 @@ def main():
     case = load_case(args.case)
     for item in args.set:
         key, _, value = item.partition("=")
-        case.setdefault("config", {})[key] = int(value, 0)
+        section = case["downlink"] if key.startswith("dl_") and "downlink" in case else case
+        section.setdefault("config", {})[key] = int(value, 0)
     config, memory, beats, _ = build_case(case, args.build, args.seed)
     figures = invariants.PassFigures(config["num_layer"])
     result = expected(config, memory, beats, case, figures)

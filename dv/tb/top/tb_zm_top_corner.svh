@@ -218,7 +218,7 @@ endtask
 // ----------------------------------------------------------------------------
 localparam longint DlTableLow        = 64'h2000_0000;
 localparam longint DlTableHigh       = 64'h3000_0000;
-localparam int     DlFlushIssueSlack = 8;
+localparam int     DlFlushIssueSlack = 32;
 localparam int     DlFlushGapLimit   = 32;
 localparam logic [ApbDataWidth-1:0] StatusFlushBusy = 32'h0000_0008;
 
@@ -253,8 +253,9 @@ always @(posedge clk) begin
 end
 
 // The slot being precoded at a flush ends at one beat per cycle, in zeros
-// with error from the second cycle of the flush on. The port may add a few
-// cycles of its own, so beats are checked from DlFlushIssueSlack cycles on.
+// with error from the second cycle of the flush on. Beats issued before then
+// still pass the zm_prec pipeline (11 cycles at most) and its 16-entry output
+// queue, so the port is checked from DlFlushIssueSlack cycles after the write.
 always @(posedge clk) begin
   if (rst_n && dl_flush_cycle >= 0 && setting("dl_flush_after_output") >= 0
       && dl_beats_seen < dl_flush_slot_end && longint'(cycle) > dl_flush_cycle) begin
