@@ -24,7 +24,7 @@ all: ci
 # Every check runs beside the others on one jobserver of JOBS slots, and a
 # failing check lets the others finish before the run fails
 ci:
-	$(MAKE) -k -j$(JOBS) lint elab test mutants
+	$(MAKE) -k -j$(JOBS) lint elab test mutants formal
 
 # ----------------------------------------------------------------------------
 # Lint
