@@ -6,7 +6,7 @@ BUILDS    := large small
 TOP       := zm_top
 BUILD_DIR := build
 PYTHON    ?= python3
-JOBS      ?= $(shell nproc)
+JOBS      ?= $(shell env -u OMP_NUM_THREADS -u OMP_THREAD_LIMIT nproc)
 FLOW_HOME ?= /opt/orfs/flow
 
 export FLOW_HOME
