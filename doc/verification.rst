@@ -43,12 +43,10 @@ listed below.
 The ``full`` group holds every large-build top-level test of section 6.4 except
 ``top_multi_job_large``, which stays in ``make test`` because it carries a loaded slot with
 several jobs through the large build. It also holds the small-build top-level cases that
-``make ci`` cannot run within its time. ``make test`` keeps seventeen small-build tests, at least
-one for each feature, which the README lists. They are the reset, register and APB reset tests,
-``mixed`` for both waveforms and every modulation, ``multi_job``, ``back_to_back``, ``abort``,
-``flush``, ``rejects``, ``table_error``, ``slot_start_inside``, ``neumann``, the feedback cases
-``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix``, and the downlink cases ``dl_exact`` and
-``dl_neumann``. The runner option ``--build-only`` verilates and compiles the models of the chosen
+``make ci`` cannot run within its time. ``make test`` keeps at least one small-build test for each
+feature, which the README lists, and where the full case is long it runs a shorter twin
+(``back_to_back_short``, ``dl_share_short``, ``dl_grant_share_short``) and keeps the full case in
+the ``full`` group. The runner option ``--build-only`` verilates and compiles the models of the chosen
 tests and runs nothing, which ``make mutants`` uses to build each unchanged testbench once in
 ``build/test`` before its faults. The option ``--plus`` adds plusargs to every simulation, and
 ``make mutants`` gives ``+stop_on_fail`` with it, with which a unit testbench ends at its first

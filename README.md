@@ -258,7 +258,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|
 | Feedback passes, open points | Every feedback case of `dv/tb/top/tests.list` passes bit exact on this RTL in both builds and none carries `known` (test section). Before the buffer hand-over, the model was corrected to the zm_sched specification in four places. A failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7). The job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). A spill write error of the first slot fails its job during pass 0, so its erasures belong to pass 1 (sections 5.2, 8.1 and 8.5), and the model refuses a spill write error outside the first slot, where the pass depends on timing. `top_abort_queued_feedback_small` aborts a two-pass job of a third slot that waits in the queue without a buffer, and `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job while the next slot's two-pass job is in its first pass. Both place their event by an LLR block count, and neither checks by itself that the next slot is in its first pass at that point. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, each slot-store region records its owner entry, and a slot-corrupt event is matched by buffer and slot number (zm_sched specification, section 8.6). The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench. Of the top-level runs that the review gives for those rows, that of R39 is `top_feedback_region_owner_small`, and the throughput run over two-pass slots of R18, R23 and R35 is `top_throughput_large` with its small twin, which ran 8 back-to-back two-pass slots with no slot dropped and every job `OK`. A job aborted during a feedback re-inversion can send its record while its `fb_weight_stats` is still due. The table reader now holds a later job with the same tag in the same buffer until those figures have arrived (zm_sched specification, section 8.3, `sched_late_figures`). Each `symbol_done` is matched to the entry last bound to its buffer, so a heir's arrival on a region that the owner's slot never wrote stays with the heir (section 8.6, `sched_heir_arrival`). The same-cycle and flushed-slot cases of that match are reached by no test (section 10) |
 | Neumann requests limited by one matrix in the Neumann unit | The Neumann products run on the two product engines of the exact path in the slots that exact runs leave free, and each product loads its operands while the run before it is in the engine (zm_inv specification, section 10.7). Exact requests are accepted while the unit works, but the unit holds one matrix at a time, so a Neumann request waits for the one before it. Neumann requests follow each other every 68, 140, 176 and 204 cycles for P = 1 to 4 in the large build (`inv_neumann_rate_p1` to `_p4`), and three exact requests with one Neumann request of P = 4 take 4 x 56.94 cycles instead of 4 x 40 (`inv_mixed_rate`). A Neumann request waiting for the unit holds the grant, so a request of another client behind it waits as well. The Neumann result must be ready when its slot in the output format comes, which the assertion `a_series_on_time` checks in every test but which is not proven for every traffic pattern. zm_inv_neumann and zm_inv_nscale each keep their own row-scaling pipeline |
-| Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases of `doc/verification.rst`, section 4.8, other than the three share cases, pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well, last on the RTL of commit 44531ff. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A downlink job whose channel read fails is aborted in zm_prec only when its done record arrives after its last weight row, so a slot start accepted in the few cycles between the two precodes the first positions with the job's weights (zm_sched_dl specification, section 6). A flush does not wait for downlink jobs that zm_dlw or zm_prec hold, which finish after the flush with `STATUS.IDLE` low until then (section 9). zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. Three share cases load the downlink beside the uplink (`doc/verification.rst`, section 4.9). `top_dl_share_small` runs three loaded uplink slots with a downlink slot of 273 PRBs each, posted one slot ahead, and every downlink slot start was taken 4 cycles after it was offered, against a bound of 5, with both outputs bit exact (`make test`). `top_dl_grant_share_small` keeps zm_inv busy with Neumann-mode uplink requests at `DL_SHARE` 3, and the bound checkers of zm_inv and zm_gram found no grant against the rules, with 204 of 273 downlink inversions and 102 downlink granules granted by the share (`make test`). Both pass and run in `make test`. `top_dl_burst_feedback_small` posts a burst of five downlink jobs while a two-pass job re-inverts, and the last LLR may come at most 2 NUM_LAYER cycles later for each downlink inversion that zm_inv accepts during the re-inversion, since Interface Specification section 14 suspends the downlink guarantee then. It failed before the zm_inv rework (3,164 cycles later against a bound of 2,928) and passes on the RTL of commit 44531ff (3,865 against 4,144, `make test-full`). Part of that delay arises before the zm_inv input, most likely from the reload reads sharing the AXI read port and its reorder slots with the downlink channel reads (zm_dma_regs specification, section 3.1), a share that the contention rules of the Interface Specification do not bound |
+| Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases of `doc/verification.rst`, section 4.8, other than the three share cases, pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well, last on the RTL of commit 44531ff. The other nine cases have no large-build twin. zm_top routes each Gram beat and inverter result by its client field, to zm_dlw alone for the downlink and to zm_dfe alone otherwise, and takes it on that unit's ready only, which `tb_zm_top_checker` asserts in every top-level test. zm_gram and zm_inv still send their beats of all clients in one order, so a downlink beat queued behind an uplink beat that zm_dfe holds waits until zm_dfe takes that beat. No top-level case measures how long downlink beats wait. A failed channel read reaches zm_prec on the job's last weight row, before its buffer can start a slot, and a flush ends every downlink job in zm_dlw and zm_prec before `FlushDone` (zm_sched_dl specification, sections 6 and 9, Interface Specification, section 13.2). Both are covered by unit tests (`prec_fail_*`, `prec_flush_*`, `dlw_fail_small`, `dlw_flush_small`, `sched_dl_axi`, `sched_dl_flush`, `sched_dl_flush_held`) and by the top-level cases `top_dl_fail_window_small` (with three more offsets of the slot start in the `full` group), `top_dl_flush_weights_small` and `top_dl_flush_precoding_small`. The failure-window cases pass on the RTL before this change as well, and the ports do not show whether any offset fell inside the few cycles of the old window. The flush bound of section 13.2 has been compared with these cases and `top_dl_flush_small` only, and its T_PRB term uses zm_gram and zm_inv latencies that no test measures. zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. Three share cases load the downlink beside the uplink (`doc/verification.rst`, section 4.9). `top_dl_share_small` runs three loaded uplink slots with a downlink slot of 273 PRBs each, posted one slot ahead, and every downlink slot start was taken 4 cycles after it was offered, against a bound of 5, with both outputs bit exact (`make test`). `top_dl_grant_share_small` keeps zm_inv busy with Neumann-mode uplink requests at `DL_SHARE` 3, and the bound checkers of zm_inv and zm_gram found no grant against the rules, with 204 of 273 downlink inversions and 102 downlink granules granted by the share (`make test`). Both pass and run in `make test`. `top_dl_burst_feedback_small` posts a burst of five downlink jobs while a two-pass job re-inverts, and the last LLR may come at most 2 NUM_LAYER cycles later for each downlink inversion that zm_inv accepts during the re-inversion, since Interface Specification section 14 suspends the downlink guarantee then. It failed before the zm_inv rework (3,164 cycles later against a bound of 2,928) and passes on the RTL of commit 44531ff (3,865 against 4,144, `make test-full`). Part of that delay arises before the zm_inv input, most likely from the reload reads sharing the AXI read port and its reorder slots with the downlink channel reads (zm_dma_regs specification, section 3.1), a share that the contention rules of the Interface Specification do not bound |
 | Throughput target missed, `top_throughput_large` and `top_throughput_small` fail (known) | `make measure-throughput` runs `top_throughput_large`, 8 target slots (two two-pass DFT-spread jobs of 270 and 3 PRBs, 16 layers of 256QAM, granule 4, exact inversion) at the air-interface pace of 245,760 cycles per slot, beside a downlink slot of 273 PRBs in every slot period (`doc/verification.rst`, section 7.1). Both it and its small twin `top_throughput_small` ran to the end on the RTL of commit 3a0c57f and failed on two targets. zm_ingest held `s_axis_ul_tready` low for 4 cycles at every slot start, the round trip of its slot binding, against a target of no input backpressure. In the large build the last LLRs of slots 3 and 4 left 245,865 and 245,880 cycles after those of the slot before, and in the small build those of slots 4 and 5 left 246,092 and 246,027 cycles after. zm_ingest now takes the stream through an input FIFO of 8 beats (zm_ingest specification, section 4.1), and `top_throughput_small` on the RTL of commit d14113f counted no input stall cycle, while the last LLRs of its slots 1 and 3 left 246,075 and 245,844 cycles after those of the slot before, so it still fails on the output period. The large build has not been run with the FIFO. Over slots 0 to 6 the large build's mean output period was 244,260 cycles. At this pace the output period averages the input period and varies with the latency, which stayed between 260,405 and 271,400 cycles in the large build (143,297 to 172,352 in the small one) and did not grow, well within the limit of 491,520. The downlink kept the pace, with every slot's antenna beats out 4,421 cycles (small build 10,974) before the next slot period. Offered one per `NUM_ANT`/16 cycles, each downlink symbol beat still waited 3 cycles in the large build and 1 in the small one before it was taken, a constant lag that does not grow. The uplink and downlink tables are shared by every slot and are in memory from the start, so only the descriptors are posted one slot ahead |
 | Full-rate single-pass runs, 24 cycles per slot | `top_full_load_large` and `top_full_load_small` drive loaded single-pass slots back to back at the full input rate of one beat per cycle, 183,460 cycles per slot in the large build, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, and the trial was not kept. Counters in zm_sched then showed its sequencer holding the next matched-filter request in 183,273 cycles in which zm_mf was busy, and a run with the same trial showed zm_mf_fetch reading in every cycle from each request to its last read, with no credit wait and the next request already valid at 55 of the 56 job ends, and still the same period. The cause is therefore neither the command pace of the sequencer nor the request intake or credits of zm_mf_fetch, and it is not found. After these attempts the miss stands at 24 cycles per slot in the small build, 91,756 against 91,732 cycles (`top_full_load_small`, on the RTL of commit aef291e). At the air-interface pace the latency does not grow (`top_throughput_small`). The large build has not been measured at the full input rate since the change to zm_mf |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
@@ -278,8 +278,9 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 25 points of `dv/model/tests/test_dfe_rho.py` (5 of the gain and weight sweep, 18 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only. It was repeated on the RTL of commit dbc9d44, with the job register `scale0_q`, which is loaded on the mutated line, now left unmatched beside the other job registers, and passed in 29 minutes of wall time with one job (`prove_mutant.py M28 -j 1`) |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds, and `make mutants` reads the waiver text and does not run the proofs again. Row M36 left the table, because the row writers per lane of the soft return removed its line. Rows M51 (zm_dfe_soft, killed by `dfe_soft_random_small`), M52 and M53 (zm_inv_resid, killed by `inv_bitexact_neumann_p3`), M54 (zm_prec, killed by `prec_fail_after_start_small`) and M55 (zm_dlw_issue, killed by `dlw_flush_small`) were drawn for the units changed in this version. The script draws lines from the whole file, so none of them falls on a line added in this version |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
-| `dfe_soft_hold_small` fails (known) | With both demapper lanes sending soft blocks, a lane of the soft return waited 3,777 cycles against the 3,264 rows of its command, while the zm_dfe specification, section 8.6, says a lane is never held longer than the rows of one command. One slot-store write port shared by two lanes cannot guarantee that. Either the specification or the design has to change |
 | Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain and the demapper weight from 1 - X_pp with X_pp a 16-bit value, and `kappa` as fix(kj, 12), which saturates at 8.0 whenever g_p is below 1/8. `test_dfe_rho.py` sweeps Delta_p of one layer from 1 to 2^-12 against the double-precision receiver on the same Gram (Verification Plan, section 4.7). On random channels every figure stays within 0.5%. On two layers that share one channel, the gain error in exact mode is 3.3% at Delta_p = 1, at most 23% down to 2^-10 and 45% at 2^-11, and in Neumann mode, whose series passes the residual check from 2^-10 on, it reaches 166% for the gain and 173% for the weight. In one draw of `test_dfe_feedback.py` (seed 26) X_pp rounds to 1.0, which saturates the gain and gives a zero weight and zero LLRs. The points past the 1 dB allowed to the worst layer, and `kappa` from Delta_p = 2^-4 on, are expected failures of that test. In the top-level runs a small Delta_p follows from a high SINR in the pass before, and the layers at the clamp in `top_two_pass_shared_rho_small` have 1 - X_pp of 0.073 to 0.113 with `kappa` saturated. Carrying 1 - X_pp with its own exponent, formed as (S X S G)_pp where X_pp is near 1, and a `kappa` field with an exponent in the completion record are not built |
+| Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
+| First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision |
 | Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 975 lines) are past the 600 lines of logic at which a module is split |
