@@ -61,9 +61,10 @@ module zm_fifo_checker #(
   // --------------------------------------------------------------------------
   // Order, loss and duplication
   // --------------------------------------------------------------------------
-  // Pushes and pops are numbered, and a push picked at random is watched
-  // until its pop, which must return its data with its own number. These
-  // are the properties of the FIFO proof.
+  // Pushes and pops are numbered, and the first push after the last watched
+  // pop is watched until its own pop, which must return its data. These are
+  // the properties of the FIFO proof. The pick takes no random number, so the
+  // checker leaves the testbench's random sequence as it is.
   localparam int unsigned SerialWidth = CountWidth + 1;
 
   logic [SerialWidth-1:0] pushed_q;
@@ -83,7 +84,7 @@ module zm_fifo_checker #(
     end else begin
       pushed_q <= pushed_q + SerialWidth'(push);
       popped_q <= popped_q + SerialWidth'(pop);
-      if (!watching_q && push && $urandom_range(1, 0) == 1) begin
+      if (!watching_q && push) begin
         watching_q     <= 1'b1;
         watch_serial_q <= pushed_q;
         watch_data_q   <= in_data;
