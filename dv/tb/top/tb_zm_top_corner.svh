@@ -380,6 +380,14 @@ task automatic send_downlink_placed(input string folder);
   foreach (users[i]) begin
     if (users[i][0] && starts++ == hold) begin
       while (collecting && !dl_late_posted) @(posedge clk);
+
+      // A slot start that comes before its jobs are taken from the ring finds no job and is
+      // discarded, so the late jobs must be in the queue first
+      while (setting("dl_desc_late") > 0 && collecting && !apb.last_timeout) begin
+        reg_read(RegDlRingHead, head);
+        if (longint'(head[15:0]) >= setting("dl_desc_count")) break;
+        repeat (100) @(posedge clk);
+      end
       $display("case: downlink slot start %0d offered at cycle %0d", hold, cycle);
     end
     void'(dl_source.push(words[i], '1, lasts[i], users[i]));
