@@ -11,7 +11,8 @@ The uplink first pass runs end to end at the top level: descriptors from the rin
 noise tables over AXI, antenna samples on `s_axis_ul`, LLR blocks on `m_axis_llr` and completion
 records in the completion ring, bit exact against the reference model in both builds. Each job
 inverts exactly or with a Neumann series of 1 to 4 factors that falls back to the exact inverse
-when its residual is above the bound. The feedback passes run at the top level: zm_sched spills
+when its row-scaled residual is above the bound, which holds every delivered Neumann entry within
+2 `RESID_BOUND` of the exact inverse, also for users 20 dB apart in power. The feedback passes run at the top level: zm_sched spills
 the first-pass Gram and reloads it, re-inverts every granule with the layer scales of the pass and
 sequences the feedback context of zm_dfe, whose soft means return through DFT instance #1 into the
 slot store while its equalized blocks go through DFT instance #2 to demapper lane 1. A slot hands
@@ -22,15 +23,18 @@ completion records bit exact against the reference model in the small build, and
 gives the same for its two-, three- and four-pass twins. The
 downlink runs at the top level as well: zm_sched_dl takes downlink descriptors from their ring,
 zm_dlw computes the weights of each PRB through the shared zm_gram and zm_inv into a weight
-buffer of zm_prec, and zm_prec precodes `s_axis_dl` onto `m_axis_dliq`. The eleven small-build
+buffer of zm_prec, and zm_prec precodes `s_axis_dl` onto `m_axis_dliq`. The small-build
 downlink cases, among them a full slot of 273 PRBs in exact mode, a Neumann-mode slot, several
 jobs per slot, aborts and a flush, give every output beat and completion record bit exact, and
 the full slot, alone and beside an uplink slot, does so in the large build as well. Downlink
 slots posted one slot ahead get their weights in time beside loaded uplink slots, with the
-downlink share of zm_gram and zm_inv checked at their ports. The engine is not complete: the
-throughput target, whose run at the air-interface pace gives output periods up to 120 cycles
-above the slot period in the large build, 24 cycles per slot of the first pass at the full input
-rate, the synthesis of several units and the CI time are open (see Known issues).
+downlink share of zm_gram and zm_inv checked at their ports. A downlink job whose channel read fails sends
+zeros with `error` in every symbol of its slot, and a flush ends the jobs of both directions before
+`FlushDone`. The engine is not complete: the throughput target, whose run at the air-interface
+pace gives output periods up to 120 cycles above the slot period in the large build, 24 cycles
+per slot of the first pass at the full input rate, the accuracy of a layer with rho near 1 that
+shares its channel, the per-client result paths of zm_gram and zm_inv, coverage and the synthesis
+of several units are open (see Known issues).
 
 ## Block diagram
 
@@ -86,7 +90,8 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 ## Build and test
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and slang on both builds,
-waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab`, `make test` and `make mutants`
+waivers with their reasons in `rtl/lint/waivers.vlt`), `make elab`, `make test`, `make mutants`
+and `make formal` (the SymbiYosys proofs of `dv/formal`, `doc/verification.rst`, section 9)
 side by side on one make jobserver with as many slots as the machine has cores (`JOBS`). A failing
 check lets the others finish, and then fails the run. `.ci/run` installs the Debian and Python
 packages these use and runs `make ci`.
@@ -196,9 +201,8 @@ test simulation. The `.ci/run` above peaked at 8.6 GB of resident memory in one 
 
 `make synth UNIT=<unit> BUILD=<build>` runs the stock OpenROAD synthesis of one unit
 (`doc/synthesis.rst`). `make measure-throughput`, `make measure-sinr`, `make measure-iteration`
-and `make measure-precoder` measure the targets (`doc/verification.rst`, section 7),
-`make test-full` runs every test of every group, and `make formal` runs the SymbiYosys proofs of
-`dv/formal` (`doc/verification.rst`, section 9). None of these is part of `make ci`.
+and `make measure-precoder` measure the targets (`doc/verification.rst`, section 7), and
+`make test-full` runs every test of every group. None of these is part of `make ci`.
 
 ## Measured results
 
@@ -264,9 +268,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in every top-level feedback case, but the BER sweep was not simulated on the RTL |
 | Precoder sum rate measured on the bit-true model only | `make measure-precoder` runs the bit-true zm_dlw model with the zm_gram, zm_inv and zm_prec models. The RTL is bit exact to that model in the small-build downlink cases, but the sum rate was not measured on the RTL |
-| `top_abort_backpressure_d16_small` fails (known) | `ABORT_ALL` written 16 cycles after the start of slot 81, while held LLR blocks of slot 80 wait, ends every job as the model gives, but the two-pass job of slot 81 sends its 112 erasures in pass 0, where the model lists pass 1. The zm_sched specification, section 8.5, lets a job aborted before its pass 0 begins take pass 0 as its final pass, and that point is not seen at the ports, so the model's rule for the slot that started before the abort does not hold this early. At 200 and 3,000 cycles (`top_abort_backpressure_small`, `top_abort_backpressure_d3000_small`) and with one-pass jobs at 16 cycles (`top_abort_backpressure_early_small`) the case passes |
-| Downlink flush rules of the next version, `top_dl_flush_weights_small` and `top_dl_flush_precoding_small` fail (known) | Both cases check the downlink flush rules of the Interface Specification, section 13.2, and read `STATUS` in the first cycle after the flush. On this RTL `STATUS.IDLE` reads zero there in both, the flushed slot start of the first case is precoded as zeros with `error` where it must be discarded, and in the second the precoded slot goes on after the flush has ended. The design change that brings these rules is made on another branch |
-| Control corner twins and invariant checks not yet run (known) | `top_abort_backpressure_large`, `top_reset_backpressure_large` and the `_invariants` post checks of `two_pass_dfts_full`, `four_pass`, `two_pass_back_to_back`, `two_pass_rho_near_one` and `two_pass_antenna_extremes` carry `known="not yet run"`. Their small-build or model counterparts pass, and the flag side of the residual check (condition number from 3 x 10^4) is reached only by `top_two_pass_identical_users_invariants_small` |
+| `top_abort_backpressure_d16_small` and `top_abort_backpressure_large` fail (known) | `ABORT_ALL` written 16 cycles after the start of slot 81, while held LLR blocks of slot 80 wait, ends every job as the model gives, but the two-pass job of slot 81 sends its 112 erasures in pass 0, where the model lists pass 1. The zm_sched specification, section 8.5, lets a job aborted before its pass 0 begins take pass 0 as its final pass, and that point is not seen at the ports, so the model's rule for the slot that started before the abort does not hold this early. The large build shows the same at 200 cycles. At 200 and 3,000 cycles in the small build (`top_abort_backpressure_small`, `top_abort_backpressure_d3000_small`) and with one-pass jobs at 16 cycles (`top_abort_backpressure_early_small`) the case passes. The specification has to state the pass of such erasures so that the outcome can be predicted from the ports |
+| Residual flag reached by one case | The `_invariants` post checks hold gamma_p within 2^-10 of 1 in every pass and the residual rule of the zm_inv specification on every two-pass case of the small build, and the flag side of the residual rule (condition number from 3 x 10^4) is reached only by `top_two_pass_identical_users_invariants_small`. gamma_p of the non-final passes is not reported by the engine, so for those passes the check takes the bit-true model's value |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
 | zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
