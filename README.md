@@ -99,7 +99,7 @@ packages these use and runs `make ci`.
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
 test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and twenty-three small-build top-level tests chosen so that each feature keeps one case in the
+slot, and twenty-six small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. They are listed below.
 
 | Feature | Small-build tests in `make test` |
@@ -127,28 +127,28 @@ group, which holds the other small-build and large-build top-level cases, and th
 which holds the full-size zm_ingest tests and the full-load runs. `make test-long` runs the `long`
 group alone. A test keeps its `known` flag in either group.
 
-Runs of this version, 2026-12-21. A `.ci/run` of a clean clone of commit 5039f8a passed on the
-8-core, 24 GB machine in 27 minutes 39 seconds of wall time and 145 processor-minutes, with a
-`make test-full` run of five jobs beside it. `make lint` and `make elab` passed on both builds,
-and the model self-tests gave 468 passed and 3 expected failures. `make test` passed 320 tests
-with 0 failures, and the known-issue test `dfe_soft_hold_small` failed as listed. Its C++
-compiles took 37 processor-minutes, of which 13 were the large top-level testbench and 10 the
-small one, its simulations 32 and its verilations 6. `make mutants` ran the 48 rows in 49
-processor-minutes, 20 of them in the base builds that `make test` then reused. 42 were killed,
-M14 and M28 are waived as equivalent, and M42, M46, M48 and M49 survive as known issues. Later
-commits change documents and the `known` flag of one test of the `full` group.
+Runs of this version, 2026-12-22. Each `.ci/run` below ran on a clean clone with an empty `HOME`
+and `CI=true`, pinned with `taskset`, so `JOBS` followed the cores it was given. On six cores
+(`taskset -c 2-7`) the clone of commit b992809, which has the RTL, tests and mutant table of this
+version, passed in 24 minutes 1 second of wall time and 138 processor-minutes, beside the two-core
+run below on the other two cores. `make lint`, `make elab` and `make formal` passed, the model
+self-tests gave 598 passed and 28 expected failures, `make test` passed 341 tests with 0 failures,
+and `make mutants` killed 47 of the 52 rows, with M14 and M28 waived, M48 and M49 proved
+equivalent and M46 a known survivor. Its `make test` took 34 processor-minutes of C++ compiles, 6
+of verilation, 42 of simulation and 4 of case generation and checks, and its peak resident memory
+was 8.6 GB in the small-build elaboration. On two cores (`taskset -c 0,1`) the clone of commit 2c69bcf passed in 68 minutes 30
+seconds of wall time and 136 processor-minutes, with the same results. That commit differs from
+b992809 only in the testbench's wait for late downlink jobs and in the `known` flags of `full`
+group cases, which `make ci` does not run. The limits asked are 30 minutes on the 8-core machine
+and 100 minutes on two cores.
 
-`make test-full` was run beside it on the RTL of commit 44531ff with the slot-length check of the
-zm_sched testbench, which differs from the RTL of the CI run by the zm_ingest input FIFO alone,
-with `run_tests.py --all` on five jobs. It left out the `long` group's full-size zm_ingest tests,
-`top_full_load_large`, `top_slot_drop_large` and the two throughput runs. The other 402 tests
-passed and `dfe_soft_hold_small` failed as listed. They include every small-build and large-build
-top-level case of the `full` group, among them the two-, three- and four-pass large twins,
-`top_dl_exact_large` and `top_dl_with_ul_large`, as well as `top_full_load_small` and
-`top_dl_burst_feedback_small`, which no longer carries `known`. The zm_ingest input FIFO was
-tested on its own branch by every zm_ingest unit test, `ingest_full_small`, `ingest_full_large`,
-ten small top-level cases and `top_throughput_small`, and then by the `make test` of the
-`.ci/run` above.
+`make test-full` was run without the `long` group (`run_tests.py --all` on six jobs, leaving out
+`top_throughput_*`, `top_full_load_*`, `ingest_full_*` and `top_slot_drop_large`) on the RTL of
+this version before the last testbench change: 448 tests passed and 0 failed, and the known-issue
+tests `top_abort_backpressure_d16_small`, `top_abort_backpressure_large` and
+`top_dl_flush_precoding_small` failed. The last of them then passed with the testbench's wait for
+the late downlink jobs, together with `top_dl_flush_weights_small`, and both lost their `known`
+flags. The `long` group was not run on this version.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -275,7 +275,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage target, formal proofs partial | `make coverage` does not exist. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| `make ci` on two cores not measured | The time asked is at most 30 minutes on the 8-core, 24 GB machine and at most 100 minutes on two cores. The `.ci/run` of this version took 27 minutes 39 seconds on 8 cores beside a `make test-full` run of five jobs, and 145 processor-minutes against 225 before, so two cores need at least 73 minutes. The unit testbenches of zm_dlw (large build), zm_dfe, zm_sched and zm_inv now compile at `-O0`, the large top-level testbench is verilated with `--output-split-cfuncs 2000`, which halved its compile, a model whose sources have not changed is not built again, and the mutant simulations end at their first failing check. A first two-core run (`taskset -c 0,1`, `JOBS=2`) of commit e2f62d2 stopped after 66 minutes with `make test` and the base build of the mutant run both waiting for a jobserver token, because the test runner lent its recipe's own slot to the jobserver and lost it to the other run. Each run of the runner now keeps a slot of its own. A second two-core run, of commit cbcca37, was stopped unfinished after 21 minutes for lack of time, so no two-core run has finished. |
+| CI time on two cores | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it. `make coverage` does not exist yet, and a coverage build of every model would add compile and simulation time that the two-core run has about 30 minutes left for. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
@@ -286,4 +286,5 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain and the demapper weight from 1 - X_pp with X_pp a 16-bit value, and `kappa` as fix(kj, 12), which saturates at 8.0 whenever g_p is below 1/8. `test_dfe_rho.py` sweeps Delta_p of one layer from 1 to 2^-12 against the double-precision receiver on the same Gram (Verification Plan, section 4.7). On random channels every figure stays within 0.5%. On two layers that share one channel, the gain error in exact mode is 3.3% at Delta_p = 1, at most 23% down to 2^-10 and 45% at 2^-11, and in Neumann mode, whose series passes the residual check from 2^-10 on, it reaches 166% for the gain and 173% for the weight. In one draw of `test_dfe_feedback.py` (seed 26) X_pp rounds to 1.0, which saturates the gain and gives a zero weight and zero LLRs. The points past the 1 dB allowed to the worst layer, and `kappa` from Delta_p = 2^-4 on, are expected failures of that test. In the top-level runs a small Delta_p follows from a high SINR in the pass before, and the layers at the clamp in `top_two_pass_shared_rho_small` have 1 - X_pp of 0.073 to 0.113 with `kappa` saturated. Carrying 1 - X_pp with its own exponent, formed as (S X S G)_pp where X_pp is near 1, and a `kappa` field with an exponent in the completion record are not built |
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
 | First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision |
+| `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
 | Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 975 lines) are past the 600 lines of logic at which a module is split |
