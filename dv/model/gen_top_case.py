@@ -566,20 +566,6 @@ class NeumannRecorder:
         return result
 
 
-def request_matrix(request, size):
-    """M = S G S + beta I of an inverter request in double precision."""
-    layers = inv.effective_layers(request["num_layers"], size)
-    gram = np.zeros((layers, layers), dtype=complex)
-    for p in range(layers):
-        for q in range(p, layers):
-            value = complex(*request["gram"][p][q]) * 2.0 ** (request["gram_exp"] - 15)
-            gram[p, q] = value.real if p == q else value
-            gram[q, p] = np.conj(gram[p, q])
-    scales = np.array([min(s, 0x8000) / 32768 for s in request["layer_scale"][:layers]])
-    beta = request["diag_mant"] * 2.0 ** (request["diag_exp"] - 15)
-    return scales[:, None] * gram * scales[None, :] + beta * np.eye(layers)
-
-
 def check_neumann_results(calls):
     """Fail the generation when a delivered Neumann result is outside its bound."""
     delivered = fallen = 0
@@ -589,7 +575,7 @@ def check_neumann_results(calls):
             fallen += 1
             continue
         delivered += 1
-        matrix = request_matrix(request, size)
+        matrix = inv.request_matrix(request, size)
         reference = np.linalg.inv(matrix)
         norm = np.sqrt(np.outer(np.diag(reference).real, np.diag(reference).real))
         value = np.array([[inv.delivered_value(result, p, q) for q in range(matrix.shape[0])]

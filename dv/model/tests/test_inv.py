@@ -42,26 +42,13 @@ def make_request(gram, beta, num_layers=16, scales=None, size=16):
             "layer_scale": scales or [0x8000] * 16, "gram": rows}
 
 
-def exact_matrix(request, size=16):
-    layers = inv.effective_layers(request["num_layers"], size)
-    gram = np.zeros((layers, layers), dtype=complex)
-    for p in range(layers):
-        for q in range(p, layers):
-            value = complex(*request["gram"][p][q]) * 2.0 ** (request["gram_exp"] - 15)
-            gram[p, q] = value.real if p == q else value
-            gram[q, p] = np.conj(gram[p, q])
-    scales = np.array([min(s, 0x8000) / 32768 for s in request["layer_scale"][:layers]])
-    beta = request["diag_mant"] * 2.0 ** (request["diag_exp"] - 15)
-    return scales[:, None] * gram * scales[None, :] + beta * np.eye(layers)
-
-
 def delivered(result, layers):
     return np.array([[inv.delivered_value(result, p, q) for q in range(layers)]
                      for p in range(layers)])
 
 
 def errors(request, result, size=16):
-    matrix = exact_matrix(request, size)
+    matrix = inv.request_matrix(request, size)
     reference = scipy.linalg.inv(matrix)
     layers = matrix.shape[0]
     model = delivered(result, layers)
@@ -273,7 +260,7 @@ def neumann_request(gram, beta, factors, num_layers=16, scales=None, size=16):
 
 def recomputed_residual(request, result, size=16):
     """Largest entry of I - M' X' in double precision, with the tolerance of the unit."""
-    matrix = exact_matrix(request, size)
+    matrix = inv.request_matrix(request, size)
     layers = matrix.shape[0]
     shift = np.diag(2.0 ** -np.array(result["f"][:layers], dtype=float))
     scaled_x = np.linalg.inv(shift) @ delivered(result, layers) @ np.linalg.inv(shift)
@@ -284,7 +271,7 @@ def recomputed_residual(request, result, size=16):
 
 def recomputed_neumann_residual(request, result, size=16):
     """Row-scaled residual of a delivered Neumann result with its rounding floor."""
-    matrix = exact_matrix(request, size)
+    matrix = inv.request_matrix(request, size)
     layers = matrix.shape[0]
     shift = np.diag(2.0 ** -np.array(result["f"][:layers], dtype=float))
     scaled_x = np.linalg.inv(shift) @ delivered(result, layers) @ np.linalg.inv(shift)
@@ -337,7 +324,7 @@ def test_neumann_against_truncated_series(factors, antennas, layers, size, downl
         assert abs(reported(result) - largest) <= allowed
         delivered_count += 1
         assert result["ill_conditioned"] == 0 and reported(result) <= 2.0**-3
-        matrix = exact_matrix(request, size)
+        matrix = inv.request_matrix(request, size)
         series, _ = precoder.neumann_product(matrix, factors)
         model = delivered(result, layers)
         norm = np.sqrt(np.outer(np.diag(series).real, np.diag(series).real))
@@ -392,7 +379,7 @@ def test_one_factor_is_first_order_series():
         request = neumann_request(gram, 1.0, 1, 2)
         result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
         assert result["fallback"] == 0
-        matrix = exact_matrix(request)
+        matrix = inv.request_matrix(request)
         scale = np.diag(1.0 / np.diag(matrix).real)
         first_order = 2.0 * scale - scale @ matrix @ scale
         norm = np.sqrt(np.outer(np.diag(first_order).real, np.diag(first_order).real))
@@ -406,7 +393,7 @@ def test_diagonal_matrix_gives_preconditioner(factors):
     request = neumann_request(gram, 1.0, factors)
     result = inv.invert(request, 16, PIVOT_MIN, RESID_BOUND)
     assert result["fallback"] == 0
-    matrix = exact_matrix(request)
+    matrix = inv.request_matrix(request)
     model = delivered(result, 16)
     assert np.all(model[~np.eye(16, dtype=bool)] == 0)
     assert np.max(np.abs(np.diag(model).real * np.diag(matrix).real - 1)) <= DIAG_BOUND
@@ -419,7 +406,7 @@ def test_single_layer_is_exact_for_every_factor():
         results.append(inv.invert(request, 16, PIVOT_MIN, RESID_BOUND))
     assert all(result["fallback"] == 0 for result in results)
     assert all(result["x"] == results[0]["x"] for result in results)
-    matrix = exact_matrix(request)
+    matrix = inv.request_matrix(request)
     assert abs(delivered(results[0], 1)[0, 0].real * matrix[0, 0].real - 1) <= DIAG_BOUND
 
 
@@ -472,7 +459,7 @@ def test_neumann_entry_error_over_power_spread(factors, spread_db, bound_exp):
             assert inv.ufloat_greater(result["neumann_residual"], bound)
             continue
         assert result["ill_conditioned"] == 0
-        matrix = exact_matrix(request)
+        matrix = inv.request_matrix(request)
         reference = np.linalg.inv(matrix)
         norm = np.sqrt(np.outer(np.diag(reference).real, np.diag(reference).real))
         entry = np.max(np.abs(delivered(result, 4) - reference) / norm)

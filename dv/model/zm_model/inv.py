@@ -2,6 +2,8 @@
 # inv.py : bit-true exact-mode matrix inverter
 # ============================================================================
 
+import numpy as np
+
 from . import common
 
 ONE_Q16 = 1 << 16
@@ -414,3 +416,19 @@ def delivered_value(result, p, q):
         entry = result["x"][q][p]
         value = complex(entry[0], -entry[1])
     return value * 2.0 ** (result["row_exp"][p] + result["row_exp"][q] - 15)
+
+
+def request_matrix(request, size=16):
+    """M = S G S + beta I of one request in double precision, active layers only."""
+    layers = effective_layers(request["num_layers"], size)
+    gram = np.zeros((layers, layers), dtype=complex)
+    unit = 2.0 ** (request["gram_exp"] - 15)
+    for p in range(layers):
+        for q in range(p, layers):
+            real, imag = request["gram"][p][q]
+            gram[p, q] = complex(real, 0 if p == q else imag) * unit
+            gram[q, p] = np.conj(gram[p, q])
+    scale = np.array([min(request["layer_scale"][p], SCALE_ONE) / SCALE_ONE
+                      for p in range(layers)])
+    beta = request["diag_mant"] * 2.0 ** (request["diag_exp"] - 15)
+    return scale[:, None] * gram * scale[None, :] + beta * np.eye(layers)

@@ -51,20 +51,10 @@ def request(condition, seed):
             "layer_scale": [0x8000] * 16, "gram": rows}
 
 
-def exact(req):
-    gram = np.zeros((16, 16), dtype=complex)
-    for p in range(16):
-        for q in range(p, 16):
-            value = complex(*req["gram"][p][q]) * 2.0 ** (req["gram_exp"] - 15)
-            gram[p, q] = value.real if p == q else value
-            gram[q, p] = np.conj(gram[p, q])
-    return gram + req["diag_mant"] * 2.0 ** (req["diag_exp"] - 15) * np.eye(16)
-
-
 def measure(condition, seed):
     req = request(condition, seed)
     result = inv.invert(req, 16, PIVOT_MIN, RESID_BOUND)
-    matrix = exact(req)
+    matrix = inv.request_matrix(req)
     reference = scipy.linalg.inv(matrix)
     delivered = np.array([[inv.delivered_value(result, p, q) for q in range(16)]
                           for p in range(16)])
@@ -126,7 +116,7 @@ def neumann_sweep(draws):
                 if result["fallback"]:
                     fallbacks += 1
                     continue
-                series = neumann_series(exact(req), factors)
+                series = neumann_series(inv.request_matrix(req), factors)
                 delivered = np.array([[inv.delivered_value(result, p, q) for q in range(16)]
                                       for p in range(16)])
                 norm = np.sqrt(np.outer(np.diag(series).real, np.diag(series).real))
