@@ -78,6 +78,16 @@ module zm_inv_resid
     end
   end
 
+  // Lane shifts of the arriving matrix
+  shift_t matrix_shift[NUM_LAYER];
+
+  always_comb begin
+    for (int q = 0; q < NUM_LAYER; q++) begin
+      matrix_shift[q] = shift_t'(norm_max) + shift_t'($signed(matrix_norm[q])) +
+          (shift_t'(matrix_exp) <<< 1) - shift_t'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (first) begin
       layers_q[!parity_q]   <= matrix_layers;
@@ -86,8 +96,7 @@ module zm_inv_resid
       series_q[!parity_q]   <= matrix_series;
       floor_q[!parity_q]    <= matrix_series ? floor_value : '0;
       for (int q = 0; q < NUM_LAYER; q++) begin
-        lane_shift_q[!parity_q][q] <= shift_t'(norm_max) + shift_t'($signed(matrix_norm[q])) +
-            (shift_t'(matrix_exp) <<< 1) - shift_t'(1);
+        lane_shift_q[!parity_q][q] <= matrix_shift[q];
       end
     end
   end
@@ -137,8 +146,7 @@ module zm_inv_resid
     data1_q <= in_data;
     if (first) begin
       series1_q    <= matrix_series;
-      row_shift1_q <= shift_t'(norm_max) + shift_t'($signed(matrix_norm[0])) +
-          (shift_t'(matrix_exp) <<< 1) - shift_t'(1);
+      row_shift1_q <= matrix_shift[0];
     end else begin
       series1_q    <= series_q[parity_q];
       row_shift1_q <= lane_shift_q[parity_q][in_row[IndexWidth-1:0]];
