@@ -140,7 +140,12 @@ was 8.6 GB in the small-build elaboration. On two cores (`taskset -c 0,1`) the c
 seconds of wall time and 136 processor-minutes, with the same results. That commit differs from
 b992809 only in the testbench's wait for late downlink jobs and in the `known` flags of `full`
 group cases, which `make ci` does not run. The limits asked are 30 minutes on the 8-core machine
-and 100 minutes on two cores.
+and 100 minutes on two cores. Two later commits keep one double-precision request matrix in the
+inverter model in place of four copies and form the lane shifts of zm_inv_resid once. After them
+`make lint`, the model self-tests (598 passed, 28 expected failures), the 58 zm_inv unit and
+bit-exact tests, `top_neumann_spread_small`, `top_dl_neumann_spread_small` and mutants M52 and M53
+(re-pointed to their moved lines, both killed) were run and passed, and identical case files were
+generated for two Neumann cases before and after. No `.ci/run` was made on them.
 
 `make test-full` was run without the `long` group (`run_tests.py --all` on six jobs, leaving out
 `top_throughput_*`, `top_full_load_*`, `ingest_full_*` and `top_slot_drop_large`) on the RTL of
