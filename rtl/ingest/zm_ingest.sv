@@ -38,6 +38,7 @@ module zm_ingest
 
   logic                                   write_valid;
   beat_write_t                            write_beat;
+  logic        [           AxisWidth-1:0] write_data         [NumRegion];
   logic        [           NumRegion-1:0] region_released;
   logic                                   open_valid;
   logic        [         RegionWidth-1:0] open_region;
@@ -105,6 +106,7 @@ module zm_ingest
       .slot_event       (slot_event),
       .write_valid      (write_valid),
       .write_beat       (write_beat),
+      .write_data       (write_data),
       .region_released  (region_released),
       .open_valid       (open_valid),
       .open_region      (open_region)
@@ -118,6 +120,7 @@ module zm_ingest
       .rst_n          (rst_n),
       .write_valid    (write_valid),
       .write_beat     (write_beat),
+      .write_data     (write_data),
       .region_released(region_released),
       .open_valid     (open_valid),
       .open_region    (open_region),

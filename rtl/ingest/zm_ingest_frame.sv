@@ -26,6 +26,7 @@ module zm_ingest_frame
 
     output logic                          write_valid,
     output beat_write_t                   write_beat,
+    output logic        [  AxisWidth-1:0] write_data     [NumRegion],
     output logic        [  NumRegion-1:0] region_released,
     output logic                          open_valid,
     output logic        [RegionWidth-1:0] open_region
@@ -263,7 +264,17 @@ module zm_ingest_frame
       write_beat.exp_write  <= prb_offset_q == '0;
       write_beat.exp_index  <= exp_base_q + ExpIndexWidth'(prb_q);
       write_beat.exponent   <= beat.user.exponent;
-      write_beat.data       <= beat.data;
+    end
+  end
+
+  // Each region has its own copy of the beat data, so that no register
+  // drives the data pins of every antenna macro. A copy loads in every cycle
+  // its region is current, and the store reads it only after a stored beat.
+  for (genvar r = 0; r < NumRegion; r++) begin : g_write_data
+    always_ff @(posedge clk) begin
+      if (region_q == RegionWidth'(r)) begin
+        write_data[r] <= beat.data;
+      end
     end
   end
 

@@ -52,7 +52,6 @@ package zm_ingest_pkg;
     logic                        exp_write;
     logic [ExpIndexWidth-1:0]    exp_index;
     logic [GroupExpWidth-1:0]    exponent;
-    logic [AxisWidth-1:0]        data;
   } beat_write_t;
 
 endpackage

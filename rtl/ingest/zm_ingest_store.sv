@@ -14,6 +14,7 @@ module zm_ingest_store
 
     input logic                          write_valid,
     input beat_write_t                   write_beat,
+    input logic        [  AxisWidth-1:0] write_data     [NumRegion],
     input logic        [  NumRegion-1:0] region_released,
     input logic                          open_valid,
     input logic        [RegionWidth-1:0] open_region,
@@ -195,7 +196,7 @@ module zm_ingest_store
           .en   (write_hit || read_hit),
           .we   (write_hit),
           .addr (write_hit ? RowWidth'(write_beat.subcarrier) : ant_row1),
-          .wdata(write_beat.data),
+          .wdata(write_data[r]),
           .rdata(ant_rdata[r][g])
       );
     end
