@@ -30,7 +30,7 @@ module zm_demap
   block_desc_t                    block_head   [Lanes];
   logic                           release_block[Lanes];
   logic                           rd_en        [Lanes];
-  logic        [BufAddrWidth-1:0] rd_addr;
+  logic        [BufAddrWidth-1:0] rd_addr      [Lanes];
   logic        [   AxisWidth-1:0] rd_data      [Lanes];
 
   zm_demap_lane u_lane0 (
@@ -47,7 +47,7 @@ module zm_demap
       .block_head   (block_head[0]),
       .release_block(release_block[0]),
       .rd_en        (rd_en[0]),
-      .rd_addr      (rd_addr),
+      .rd_addr      (rd_addr[0]),
       .rd_data      (rd_data[0])
   );
 
@@ -65,7 +65,7 @@ module zm_demap
       .block_head   (block_head[1]),
       .release_block(release_block[1]),
       .rd_en        (rd_en[1]),
-      .rd_addr      (rd_addr),
+      .rd_addr      (rd_addr[1]),
       .rd_data      (rd_data[1])
   );
 

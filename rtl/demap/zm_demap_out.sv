@@ -14,7 +14,7 @@ module zm_demap_out
     input  block_desc_t                    block_head   [Lanes],
     output logic                           release_block[Lanes],
     output logic                           rd_en        [Lanes],
-    output logic        [BufAddrWidth-1:0] rd_addr,
+    output logic        [BufAddrWidth-1:0] rd_addr      [Lanes],
     input  logic        [   AxisWidth-1:0] rd_data      [Lanes],
 
     zm_stream_if.source llr_out
@@ -36,6 +36,7 @@ module zm_demap_out
   logic                           grant_valid;
   logic                           issue;
   logic        [BufAddrWidth-1:0] addr_q;
+  logic        [BufAddrWidth-1:0] issue_addr;
   block_desc_t                    head;
   logic        [WordCntWidth-1:0] beat;
   logic        [WordCntWidth-1:0] words;
@@ -65,12 +66,33 @@ module zm_demap_out
   assign beat        = locked_q ? beat_q : '0;
   assign words       = head.words;
   assign beat_last   = (beat == words - 1'b1);
-  assign rd_addr     = locked_q ? addr_q : head.start;
+  assign issue_addr  = locked_q ? addr_q : head.start;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      rd_en[lane]         = issue && (grant == lane[0]);
       release_block[lane] = issue && (grant == lane[0]) && beat_last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read request
+  // --------------------------------------------------------------------------
+  // The read address reaches every macro of a lane store, so each lane takes
+  // it from a register of its own and a word is read in the cycle after its
+  // issue.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_read
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rd_en[lane] <= 1'b0;
+      end else begin
+        rd_en[lane] <= issue && (grant == lane[0]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (issue && (grant == lane[0])) begin
+        rd_addr[lane] <= issue_addr;
+      end
     end
   end
 
@@ -87,7 +109,7 @@ module zm_demap_out
         locked_q <= !beat_last;
         sel_q    <= grant;
         beat_q   <= beat + 1'b1;
-        addr_q   <= (rd_addr == BufAddrWidth'(BufDepth - 1)) ? '0 : rd_addr + 1'b1;
+        addr_q   <= (issue_addr == BufAddrWidth'(BufDepth - 1)) ? '0 : issue_addr + 1'b1;
         if (beat_last) begin
           prev_q <= grant;
         end
@@ -101,6 +123,11 @@ module zm_demap_out
   // --------------------------------------------------------------------------
   // Read return
   // --------------------------------------------------------------------------
+  logic                          read_valid_q;
+  logic                          read_lane_q;
+  logic                          read_last_q;
+  logic      [AxisKeepWidth-1:0] read_keep_q;
+  llr_user_t                     read_user_q;
   logic                          ret_valid_q;
   logic                          ret_lane_q;
   logic                          ret_last_q;
@@ -108,25 +135,32 @@ module zm_demap_out
   logic      [AxisKeepWidth-1:0] ret_keep_q;
   llr_user_t                     ret_user_q;
 
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ret_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      ret_valid_q  <= 1'b0;
     end else begin
-      ret_valid_q <= issue;
+      read_valid_q <= issue;
+      ret_valid_q  <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      ret_lane_q <= grant;
-      ret_last_q <= beat_last;
-      ret_user_q <= head.user;
+      read_lane_q <= grant;
+      read_last_q <= beat_last;
+      read_user_q <= head.user;
       if (beat_last && (head.keep != 7'd64)) begin
-        ret_keep_q <= (AxisKeepWidth'(1) << head.keep) - 1'b1;
+        read_keep_q <= (AxisKeepWidth'(1) << head.keep) - 1'b1;
       end else begin
-        ret_keep_q <= '1;
+        read_keep_q <= '1;
       end
+    end
+    if (read_valid_q) begin
+      ret_lane_q <= read_lane_q;
+      ret_last_q <= read_last_q;
+      ret_user_q <= read_user_q;
+      ret_keep_q <= read_keep_q;
     end
   end
 
