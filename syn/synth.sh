@@ -112,7 +112,9 @@ main() {
       "${flow[@]}" "$netlist" > "$run/flow.log" 2>&1 &
     leader=$!
     while kill -0 "$leader" 2> /dev/null; do
-      rss_kb=$(ps -o rss= -g "$leader" 2> /dev/null | awk '{ sum += $1 } END { print sum + 0 }')
+      # The group may end between the test above and ps, which then fails
+      rss_kb=$(ps -o rss= -g "$leader" 2> /dev/null | awk '{ sum += $1 } END { print sum + 0 }') \
+        || rss_kb=0
       (( rss_kb > peak_kb )) && peak_kb=$rss_kb
       if (( rss_kb > memory_limit_kb )); then
         echo "synth: $name stopped at $((rss_kb / 1024)) MB resident" >&2
