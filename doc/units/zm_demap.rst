@@ -238,7 +238,9 @@ reserved words, and the block is complete when its last word is written. A
 lane accepts a beat of a non-final block only while its soft FIFO (40 beats)
 has room for every beat in flight.
 
-The output reads one word per cycle from a complete block. Whole blocks are
+The output reads one word per cycle from a complete block. Each lane store
+takes its read address and enable from registers of its own, loaded when the
+word is issued, so the word is read in the next cycle. Whole blocks are
 taken from the lanes in turn at block boundaries. When both lanes hold a
 complete block, the lane that did not send the previous block goes next. Each
 lane sends its blocks in input order. Each word returns to the lane's free
@@ -400,7 +402,7 @@ Input use with N = 36 blocks at 256QAM, demap_small     100 % (0 stalls)
 Input use with N = 12 blocks at 256QAM, demap_small     100 % (0 stalls)
 Input stall cycles, demap_single                        0
 Input stall cycles, demap_behind_max                    0
-Longest output wait with a complete block (all tests)   2 cycles
+Longest output wait with a complete block (all tests)   3 cycles
 LLR codes compared, all tests                           521,328
 Codes within the error bound of a rounding tie          4,641 (0.89 %)
 Other codes differing from the exact max-log value      0
@@ -408,6 +410,10 @@ Largest soft mean error (all tests)                     0.79 LSB
 Largest soft variance error (all tests)                 1.9 LSB
 Largest Delta_p error (all tests)                       3.0e-5
 ======================================================  =====================
+
+The registered read address of the lane stores adds one cycle to the longest
+output wait, which now equals the limit of three cycles that the testbench
+allows.
 
 In demap_small the two lanes ask for 1.22 output words per cycle. The 40
 blocks of each lane fit in its store and its 32 descriptors, so neither lane
