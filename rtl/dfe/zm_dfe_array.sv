@@ -174,10 +174,12 @@ module zm_dfe_array
     end
   end
 
-  logic signed [31:0] re_re_q[NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] im_im_q[NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] re_im_q[NUM_LAYER][NUM_LAYER];
-  logic signed [31:0] im_re_q[NUM_LAYER][NUM_LAYER];
+  // --------------------------------------------------------------------------
+  // Stages 1 and 2: complex products, lower triangle conjugated
+  // --------------------------------------------------------------------------
+  logic signed [32:0] product_re_q[NUM_LAYER] [NUM_LAYER];
+  logic signed [32:0] product_im_q[NUM_LAYER] [NUM_LAYER];
+  logic        [ 5:0] shift2_q    [NUM_LAYER];
 
   for (genvar p = 0; p < NUM_LAYER; p++) begin : g_row
     for (genvar q = 0; q < NUM_LAYER; q++) begin : g_col
@@ -193,38 +195,31 @@ module zm_dfe_array
       )][32*lane_of(
           Low, High
       )+:32];
-      always_ff @(posedge clk) begin
-        if (valid_q[0]) begin
-          re_re_q[p][q] <= operand.re * mf0_q[q].re;
-          im_im_q[p][q] <= operand.im * mf0_q[q].im;
-          re_im_q[p][q] <= operand.re * mf0_q[q].im;
-          im_re_q[p][q] <= operand.im * mf0_q[q].re;
-        end
-      end
+
+      logic unused_valid;
+      logic unused_tag;
+
+      zm_cmul #(
+          .CONJ_A   (q < p),
+          .TAG_WIDTH(1)
+      ) u_cmul (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (valid_q[0]),
+          .in_tag   (1'b0),
+          .a        (operand),
+          .b        (mf0_q[q]),
+          .out_valid(unused_valid),
+          .out_tag  (unused_tag),
+          .out_re   (product_re_q[p][q]),
+          .out_im   (product_im_q[p][q])
+      );
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Stage 2: complex sums, lower triangle conjugated
-  // --------------------------------------------------------------------------
-  logic signed [32:0] product_re_q[NUM_LAYER] [NUM_LAYER];
-  logic signed [32:0] product_im_q[NUM_LAYER] [NUM_LAYER];
-  logic        [ 5:0] shift2_q    [NUM_LAYER];
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       shift2_q <= shift1_q;
-      for (int p = 0; p < NUM_LAYER; p++) begin
-        for (int q = 0; q < NUM_LAYER; q++) begin
-          if (q >= p) begin
-            product_re_q[p][q] <= 33'(re_re_q[p][q]) - 33'(im_im_q[p][q]);
-            product_im_q[p][q] <= 33'(re_im_q[p][q]) + 33'(im_re_q[p][q]);
-          end else begin
-            product_re_q[p][q] <= 33'(re_re_q[p][q]) + 33'(im_im_q[p][q]);
-            product_im_q[p][q] <= 33'(re_im_q[p][q]) - 33'(im_re_q[p][q]);
-          end
-        end
-      end
     end
   end
 
