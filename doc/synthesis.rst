@@ -153,17 +153,20 @@ number of pairs grows with the square of the number of shifters. Full adders go
 through the general cell mapper, as the adder map is left empty.
 
 The SDC defines one clock on ``clk`` and gives every other port a minimum and a
-maximum delay. A neighbouring unit is granted a quarter of the cycle on its side of a
-port, and it holds its data for at least 50 ps after the edge. The values are listed
-below.
+maximum delay. Every unit leaves half of the cycle to the logic on the far side of
+each of its ports. A path from a register of one unit to a register of a neighbour
+therefore fits in the cycle when both units meet the clock with these delays, and no
+unit output needs a register of its own. A neighbour holds its data for at least
+50 ps after the edge. Logic of ``zm_top`` between two units is not part of either
+budget. The values are listed below.
 
 =====================  ===========  ==================================================
 Constraint             Value (ps)   Ports
 =====================  ===========  ==================================================
 Clock period           2,034        ``clk``
-Input delay, maximum   508.5        Every input except ``clk``
+Input delay, maximum   1,017        Every input except ``clk``
 Input delay, minimum   50           Every input except ``clk``
-Output delay, maximum  508.5        Every output
+Output delay, maximum  1,017        Every output
 Output delay, minimum  50           Every output
 =====================  ===========  ==================================================
 
