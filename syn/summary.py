@@ -78,6 +78,11 @@ def read_timing(path):
     return slack, tns, start, end, arrival
 
 
+def read_internal(path):
+    text = Path(path).read_text()
+    return float(find(r"^internal worst slack max\s+(-?[\d.]+)", text, "internal worst slack").group(1))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
@@ -99,6 +104,7 @@ def main():
         peak_kb, seconds = read_time(args.time)
         timing_kb, timing_seconds = read_time(args.timing_time)
         slack, tns, start, end, arrival = read_timing(args.timing)
+        internal = read_internal(args.timing)
         counts = read_counts(args.leaf_counts) if args.leaf else {}
 
         # A leaf's own paths repeat in each of its instances
@@ -119,6 +125,7 @@ def main():
             timing_seconds += leaf_timing_seconds
             leaf_slack, leaf_tns, leaf_start, leaf_end, leaf_arrival = read_timing(timing)
             tns += counts[name] * leaf_tns
+            internal = min(internal, leaf_slack)
             if leaf_slack < slack:
                 slack, arrival = leaf_slack, leaf_arrival
                 start, end = f"{name}/{leaf_start}", f"{name}/{leaf_end}"
@@ -142,6 +149,7 @@ def main():
         ("timing_time_s", f"{timing_seconds:.0f}"),
         ("worst_setup_slack_ps", f"{slack:.1f}"),
         ("total_negative_slack_ps", f"{tns:.1f}"),
+        ("internal_setup_slack_ps", f"{internal:.1f}"),
         ("worst_path_arrival_ps", f"{arrival:.1f}"),
         ("worst_path_start", start),
         ("worst_path_end", end),
