@@ -231,7 +231,9 @@ Each lane has a block store of 810 words of 512 bits, enough for two blocks of
 3,240 samples at 256QAM, used as a ring. The first beat of a final-pass block
 carries ``prb_count`` and ``modulation``, from which the lane forms the block's
 size of ceil(N * Qm / 64) words. The lane accepts that beat only while the
-block's own words are free and fewer than 32 blocks are held. The block then
+block's own words are free and fewer than 32 blocks are held. Each lane takes
+its input through a buffer of two beats, so the ready of the port comes from
+the buffer's fill and not from this decision. The block then
 reserves its words behind the previous reservation, and the rest of the block
 is accepted without a stall. The packed LLR bytes are written into the
 reserved words, and the block is complete when its last word is written. A
@@ -394,7 +396,7 @@ and read from the simulation logs. The pipeline depths are those of the RTL.
 ======================================================  =====================
 Figure                                                  Value
 ======================================================  =====================
-Input register and LLR pipeline                         11 cycles
+Input buffer, input register and LLR pipeline           12 cycles
 Soft-symbol pipeline after the LLR codes                20 cycles
 Input stall cycles, demap_throughput                    0
 Input stall cycles, demap_mods and demap_backpressure   0

@@ -44,9 +44,38 @@ module zm_demap_lane
     block_tag_t block;
   } soft_ctrl_t;
 
-  sym_beat_t beat;
+  // --------------------------------------------------------------------------
+  // Input buffer
+  // --------------------------------------------------------------------------
+  // Admission depends on the block of the beat, so the port's ready comes
+  // from this buffer and not from the admission decision
+  localparam int unsigned InputDepth = 2;
+  localparam int unsigned InputWidth = $bits(sym_beat_t) + 1;
 
-  assign beat = sym_in.data;
+  logic                                 head_valid;
+  logic                                 head_ready;
+  logic                                 head_last;
+  logic      [          InputWidth-1:0] head_data;
+  logic      [$clog2(InputDepth+1)-1:0] unused_input_count;
+  sym_beat_t                            beat;
+
+  zm_fifo #(
+      .WIDTH(InputWidth),
+      .DEPTH(InputDepth)
+  ) u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sym_in.valid),
+      .in_ready (sym_in.ready),
+      .in_data  ({sym_in.last, sym_in.data}),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data (head_data),
+      .count    (unused_input_count)
+  );
+
+  assign head_last = head_data[InputWidth-1];
+  assign beat      = head_data[InputWidth-2:0];
 
   // --------------------------------------------------------------------------
   // Admission
@@ -65,15 +94,15 @@ module zm_demap_lane
 
   always_comb begin
     if (!rst_n) begin
-      sym_in.ready = 1'b0;
+      head_ready = 1'b0;
     end else if (beat_final) begin
-      sym_in.ready = !first || store_room;
+      head_ready = !first || store_room;
     end else begin
-      sym_in.ready = (credit_q != '0);
+      head_ready = (credit_q != '0);
     end
   end
 
-  assign fire = sym_in.valid && sym_in.ready;
+  assign fire = head_valid && head_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,7 +111,7 @@ module zm_demap_lane
       credit_q    <= CreditWidth'(SoftFifoDepth);
     end else begin
       if (fire) begin
-        in_block_q <= !sym_in.last;
+        in_block_q <= !head_last;
         if (first) begin
           cur_final_q <= beat.block.final_pass;
         end
@@ -112,7 +141,7 @@ module zm_demap_lane
     if (fire) begin
       in_beat_q            <= beat;
       in_ctrl_q.first      <= first;
-      in_ctrl_q.last       <= sym_in.last;
+      in_ctrl_q.last       <= head_last;
       in_ctrl_q.final_pass <= beat_final;
       in_ctrl_q.block      <= beat.block;
     end
@@ -193,8 +222,8 @@ module zm_demap_lane
 
   // Block bytes are 12 * prb_count * Qm, so words = ceil(prb_count * 3 * Qm / 16)
   // and the block fits when prb_count * 3 * Qm <= 16 * free words
-  assign head_prod  = block_product(beat.block.prb_count, beat.block.modulation);
-  assign admit      = fire && first && beat.block.final_pass;
+  assign head_prod = block_product(beat.block.prb_count, beat.block.modulation);
+  assign admit = fire && first && beat.block.final_pass;
   assign store_room = ({free_words_q, 4'b0000} >= (FreeWidth + 4)'(head_prod)) && desc_room &&
                       !size_q && !reserve_q;
 

@@ -127,7 +127,7 @@ bind zm_demap_lane zm_demap_lane_checker u_zm_demap_lane_checker (
     .rst_n        (rst_n),
     .fire         (fire),
     .first        (first),
-    .last         (sym_in.last),
+    .last         (head_last),
     .block        (beat.block),
     .soft_push    (soft_out_valid),
     .soft_room    (unused_soft_room),
