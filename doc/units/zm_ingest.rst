@@ -165,7 +165,7 @@ macros behind a two-entry flop prefetch buffer. A depth of six would keep it in
 flops but leave no margin for a late answer.
 
 The framer holds one register of the beat data for each region, loaded in
-every cycle in which that region is being written, and a bank takes its write
+every cycle in which that region is the one being framed, and a bank takes its write
 data from the register of its region. In the large build a register bit thus
 drives the data pins of 52 macros, where a single register for all regions
 would drive 1,456.
