@@ -143,11 +143,18 @@ synth:
 # ----------------------------------------------------------------------------
 .PHONY: measure-throughput measure-sinr measure-iteration measure-precoder
 
-MEASURE_RUN := $(BUILD_DIR)/test/run/top_throughput_large
+MEASURE_RUNS := top_throughput_large top_capacity_large
 
+# Slot tables of the simulation and figures of its post check, per run
 measure-throughput:
-	$(PYTHON) dv/scripts/run_tests.py --group long -j 2 -k '^top_throughput_large$$'; \
-	status=$$?; grep -h '^measure:' $(MEASURE_RUN)/sim.log; exit $$status
+	$(PYTHON) dv/scripts/run_tests.py --group long -j 2 -k '^top_(throughput|capacity)_large$$'; \
+	status=$$?; \
+	for run in $(MEASURE_RUNS); do \
+	  echo "measure-throughput: $$run"; \
+	  grep -h '^measure:' $(BUILD_DIR)/test/run/$$run/sim.log \
+	    $(BUILD_DIR)/test/run/$$run/$$run.post.log || status=1; \
+	done; \
+	exit $$status
 
 measure-sinr:
 	$(PYTHON) dv/model/measure_sinr_top.py --build large --draws 100 --waveform ofdm

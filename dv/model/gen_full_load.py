@@ -11,7 +11,8 @@ word 0 of every completion record, which the throughput test checks.
 A definition with a "pace" section has its slots sent at the air-interface
 pace, with each slot's descriptors posted during the slot before. A
 "downlink" section adds one downlink job to every slot, whose symbols the
-testbench draws at the same pace and whose output values are not predicted.
+testbench draws at the same pace, or without a pace from the start of the
+uplink slot, and whose output values are not predicted.
 """
 
 import argparse

@@ -279,13 +279,18 @@ initial begin
   settings["pace_first_symbol_cycles"] = 0;
   settings["ul_jobs_per_slot"]         = 0;
   settings["dl_symbol_beats"]          = 0;
+  settings["capacity_run"]             = 0;
 end
 
-logic            paced_downlink;
+logic            measure_downlink;
 longint unsigned pace_start;
 
 function automatic logic paced();
   return setting("pace_slot_cycles") > 0;
+endfunction
+
+function automatic logic capacity_run();
+  return setting("capacity_run") > 0;
 endfunction
 
 function automatic longint unsigned symbol_start(input int unsigned slot,
@@ -371,6 +376,36 @@ task automatic send_paced_downlink();
   $display("measure: %0d downlink symbol beats sent by cycle %0d", dl_source.beats_sent, cycle);
 endtask
 
+// Downlink slot n is queued once uplink slot n has started and its
+// descriptor is taken, so the downlink never runs ahead of the uplink.
+task automatic send_rate_downlink(output logic ok);
+  logic [ApbDataWidth-1:0] head;
+  longint unsigned start;
+  longint unsigned beats = longint'(setting("dl_symbol_beats"));
+
+  ok = 1'b1;
+  measure_downlink = 1'b1;
+  for (int unsigned s = 0; s < int'(setting("slots")); s++) begin
+    wait (slots_started > s);
+    start = cycle;
+    reg_read(RegDlRingHead, head);
+    while (longint'(head[15:0]) <= longint'(s) && cycle - start < DlDescriptorWaitCycles) begin
+      repeat (100) @(posedge clk);
+      reg_read(RegDlRingHead, head);
+    end
+    if (longint'(head[15:0]) <= longint'(s)) begin
+      fail($sformatf("DL_RING_HEAD %0d after %0d cycles, downlink slot %0d not queued",
+                     head[15:0], DlDescriptorWaitCycles, s));
+      ok = 1'b0;
+      return;
+    end
+    for (int unsigned k = 0; k < SlotSymbols; k++)
+      for (longint unsigned j = 0; j < beats; j++) queue_downlink_beat(s, k, j);
+  end
+  dl_source.wait_done();
+  $display("measure: %0d downlink symbol beats sent by cycle %0d", dl_source.beats_sent, cycle);
+endtask
+
 // The first downlink beat waits for the weights of slot 0, and the pace
 // starts in the cycle it is taken
 task automatic open_paced_run(output logic ok);
@@ -391,7 +426,7 @@ task automatic open_paced_run(output logic ok);
       ok = 1'b0;
       return;
     end
-    paced_downlink = 1'b1;
+    measure_downlink = 1'b1;
     queue_downlink_beat(0, 0, 0);
     while (dl_source.beats_sent == 0 && cycle - start < DlDescriptorWaitCycles) @(posedge clk);
     if (dl_source.beats_sent == 0) begin
@@ -424,7 +459,7 @@ longint unsigned slot_dliq_last     [MeasureSlots];
 longint unsigned slot_dliq_beats    [MeasureSlots];
 
 initial begin
-  paced_downlink     = 1'b0;
+  measure_downlink     = 1'b0;
   pace_start         = 0;
   paced_dl_beats     = 0;
   paced_dliq_beats   = 0;
@@ -440,7 +475,7 @@ initial begin
 end
 
 function automatic longint unsigned paced_dliq_expected();
-  return paced_downlink ? longint'(setting("slots")) * DliqSlotBeats : 0;
+  return measure_downlink ? longint'(setting("slots")) * DliqSlotBeats : 0;
 endfunction
 
 function automatic void check_dliq_framing(input logic [DliqUserWidth-1:0] user,
@@ -456,7 +491,7 @@ function automatic void check_dliq_framing(input logic [DliqUserWidth-1:0] user,
 endfunction
 
 always @(posedge clk) begin
-  if (rst_n && paced_downlink) begin
+  if (rst_n && measure_downlink) begin
     longint unsigned slot;
     slot = dl_slot_beats() != 0 ? paced_dl_beats / dl_slot_beats() : 0;
     if (measuring && s_axis_dl_tvalid && !s_axis_dl_tready && slot < MeasureSlots)
@@ -510,6 +545,24 @@ function automatic void report_downlink();
     fail($sformatf("%0d downlink slots not sent within their slot period", late));
 endfunction
 
+// Without a pace the downlink slots have no period, so only their beats
+// and stalls are reported.
+function automatic void report_rate_downlink();
+  int unsigned slots = int'(setting("slots"));
+  int unsigned short = 0;
+
+  $display("measure: dl rate slot  stall  gaps  dliq stall  last dliq  beats");
+  for (int unsigned s = 0; s < slots && s < MeasureSlots; s++) begin
+    $display("measure: dl rate %4d  %9d  %4d  %10d  %9d  %0d/%0d", s, slot_dl_stall[s],
+             slot_dliq_gaps[s], slot_dliq_stall[s], slot_dliq_last[s], slot_dliq_beats[s],
+             DliqSlotBeats);
+    if (slot_dliq_beats[s] != DliqSlotBeats) short++;
+  end
+  $display("measure: downlink slots %0d at the input rate, %0d symbol beats taken, %0d antenna beats, %0d slots short",
+           slots, paced_dl_beats, paced_dliq_beats, short);
+  if (short != 0) fail($sformatf("%0d downlink slots without every antenna beat", short));
+endfunction
+
 // ----------------------------------------------------------------------------
 // measure, paced: slots at the air-interface pace beside the downlink
 // ----------------------------------------------------------------------------
@@ -519,7 +572,7 @@ task automatic run_paced(output logic ok);
   fork
     post_ahead();
     send_paced_uplink();
-    if (paced_downlink) send_paced_downlink();
+    if (measure_downlink) send_paced_downlink();
   join
   wait_measure_outputs();
   repeat (setting("settle_cycles")) @(posedge clk);
@@ -632,10 +685,12 @@ function automatic void report_measure();
   if (slots_started != slots) fail($sformatf("%0d slot starts, %0d slots sent", slots_started, slots));
   if (paced() && input_stall != 0)
     fail($sformatf("%0d input stall cycles at the air-interface pace, target 0", input_stall));
-  if (worst_period > TargetSlotCycles)
+  if (capacity_run())
+    $display("measure: capacity run, input periods and latencies reported and not checked");
+  if (!capacity_run() && worst_period > TargetSlotCycles)
     fail($sformatf("slot period %0d above the target of %0d cycles", worst_period,
                    TargetSlotCycles));
-  if (worst_latency > TargetLatencyCycles)
+  if (!capacity_run() && worst_latency > TargetLatencyCycles)
     fail($sformatf("last-LLR latency %0d above the target of %0d cycles", worst_latency,
                    TargetLatencyCycles));
   if (missing != 0) fail($sformatf("%0d slots without every LLR block", missing));
@@ -650,9 +705,11 @@ endfunction
 task automatic test_measure();
   string folder;
   logic ok;
+  logic dl_ok;
   logic loaded;
 
   if (!$value$plusargs("case=%s", folder)) folder = "case";
+  dl_ok  = 1'b1;
   loaded = 1'b1;
   load_config({folder, "/config.txt"}, ok);
   loaded &= ok;
@@ -689,7 +746,11 @@ task automatic test_measure();
         wait_descriptors_taken(setting("ul_desc_count") - setting("ul_desc_late"), ok);
         if (ok) begin
           measuring = 1'b1;
-          send_antenna_stream(folder, ok);
+          fork
+            send_antenna_stream(folder, ok);
+            if (setting("dl_desc_count") > 0) send_rate_downlink(dl_ok);
+          join
+          ok &= dl_ok;
         end
         if (ok) begin
           wait_measure_outputs();
@@ -703,7 +764,8 @@ task automatic test_measure();
   if (!ok) return;
 
   report_measure();
-  if (paced_downlink) report_downlink();
+  if (measure_downlink && paced()) report_downlink();
+  if (measure_downlink && !paced()) report_rate_downlink();
   report_stages();
   if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
   check_measure_registers();
