@@ -1836,8 +1836,9 @@ sections 7.1 to 7.3 give the figures of the runs that exist.
 7.1 Throughput and latency
 --------------------------
 
-``make measure-throughput`` runs the long test ``top_throughput_large`` on the large build and
-prints its figures. ``top_throughput_small`` runs the same protocol on the small build. The case
+``make measure-throughput`` runs the long tests ``top_throughput_large`` and
+``top_capacity_large`` on the large build and prints their figures. ``top_throughput_small`` and
+``top_capacity_small`` run the same protocols on the small build. The case
 comes from ``gen_full_load.py`` and the definition ``dv/tests/cases/top/throughput.json``, whose
 ``slot_jobs`` are repeated in 8 slots with the slot number set to the slot index and the tags
 stepped by the number of jobs. A slot holds two DFT-spread jobs of 270 and 3 PRBs, so all 3,276
@@ -1871,9 +1872,29 @@ channel table are in memory from the start and are shared by every slot.
 
 The test checks the framing of every LLR block and every completion record as the full-rate runs
 below do, and the framing of every ``m_axis_dliq`` beat (slot number, slot start and ``tlast``
-at the end of each symbol). It fails when a slot has an input stall cycle, an output period
-above 245,760 cycles or a last-LLR latency above 491,520 cycles, or when the antenna beats of a
-downlink slot are not all out before the next slot period starts. The figures are defined below.
+at the end of each symbol). It passes when the four terms below hold over the 8 slots.
+
+.. table:: Terms of the throughput run
+
+   ==================  ======================================================================
+   Term                Condition
+   ==================  ======================================================================
+   Input stall         No cycle has ``s_axis_ul_tvalid`` high and ``s_axis_ul_tready`` low
+   Last-LLR latency    The last LLR of every slot leaves within 491,520 cycles of the slot's
+                       last input beat
+   Mean output period  The last LLR of slot 7 less that of slot 0, divided by 7, is at most
+                       245,760 cycles
+   Downlink margin     The antenna beats of every downlink slot are all out before the next
+                       slot period starts
+   ==================  ======================================================================
+
+At this pace the output period of a slot is the input period of 245,760 cycles plus the change
+in latency from the slot before, so a single period above 245,760 cycles says nothing about
+capacity. The per-slot periods and latencies are reported and not checked one by one, and the
+processing time per slot is measured by the capacity run below. The testbench checks the input
+stall, the latency and the downlink, and ``check_throughput.py --terms paced`` reads the slot and
+downlink tables of the log and checks all four terms. A missing figure or a table line it cannot
+parse fails the run. The figures are defined below.
 
 .. table:: Figures of the throughput run
 
@@ -1895,6 +1916,9 @@ downlink slot are not all out before the next slot period starts. The figures ar
 
 The Interface Specification does not require ``m_axis_dliq`` to be continuous within a symbol,
 so its gaps and the downlink stall are reported and not checked.
+
+The runs of both builds described next were judged on per-slot output periods, before the mean
+output period replaced them.
 
 The small build (``top_throughput_small``, seed 151) gave the uplink figures below. It was run
 with ``python3 dv/scripts/run_tests.py --group long -j 2 -k '^top_throughput_small$'`` and took
@@ -1997,6 +2021,22 @@ Each downlink beat waited 3 cycles before it was taken, and the lag stays at 4 c
 downlink keeps the pace here too. The margin of 4,421 cycles is the gap of 4,432 cycles after the
 last symbol of a slot less 11 cycles from the last symbol beat to the last antenna beat.
 ``m_axis_dliq`` had 5 gap cycles in slot 0 and none after, and was never held.
+
+The capacity run ``top_capacity_large``, which ``make measure-throughput`` runs as well, measures
+the processing time per slot. It uses the definition ``dv/tests/cases/top/capacity.json``, the
+slot jobs and the downlink job of the throughput run in 6 slots (seed 160). The testbench sends
+the antenna beats of all slots back to back at one beat per cycle, and the engine may hold
+``s_axis_ul_tready`` low while both slot buffers are taken. Every descriptor is posted before the
+first beat. The downlink symbol beats of slot n are queued once uplink slot n has started and the
+engine has taken the downlink descriptor of slot n, and are offered in every cycle, so the
+downlink load stays one slot per uplink slot and never runs ahead. The steady output period is
+the last LLR of slot 5 less that of slot 0, divided by 5, which is the mean output period over
+the slots after the first and the engine's processing time per two-pass slot. The run passes
+when it is at most 245,760 cycles (``check_throughput.py --terms capacity``), every LLR block and
+completion record arrives with its framing, and every downlink slot sends all its antenna
+beats. Input periods, input stall and latencies are reported and not checked, because the input
+waits for a free slot buffer by design in this run. ``top_capacity_small`` runs the same case on
+the small build (seed 161).
 
 The full-rate runs ``top_full_load_large`` and ``top_full_load_small`` (group ``long``) remain.
 They use the definition ``dv/tests/cases/top/full_load.json``, the same slot with one pass and no
