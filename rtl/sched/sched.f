@@ -1,6 +1,7 @@
 rtl/sched/zm_sched_pkg.sv
 rtl/sched/zm_sched_intake.sv
 rtl/sched/zm_sched_tables.sv
+rtl/sched/zm_sched_regions.sv
 rtl/sched/zm_sched_seq.sv
 rtl/sched/zm_sched_delta.sv
 rtl/sched/zm_sched_fb.sv

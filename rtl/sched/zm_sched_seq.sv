@@ -1,5 +1,5 @@
 // ============================================================================
-// zm_sched_seq.sv : first-pass sequencing and region release
+// zm_sched_seq.sv : first-pass sequencing
 // ============================================================================
 
 module zm_sched_seq
@@ -98,20 +98,7 @@ module zm_sched_seq
   logic                                             skip_q;
   logic        [  RegionWidth-1:0]                  symbol_region;
 
-  logic        [    NumRegion-1:0]                  arrived;
-  logic        [    NumRegion-1:0]                  sequenced;
-  logic        [    NumRegion-1:0][ReaderWidth-1:0] pending;
-  logic        [    NumRegion-1:0]                  claimed;
-  logic        [    NumRegion-1:0][ EntryWidth-1:0] owner;
-  logic        [    NumRegion-1:0]                  heir_valid;
-  logic        [    NumRegion-1:0][ EntryWidth-1:0] heir;
-  logic        [    NumRegion-1:0]                  heir_sequenced;
-  logic        [    NumRegion-1:0]                  heir_arrived;
-  logic                                             symbol_owned;
-  logic        [   NumSlotBuf-1:0]                  writer_valid;
-  logic        [   NumSlotBuf-1:0][ EntryWidth-1:0] writer;
-  logic        [  RegionWidth-1:0]                  done_region;
-  logic        [   EntryWidth-1:0]                  done_writer;
+  logic                                             symbol_ready;
 
   job_rec_t                                         rec;
   logic        [  JobRecWidth-1:0]                  rec_bits;
@@ -140,7 +127,6 @@ module zm_sched_seq
   logic        [    SoftWidth-1:0]                  soft_bits;
 
   assign symbol_region = region_of(buffer_q, symbol);
-  assign symbol_owned  = claimed[symbol_region] && owner[symbol_region] == current_entry;
 
   // --------------------------------------------------------------------------
   // Job record copy
@@ -183,7 +169,7 @@ module zm_sched_seq
           if (weights_ready) state <= ST_SYMBOL;
         end
         ST_SYMBOL: begin
-          if (!bound_q || corrupt || (symbol_owned && arrived[symbol_region])) state <= ST_STEP;
+          if (!bound_q || corrupt || symbol_ready) state <= ST_STEP;
         end
         ST_STEP: begin
           if (position != count_q) state <= ST_DECIDE;
@@ -379,165 +365,43 @@ module zm_sched_seq
   assign soft_seen_job    = soft_head.job;
 
   // --------------------------------------------------------------------------
-  // Readers per region
+  // Region owners, readers and releases
   // --------------------------------------------------------------------------
-  // A region counts a reader from the push of its mf request until the
-  // eq_done of its command, so the gap between mf_done and the command
-  // never looks like a free region
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending <= '0;
-    end else begin
-      for (int r = 0; r < NumRegion; r++) begin
-        pending[r] <= pending[r] +
-            ReaderWidth'(push && use_mf && symbol_region == RegionWidth'(r)) +
-            ReaderWidth'(fb_add_valid && fb_add_region == RegionWidth'(r)) -
-            ReaderWidth'(eq_done_fire && track_head.counted && track_head.region == RegionWidth'(r)) -
-            ReaderWidth'(soft_fire && soft_head.counted && soft_head.region == RegionWidth'(r)) -
-            ReaderWidth'(fb_done_valid && fb_done_region == RegionWidth'(r)) -
-            ReaderWidth'(fb_soft_valid && fb_soft_region == RegionWidth'(r));
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Slot writer of each buffer
-  // --------------------------------------------------------------------------
-  // zm_ingest writes only the slot it bound last, so a symbol_done belongs to
-  // the entry last bound to its buffer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      writer_valid <= '0;
-    end else if (bind_valid) begin
-      writer_valid[bind_buffer] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bind_valid) writer[bind_buffer] <= bind_entry;
-  end
-
-  assign done_region = region_of(symbol_done.buffer, symbol_done.symbol);
-  assign done_writer = writer[symbol_done.buffer];
-
-  // --------------------------------------------------------------------------
-  // Region owners
-  // --------------------------------------------------------------------------
-  // A region is claimed by the entry bound to its buffer. An entry that binds
-  // while an older one still holds the region becomes its heir and takes it
-  // over at the release, so two entries can share a buffer. An owner that
-  // has finished a region its slot never wrote gives it up without a release,
-  // because zm_ingest still holds that region as released.
-  logic                   release_found;
-  logic [RegionWidth-1:0] release_index;
-  logic [  NumRegion-1:0] finished;
-  logic [  NumRegion-1:0] unwritten;
-  logic [  NumRegion-1:0] handing;
-  logic                   first_mark;
-
-  always_comb begin
-    release_found = 1'b0;
-    release_index = '0;
-    for (int r = NumRegion - 1; r >= 0; r--) begin
-      finished[r]  = claimed[r] && sequenced[r] && pending[r] == '0;
-      unwritten[r] = finished[r] && !arrived[r];
-      if (arrived[r] && pending[r] == '0 && (sequenced[r] || !claimed[r])) begin
-        release_found = 1'b1;
-        release_index = RegionWidth'(r);
-      end
-    end
-    for (int r = 0; r < NumRegion; r++) begin
-      handing[r] = unwritten[r] || (release_found && release_index == RegionWidth'(r));
-    end
-  end
-
   // The feedback context finishes the symbols of an entry with feedback passes
+  logic first_mark;
+
   assign first_mark = state == ST_STEP && position == count_q && bound_q && !hold_regions;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      claimed        <= '0;
-      arrived        <= '0;
-      sequenced      <= '0;
-      heir_valid     <= '0;
-      heir_sequenced <= '0;
-      heir_arrived   <= '0;
-      release_valid  <= 1'b0;
-    end else begin
-      for (int r = 0; r < NumRegion; r++) begin
-        logic bind_here;
-        logic first_here;
-        logic fb_here;
-        logic done_here;
-        logic owner_done;
-        logic heir_done;
-        bind_here  = bind_valid && bind_buffer == (r >= NumSymbol);
-        first_here = first_mark && symbol_region == RegionWidth'(r);
-        fb_here    = fb_sequenced_valid && fb_sequenced_region == RegionWidth'(r);
-        done_here  = symbol_done_valid && done_region == RegionWidth'(r);
-        owner_done = done_here && (!claimed[r] ||
-                                   (writer_valid[symbol_done.buffer] && owner[r] == done_writer));
-        heir_done  = done_here && heir_valid[r] && heir[r] == done_writer;
-
-        // Finished symbols, for the owner or the heir
-        if (claimed[r] && ((first_here && owner[r] == current_entry) ||
-                           (fb_here && owner[r] == fb_sequenced_entry))) begin
-          sequenced[r] <= 1'b1;
-        end
-        if (heir_valid[r] && ((first_here && heir[r] == current_entry) ||
-                              (fb_here && heir[r] == fb_sequenced_entry))) begin
-          heir_sequenced[r] <= 1'b1;
-        end
-        // A symbol_done of an unclaimed region goes back to zm_ingest at once.
-        // The heir's slot may write a region that the owner's slot never
-        // wrote, and the heir keeps that arrival until it takes the region.
-        // One that names neither owner nor heir is ignored.
-        if (owner_done) arrived[r] <= 1'b1;
-        if (heir_done) heir_arrived[r] <= 1'b1;
-
-        // Release, hand-over to the heir, or a new claim. An owner whose slot
-        // writes the region in the cycle it gives it up leaves it unclaimed
-        // and arrived, so that it is released.
-        if (handing[r]) begin
-          arrived[r]      <= !bind_here && (heir_valid[r] ? heir_arrived[r] || heir_done :
-                                                             unwritten[r] && owner_done);
-          claimed[r]      <= heir_valid[r] || bind_here;
-          owner[r]        <= bind_here ? bind_entry : heir[r];
-          sequenced[r]    <= bind_here ? 1'b0 : heir_sequenced[r];
-          heir_valid[r]   <= 1'b0;
-          heir_arrived[r] <= 1'b0;
-        end else if (bind_here && claimed[r]) begin
-          heir_valid[r]     <= 1'b1;
-          heir[r]           <= bind_entry;
-          heir_sequenced[r] <= 1'b0;
-          heir_arrived[r]   <= 1'b0;
-        end else if (bind_here) begin
-          claimed[r]   <= 1'b1;
-          owner[r]     <= bind_entry;
-          sequenced[r] <= 1'b0;
-          arrived[r]   <= 1'b0;
-        end
-      end
-      release_valid <= release_found;
-    end
-  end
-
-  // An entry keeps its index while it owns or inherits a region
-  always_comb begin
-    entry_regions = '0;
-    for (int r = 0; r < NumRegion; r++) begin
-      if (claimed[r]) entry_regions[owner[r]] = 1'b1;
-      if (heir_valid[r]) entry_regions[heir[r]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_found) begin
-      release_region.buffer <= release_index >= RegionWidth'(NumSymbol);
-      release_region.symbol <= release_index >= RegionWidth'(NumSymbol) ?
-          SymbolWidth'(release_index - RegionWidth'(NumSymbol)) : SymbolWidth'(release_index);
-    end
-  end
+  zm_sched_regions u_regions (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .current_region     (symbol_region),
+      .current_entry      (current_entry),
+      .current_ready      (symbol_ready),
+      .current_finished   (first_mark),
+      .first_add_valid    (push && use_mf),
+      .fb_add_valid       (fb_add_valid),
+      .fb_add_region      (fb_add_region),
+      .eq_remove_valid    (eq_done_fire && track_head.counted),
+      .eq_remove_region   (track_head.region),
+      .soft_remove_valid  (soft_fire && soft_head.counted),
+      .soft_remove_region (soft_head.region),
+      .fb_done_valid      (fb_done_valid),
+      .fb_done_region     (fb_done_region),
+      .fb_soft_valid      (fb_soft_valid),
+      .fb_soft_region     (fb_soft_region),
+      .fb_sequenced_valid (fb_sequenced_valid),
+      .fb_sequenced_region(fb_sequenced_region),
+      .fb_sequenced_entry (fb_sequenced_entry),
+      .bind_valid         (bind_valid),
+      .bind_buffer        (bind_buffer),
+      .bind_entry         (bind_entry),
+      .symbol_done_valid  (symbol_done_valid),
+      .symbol_done        (symbol_done),
+      .release_valid      (release_valid),
+      .release_region     (release_region),
+      .entry_regions      (entry_regions)
+  );
 
   assign busy = state != ST_IDLE || head_valid || eq_cmd.valid || track_valid || soft_expected;
 
