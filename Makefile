@@ -93,7 +93,8 @@ clean:
 # passes only when sby reports PASS
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := fifo_flop.depth1 fifo_flop.depth3 fifo_flop.depth4 \
-                 wrr_arb.fixed wrr_arb.free dma_rd.order
+                 wrr_arb.fixed wrr_arb.free dma_rd.order \
+                 sched_regions.owners sched_llr.stream
 
 .PHONY: formal formal-packages
 
@@ -101,7 +102,8 @@ formal:
 	$(MAKE) -k $(addprefix formal-,$(FORMAL_PROOFS))
 
 # The reorder buffer proof reads the packages with two clients, two slots,
-# two-beat bursts and 4-bit data
+# two-beat bursts and 4-bit data, and the LLR stream proof reads zm_pkg with
+# four jobs, 2-bit tags and one LLR a beat
 formal-packages:
 	mkdir -p $(FORMAL_DIR)/packages
 	sed -e 's/AxiDataWidth  = 512;/AxiDataWidth  = 4;/' \
@@ -114,8 +116,15 @@ formal-packages:
 	grep -q 'AxiMaxReads   = 2;' $(FORMAL_DIR)/packages/zm_pkg.sv
 	grep -q 'NumRdClients = 2;' $(FORMAL_DIR)/packages/zm_dma_pkg.sv
 	grep -q 'MaxBurstBeats = 2;' $(FORMAL_DIR)/packages/zm_dma_pkg.sv
+	sed -e 's/UlQueueDepth  = 96;/UlQueueDepth  = 4;/' \
+	    -e 's/LlrPerBeat    = 64;/LlrPerBeat    = 1;/' \
+	    -e 's/TagWidth      = 8;/TagWidth      = 2;/' \
+	    rtl/zm_pkg.sv > $(FORMAL_DIR)/packages/zm_pkg_llr.sv
+	grep -q 'UlQueueDepth  = 4;' $(FORMAL_DIR)/packages/zm_pkg_llr.sv
+	grep -q 'LlrPerBeat    = 1;' $(FORMAL_DIR)/packages/zm_pkg_llr.sv
+	grep -q 'TagWidth      = 2;' $(FORMAL_DIR)/packages/zm_pkg_llr.sv
 
-formal-dma_rd.order: formal-packages
+formal-dma_rd.order formal-sched_llr.stream: formal-packages
 
 formal-%:
 	mkdir -p $(FORMAL_DIR)

@@ -56,81 +56,22 @@ module zm_sched_out
 );
 
   // --------------------------------------------------------------------------
-  // Tag map
+  // Tag map and LLR stream
   // --------------------------------------------------------------------------
-  localparam int unsigned NumTag = 1 << TagWidth;
-
-  logic [NumTag-1:0][JobWidth-1:0] tag_job;
-
-  always_ff @(posedge clk) begin
-    if (map_valid) tag_job[map_tag] <= map_job;
-  end
-
-  assign lookup_job = tag_job[lookup_tag];
-
-  // --------------------------------------------------------------------------
-  // LLR stream, two registers
-  // --------------------------------------------------------------------------
-  logic                     s1_valid;
-  llr_beat_t                s1_beat;
-  logic                     s1_last;
-  logic      [JobWidth-1:0] s1_job;
-  logic                     advance;
-  logic                     block_start;
-  logic                     block_error;
-  logic                     s1_error;
-  logic      [JobWidth-1:0] out_job;
-
-  assign advance      = !llr_out.valid || llr_out.ready;
-  assign llr_in.ready = rst_n && (!s1_valid || advance);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else if (llr_in.valid && llr_in.ready) begin
-      s1_valid <= 1'b1;
-    end else if (advance) begin
-      s1_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (llr_in.valid && llr_in.ready) begin
-      s1_beat <= llr_in.data;
-      s1_last <= llr_in.last;
-      s1_job  <= tag_job[llr_in.data.user.tag];
-    end
-  end
-
-  // The error bit is decided on a block's first beat and held, because the
-  // sideband is constant within a block and a job may fail in between
-  assign s1_error = block_start ? s1_beat.user.erasure && job_error[s1_job] : block_error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      llr_out.valid <= 1'b0;
-      block_start   <= 1'b1;
-      block_error   <= 1'b0;
-    end else if (advance) begin
-      llr_out.valid <= s1_valid;
-      if (s1_valid) begin
-        block_start <= s1_last;
-        block_error <= s1_error;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && s1_valid) begin
-      llr_out.data            <= s1_beat;
-      llr_out.data.user.error <= s1_error;
-      llr_out.last            <= s1_last;
-      out_job                 <= s1_job;
-    end
-  end
-
-  assign block_valid = llr_out.valid && llr_out.ready && llr_out.last;
-  assign block_job   = out_job;
+  zm_sched_llr u_llr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .llr_in     (llr_in),
+      .llr_out    (llr_out),
+      .map_valid  (map_valid),
+      .map_tag    (map_tag),
+      .map_job    (map_job),
+      .lookup_tag (lookup_tag),
+      .lookup_job (lookup_job),
+      .job_error  (job_error),
+      .block_valid(block_valid),
+      .block_job  (block_job)
+  );
 
   // --------------------------------------------------------------------------
   // Weight figures

@@ -37,31 +37,31 @@ module zm_sched_regions
     input logic [ EntryWidth-1:0] fb_sequenced_entry,
 
     // Binding, arrivals and releases
-    input  logic                   bind_valid,
-    input  logic                   bind_buffer,
-    input  logic [ EntryWidth-1:0] bind_entry,
-    input  logic                   symbol_done_valid,
-    input  zm_ingest_pkg::region_t symbol_done,
-    output logic                   release_valid,
-    output zm_ingest_pkg::region_t release_region,
-    output logic [   NumEntry-1:0] entry_regions
+    input  logic                                    bind_valid,
+    input  logic                                    bind_buffer,
+    input  logic                   [EntryWidth-1:0] bind_entry,
+    input  logic                                    symbol_done_valid,
+    input  zm_ingest_pkg::region_t                  symbol_done,
+    output logic                                    release_valid,
+    output zm_ingest_pkg::region_t                  release_region,
+    output logic                   [  NumEntry-1:0] entry_regions
 );
 
   localparam int unsigned Regions = NumSlotBuf * NUM_SYMBOL;
 
-  logic [     Regions-1:0]                   arrived;
-  logic [     Regions-1:0]                   sequenced;
-  logic [     Regions-1:0][READER_WIDTH-1:0] pending;
-  logic [     Regions-1:0]                   claimed;
-  logic [     Regions-1:0][  EntryWidth-1:0] owner;
-  logic [     Regions-1:0]                   heir_valid;
-  logic [     Regions-1:0][  EntryWidth-1:0] heir;
-  logic [     Regions-1:0]                   heir_sequenced;
-  logic [     Regions-1:0]                   heir_arrived;
-  logic [  NumSlotBuf-1:0]                   writer_valid;
-  logic [  NumSlotBuf-1:0][  EntryWidth-1:0] writer;
-  logic [ RegionWidth-1:0]                   done_region;
-  logic [  EntryWidth-1:0]                   done_writer;
+  logic [    Regions-1:0]                   arrived;
+  logic [    Regions-1:0]                   sequenced;
+  logic [    Regions-1:0][READER_WIDTH-1:0] pending;
+  logic [    Regions-1:0]                   claimed;
+  logic [    Regions-1:0][  EntryWidth-1:0] owner;
+  logic [    Regions-1:0]                   heir_valid;
+  logic [    Regions-1:0][  EntryWidth-1:0] heir;
+  logic [    Regions-1:0]                   heir_sequenced;
+  logic [    Regions-1:0]                   heir_arrived;
+  logic [ NumSlotBuf-1:0]                   writer_valid;
+  logic [ NumSlotBuf-1:0][  EntryWidth-1:0] writer;
+  logic [RegionWidth-1:0]                   done_region;
+  logic [ EntryWidth-1:0]                   done_writer;
 
   assign current_ready = claimed[current_region] && owner[current_region] == current_entry &&
                          arrived[current_region];
@@ -157,13 +157,13 @@ module zm_sched_regions
         logic done_here;
         logic owner_done;
         logic heir_done;
-        bind_here  = bind_valid && bind_buffer == (r >= NUM_SYMBOL);
+        bind_here = bind_valid && bind_buffer == (r >= NUM_SYMBOL);
         first_here = current_finished && current_region == RegionWidth'(r);
-        fb_here    = fb_sequenced_valid && fb_sequenced_region == RegionWidth'(r);
-        done_here  = symbol_done_valid && done_region == RegionWidth'(r);
+        fb_here = fb_sequenced_valid && fb_sequenced_region == RegionWidth'(r);
+        done_here = symbol_done_valid && done_region == RegionWidth'(r);
         owner_done = done_here && (!claimed[r] ||
                                    (writer_valid[symbol_done.buffer] && owner[r] == done_writer));
-        heir_done  = done_here && heir_valid[r] && heir[r] == done_writer;
+        heir_done = done_here && heir_valid[r] && heir[r] == done_writer;
 
         // Finished symbols, for the owner or the heir
         if (claimed[r] && ((first_here && owner[r] == current_entry) ||
@@ -187,10 +187,10 @@ module zm_sched_regions
         if (handing[r]) begin
           arrived[r]      <= !bind_here && (heir_valid[r] ? heir_arrived[r] || heir_done :
                                                              unwritten[r] && owner_done);
-          claimed[r]      <= heir_valid[r] || bind_here;
-          owner[r]        <= bind_here ? bind_entry : heir[r];
-          sequenced[r]    <= bind_here ? 1'b0 : heir_sequenced[r];
-          heir_valid[r]   <= 1'b0;
+          claimed[r] <= heir_valid[r] || bind_here;
+          owner[r] <= bind_here ? bind_entry : heir[r];
+          sequenced[r] <= bind_here ? 1'b0 : heir_sequenced[r];
+          heir_valid[r] <= 1'b0;
           heir_arrived[r] <= 1'b0;
         end else if (bind_here && claimed[r]) begin
           heir_valid[r]     <= 1'b1;

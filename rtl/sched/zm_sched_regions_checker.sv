@@ -54,20 +54,20 @@ module zm_sched_regions_checker
   // from its release until its symbol_done. An entry is inside a region from
   // its first reader until it finishes the symbol, and done with it from
   // then until it binds again.
-  logic [ RegionWidth-1:0]                 released;
-  logic [     Regions-1:0]                 free_q;
-  logic [  NumSlotBuf-1:0]                 writer_valid_q;
-  logic [  NumSlotBuf-1:0][EntryWidth-1:0] writer_q;
-  logic [     Regions-1:0][EntryWidth-1:0] written_q;
+  logic  [RegionWidth-1:0]                 released;
+  logic  [    Regions-1:0]                 free_q;
+  logic  [ NumSlotBuf-1:0]                 writer_valid_q;
+  logic  [ NumSlotBuf-1:0][EntryWidth-1:0] writer_q;
+  logic  [    Regions-1:0][EntryWidth-1:0] written_q;
   refs_t                                   refs_q         [Regions];
   refs_t                                   adds           [Regions];
   refs_t                                   removes        [Regions];
-  logic [     Regions-1:0][  NumEntry-1:0] inside_q;
-  logic [     Regions-1:0][  NumEntry-1:0] done_q;
-  logic [     Regions-1:0]                 unread;
-  logic [     Regions-1:0]                 readers_end;
-  logic [     Regions-1:0]                 readers_fit;
-  logic [    NumEntry-1:0]                 inside_entries;
+  logic  [    Regions-1:0][  NumEntry-1:0] inside_q;
+  logic  [    Regions-1:0][  NumEntry-1:0] done_q;
+  logic  [    Regions-1:0]                 unread;
+  logic  [    Regions-1:0]                 readers_end;
+  logic  [    Regions-1:0]                 readers_fit;
+  logic  [   NumEntry-1:0]                 inside_entries;
 
   assign released = release_buffer ? RegionWidth'(NUM_SYMBOL) + RegionWidth'(release_symbol) :
                                      RegionWidth'(release_symbol);
@@ -138,8 +138,7 @@ module zm_sched_regions_checker
   else $error("zm_sched: symbol_done of region %0d that zm_ingest does not hold", done_region);
 
   a_bind_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bind_valid |-> !entry_regions[bind_entry])
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> !entry_regions[bind_entry])
   else $error("zm_sched: entry %0d binds while it holds a region", bind_entry);
 
   a_first_reader :
@@ -167,8 +166,10 @@ module zm_sched_regions_checker
   a_ready_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       current_ready |-> !free_q[current_region] && written_q[current_region] == current_entry)
-  else $error("zm_sched: region %0d ready but not written by entry %0d", current_region,
-              current_entry);
+  else
+    $error(
+        "zm_sched: region %0d ready but not written by entry %0d", current_region, current_entry
+    );
 
   a_free_unread :
   assert property (@(posedge clk) disable iff (!rst_n) &unread)

@@ -115,17 +115,17 @@ module zm_sched_regions_formal
 
   // zm_ingest holds a region from reset and from its release until its
   // symbol_done. free_q is that credit.
-  logic [   Regions-1:0]                 free_q;
-  logic [NumSlotBuf-1:0]                 writer_valid_q;
-  logic [NumSlotBuf-1:0][EntryWidth-1:0] writer_q;
-  logic [   Regions-1:0][EntryWidth-1:0] written_q;
-  refs_t                                 refs_q         [Regions];
-  refs_t                                 adds           [Regions];
-  refs_t                                 removes        [Regions];
+  logic  [   Regions-1:0]                 free_q;
+  logic  [NumSlotBuf-1:0]                 writer_valid_q;
+  logic  [NumSlotBuf-1:0][EntryWidth-1:0] writer_q;
+  logic  [   Regions-1:0][EntryWidth-1:0] written_q;
+  refs_t                                  refs_q         [Regions];
+  refs_t                                  adds           [Regions];
+  refs_t                                  removes        [Regions];
   // An entry is inside a region from its first reader until it finishes the
   // symbol, and done with it from then until it binds again
-  logic [   Regions-1:0][  NumEntry-1:0] inside_q;
-  logic [   Regions-1:0][  NumEntry-1:0] done_q;
+  logic  [   Regions-1:0][  NumEntry-1:0] inside_q;
+  logic  [   Regions-1:0][  NumEntry-1:0] done_q;
 
   always_comb begin
     for (int r = 0; r < Regions; r++) begin
