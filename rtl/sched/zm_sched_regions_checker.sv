@@ -143,8 +143,8 @@ module zm_sched_regions_checker
 
   a_first_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_add_valid |-> current_ready && !done_q[current_region][current_entry] &&
-                          !current_finished)
+      first_add_valid |-> current_region < RegionWidth'(Regions) && current_ready &&
+                          !done_q[current_region][current_entry] && !current_finished)
   else $error("zm_sched: first-pass reader of region %0d not ready", current_region);
 
   a_feedback_reader :
@@ -165,7 +165,8 @@ module zm_sched_regions_checker
 
   a_ready_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      current_ready |-> !free_q[current_region] && written_q[current_region] == current_entry)
+      current_region < RegionWidth'(Regions) && current_ready |->
+          !free_q[current_region] && written_q[current_region] == current_entry)
   else
     $error(
         "zm_sched: region %0d ready but not written by entry %0d", current_region, current_entry

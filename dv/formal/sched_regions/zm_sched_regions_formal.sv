@@ -188,13 +188,13 @@ module zm_sched_regions_formal
   // every reader ends once.
   always_comb begin
     if (rst_n) begin
-      assume (current_region < RegionWidth'(Regions));
-      assume (fb_add_region < RegionWidth'(Regions));
-      assume (eq_remove_region < RegionWidth'(Regions));
-      assume (soft_remove_region < RegionWidth'(Regions));
-      assume (fb_done_region < RegionWidth'(Regions));
-      assume (fb_soft_region < RegionWidth'(Regions));
-      assume (fb_sequenced_region < RegionWidth'(Regions));
+      assume (!(first_add_valid || current_finished) || current_region < RegionWidth'(Regions));
+      assume (!fb_add_valid || fb_add_region < RegionWidth'(Regions));
+      assume (!eq_remove_valid || eq_remove_region < RegionWidth'(Regions));
+      assume (!soft_remove_valid || soft_remove_region < RegionWidth'(Regions));
+      assume (!fb_done_valid || fb_done_region < RegionWidth'(Regions));
+      assume (!fb_soft_valid || fb_soft_region < RegionWidth'(Regions));
+      assume (!fb_sequenced_valid || fb_sequenced_region < RegionWidth'(Regions));
       assume (done_symbol < SymbolWidth'(NUM_SYMBOL));
       assume (!symbol_done_valid || (writer_valid_q[done_buffer] && free_q[done_region]));
       assume (!bind_valid || !entry_regions[bind_entry]);
@@ -218,8 +218,8 @@ module zm_sched_regions_formal
     if (rst_n) begin
       release_once : assert (!release_valid || !free_q[released]);
       ready_written :
-      assert (!current_ready || (!free_q[current_region] &&
-                                 written_q[current_region] == current_entry));
+      assert (!(current_region < RegionWidth'(Regions) && current_ready) ||
+              (!free_q[current_region] && written_q[current_region] == current_entry));
       for (int r = 0; r < Regions; r++) begin
         assert (!free_q[r] || (refs_q[r] == '0 && inside_q[r] == '0));
         for (int e = 0; e < NumEntry; e++) begin
