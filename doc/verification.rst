@@ -2288,37 +2288,56 @@ random, and the reorder buffer properties are scoreboard checks of ``zm_dma_rd_c
 request tag and ``last`` checks were added for the proof. The arbiter's shape and share properties
 were already in ``zm_wrr_arb_checker``. Its wait bound in cycles and the check that no ARID is
 reused while its burst is outstanding rest on the harness alone. ``common_fifo``, ``common_arb``,
-the twelve ``dma_*`` tests and the ``sched_dl_*`` tests pass with these checkers. The target is not
-part of ``make ci``.
+the twelve ``dma_*`` tests and the ``sched_dl_*`` tests pass with these checkers. The properties
+of the zm_sched region owners are concurrent assertions of ``zm_sched_regions_checker`` and those of
+its LLR stream stage of ``zm_sched_llr_checker``, where the assumptions of both harnesses are
+assertions too. The ``sched_*`` tests and ``top_multi_job_small``, ``top_two_pass_ofdm_64qam_small``
+and ``top_abort_small`` pass with them. The target is part of ``make ci``.
 
 The proofs are listed in the following table. Every result is from one run of ``make formal``,
-which took 30 seconds of wall time and 24 seconds of processor time on the shared machine.
+which took 1 minute 3 seconds of wall time and 39 seconds of processor time on the shared machine
+at a load average of about 20 on its 8 cores. The two zm_sched proofs took 26 and 5 seconds of
+wall time of that.
 
 .. table:: Formal proofs
 
-   =========================================  ==============  ======================  ========  ==========  ======
-   Property                                   Unit            Size                    Engine    Depth       Result
-   =========================================  ==============  ======================  ========  ==========  ======
-   ``count`` equals pushes minus pops,        zm_fifo, flops  DEPTH 1, 3 and 4,       abc pdr   unbounded   PASS
-   ``out_valid`` and ``in_ready`` follow it,                  WIDTH 4
+   =========================================  ================  ======================  ========  ==========  ======
+   Property                                   Unit              Size                    Engine    Depth       Result
+   =========================================  ================  ======================  ========  ==========  ======
+   ``count`` equals pushes minus pops,        zm_fifo, flops    DEPTH 1, 3 and 4,       abc pdr   unbounded   PASS
+   ``out_valid`` and ``in_ready`` follow it,                    WIDTH 4
    no push in reset, and pop n returns push
    n with its data (no loss, duplication or
    reordering)
-   Grant one-hot, only to a requester, and    zm_wrr_arb      3 requesters,           abc pdr   unbounded   PASS
-   given whenever there is a request. L is                    SHARE_WIDTH 4, share
-   granted once N' - 1 grants to others have                  free
+   Grant one-hot, only to a requester, and    zm_wrr_arb        3 requesters,           abc pdr   unbounded   PASS
+   given whenever there is a request. L is                      SHARE_WIDTH 4, share
+   granted once N' - 1 grants to others have                    free
    been taken while it waits
-   Fewer than N' grants to others while L     zm_wrr_arb      As above, share         abc pdr   unbounded   PASS
-   waits, and L's grant taken within                          constant while L waits
+   Fewer than N' grants to others while L     zm_wrr_arb        As above, share         abc pdr   unbounded   PASS
+   waits, and L's grant taken within                            constant while L waits
    3 N' cycles of the start of its wait
-   Every client beat was asked for and comes  zm_dma_rd_mgr   2 clients, 2 slots,     abc bmc3  18 cycles   PASS
-   in request order with the data of its                      bursts of 2 beats,
-   own address, the tag of its request,                       4-bit data
+   Every client beat was asked for and comes  zm_dma_rd_mgr     2 clients, 2 slots,     abc bmc3  18 cycles   PASS
+   in request order with the data of its                        bursts of 2 beats,
+   own address, the tag of its request,                         4-bit data
    ``last`` on the last beat of each request
    and no error. No ARID reused while its
    burst is outstanding, ARLEN below the
    burst limit, RREADY high
-   =========================================  ==============  ======================  ========  ==========  ======
+   No region released twice without a         zm_sched_regions  2 buffers of 2          abc pdr   unbounded   PASS
+   ``symbol_done`` between. No region held                      symbols, 4 entries,
+   by zm_ingest while it has a reader or an                     3-bit reader counts
+   entry is inside it. A ready region was
+   written by its entry's own slot and is
+   not held by zm_ingest. An entry inside a
+   region keeps its index
+   Beat n out is beat n in with its data,     zm_sched_llr      4 jobs, 2-bit tags,     abc pdr   unbounded   PASS
+   ``last`` and sideband. Error flag only                       1 LLR a beat
+   on erasures and the same on every beat
+   of a block. One block count per last
+   beat, to the job its tag named on entry.
+   At most two beats held, a beat taken
+   whenever the stage is empty
+   =========================================  ================  ======================  ========  ==========  ======
 
 The arbiter harness assumes that only a granted request is taken and that a grant is taken within
 3 cycles. The reorder buffer proof reads ``zm_pkg`` and ``zm_dma_pkg`` with the sizes of the table,
@@ -2329,6 +2348,27 @@ clients take a waiting beat within 3 cycles. Request n of a client has the lengt
 a table picked at reset, of 1 to 8 beats, and starts at the beat address where request n - 1 ended,
 so the data of a beat (its beat address mod 16) and its tag (n mod 16) tell every beat in flight
 apart.
+
+The region owners were moved out of the zm_sched sequencer into ``zm_sched_regions``, and the tag
+map and the two LLR registers out of the record writer into ``zm_sched_llr``, without a change of
+logic. ``zm_sched_regions`` takes ``NUM_SYMBOL`` and ``READER_WIDTH`` as parameters for the proof,
+14 symbols and 6 bits in the design. Its harness models zm_ingest as a credit per region, held
+from reset and from a release until the region's ``symbol_done``, and keeps its own reader count
+per region and a flag per region and entry for an entry inside the region, set by its first-pass
+reader and cleared when it finishes the symbol. It assumes that a ``symbol_done`` names a region
+that zm_ingest holds, in a buffer that has been bound, that an entry binds only while it holds no
+region, that a first-pass reader is added only to a ready region the entry has not finished and a
+feedback reader only to a region its entry is inside, and that reader counts neither go below zero
+nor overflow. The first-pass region stays one past the last region while the sequencer is idle
+after an entry's last symbol, where ``current_ready`` reads beyond the region flags and is not
+used, so the harness leaves it free there and the ready property covers the regions that exist.
+``top_abort_small`` found this in the bound checker. The LLR harness watches one beat chosen by the
+solver, keeps its own tag map and assumes that the tag and erasure flag are the same on every beat
+of a block. Mutations of a copy were found by the proofs. Releasing with readers, a ready flag
+that ignores the owner, an error flag decided on every beat, a stage that ignores
+``llr_out.ready`` and a tag lookup one beat late each made a proof fail. A heir that takes any
+``symbol_done`` of its region passed, because a region's heir is always the entry bound last to
+its buffer, so that mutation changes nothing.
 
 The following are not proven.
 
@@ -2343,4 +2383,11 @@ The following are not proven.
   property of fewer than N' grants to others fails (share 5, three grants to others, then share 2),
   although the arbiter then grants L at once. The specification of the shared blocks, section 4.2,
   does not say whether ``share`` may change while L waits.
-* The slot-store region ownership and credits of zm_sched and its LLR block accounting.
+* The zm_sched region owners at 14 symbols and 6-bit reader counts, and whether the sequencer and
+  feedback context keep the assumptions of the harness. The bound checker asserts them in the
+  unit and top-level tests only. Nothing proves that every region is released in the end.
+* The LLR block accounting of a job, exactly ``num_layers`` blocks for every symbol of its mask,
+  in order, in its final pass alone, across passes and aborts. The job counts and the completion
+  condition are in the job table of ``zm_sched``, which was not split, and only the stream stage
+  ``zm_sched_llr`` is proven. The checks of ``zm_sched_checker`` (a block only to a job that still
+  expects one, a record only after the last block) cover it in simulation.

@@ -19,21 +19,25 @@ The unit is built from the modules below, listed in compile order in
 
 .. table:: Modules
 
-   ======================  ==================================================================
-   Module                  Function
-   ======================  ==================================================================
-   zm_sched_pkg            Job record, slot entry and command types
-   zm_sched_intake         Slot-level checks, job and slot tables, rejection records
-   zm_sched_tables         Table reads, row stream to zm_gram, weight job announcement
-   zm_sched_seq            Slot binding, first-pass sequencing, region release
-   zm_sched_delta          Delta table, layer scales and Delta fields
-   zm_sched_fb             Feedback-pass sequencing of one slot entry
-   zm_sched_spill          Gram spill writes, spill sets and the pass-1 Gram reload
-   zm_sched_out            LLR stream, block counts, completion records
-   zm_sched                Unit top level, job state, abort and flush
-   zm_sched_checker        Bound assertions
-   zm_sched_spill_checker  Bound assertions of the spill and reload
-   ======================  ==================================================================
+   ========================  ==================================================================
+   Module                    Function
+   ========================  ==================================================================
+   zm_sched_pkg              Job record, slot entry and command types
+   zm_sched_intake           Slot-level checks, job and slot tables, rejection records
+   zm_sched_tables           Table reads, row stream to zm_gram, weight job announcement
+   zm_sched_regions          Region owners, readers and releases
+   zm_sched_seq              Slot binding, first-pass sequencing
+   zm_sched_delta            Delta table, layer scales and Delta fields
+   zm_sched_fb               Feedback-pass sequencing of one slot entry
+   zm_sched_spill            Gram spill writes, spill sets and the pass-1 Gram reload
+   zm_sched_llr              Tag map, LLR stream stage and block events
+   zm_sched_out              Rejection queue and completion records
+   zm_sched                  Unit top level, job state, abort and flush
+   zm_sched_checker          Bound assertions
+   zm_sched_regions_checker  Bound assertions of the region credits and readers
+   zm_sched_llr_checker      Bound assertions of the LLR stream stage
+   zm_sched_spill_checker    Bound assertions of the spill and reload
+   ========================  ==================================================================
 
 The present version runs every job for the number of passes its ``passes``
 field gives, with the feedback passes, layer scales and completion fields of
@@ -739,6 +743,17 @@ has a command, that every ``symbol_done`` names the owner or heir of its
 region or an unclaimed region, that no entry counts more first-pass commands
 than the command queue, the command register and the soft-row queue hold
 (8 + 1 + 16 = 25), and that the stream sources hold their payload.
+
+``zm_sched_regions_checker`` models zm_ingest as a credit per region and keeps
+its own reader count per region. It asserts that zm_ingest holds no region
+while the region has a reader or an entry is inside it, that a region is
+released only once after each ``symbol_done``, that a ready region was written
+by the entry's own slot, and that an entry binds only while it holds no region.
+``zm_sched_llr_checker`` asserts that every beat leaves ``llr_out`` in order
+and unchanged but for its error flag, that each block is counted once to the
+job its tag named on entry, and that the error flag is set only on erasures
+and is the same on every beat of a block. The same properties are proven
+without bound on small sizes, as the Verification Plan, section 9, states.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
