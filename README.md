@@ -278,7 +278,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
 | zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
-| No coverage target, formal proofs partial | `make coverage` does not exist. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
+| No coverage target, formal proofs partial | `make coverage` does not exist. `make formal` proves zm_fifo in flops (depths 1, 3 and 4), the share of zm_wrr_arb, the region credits and owners of zm_sched (`zm_sched_regions`, two buffers of two symbols) and its LLR stream stage (`zm_sched_llr`, four jobs and 2-bit tags) without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the zm_sched region owners at full size and the assumptions their proof makes of the sequencer and zm_ingest (asserted in simulation only), and the LLR block accounting of a zm_sched job (its block count across passes and aborts), whose counts stay in the job table of zm_sched.sv. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | CI time on two cores | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it. `make coverage` does not exist yet, and a coverage build of every model would add compile and simulation time that the two-core run has about 30 minutes left for. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
@@ -286,7 +286,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 25 points of `dv/model/tests/test_dfe_rho.py` (5 of the gain and weight sweep, 18 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only. It was repeated on the RTL of commit dbc9d44, with the job register `scale0_q`, which is loaded on the mutated line, now left unmatched beside the other job registers, and passed in 29 minutes of wall time with one job (`prove_mutant.py M28 -j 1`) |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds, and `make mutants` reads the waiver text and does not run the proofs again. Row M36 left the table, because the row writers per lane of the soft return removed its line. Rows M51 (zm_dfe_soft, killed by `dfe_soft_random_small`), M52 and M53 (zm_inv_resid, killed by `inv_bitexact_neumann_p3`), M54 (zm_prec, killed by `prec_fail_after_start_small`) and M55 (zm_dlw_issue, killed by `dlw_flush_small`) were drawn for the units changed in this version. The script draws lines from the whole file, so none of them falls on a line added in this version |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, a write the language drops. `dv/mutants/M46.eqy` proves it equivalent on zm_dft_slot with `SLOT` 0. The unit has no build parameter, so the proof holds for both builds, but the other five slot stages, whose tables differ, were not proved. `prove_mutant.py M46 -j 1` passed in 10 minutes 58 seconds of wall time and 9 minutes 42 seconds of processor time, and its waiver rests on that proof and does not count towards the two allowed. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds, and `make mutants` reads the waiver text and does not run the proofs again. Row M36 left the table, because the row writers per lane of the soft return removed its line. Rows M51 (zm_dfe_soft, killed by `dfe_soft_random_small`), M52 and M53 (zm_inv_resid, killed by `inv_bitexact_neumann_p3`), M54 (zm_prec, killed by `prec_fail_after_start_small`) and M55 (zm_dlw_issue, killed by `dlw_flush_small`) were drawn for the units changed in this version. The script draws lines from the whole file, so none of them falls on a line added in this version |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain and the demapper weight from 1 - X_pp with X_pp a 16-bit value, and `kappa` as fix(kj, 12), which saturates at 8.0 whenever g_p is below 1/8. `test_dfe_rho.py` sweeps Delta_p of one layer from 1 to 2^-12 against the double-precision receiver on the same Gram (Verification Plan, section 4.7). On random channels every figure stays within 0.5%. On two layers that share one channel, the gain error in exact mode is 3.3% at Delta_p = 1, at most 23% down to 2^-10 and 45% at 2^-11, and in Neumann mode, whose series passes the residual check from 2^-10 on, it reaches 166% for the gain and 173% for the weight. In one draw of `test_dfe_feedback.py` (seed 26) X_pp rounds to 1.0, which saturates the gain and gives a zero weight and zero LLRs. The points past the 1 dB allowed to the worst layer, and `kappa` from Delta_p = 2^-4 on, are expected failures of that test. In the top-level runs a small Delta_p follows from a high SINR in the pass before, and the layers at the clamp in `top_two_pass_shared_rho_small` have 1 - X_pp of 0.073 to 0.113 with `kappa` saturated. Carrying 1 - X_pp with its own exponent, formed as (S X S G)_pp where X_pp is near 1, and a `kappa` field with an exponent in the completion record are not built |
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
