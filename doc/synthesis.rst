@@ -44,7 +44,7 @@ syn/zm_<unit>_flat.sv   Flat-port shell of one unit, for every unit but ``zm_top
 The flow flattens a unit before technology mapping, so the cell mapper gets the
 whole unit as one netlist. For ``zm_mf`` and ``zm_inv`` that netlist holds more than
 a thousand 16x16 multipliers, and no flattened run of either unit reached a netlist
-(section 6.4). The slang front end gives every instance a module of its own, so
+(section 7.4). The slang front end gives every instance a module of its own, so
 keeping the hierarchy would map each copy again and save no work.
 
 The repeated blocks of a unit are therefore synthesized once for each parameter set
@@ -137,6 +137,7 @@ timing_memory_mb          Largest resident memory of one timing run
 timing_time_s             Wall-clock time of the timing runs
 worst_setup_slack_ps      Worst setup slack at the slow corner
 total_negative_slack_ps   Sum of the negative setup slacks
+internal_setup_slack_ps   Worst setup slack of the paths that touch no port
 worst_path_arrival_ps     Arrival time of the worst path
 worst_path_start          Start point of the worst path
 worst_path_end            End point of the worst path
@@ -195,7 +196,7 @@ slack counts the slack of a leaf's own paths once for each instance. A model hol
 one value per port, taken at the input slew of the leaf run, so it does not follow a
 slow input edge. In the unit this matters only for an unbuffered net of large
 fanout. For ``zm_mf`` the netlist with every leaf spelled out was also timed once,
-and it gives 71 ps less slack on its worst path (section 6.2).
+and it gives 71 ps less slack on its worst path (section 7.2).
 
 Paths that start at ``rst_n`` are excluded, which is the only timing exception.
 Synthesis leaves the reset net unbuffered across every register of the unit, so its
@@ -203,10 +204,20 @@ delay before placement says nothing about the placed design, where the net is
 buffered and timed. Every other path ends at a register data pin, a macro pin, a leaf
 port or an output, and is reported.
 
-6. Results
-==========
+The paths from an input and the paths to an output are put in path groups of their
+own. The worst setup slack covers every path, and the internal slack covers only
+the paths that touch no port, together with the paths inside each leaf. A unit whose
+worst slack is below its internal slack misses on a port budget of section 4 and
+not on its own logic.
 
-6.1 Full-size units
+7. Earlier Results
+==================
+
+The runs of this section were made on earlier versions of the RTL, with a port
+budget of a quarter of the cycle on each side of a port, and are kept for
+comparison. Section 6 gives the runs on this version.
+
+7.1 Full-size units
 -------------------
 
 Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, one run at
@@ -241,7 +252,7 @@ together. The sum over the other five units of the table is 4,938,160 cells,
 618,066.3 um2 of logic and 924,644.8 um2 of macros. The cells of ``zm_gram`` count
 its 64 ``zm_cmul`` leaf instances, those of ``zm_dlw`` its 64 and those of ``zm_prec``
 its 256. The paths of ``zm_dlw`` and ``zm_prec`` and their changes are given in
-section 6.2. On commit dce911b, before its read address
+section 7.2. On commit dce911b, before its read address
 was registered, ``zm_dma_regs`` gave 111,725 cells, 15,541.1 um2 of logic and a worst
 slack of -880.2 ps in 6.1 minutes.
 
@@ -277,8 +288,8 @@ zm_ingest     Started on commit 6ad32fb with a guard of 11 GB and stopped by han
               run of ``zm_dlw``. On commit 17f7c02 the run was stopped by the 7 GB
               guard at 6.8 GB after 15 minutes, in the cell mapping, with Yosys
               holding 3.8 GB and the mapper 2.5 GB two minutes before the stop.
-zm_dfe        Not run (section 6.5).
-zm_inv        Not run on this version (section 6.3).
+zm_dfe        Not run (section 7.5).
+zm_inv        Not run on this version (section 7.3).
 ============  =====================================================================
 
 None of these runs wrote a netlist.
@@ -313,7 +324,7 @@ with a load average of 11 to 16. Their timing took 44 to 53 seconds at a peak of
 first ``zm_dlw`` run, about half an hour went to the cell mapping of 564,542 generic
 gates.
 
-6.2 Worst paths
+7.2 Worst paths
 ---------------
 
 The worst setup path of ``zm_dma_regs`` meets the clock with 451 ps to spare. It
@@ -407,12 +418,12 @@ unbuffered net, and its edge takes 2.3 ns to settle. The timing model of
 ``zm_cmul`` takes the setup of ``in_valid`` at a sharp edge, which is why the timing
 with models finds 394 ps on another path instead.
 
-6.3 zm_inv
+7.3 zm_inv
 ----------
 
 ``zm_inv`` was run with ``make synth UNIT=zm_inv BUILD=large`` with a load average of
 11 to 19 on the eight cores and 10 to 22 GB of memory available. Both of its leaf
-blocks were synthesized (section 6.1), and their own paths meet the clock. The worst
+blocks were synthesized (section 7.1), and their own paths meet the clock. The worst
 path of a product-engine lane is one level of its adder tree, a 34-bit add and the
 saturation to 32 bits, which arrives at 1,787 ps.
 
@@ -426,7 +437,7 @@ Each LDL^H stage has a parameter set of its own, so it cannot be mapped once and
 reused. These runs were made before the Neumann unit, with its third product engine,
 was added to ``zm_inv``, and were not repeated since.
 
-6.4 Earlier runs of the flattened units
+7.4 Earlier runs of the flattened units
 ---------------------------------------
 
 Before the leaf blocks, each unit was synthesized as one flattened netlist. None of
@@ -465,14 +476,14 @@ of ``zm_inv_form`` and the tag delay of ``zm_ufloat_front`` were packed after th
 second of those runs. The two last runs were stopped, before any netlist was written,
 to give the machine to the next run.
 
-6.5 Not run
+7.5 Not run
 -----------
 
 ``zm_dfe`` has a shell and was not run. It has no leaf row, because the 1,024
 products of its 16 by 16 array are written inline in ``zm_dfe_array`` and not in a
 module of their own, so a run would map them flat. No flattened run of ``zm_mf``,
-with as many products, reached a netlist (section 6.4). ``zm_demap``, ``zm_dft`` and ``zm_ingest`` were not run to the end
-on this version (section 6.1), and ``zm_inv`` was not run again. The small build was
+with as many products, reached a netlist (section 7.4). ``zm_demap``, ``zm_dft`` and ``zm_ingest`` were not run to the end
+on this version (section 7.1), and ``zm_inv`` was not run again. The small build was
 not synthesized with the leaf blocks. A path of ``zm_inv`` outside its two leaf blocks
 has not been timed. The fast corner, hold timing, placement and a gate-level
 simulation of a netlist were not run.
