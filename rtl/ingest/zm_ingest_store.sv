@@ -120,7 +120,7 @@ module zm_ingest_store
   logic                              soft_wr_valid1;
   logic       [     RegionWidth-1:0] soft_wr_region1;
   logic       [        RowWidth-1:0] soft_wr_row1;
-  soft_word_t                        soft_wr_data1;
+  soft_word_t                        soft_wr_data1    [NumRegion];
   logic                              soft_rd_valid1;
   logic       [     RegionWidth-1:0] soft_rd_region1;
   logic       [        RowWidth-1:0] soft_rd_row1;
@@ -160,9 +160,18 @@ module zm_ingest_store
     fb_mf_rd_row1    <= RowWidth'(fb_mf_rd_addr.subcarrier);
     soft_wr_region1  <= soft_wr_region;
     soft_wr_row1     <= RowWidth'(soft_wr_addr.subcarrier);
-    soft_wr_data1    <= soft_wr.wdata;
     soft_rd_region1  <= soft_rd_region;
     soft_rd_row1     <= RowWidth'(soft_rd_addr.subcarrier);
+  end
+
+  // Each soft-symbol bank has its own copy of the write data, so that no
+  // register drives the data pins of every soft-symbol macro
+  for (genvar r = 0; r < NumRegion; r++) begin : g_soft_data
+    always_ff @(posedge clk) begin
+      if (soft_wr.gnt && soft_wr_region == RegionWidth'(r)) begin
+        soft_wr_data1[r] <= soft_wr.wdata;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -247,7 +256,7 @@ module zm_ingest_store
         .en   (soft_write_hit || soft_read_hit),
         .we   (soft_write_hit),
         .addr (soft_write_hit ? soft_wr_row1 : soft_rd_row1),
-        .wdata(soft_wr_data1),
+        .wdata(soft_wr_data1[r]),
         .rdata(soft_rdata[r])
     );
 
