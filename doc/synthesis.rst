@@ -52,21 +52,37 @@ they are used with, and the unit is synthesized with them as black boxes
 (``SYNTH_BLACKBOXES``). Every run uses the flow settings of section 4 and maps its
 design flat. The leaf blocks are listed below.
 
-========  =======================  ==========  =============================================
-Unit      Leaf block               Instances   Parameter sets
-========  =======================  ==========  =============================================
-zm_mf     ``zm_cmul``              256         One, conjugated first operand
-zm_inv    ``zm_inv_product_lane``  32          One, an output column of a product engine
-zm_inv    ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
-zm_gram   ``zm_cmul``              64          One, conjugated first operand
-zm_prec   ``zm_cmul``              256         One, plain operands
-zm_dlw    ``zm_cmul``              64          One, plain operands
-zm_demap  ``zm_demap_llr``         8           One, the LLR codes of one sample
-zm_demap  ``zm_demap_soft``        8           One, the soft symbol of one sample
-========  =======================  ==========  =============================================
+=========  =======================  ==========  =============================================
+Unit       Leaf block               Instances   Parameter sets
+=========  =======================  ==========  =============================================
+zm_mf      ``zm_cmul``              256         One, conjugated first operand
+zm_inv     ``zm_inv_product_lane``  32          One, an output column of a product engine
+zm_inv     ``zm_inv_ldl_lane``      256         One, a lane of an LDL^H row update
+zm_inv     ``zm_recip``             16          One, the pivot reciprocal of an LDL^H stage
+zm_inv     ``zm_inv_neumann``       1           One, two product engines
+zm_inv     ``zm_inv_form``          1           One
+zm_inv     ``zm_inv_yscale``        1           One
+zm_inv     ``zm_inv_resid``         1           One
+zm_dfe     ``zm_cmul``              256         Two, plain operands for the 136 entries on
+                                                and above the diagonal, conjugated first
+                                                operand for the 120 below it
+zm_ingest  ``zm_ram_sp``            168         Two, 3,276 words of 512 bits (antenna and
+                                                soft-symbol banks) and of 520 bits (mf
+                                                banks)
+zm_ingest  ``zm_ram_1r1w``          5           Two, 7,644 words of 64 bits (exponent
+                                                store) and 8 words of 593 bits (input FIFO)
+zm_gram    ``zm_cmul``              64          One, conjugated first operand
+zm_prec    ``zm_cmul``              256         One, plain operands
+zm_dlw     ``zm_cmul``              64          One, plain operands
+zm_demap   ``zm_demap_llr``         8           One, the LLR codes of one sample
+zm_demap   ``zm_demap_soft``        8           One, the soft symbol of one sample
+=========  =======================  ==========  =============================================
 
-The cell count and area of the unit add the figures of one leaf netlist for each of
-its instances. The timing of section 5 covers the paths inside each leaf, between
+The single blocks of ``zm_inv`` are leaf blocks as well, so that no one run holds
+the whole unit. The RAM wrappers of ``zm_ingest`` are leaf blocks because their
+read multiplexers make up most of the unit, whose flattened run did not fit the
+memory guard (section 6.2). The cell count and area of the unit add the figures of
+one leaf netlist for each of its instances. The timing of section 5 covers the paths inside each leaf, between
 leaf instances and through the rest of the unit.
 
 A leaf is mapped without the constants and unused outputs that its instances have in
