@@ -168,7 +168,8 @@ The framer holds one register of the beat data for each region, loaded in
 every cycle in which that region is the one being framed, and a bank takes its write
 data from the register of its region. In the large build a register bit thus
 drives the data pins of 52 macros, where a single register for all regions
-would drive 1,456.
+would drive 1,456. The store likewise keeps one register of the ``soft_wr`` write
+data for each soft-symbol bank, loaded on a write granted to its region.
 
 4. Antenna stream
 =================
