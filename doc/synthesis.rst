@@ -226,6 +226,142 @@ the paths that touch no port, together with the paths inside each leaf. A unit w
 worst slack is below its internal slack misses on a port budget of section 4 and
 not on its own logic.
 
+6. Results on This Version
+==========================
+
+6.1 Full-size units
+-------------------
+
+Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large
+SYNTH_MEMORY_LIMIT_KB=9000000``, on the commit given, while other builds shared
+the machine with a load average of 11 to 22 on its eight cores. Cells and area
+count every leaf instance. The memory is the largest resident set of one flow run,
+and the run time is the wall-clock time of the flow runs without the timing. The
+worst setup slack covers every path with the port budget of section 4, and the
+internal slack the paths that touch no port (section 5). The figures are listed
+below.
+
+===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
+Unit         Commit   Cells      Logic area  Macros                      Macro area    Peak memory  Run time  Worst setup  Internal
+\            \        \          (um2)       \                           (um2)         \            \         slack (ps)   slack (ps)
+===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
+zm_demap     4e47615  726,247    97,236.7    176 fakeregfile_128x64,     50,267.7      1.3 GB       10.6 min  +413.1       +416.1
+                                             8 fakeregfile_64x64
+zm_ingest    52c8694  2,147,334  236,284.2   3,640 fakeram7_256x256,     12,713,394.5  1.1 GB       8.8 min   -486.6       +172.6
+                                             784 fakeram7_2048x39,
+                                             240 fakeregfile_128x64,
+                                             13 fakeregfile_32x46
+===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
+
+The sum over the two units of the table is 2,873,581 cells, 333,520.9 um2 of logic
+and 12,763,662.2 um2 of macros. ``zm_demap`` meets the clock. ``zm_ingest`` meets
+it on every path inside the unit and misses the port budget on its combinational
+read grants (section 6.2). ``zm_dfe`` and ``zm_inv`` have leaf figures only
+(section 6.2), and the other units were not run on this version (section 6.3).
+
+6.2 Changes and worst paths
+---------------------------
+
+The first run of ``zm_demap`` on this version, on commit db4101c with the port
+budget of a quarter cycle then in use, missed the clock by 3,705.4 ps. The read
+address that ``zm_demap_out`` sent to both lane stores was selected from the block
+descriptor at the head of the granted lane without a register, and one inverter
+drove it to the read-address pins of the 112 register-file macros of the two
+stores (561 fF) in 3,594 ps. Commit e22d92c loads the read address and enable of
+each lane store into registers of their own when a word is issued, and the word
+is read in the next cycle. On that commit the internal slack was +416.1 ps, but
+the unit missed the port budget of section 4 by 982.4 ps on a path from
+``first_in_data`` to ``first_in_ready``. The ready of a lane depended on the
+admission of the beat, which reads the block size from the beat itself, so the
+ready was a function of the data through 982 ps of logic. Commit 4e47615 takes
+each lane input through a buffer of two beats, whose ready comes from its own
+fill (``zm_demap`` specification, section 5). On that commit ``zm_demap`` meets
+the clock with 413.1 ps to spare, on a path from the input ``soft_out_ready``
+through the pop of the soft-symbol FIFO of lane 1 to its read pointer at
+1,602 ps, and no path misses. The worst path inside a leaf is in
+``zm_demap_soft``, with 416.1 ps of slack. The unit tests of ``dv/tb/demap``
+pass on both commits. The longest output wait with a complete block grew from 2
+to 3 cycles, which is the limit of the testbench.
+
+In an earlier run of the flattened ``zm_ingest`` on nearly this RTL, one register
+bit of the write data of the framer drove the data pins of the antenna macros,
+7,280 fF in all, and the unit missed the clock by 11,870.9 ps. Commit acdd7e4
+gives each of the 28 regions a register of its own for the write data, loaded in
+every cycle in which its region is the one being framed (``zm_ingest``
+specification, section 3.3). The flattened run of that commit was stopped by the
+9 GB memory guard at 8,873 MB after about 42 minutes, while the result of the
+cell mapper was read back, so the RAM wrappers became leaf blocks (section 2).
+With them, the run of the same RTL took 1.0 GB and 6.6 minutes, and it missed
+by 1,040.8 ps, now on the write data of the soft-symbol banks. One register bit
+of ``soft_wr_data1`` in ``zm_ingest_store`` drove 28 banks, 1,820 fF, in
+3,025 ps. Commit 52c8694 gives each soft-symbol bank its own copy, loaded on a
+write granted to its region. On that commit no path inside the unit misses. The
+worst of them, with 172.6 ps to spare, runs from the registered region of an mf
+write through the bank select to the address pins of the mf bank of region 10,
+where one gate drives the 140 fF of the bank at 1,811 ps. The unit misses the
+port budget by 486.6 ps on the path from ``antenna_read_addr`` to
+``antenna_read_gnt``, and by 383.9 ps from the exponent read address to its
+grant. The grants are combinational in the address by the ``zm_ingest``
+specification, section 5.2, so that the requester learns in the same cycle that a
+region is held. Meeting the budget needs a registered grant, which changes that
+interface and has not been done. The total negative slack is 1,912.6 ps. The
+``dv/tb/ingest`` tests other than ``ingest_full_*`` and the top-level cases
+``top_mixed_small`` and ``top_multi_job_small`` pass on the changed RTL.
+
+Commit ea15c4d forms the 256 complex products of ``zm_dfe_array`` in ``zm_cmul``
+instances, with plain operands on and above the diagonal and the first operand
+conjugated below it, in place of the 1,024 real products written inline. The two
+stages of ``zm_cmul`` are those of the products and sums they replace, with the
+same enables, so the results are bit exact, and the 37 tests of ``dv/tb/dfe`` and
+``dv/tb/dfe_soft`` outside the long group pass. Both leaf runs finished, with
+8,070 cells and 973.7 um2 for the plain operands and 8,019 cells and 976.0 um2 for
+the conjugated one, each in less than a minute at 0.2 GB. The unit run with the
+leaves as black boxes, on the RTL of commit ea15c4d, had reached the cell mapping
+(Yosys ``abc``) after 37 minutes, with 6.3 GB in Yosys and 2.1 GB in the mapper,
+when it was stopped for lack of time. ``zm_dfe`` therefore has no cell count,
+area or slack, and the own timing of its leaves, which follows the unit run, was
+not run.
+
+The leaf runs of ``zm_inv``, on the RTL of commit fa0ef7d, ran one after the other.
+The product-engine lane gave 144,549 cells and 18,072.2 um2 in 12.3 minutes at
+1.0 GB, the LDL^H lane 9,828 cells and 1,179.4 um2, and the pivot reciprocal
+7,132 cells and 901.8 um2. The Neumann unit gave 213,323 cells and 29,365.6 um2 in
+21.2 minutes at 1.9 GB. The run of ``zm_inv_form`` was stopped for lack of time
+after 2 minutes, and the runs of ``zm_inv_yscale``, ``zm_inv_resid`` and the unit
+were not reached. ``zm_inv`` therefore has no cell count, area or slack on this
+version, and the own timing of its leaves, which follows the unit run, was not
+run.
+
+6.3 Not run
+-----------
+
+The units and runs below have no figures on this version.
+
+=============  ====================================================================
+Unit           State
+=============  ====================================================================
+zm_dft         Started on commit e22d92c and stopped by hand after 3 minutes at
+               4.7 GB, in the mapping of the generic cells, so that it would not
+               run above 5 GB beside the flattened ``zm_ingest`` run, which was
+               then above 5 GB. Not started again for lack of time.
+zm_dfe         Leaf blocks run. The unit run was stopped for lack of time in the
+               cell mapping (section 6.2).
+zm_inv         Four of the seven leaf blocks run. The unit run was not reached
+               (section 6.2).
+zm_top         Not run. The synthesis scripts have no configuration for the top
+               level with the units as black boxes, so the logic between the units
+               has not been synthesized or timed.
+zm_mf          Not run on this version. The figures of section 7 were taken on
+zm_dlw         earlier RTL with the quarter-cycle port budget and do not cover
+zm_prec        the paths between units.
+zm_sched
+zm_gram
+zm_dma_regs
+=============  ====================================================================
+
+The small build was not synthesized. The fast corner, hold timing, placement and a
+gate-level simulation of a netlist were not run.
+
 7. Earlier Results
 ==================
 

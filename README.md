@@ -260,8 +260,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_prec cells, logic area, macros, worst setup slack, before placement | large | 2,454,129 cells with 256 zm_cmul leaves, 298,980.3 µm² of logic, 320 fakeram7_256x256 and 12 fakeregfile_32x46 (881,591.5 µm²), +353.0 ps on the staged write row of the weight store, one register bit driving 160 RAM macros, 1.7 GB, 9.0 min, commit 161857b | `make synth UNIT=zm_prec BUILD=large` |
 | zm_demap cells, logic area, macros, worst setup slack, before placement | large | 726,247 cells with 8 zm_demap_llr and 8 zm_demap_soft leaves, 97,236.7 µm² of logic, 176 fakeregfile_128x64 and 8 fakeregfile_64x64 (50,267.7 µm²), +413.1 ps from `soft_out_ready` through the soft FIFO pop of lane 1 to its read pointer, +416.1 ps on paths that touch no port, 1.3 GB, 10.6 min, commit 4e47615 | `make synth UNIT=zm_demap BUILD=large` |
 | zm_ingest cells, logic area, macros, worst setup slack, before placement | large | 2,147,334 cells with 168 zm_ram_sp and 5 zm_ram_1r1w leaves, 236,284.2 µm² of logic, 3,640 fakeram7_256x256, 784 fakeram7_2048x39, 240 fakeregfile_128x64 and 13 fakeregfile_32x46 (12,713,394.5 µm²), -486.6 ps on the combinational grant from `antenna_read_addr` to `antenna_read_gnt`, +172.6 ps on paths that touch no port, 1.1 GB, 8.8 min, commit 52c8694 | `make synth UNIT=zm_ingest BUILD=large` |
-| zm_dfe synthesis | large | No unit figures. Its 256 array products are now zm_cmul leaves, 8,070 cells and 973.7 µm² with plain operands and 8,019 cells and 976.0 µm² with the first operand conjugated. The unit run with the leaves as black boxes was stopped at the deadline in the generic optimization, at 6.0 GB, commit ea15c4d | `make synth UNIT=zm_dfe BUILD=large` |
-| zm_inv synthesis | large | No unit figures. Leaf runs on this version: product-engine lane 144,549 cells (18,072.2 µm², 12.3 min, 1.0 GB), LDL^H lane 9,828 cells, pivot reciprocal 7,132 cells. The Neumann unit, zm_inv_form, zm_inv_yscale, zm_inv_resid and the unit remainder were not reached by the deadline, commit fa0ef7d | `make synth UNIT=zm_inv BUILD=large` |
+| zm_dfe synthesis | large | No unit figures. Its 256 array products are now zm_cmul leaves, 8,070 cells and 973.7 µm² with plain operands and 8,019 cells and 976.0 µm² with the first operand conjugated. The unit run with the leaves as black boxes was stopped for lack of time after 37 min in the cell mapping, at 6.3 GB in Yosys and 2.1 GB in the mapper, commit ea15c4d | `make synth UNIT=zm_dfe BUILD=large` |
+| zm_inv synthesis | large | No unit figures. Leaf runs on this version: product-engine lane 144,549 cells (18,072.2 µm², 12.3 min, 1.0 GB), LDL^H lane 9,828 cells, pivot reciprocal 7,132 cells, Neumann unit 213,323 cells (29,365.6 µm², 21.2 min, 1.9 GB). zm_inv_form was stopped for lack of time, and zm_inv_yscale, zm_inv_resid and the unit remainder were not reached, commit fa0ef7d | `make synth UNIT=zm_inv BUILD=large` |
 | zm_dft, zm_top synthesis | large | Not run on this version. zm_dft was stopped by hand after 3 min at 4.7 GB to keep within the memory share, and no configuration exists for zm_top with the units as black boxes | `make synth UNIT=zm_dft BUILD=large` |
 | Synthesis sum over the units with figures on this version | large | zm_demap (commit 4e47615) and zm_ingest (commit 52c8694): 2,873,581 cells, 333,520.9 µm² of logic, 12,763,662.2 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 | Synthesis sum over the units of earlier versions | large | zm_dma_regs and zm_gram (commit 17f7c02), zm_sched (commit dce911b), zm_dlw (commit 0269ec8) and zm_prec (commit 161857b): 4,938,160 cells, 618,066.3 µm² of logic, 924,644.8 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
@@ -282,7 +282,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Residual flag reached by one case | The `_invariants` post checks hold gamma_p within 2^-10 of 1 in every pass and the residual rule of the zm_inv specification on every two-pass case of the small build, and the flag side of the residual rule (condition number from 3 x 10^4) is reached only by `top_two_pass_identical_users_invariants_small`. gamma_p of the non-final passes is not reported by the engine, so for those passes the check takes the bit-true model's value |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
-| Synthesis on this version: zm_ingest misses the port budget, zm_dfe and zm_inv unfinished, seven units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only three of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_dft, zm_mf, zm_dlw, zm_prec, zm_sched, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| Synthesis on this version: zm_ingest misses the port budget, zm_dfe and zm_inv unfinished, seven units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only four of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_dft, zm_mf, zm_dlw, zm_prec, zm_sched, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | No coverage target, formal proofs partial | `make coverage` does not exist. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | CI time on two cores | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it. `make coverage` does not exist yet, and a coverage build of every model would add compile and simulation time that the two-core run has about 30 minutes left for. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
