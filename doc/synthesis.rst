@@ -322,7 +322,7 @@ when it was stopped for lack of time. ``zm_dfe`` therefore has no cell count,
 area or slack, and the own timing of its leaves, which follows the unit run, was
 not run.
 
-The leaf runs of ``zm_inv``, on the RTL of commit fa0ef7d, ran one after the other.
+The leaf runs of ``zm_inv``, on the RTL of commit b4fedb9, ran one after the other.
 The product-engine lane gave 144,549 cells and 18,072.2 um2 in 12.3 minutes at
 1.0 GB, the LDL^H lane 9,828 cells and 1,179.4 um2, and the pivot reciprocal
 7,132 cells and 901.8 um2. The Neumann unit gave 213,323 cells and 29,365.6 um2 in
