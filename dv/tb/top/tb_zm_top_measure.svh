@@ -280,6 +280,7 @@ initial begin
   settings["ul_jobs_per_slot"]         = 0;
   settings["dl_symbol_beats"]          = 0;
   settings["capacity_run"]             = 0;
+  settings["ul_desc_wait"]             = 0;
 end
 
 logic            measure_downlink;
@@ -743,7 +744,8 @@ task automatic test_measure();
         run_paced(ok);
       end else begin
         post_descriptors();
-        wait_descriptors_taken(setting("ul_desc_count") - setting("ul_desc_late"), ok);
+        wait_descriptors_taken(setting("ul_desc_wait") > 0 ? setting("ul_desc_wait")
+                               : setting("ul_desc_count") - setting("ul_desc_late"), ok);
         if (ok) begin
           measuring = 1'b1;
           fork
