@@ -1812,11 +1812,11 @@ sections 7.1 to 7.3 give the figures of the runs that exist.
    ======================  ============================================================  ==========================
    Target                  Method                                                        State
    ======================  ============================================================  ==========================
-   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Run on both builds, input
-                           on the large build, cycles per slot and last-LLR latency      stall and output period
-                                                                                         missed, input stall met
-                                                                                         on the small build with
-                                                                                         the input FIFO
+   Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Paced runs of both builds
+                           on the large build, cycles per slot and last-LLR latency,     on earlier RTL missed the
+                           and a capacity run at the full input rate                     input stall. On the
+                                                                                         current RTL neither large
+                                                                                         run has reached its end
                                                                                          (section 7.1)
    SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
                            against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), bit-true
@@ -2022,12 +2022,39 @@ downlink keeps the pace here too. The margin of 4,421 cycles is the gap of 4,432
 last symbol of a slot less 11 cycles from the last symbol beat to the last antenna beat.
 ``m_axis_dliq`` had 5 gap cycles in slot 0 and none after, and was never held.
 
+``top_throughput_large`` was started again under the four terms on the RTL of commit db4101c,
+which has the input FIFO, with ``python3 dv/scripts/run_tests.py --group long -j 1 -k
+'^top_throughput_large$'``. It was stopped at cycle 1,500,000 of about 2,376,000, so it gave no
+slot table and no result. The lines it printed up to then are given below.
+
+.. table:: Progress lines of the stopped run, large build, RTL of commit db4101c
+
+   ====  ==========  =========================  ===========  =============
+   Slot  Slot start  ``CNT_IN_STALL`` at start  Last LLR     Output period
+   ====  ==========  =========================  ===========  =============
+   0     150,258     0                          662,949      \-
+   1     396,018     0                          908,278      245,329
+   2     641,778     0                          1,154,639    246,361
+   3     887,538     0                          1,400,321    245,682
+   4     1,133,298   0                          not reached  \-
+   5     1,379,058   0                          not reached  \-
+   ====  ==========  =========================  ===========  =============
+
+The pace started at cycle 150,257. ``CNT_IN_STALL`` read 0 at each of the six slot starts, and the
+last LLRs of slots 0 and 3 are 737,372 cycles apart, 245,790.7 cycles per slot, which is above the
+target of 245,760 over those three intervals. The mean output period of the four terms is taken
+from slot 0 to slot 7, and the last slots of a run have shorter latencies (see the runs above), so
+these lines do not decide the term. The latency, the downlink margin and the port count of stall
+cycles are printed only at the end of the run and were not reached.
+
 The capacity run ``top_capacity_large``, which ``make measure-throughput`` runs as well, measures
 the processing time per slot. It uses the definition ``dv/tests/cases/top/capacity.json``, the
 slot jobs and the downlink job of the throughput run in 6 slots (seed 160). The testbench sends
 the antenna beats of all slots back to back at one beat per cycle, and the engine may hold
 ``s_axis_ul_tready`` low while both slot buffers are taken. Every descriptor is posted before the
-first beat. The downlink symbol beats of slot n are queued once uplink slot n has started and the
+first beat, and the first beat waits until the engine has taken the descriptors of the first four
+slots, which fill its four slot entries (zm_sched specification, section 3.2). Those of later
+slots are taken as entries retire. The downlink symbol beats of slot n are queued once uplink slot n has started and the
 engine has taken the downlink descriptor of slot n, and are offered in every cycle, so the
 downlink load stays one slot per uplink slot and never runs ahead. The steady output period is
 the last LLR of slot 5 less that of slot 0, divided by 5, which is the mean output period over
