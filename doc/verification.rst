@@ -1894,7 +1894,8 @@ capacity. The per-slot periods and latencies are reported and not checked one by
 processing time per slot is measured by the capacity run below. The testbench checks the input
 stall, the latency and the downlink, and ``check_throughput.py --terms paced`` reads the slot and
 downlink tables of the log and checks all four terms. A missing figure or a table line it cannot
-parse fails the run. The figures are defined below.
+parse fails the run. The model self-test ``test_check_throughput.py`` runs the checker on written
+logs, one meeting every term and one breaking each term in turn. The figures are defined below.
 
 .. table:: Figures of the throughput run
 
