@@ -460,7 +460,7 @@ longint unsigned slot_dliq_last     [MeasureSlots];
 longint unsigned slot_dliq_beats    [MeasureSlots];
 
 initial begin
-  measure_downlink     = 1'b0;
+  measure_downlink   = 1'b0;
   pace_start         = 0;
   paced_dl_beats     = 0;
   paced_dliq_beats   = 0;
