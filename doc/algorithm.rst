@@ -57,7 +57,8 @@ are at least 1. From X (S G S + I) = I follows (S X S G)_pp = 1 - X_pp, so the u
 layer p is 1 - X_pp and no extra matrix product is needed.
 
 When rho_p approaches 1, both (X S r)_p and 1 - X_pp scale with Delta_p. zm_dfe therefore carries a
-per-layer exponent derived from s_p through the product instead of letting either underflow.
+per-layer exponent derived from s_p through the product instead of letting either underflow, and in
+the feedback passes it forms 1 - X_pp as the product (S X S G)_pp with its own exponent (section 5).
 
 4. Normalization and SINR
 =========================
@@ -112,24 +113,36 @@ the job's inversion mode, and every RE is equalized as
     r    = mf - G S_bar
     S~_p = S_bar_p + (s_p / g_p) (X S r)_p
 
-with g_p the mean over the job's granules of 1 - X_pp for a DFT-spread layer and 1 - X_pp of the
-RE's granule for an OFDM layer, as in the first pass, and kappa_p = 1 / g_p. The identity
-(S X S G)_pp = 1 - X_pp of section 3 makes the gain of S~_p on the error s_p - S_bar_p exactly
-(1 - X_pp) / g_p, so gamma_p = 1 holds in every pass. For a layer with rho_p near 1, s_p, (X S r)_p
-and 1 - X_pp all become small, and the quotient s_p (X S r)_p / (1 - X_pp) stays near
-r_p / G_pp. The engine therefore carries s_p / g_p and the demapper weight in floating point, so
-that neither underflows.
+with g_p the mean over the job's granules of the gap z_p = (S X S G)_pp for a DFT-spread layer
+and z_p of the RE's granule for an OFDM layer, and kappa_p = 1 / g_p. The gain of S~_p on the
+error s_p - S_bar_p is exactly z_p / g_p for the X that the engine applies, so gamma_p = 1 holds in
+every pass, and the identity (S X S G)_pp = 1 - X_pp of section 3 makes z_p the first-pass figure
+1 - X_pp for the exact inverse.
 
-The error of S~_p is the estimation error of s_p - S_bar_p, whose prior variance is Delta_p. Its
-variance is Delta_p X_pp / (1 - X_pp), and the post-equalization SINR of a feedback pass is
-therefore
+The gap is not taken from 1 - X_pp in these passes. For a layer with rho_p near 1, X_pp lies
+within about Delta_p of 1, so 1 - X_pp keeps only a few bits of a 16-bit X_pp, and an X_pp that
+rounds to 1.0 would saturate the gain and zero the layer's weight. zm_dfe instead evaluates
 
 ::
 
-    SINR_p = (1 - X_pp) / (Delta_p X_pp)
+    z_p = s_p sum over q of s_q Re(X_pq conj(G_pq))
 
-per RE for an OFDM layer, and 1 / (Delta_p nu_p) with nu_p = mean(X_pp / (1 - X_pp)) over the job's
-granules for a DFT-spread layer. With Delta_p = 1 both reduce to the first-pass figures of section
+from the delivered rows of X and the granule's G, with each term aligned to a fixed point of
+2^-32 and the sum carried with its own exponent, so z_p keeps its relative accuracy for every
+Delta_p from 1 down to 2^-12 (section 9). s_p, (X S r)_p and z_p all become small together, and
+the quotient s_p (X S r)_p / z_p stays near r_p / G_pp. The engine therefore carries s_p / g_p,
+kappa_p and the demapper weight in floating point, so that none of them underflows or
+saturates.
+
+The error of S~_p is the estimation error of s_p - S_bar_p, whose prior variance is Delta_p. Its
+variance is Delta_p X_pp / z_p, and the post-equalization SINR of a feedback pass is therefore
+
+::
+
+    SINR_p = z_p / (Delta_p X_pp)
+
+per RE for an OFDM layer, and 1 / (Delta_p nu_p) with Delta_p nu_p = mean(Delta_p X_pp / z_p) over
+the job's granules for a DFT-spread layer. With Delta_p = 1 both reduce to the first-pass figures of section
 4, and the demapper weight is w = SINR_p in the same way. Delta_p in these formulas is s_p^2 of the
 Q1.15 value, so that the model and the engine use the same number.
 
@@ -159,6 +172,10 @@ bits and a signed 8-bit exponent e with the value m x 2^(e - 15).
    Equalized symbol         int16 I and Q in Q4.12, unit mean constellation power
    DFT input and output     The same format as the equalized symbol; the transform is unitary
    Demapper weight          ufloat w = 1/nu per sample
+   Feedback gap z_p         Formed inside zm_dfe as a sum of terms of 48 bits with the fixed
+                            point at 2^-32, then carried as ufloat. It never crosses a unit
+   kappa_p in the records   16 bits, a 5-bit exponent E in bits 15 to 11 and an 11-bit mantissa
+                            M, value (2048 + M) 2^(E - 11), from 1.0 to 2^32 - 2^20
    LLR                      int8, saturated to -127 to 127
    =======================  ===================================================================
 
@@ -196,3 +213,35 @@ Unless a unit's section says otherwise, rounding is round-half-up (add 2^(k-1), 
 arithmetically by k) and saturation clamps to the two's complement range of the result width.
 No pipeline stage holds more than one 16x16 multiply or one 32-bit add, so every multiplier
 operand is at most 16 bits and wider values are renormalized first.
+
+The feedback gap of section 5 is bounded against Z_p, the value of (S X S G)_pp evaluated exactly
+on the delivered X (completed from its upper triangle) and the delivered G. With n the layer
+count and the cancellation ratio
+
+::
+
+    c_p = s_p (sum over q of s_q |Re(X_pq conj(G_pq))|) / Z_p
+
+a gap that zm_dfe forms from its sum (the sum is positive and no term reached the clamp of the
+zm_dfe specification, section 8.4) satisfies
+
+::
+
+    |z_p - Z_p| <= 2^-15 (c_p + 1.01) Z_p + n s_p 2^-33
+
+because each term keeps 16 significant bits of its product before the layer scale, each
+alignment to 2^-32 rounds by at most 2^-33, and the conversion to ufloat and the product by s_p
+round by at most 2^-16 each. The per-RE gain s_p / z_p and weight z_p / (Delta_p X_pp) add the
+rounding of zm_recip and of one or two products, at most 2^-14 together, and the job mean g_p
+adds 2^-31 / g_p for its Q0.31 sum. kappa_p in the records keeps 12 significant bits, a relative
+error of at most 2^-12.
+
+c_p is 1 when the layer's own term dominates the sum and grows with the interference that the
+inverse cancels. For a small Delta_p it tends to a limit set by G alone, so the bound does not
+grow as Delta_p falls from 1 to 2^-12. For a layer that shares its channel with one other layer at
+Delta = 1 it is about 2 G_pp + 1, so at G_pp = 1,600 the bound is 10%.
+
+The bound covers the arithmetic of zm_dfe. Z_p differs from 1 - X_pp of the exact inverse by
+(S E S G)_pp, where E is the entry error of the delivered X against the exact inverse, which
+includes the truncation of a Neumann series. That part is not reduced by zm_dfe. It does not bias
+the equalizer, whose gain on the layer's own symbol is Z_p itself.

@@ -451,11 +451,16 @@ below.
    2       2:0     ``passes_done``       Passes completed
    2       31:16   ``fallback_count``    Neumann results replaced by the exact inverse
    4-11    255:0   ``delta``             Delta of layer l after the last pass, unsigned Q0.16
-   12-19   255:0   ``kappa``             kappa of layer l in the last pass, unsigned Q4.12
+   12-19   255:0   ``kappa``             kappa of layer l in the last pass, 16-bit float (below)
    20-27   255:0   ``gamma``             gamma of layer l in the last pass, unsigned Q2.14
    28-35   255:0   ``sinr_log2``         Mean SINR of layer l, 256 x log2, signed
    36-47   \-      reserved              Zero
    ======  ======  ====================  ==========================================================
+
+Each ``kappa`` field holds kappa as a 16-bit floating value with an exponent E in bits 15 to 11
+and a mantissa M in bits 10 to 0, so kappa = (2048 + M) 2^(E - 11). It spans 1.0 to 2^32 - 2^20
+with 12 significant bits, which covers the feedback gain of a layer with Delta down to 2^-12.
+The field 16'hffff marks a layer whose gain saturated.
 
 The status codes are listed below.
 

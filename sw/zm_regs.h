@@ -209,6 +209,8 @@
 
 /* Per-layer 16-bit and 4-bit fields: layer l of a packed array of words */
 #define ZM_FIELD16(words, l)      (((words)[(l) / 2u] >> (16u * ((l) % 2u))) & 0xffffu)
+#define ZM_KAPPA_EXP(field)       (((field) >> 11) & 0x1fu)
+#define ZM_KAPPA_MANT(field)      ((field) & 0x7ffu)
 #define ZM_FIELD4(words, l)       (((words)[(l) / 8u] >> (4u * ((l) % 8u))) & 0xfu)
 
 typedef struct {
@@ -241,7 +243,7 @@ typedef struct {
   uint32_t passes;            /* passes_done, fallback_count */
   uint32_t reserved0;
   uint32_t delta[8];          /* unsigned Q0.16 of layer l, ZM_FIELD16 */
-  uint32_t kappa[8];          /* unsigned Q4.12 */
+  uint32_t kappa[8];          /* (2048 + M) 2^(E - 11), E bits 15:11, M bits 10:0 */
   uint32_t gamma[8];          /* unsigned Q2.14 */
   uint32_t sinr_log2[8];      /* signed, 256 x log2 */
   uint32_t reserved1[12];
