@@ -1,6 +1,7 @@
 rtl/dfe/zm_dfe_pkg.sv
 rtl/dfe/zm_dfe_log_table.sv
 rtl/dfe/zm_dfe_feed.sv
+rtl/dfe/zm_dfe_gap.sv
 rtl/dfe/zm_dfe_weights.sv
 rtl/dfe/zm_dfe_fetch.sv
 rtl/dfe/zm_dfe_array.sv

@@ -165,6 +165,13 @@ module zm_dfe #(
       .inv_req  (inv_req)
   );
 
+  // The first pass forms no gap and reads no G
+  logic                                               unused_g_rd_en;
+  logic [$clog2(UnitCount * NUM_LAYER / 8)-1:0]       unused_g_rd_addr;
+  logic [                           XWordWidth-1:0]   unused_g_rd_data[XBanks];
+
+  assign unused_g_rd_data = '{default: '0};
+
   zm_dfe_weights #(
       .NUM_LAYER(NUM_LAYER)
   ) u_weights (
@@ -180,7 +187,11 @@ module zm_dfe #(
       .x_wr_data   (x_wr_data),
       .s_wr_en     (s_wr_en),
       .s_wr_addr   (s_wr_addr),
-      .s_wr_data   (s_wr_data)
+      .s_wr_data   (s_wr_data),
+      .g_rd_busy   (1'b1),
+      .g_rd_en     (unused_g_rd_en),
+      .g_rd_addr   (unused_g_rd_addr),
+      .g_rd_data   (unused_g_rd_data)
   );
 
   // --------------------------------------------------------------------------

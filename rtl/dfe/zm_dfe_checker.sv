@@ -51,6 +51,9 @@ module zm_dfe_checker (
     input logic soft_valid,
     input logic feed_read,
     input logic load_read,
+    input logic gap_read,
+    input logic gap_hold,
+    input logic gap_drain,
     input logic fb_job_valid,
     input logic fb_job_pass_ok,
     input logic fb_cmd_valid,
@@ -137,6 +140,13 @@ module zm_dfe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(feed_read && load_read))
   else $error("zm_dfe: feed and equalizer read the G bank in one cycle");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !(gap_read && (load_read || feed_read)))
+  else $error("zm_dfe: gap reads the G bank beside another reader");
+
+  // A granule's gap sums are held only once the drain of the one before is done
+  assert property (@(posedge clk) disable iff (!rst_n) !(gap_hold && gap_drain))
+  else $error("zm_dfe: gap sums held while the previous granule drains");
+
   // Feedback records name passes 1 to 3
   assert property (@(posedge clk) disable iff (!rst_n) fb_job_valid |-> fb_job_pass_ok)
   else $error("zm_dfe: feedback job record of pass 0");
@@ -197,6 +207,9 @@ bind zm_dfe zm_dfe_checker u_zm_dfe_checker (
     .soft_valid(u_fb.u_resid.unused_soft_valid),
     .feed_read(u_fb.feed_rd_en),
     .load_read(u_fb.load_rd_en),
+    .gap_read(u_fb.gap_rd_en),
+    .gap_hold(u_fb.u_weights.g_gap.u_gap.hold_q),
+    .gap_drain(u_fb.u_weights.g_gap.u_gap.drain_q),
     .fb_job_valid(fb_weight_job.valid),
     .fb_job_pass_ok(fb_weight_job.data.pass != 2'd0),
     .fb_cmd_valid(fb_cmd.valid),

@@ -122,6 +122,8 @@ module zm_dfe_fb
   logic [XWordWidth-1:0] g_rd_data     [XBanks];
   logic                  load_rd_en;
   logic [GAddrWidth-1:0] load_rd_addr;
+  logic                  gap_rd_en;
+  logic [GAddrWidth-1:0] gap_rd_addr;
   logic                  loads_pending;
 
   zm_dfe_fbfeed #(
@@ -130,7 +132,7 @@ module zm_dfe_fb
       .clk      (clk),
       .rst_n    (rst_n),
       .hold     (loads_pending),
-      .g_rd_busy(load_rd_en),
+      .g_rd_busy(load_rd_en || gap_rd_en),
       .job_valid(feed_job_valid),
       .job      (feed_job),
       .job_pop  (feed_job_pop),
@@ -144,9 +146,9 @@ module zm_dfe_fb
       .g_rd_data(g_rd_data)
   );
 
-  // The equalizer's loads take the read port first
-  assign g_rd_en   = load_rd_en || feed_rd_en;
-  assign g_rd_addr = load_rd_en ? load_rd_addr : feed_rd_addr;
+  // The equalizer's loads take the read port first, the gap reads second
+  assign g_rd_en   = load_rd_en || gap_rd_en || feed_rd_en;
+  assign g_rd_addr = load_rd_en ? load_rd_addr : (gap_rd_en ? gap_rd_addr : feed_rd_addr);
 
   for (genvar bank = 0; bank < XBanks; bank++) begin : g_g_bank
     zm_ram_1r1w #(
@@ -204,7 +206,11 @@ module zm_dfe_fb
       .x_wr_data   (x_wr_data),
       .s_wr_en     (s_wr_en),
       .s_wr_addr   (s_wr_addr),
-      .s_wr_data   (s_wr_data)
+      .s_wr_data   (s_wr_data),
+      .g_rd_busy   (load_rd_en),
+      .g_rd_en     (gap_rd_en),
+      .g_rd_addr   (gap_rd_addr),
+      .g_rd_data   (g_rd_data)
   );
 
   for (genvar bank = 0; bank < XBanks; bank++) begin : g_x_bank

@@ -78,4 +78,20 @@ package zm_dfe_pkg;
     to_fixed = (wide > 48'h7fff) ? 16'h7fff : wide[15:0];
   endfunction
 
+  // kappa field, exponent in bits 15 to 11 and an 11-bit mantissa below it.
+  // Every kappa has bit 15 of its mantissa set.
+  function automatic logic [15:0] kappa_field(ufloat_t value);
+    logic [11:0] rounded;
+    exp_t        exponent;
+    rounded  = 12'(value.mant[14:4]) + 12'(value.mant[3]);
+    exponent = exp_t'(value.exp) + exp_t'(rounded[11]);
+    if (exponent < 0 || !value.mant[15]) begin
+      kappa_field = 16'h0000;
+    end else if (exponent > exp_t'(31)) begin
+      kappa_field = 16'hffff;
+    end else begin
+      kappa_field = {exponent[4:0], rounded[10:0]};
+    end
+  endfunction
+
 endpackage

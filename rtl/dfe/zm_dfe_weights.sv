@@ -11,7 +11,8 @@ module zm_dfe_weights
     parameter  bit          FEEDBACK   = 1'b0,
     localparam int unsigned XWordWidth = 32 * NUM_LAYER + 48,
     localparam int unsigned XAddrWidth = $clog2(2 * UnitCount * NUM_LAYER / 8),
-    localparam int unsigned SWordWidth = (ScalarWidth + (FEEDBACK ? 16 : 0)) * NUM_LAYER
+    localparam int unsigned SWordWidth = (ScalarWidth + (FEEDBACK ? 16 : 0)) * NUM_LAYER,
+    localparam int unsigned GAddrWidth = $clog2(UnitCount * NUM_LAYER / 8)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,12 @@ module zm_dfe_weights
     output logic [     XWordWidth-1:0] x_wr_data,
     output logic                       s_wr_en,
     output logic [ScalarAddrWidth-1:0] s_wr_addr,
-    output logic [     SWordWidth-1:0] s_wr_data
+    output logic [     SWordWidth-1:0] s_wr_data,
+
+    input  logic                  g_rd_busy,
+    output logic                  g_rd_en,
+    output logic [GAddrWidth-1:0] g_rd_addr,
+    input  logic [XWordWidth-1:0] g_rd_data[XBanks]
 );
 
   localparam int unsigned Half = NUM_LAYER / 2;
@@ -70,7 +76,7 @@ module zm_dfe_weights
     row_side_t   side;
     logic [31:0] gap;
     ufloat_t     gap_float;
-    ufloat_t     diag;
+    ufloat_t     delta_diag;
   } recip_side_t;
 
   typedef struct packed {
@@ -122,7 +128,11 @@ module zm_dfe_weights
   // --------------------------------------------------------------------------
   // Result intake
   // --------------------------------------------------------------------------
-  assign inv_resp.ready = rst_n && (!resp_firstpass || (job_valid && (!need_credit || credit_ok)));
+  // A feedback row waits for the G words of its granule
+  logic g_full;
+
+  assign inv_resp.ready = rst_n && (!resp_firstpass || (job_valid && g_full &&
+      (!need_credit || credit_ok)));
   assign take = inv_resp.valid && inv_resp.ready && resp_firstpass;
   assign job_pop = take && final_row && last_granule;
 
@@ -275,53 +285,124 @@ module zm_dfe_weights
   logic               unused_diag_tag;
   logic               unused_diag_zero;
 
+  row_side_t side_in;
+  logic      row_in_valid;
+  row_side_t row_in_side;
+  ufloat_t   row_in_diag;
+  ufloat_t   row_in_gap;
+  logic      row_in_use;
+  ufloat_t   row_in_delta_diag;
+  logic      use1_q, use2_q;
+  ufloat_t   gap1_q, gap2_q;
+  ufloat_t   delta_diag1_q, delta_diag2_q, delta_diag3_q;
+  logic      use3_q;
+  ufloat_t   gap3_float_q;
+
+  always_comb begin
+    side_in             = '0;
+    side_in.row         = row;
+    side_in.first       = (granule_q == '0);
+    side_in.last        = last_granule;
+    side_in.ofdm        = (job.waveform == WAVE_OFDM);
+    side_in.active      = (32'(row) < 32'(job.num_layers)) || (row == '0);
+    side_in.scalar_addr = unit_addr;
+    side_in.granules    = job_granules;
+    side_in.scale.scale = FEEDBACK ? job.layer_scale[row] : '0;
+  end
+
+  // A feedback row enters once its granule's gap is complete
+  if (FEEDBACK) begin : g_gap
+    zm_dfe_gap #(
+        .NUM_LAYER(NUM_LAYER),
+        .TAG_WIDTH($bits(row_side_t))
+    ) u_gap (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .load_want     (job_valid),
+        .load_unit     (unit),
+        .g_full        (g_full),
+        .g_rd_busy     (g_rd_busy),
+        .g_rd_en       (g_rd_en),
+        .g_rd_addr     (g_rd_addr),
+        .g_rd_data     (g_rd_data),
+        .row_take      (take),
+        .row           (row),
+        .x_row         (resp.x_row[NUM_LAYER-1:0]),
+        .row_exp       (resp.row_exp),
+        .diag          (resp.diag),
+        .layers        (job.num_layers),
+        .scale         (job.layer_scale[NUM_LAYER-1:0]),
+        .tag           (side_in),
+        .out_valid     (row_in_valid),
+        .out_tag       (row_in_side),
+        .out_gap       (row_in_gap),
+        .out_use       (row_in_use),
+        .out_diag      (row_in_diag),
+        .out_delta_diag(row_in_delta_diag)
+    );
+  end else begin : g_no_gap
+    logic unused_g;
+    assign unused_g          = ^{g_rd_busy, g_rd_data[0]};
+    assign g_full            = 1'b1;
+    assign g_rd_en           = 1'b0;
+    assign g_rd_addr         = '0;
+    assign row_in_valid      = take;
+    assign row_in_side       = side_in;
+    assign row_in_diag       = resp.diag;
+    assign row_in_gap        = '0;
+    assign row_in_use        = 1'b0;
+    assign row_in_delta_diag = resp.diag;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
     end else begin
-      valid1_q <= take;
+      valid1_q <= row_in_valid;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      side1_q.row         <= row;
-      side1_q.first       <= (granule_q == '0);
-      side1_q.last        <= last_granule;
-      side1_q.ofdm        <= (job.waveform == WAVE_OFDM);
-      side1_q.active      <= (32'(row) < 32'(job.num_layers)) || (row == '0);
-      side1_q.scalar_addr <= unit_addr;
-      side1_q.granules    <= job_granules;
-      side1_q.scale       <= '0;
-      side1_q.scale.scale <= FEEDBACK ? job.layer_scale[row] : '0;
-      diag1_q             <= resp.diag;
+    if (row_in_valid) begin
+      side1_q       <= row_in_side;
+      diag1_q       <= row_in_diag;
+      gap1_q        <= row_in_gap;
+      use1_q        <= row_in_use;
+      delta_diag1_q <= row_in_delta_diag;
     end
   end
 
-  // X_pp in Q0.31, at most 1.0
-  exp_t diag_shift;
-
-  assign diag_shift = exp_t'(diag1_q.exp) + exp_t'(16);
+  // X_pp and the feedback gap in Q0.31, at most 1.0
+  function automatic logic [31:0] to_q31(ufloat_t value);
+    exp_t shift;
+    shift = exp_t'(value.exp) + exp_t'(16);
+    if (shift > exp_t'(31)) begin
+      to_q31 = (value.mant == '0) ? 32'd0 : 32'h8000_0000;
+    end else if (shift >= 0) begin
+      to_q31 = ((48'(value.mant) << shift) > 48'h8000_0000) ? 32'h8000_0000 :
+          32'(48'(value.mant) << shift);
+    end else begin
+      to_q31 = 32'(value.mant) >> (-shift);
+    end
+  endfunction
 
   logic [31:0] square2_q;
+  logic [31:0] gap_fixed2_q;
 
   always_ff @(posedge clk) begin
     if (valid1_q) begin
-      side2_q   <= side1_q;
-      diag2_q   <= diag1_q;
-      square2_q <= 32'(side1_q.scale.scale) * 32'(side1_q.scale.scale);
-      if (diag_shift > exp_t'(31)) begin
-        fixed2_q <= (diag1_q.mant == '0) ? 32'd0 : 32'h8000_0000;
-      end else if (diag_shift >= 0) begin
-        fixed2_q <= ((48'(diag1_q.mant) << diag_shift) > 48'h8000_0000) ? 32'h8000_0000 :
-            32'(48'(diag1_q.mant) << diag_shift);
-      end else begin
-        fixed2_q <= 32'(diag1_q.mant) >> (-diag_shift);
-      end
+      side2_q       <= side1_q;
+      diag2_q       <= diag1_q;
+      square2_q     <= 32'(side1_q.scale.scale) * 32'(side1_q.scale.scale);
+      fixed2_q      <= to_q31(diag1_q);
+      gap_fixed2_q  <= to_q31(gap1_q);
+      gap2_q        <= gap1_q;
+      use2_q        <= use1_q;
+      delta_diag2_q <= delta_diag1_q;
     end
   end
 
@@ -332,16 +413,19 @@ module zm_dfe_weights
       side3_q            <= side2_q;
       side3_q.scale.root <= to_ufloat(64'(side2_q.scale.scale), 7'd15);
       diag3_q            <= diag2_q;
-      gap3_q             <= 32'h8000_0000 - fixed2_q;
+      gap3_q             <= use2_q ? gap_fixed2_q : 32'h8000_0000 - fixed2_q;
+      gap3_float_q       <= gap2_q;
+      use3_q             <= use2_q;
+      delta_diag3_q      <= delta_diag2_q;
       delta3_q           <= to_ufloat(64'(square2_q), 7'd30);
     end
   end
 
-  assign recip_valid            = valid3_q;
-  assign recip_tag_in.side      = side3_q;
-  assign recip_tag_in.gap       = gap3_q;
-  assign recip_tag_in.gap_float = to_ufloat(64'(gap3_q), 7'd31);
-  assign recip_tag_in.diag      = diag3_q;
+  assign recip_valid             = valid3_q;
+  assign recip_tag_in.side       = side3_q;
+  assign recip_tag_in.gap        = gap3_q;
+  assign recip_tag_in.gap_float  = use3_q ? gap3_float_q : to_ufloat(64'(gap3_q), 7'd31);
+  assign recip_tag_in.delta_diag = delta_diag3_q;
 
   logic recip_out_valid;
 
@@ -429,9 +513,9 @@ module zm_dfe_weights
       side5_q.scale.inverse <= inv_delta;
       gap5_q                <= recip_tag_out.gap;
       gain5_q               <= gain_raw;
-      nu_product5_q         <= 18'((32'(recip_tag_out.diag.mant) * 32'(gain_raw.mant)) >> 14);
-      nu_exp5_q             <= exp_t'(recip_tag_out.diag.exp) + exp_t'(gain_raw.exp);
-      nu_zero5_q            <= (recip_tag_out.diag.mant == '0) || (gain_raw.mant == '0);
+      nu_product5_q         <= 18'((32'(recip_tag_out.delta_diag.mant) * 32'(gain_raw.mant)) >> 14);
+      nu_exp5_q             <= exp_t'(recip_tag_out.delta_diag.exp) + exp_t'(gain_raw.exp);
+      nu_zero5_q            <= (recip_tag_out.delta_diag.mant == '0) || (gain_raw.mant == '0);
       weight_product5_q     <= 18'((32'(recip_tag_out.gap_float.mant) * 32'(inv_diag.mant)) >> 14);
       weight_exp5_q         <= exp_t'(recip_tag_out.gap_float.exp) + exp_t'(inv_diag.exp);
       weight_zero5_q        <= (recip_tag_out.gap_float.mant == '0) || (inv_diag.mant == '0);
@@ -808,25 +892,15 @@ module zm_dfe_weights
   logic    [15:0] gamma_field6_q;
   logic    [ 7:0] log_value;
   logic [15:0] scale4_q, scale5_q, scale6_q;
-  logic [17:0] fb_gain_product4_q, fb_weight_product4_q;
-  exp_t fb_gain_exp4_q, fb_weight_exp4_q;
-  logic fb_gain_zero4_q, fb_weight_zero4_q;
-  ufloat_t fb_gain5_q, fb_weight5_q;
-  logic [7:0] fb_log_value;
+  logic [17:0] fb_gain_product4_q;
+  exp_t        fb_gain_exp4_q;
+  logic        fb_gain_zero4_q;
+  ufloat_t     fb_gain5_q;
 
   zm_dfe_log_table u_log (
       .index(weight_raw.mant[14:9]),
       .value(log_value)
   );
-
-  if (FEEDBACK) begin : g_fb_log
-    zm_dfe_log_table u_fb_log (
-        .index(fb_weight5_q.mant[14:9]),
-        .value(fb_log_value)
-    );
-  end else begin : g_no_fb_log
-    assign fb_log_value = '0;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -850,14 +924,10 @@ module zm_dfe_weights
       fb_gain_product4_q <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.scale.root.mant)) >> 14);
       fb_gain_exp4_q <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.scale.root.exp);
       fb_gain_zero4_q <= (kappa_raw.mant == '0) || (kappa_tag_out.scale.root.mant == '0);
-      fb_weight_product4_q <= 18'((32'(weight_raw.mant) * 32'(kappa_tag_out.scale.inverse.mant)) >>
-          14);
-      fb_weight_exp4_q <= exp_t'(weight_raw.exp) + exp_t'(kappa_tag_out.scale.inverse.exp);
-      fb_weight_zero4_q <= (weight_raw.mant == '0) || (kappa_tag_out.scale.inverse.mant == '0);
       gamma_product4_q <= 18'((32'(kappa_raw.mant) * 32'(kappa_tag_out.gain.mant)) >> 14);
       gamma_exp4_q <= exp_t'(kappa_raw.exp) + exp_t'(kappa_tag_out.gain.exp);
       gamma_zero4_q <= (kappa_raw.mant == '0) || (kappa_tag_out.gain.mant == '0);
-      kappa_field4_q <= to_fixed(kappa_raw, 7'd12);
+      kappa_field4_q <= kappa_field(kappa_raw);
       sinr_field4_q <= {weight_raw.exp, log_value};
     end
   end
@@ -870,7 +940,6 @@ module zm_dfe_weights
       job_weight5_q  <= job_weight4_q;
       scale5_q       <= scale4_q;
       fb_gain5_q     <= product_round(fb_gain_product4_q, fb_gain_exp4_q, fb_gain_zero4_q);
-      fb_weight5_q   <= product_round(fb_weight_product4_q, fb_weight_exp4_q, fb_weight_zero4_q);
       kappa_field5_q <= kappa_field4_q;
       sinr_field5_q  <= sinr_field4_q;
       gamma5_q       <= product_round(gamma_product4_q, gamma_exp4_q, gamma_zero4_q);
@@ -882,10 +951,10 @@ module zm_dfe_weights
       row6_q         <= row5_q;
       active6_q      <= active5_q;
       kappa6_q       <= FEEDBACK ? fb_gain5_q : kappa5_q;
-      job_weight6_q  <= FEEDBACK ? fb_weight5_q : job_weight5_q;
+      job_weight6_q  <= job_weight5_q;
       scale6_q       <= scale5_q;
       kappa_field6_q <= kappa_field5_q;
-      sinr_field6_q  <= FEEDBACK ? {fb_weight5_q.exp, fb_log_value} : sinr_field5_q;
+      sinr_field6_q  <= sinr_field5_q;
       gamma_field6_q <= to_fixed(gamma5_q, 7'd14);
     end
   end
