@@ -7,6 +7,7 @@ import math
 import numpy as np
 import pytest
 
+import feedback_bound
 from test_dfe_feedback import feedback_case
 from zm_ideal import ibdfe
 from zm_model import dfe, inv, records
@@ -15,8 +16,7 @@ DELTA_EXPONENTS = range(0, 13)
 GRANULES = 6
 EXACT, NEUMANN = 0, 1
 
-# worst layer within 1 dB
-BOUND = 10.0**0.1 - 1
+BOUND = feedback_bound.BOUND
 
 
 def value(u):
@@ -60,77 +60,89 @@ def shared_channel(rng):
     return np.repeat(h, 2, axis=1)
 
 
+def shared_gap_channel(rng):
+    """Two layers on one channel of 8 antennas, layer 1 20 dB below layer 0."""
+    return shared_channel(rng) * np.array([1.0, 0.1])
+
+
 def random_channel(rng):
     """Eight layers on 32 antennas."""
     return rng.normal(size=(32, 8)) + 1j * rng.normal(size=(32, 8))
 
 
-CHANNELS = {"shared": shared_channel, "random": random_channel}
+CHANNELS = {"shared": shared_channel, "random": random_channel, "shared-both": shared_channel,
+            "shared-gap": shared_gap_channel}
+# layers at the swept Delta, layer 0 alone unless listed
+LOWERED = {"shared-both": 2}
 
 
 # ----------------------------------------------------------------------------
 # Figures of one job
 # ----------------------------------------------------------------------------
 def job(channel, exponent, mode, seed):
-    """Layer 0 at Delta = 2^-exponent, the others at Delta = 1."""
+    """The first LOWERED[channel] layers at Delta = 2^-exponent, the others at Delta = 1."""
     rng = np.random.default_rng(seed)
     channels = [CHANNELS[channel](rng) for _ in range(GRANULES)]
     layers = channels[0].shape[1]
-    scales = [dfe.layer_scale(delta_record(exponent))] + [dfe.SCALE_ONE] * (layers - 1)
+    lowered = LOWERED.get(channel, 1)
+    scales = [dfe.layer_scale(delta_record(exponent))] * lowered + \
+        [dfe.SCALE_ONE] * (layers - lowered)
     requests = [gram_request(h, scales, mode) for h in channels]
     results = [inv.invert(request, layers, 0x0010, (0x8000, -8)) for request in requests]
-    delta = (np.array(scales) * 2.0**-15) ** 2
-    x = np.array([ibdfe.inverse(gram_value(request), delta) for request in requests])
-    return {"layers": layers, "scales": scales, "results": results, "delta": delta, "x": x}
+    return {"layers": layers, "scales": scales, "requests": requests, "results": results}
 
 
 def relative_errors(case):
     """Worst relative error of each figure over the granules and layers."""
-    layers, delta, x = case["layers"], case["delta"], case["x"]
-    s = np.sqrt(delta)
+    layers = case["layers"]
     errors = {}
     for waveform in (0, 1):
         desc = records.UplinkDescriptor(num_layers=layers, waveform=waveform, granule=4,
                                         prb_count=2)
         statistics = dfe.feedback_statistics(desc, case["results"], case["scales"], layers)
-        gain = ibdfe.normalization(x, per_re=not waveform)
-        weight = 1 / ibdfe.error_variance_re(x, delta)
-        if waveform:
-            weight = np.broadcast_to(1 / ibdfe.error_variance_block(x, delta), weight.shape)
-        seen_gain = np.array([[value(c) for c in row] for row in statistics["gains"]])
-        seen_weight = np.array([[value(w) for w in row] for row in statistics["weights"]])
-        errors[f"gain {waveform}"] = np.max(np.abs(seen_gain * gain / s - 1))
-        errors[f"weight {waveform}"] = np.max(np.abs(seen_weight / weight - 1))
-        if waveform:
-            kappa = np.array(statistics["kappa"][:layers]) / 4096
-            errors["kappa"] = np.max(np.abs(kappa * gain[0] - 1))
+        figures = feedback_bound.pass_errors(desc, case["requests"], statistics, layers)
+        errors[f"gain {waveform}"] = np.max(figures["gain"])
+        errors[f"weight {waveform}"] = np.max(figures["weight"])
+        errors["kappa"] = np.max(figures["kappa"])
     return errors
 
 
 # ----------------------------------------------------------------------------
 # Sweep
 # ----------------------------------------------------------------------------
-# shared-channel points that miss the bound with the formats of this version
-GAIN_MISSED = {(EXACT, 11), (EXACT, 12), (NEUMANN, 10), (NEUMANN, 11), (NEUMANN, 12)}
-KAPPA_MISSED = {(mode, exponent) for mode in (EXACT, NEUMANN) for exponent in range(4, 13)}
-
+# points that miss the bound with the formats of this version
 GAIN_REASON = "1 - X_pp is formed from the 16-bit X_pp of zm_inv"
+GAP_REASON = ("1 - X_pp of the weak layer is formed from an X_pp near 0.98, which zm_inv "
+              "delivers with errors near 0.02 at condition numbers near 10^3")
 KAPPA_REASON = "kappa saturates at 32,767 (8.0) below g_p = 1/8"
+BOTH_MODES = (EXACT, NEUMANN)
+
+GAIN_MISSED = {("shared", EXACT, 11): GAIN_REASON, ("shared", EXACT, 12): GAIN_REASON}
+GAIN_MISSED.update({("shared", NEUMANN, exponent): GAIN_REASON for exponent in (10, 11, 12)})
+GAIN_MISSED.update({("shared-gap", mode, exponent): GAP_REASON
+                    for mode in BOTH_MODES for exponent in range(0, 4)})
+KAPPA_MISSED = {("shared", mode, exponent): KAPPA_REASON
+                for mode in BOTH_MODES for exponent in range(4, 13)}
+KAPPA_MISSED.update({("shared-gap", mode, exponent): GAP_REASON
+                     for mode in BOTH_MODES for exponent in range(0, 4)})
+KAPPA_MISSED.update({("shared-gap", mode, exponent): KAPPA_REASON
+                     for mode in BOTH_MODES for exponent in range(10, 13)})
 
 
-def sweep_cases(missed, reason):
+def sweep_cases(missed):
     for channel in CHANNELS:
-        for mode in (EXACT, NEUMANN):
+        for mode in BOTH_MODES:
             for exponent in DELTA_EXPONENTS:
                 marks = []
-                if channel == "shared" and (mode, exponent) in missed:
+                reason = missed.get((channel, mode, exponent))
+                if reason:
                     marks = [pytest.mark.xfail(strict=True, reason=reason)]
                 name = f"{channel}-{'neumann' if mode else 'exact'}-{exponent}"
                 yield pytest.param(channel, mode, exponent, marks=marks, id=name)
 
 
 @pytest.mark.parametrize("channel, mode, exponent",
-                         list(sweep_cases(GAIN_MISSED, GAIN_REASON)))
+                         list(sweep_cases(GAIN_MISSED)))
 def test_gains_and_weights_over_delta(channel, mode, exponent):
     errors = relative_errors(job(channel, exponent, mode, 41 + exponent + 100 * mode))
     del errors["kappa"]
@@ -139,7 +151,7 @@ def test_gains_and_weights_over_delta(channel, mode, exponent):
 
 
 @pytest.mark.parametrize("channel, mode, exponent",
-                         list(sweep_cases(KAPPA_MISSED, KAPPA_REASON)))
+                         list(sweep_cases(KAPPA_MISSED)))
 def test_kappa_over_delta(channel, mode, exponent):
     errors = relative_errors(job(channel, exponent, mode, 41 + exponent + 100 * mode))
     assert errors["kappa"] <= BOUND, errors
