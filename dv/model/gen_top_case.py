@@ -17,6 +17,7 @@ sys.path.insert(0, str(HERE))
 
 from zm_ideal import channel as channel_model  # noqa: E402
 from zm_ideal import constellation, quantizer  # noqa: E402
+from feedback_bound import BOUND, FeedbackBound  # noqa: E402
 from gen_dl_case import add_downlink, write_downlink  # noqa: E402
 from zm_model import inv, invariants, records, top  # noqa: E402
 from zm_model.memory import (NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory,  # noqa: E402
@@ -589,6 +590,52 @@ def check_neumann_results(calls):
         raise SystemExit("a delivered Neumann result is outside its entry-error bound")
 
 
+# ----------------------------------------------------------------------------
+# Feedback figures against double precision
+# ----------------------------------------------------------------------------
+# s_p of a layer at rho near 1, Delta_p at most 2^-6
+NEAR_ONE_SCALE = 0x1000
+
+
+class PassObservers:
+    """Hands the figures of every pass to each of the model's observers."""
+
+    def __init__(self, *observers):
+        self.observers = [observer for observer in observers if observer is not None]
+
+    def __call__(self, *figures):
+        for observer in self.observers:
+            observer(*figures)
+
+
+def check_feedback_bound(case, bound):
+    """Fail the generation when a feedback-pass figure is outside the 1 dB bound.
+
+    The layers of near_one_layers must also reach rho near 1 in a feedback
+    pass of every multi-pass job, or the case does not test what it states.
+    """
+    if bound is None:
+        return
+    if not bound.rows:
+        raise SystemExit("feedback_bound is set on a case without feedback passes")
+    worst = bound.worst()
+    print("Feedback passes against double precision, worst "
+          + ", ".join(f"{name} {100 * value:.2f}%" for name, value in worst.items()))
+    misses = bound.misses()
+    for tag, pass_number, layer, scale, errors in misses:
+        print(f"tag {tag} pass {pass_number} layer {layer} s_p {scale}: "
+              + ", ".join(f"{name} {100 * value:.2f}%" for name, value in errors.items()))
+    for tag in sorted({row[0] for row in bound.rows}):
+        for layer in case["feedback_bound"].get("near_one_layers", []):
+            scales = [row[3] for row in bound.rows if row[0] == tag and row[2] == layer]
+            if not scales or min(scales) > NEAR_ONE_SCALE:
+                raise SystemExit(f"layer {layer} of tag {tag} does not reach rho near 1 "
+                                 f"(s_p {min(scales, default=None)})")
+    if misses:
+        raise SystemExit(f"{len(misses)} feedback-pass figures are outside {100 * BOUND:.1f}% "
+                         "of double precision")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True)
@@ -608,7 +655,8 @@ def main():
         section.setdefault("config", {})[key] = int(value, 0)
     config, memory, beats, _ = build_case(case, args.build, args.seed)
     figures = invariants.PassFigures(config["num_layer"])
-    result = expected(config, memory, beats, case, figures)
+    bound = FeedbackBound(config["num_layer"]) if "feedback_bound" in case else None
+    result = expected(config, memory, beats, case, PassObservers(figures, bound))
     config["expect_drop_slots"] = result.dropped_slots
     downlink = add_downlink(case, args.seed, config, memory)
     write_case(args.out, config, memory, beats, result)
@@ -616,6 +664,7 @@ def main():
     inv.invert = recorder.invert
     check_neumann_results(recorder.calls)
     figures.write(args.out / "invariants.txt")
+    check_feedback_bound(case, bound)
     print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "
           f"{len(result.completions)} completions, {len(beats)} stream beats")
     return 0
