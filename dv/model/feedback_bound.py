@@ -11,7 +11,7 @@ measured.
 import numpy as np
 
 from zm_ideal import ibdfe
-from zm_model import inv
+from zm_model import dfe, inv
 
 # worst layer within 1 dB
 BOUND = 10.0**0.1 - 1
@@ -21,11 +21,6 @@ FIGURES = ("gain", "weight", "kappa")
 
 def ufloat_value(value):
     return value[0] * 2.0 ** (value[1] - 15)
-
-
-def kappa_value(field):
-    """kappa of the completion record, fix(kj, 12)."""
-    return field / 4096.0
 
 
 def reference(requests, num_layer):
@@ -53,7 +48,7 @@ def pass_errors(desc, requests, statistics, num_layer):
                           for row in statistics["gains"]])
     seen_weight = np.array([[ufloat_value(w) for w in row[:layers]]
                             for row in statistics["weights"]])
-    kappa = np.array([kappa_value(k) for k in statistics["kappa"][:layers]])
+    kappa = np.array([dfe.kappa_value(k) for k in statistics["kappa"][:layers]])
     job_gain = np.mean(ibdfe.normalization(x), axis=0)
     return {
         "gain": np.max(np.abs(seen_gain * gain / s - 1), axis=0),

@@ -102,7 +102,8 @@ def test_job_figures(waveform, identical):
     nu = np.mean(diag / (1 - diag), axis=0)
     for p in range(layers):
         assert abs(statistics["gamma"][p] - 16384) <= 16
-        assert abs(statistics["kappa"][p] / 4096 * np.mean(1 - diag[:, p]) - 1) <= 2.0**-10
+        kappa = dfe.kappa_value(statistics["kappa"][p])
+        assert abs(kappa * np.mean(1 - diag[:, p]) - 1) <= 2.0**-10
         assert abs(statistics["sinr_log2"][p] - 256 * math.log2(1 / nu[p])) <= 4
 
 

@@ -113,47 +113,112 @@ def invert(request, layers):
     return inv.invert(request, layers, 0x0010, (0x8000, -8))
 
 
+def gap_reference(request, result, scales, layers):
+    """Z_p = (S X S G)_pp on the delivered X and G, and its bound.
+
+    Zlarin-MIMO Algorithm Specification, section 9, with the cancellation
+    ratio c_p of the terms.
+    """
+    x = inverse_value(result, layers)
+    g = gram_value(request, layers)
+    s = np.array([scale_value(v) for v in scales[:layers]])
+    terms = s[:, None] * s[None, :] * np.real(x * np.conj(g))
+    z = terms.sum(axis=1)
+    ratio = np.abs(terms).sum(axis=1) / np.abs(z)
+    bound = 2.0**-15 * (ratio + 1.01) * np.abs(z) + layers * s * 2.0**-33
+    return z, bound
+
+
+@pytest.mark.parametrize("identical", [False, True])
+def test_feedback_gap_within_its_bound(identical):
+    rng = np.random.default_rng(19 + identical)
+    layers = 8
+    formed = 0
+    for _ in range(40):
+        scales = pass_scales(rng, layers)
+        request = random_request(rng, layers, scales, identical)
+        result = invert(request, layers)
+        z, bound = gap_reference(request, result, scales, layers)
+        sums, clamped = dfe.gap_sums(request, result, scales, layers)
+        for p in range(layers):
+            row = dfe.feedback_rows(request, result, scales, layers)[p]
+            if sums[p] > 0 and not clamped[p]:
+                formed += 1
+                assert abs(value(row["gz"]) - z[p]) <= bound[p]
+                assert row["gq"] == min(math.floor(value(row["gz"]) * 2**31), 2**31)
+            else:
+                assert row["gz"] == dfe.ufl(row["d"], 31) and row["gq"] == row["d"]
+    assert formed >= 300
+
+
+def test_feedback_gap_of_a_layer_whose_x_pp_rounds_to_one():
+    """The third draw of seed 26 keeps a finite gain and a non-zero weight."""
+    rng = np.random.default_rng(26)
+    case = [feedback_case(rng, 8, 1, True) for _ in range(3)][2]
+    assert value(case["result"]["diag"][0]) == 1.0
+    row = dfe.feedback_rows(case["request"], case["result"], case["scales"], 8)[0]
+    z, bound = gap_reference(case["request"], case["result"], case["scales"], 8)
+    assert row["gz"] != dfe.ZERO and row["vr"] != dfe.ZERO and row["cr"] != dfe.SATURATED
+    assert abs(value(row["gz"]) - z[0]) <= bound[0]
+
+
 @pytest.mark.parametrize("waveform", [0, 1])
 @pytest.mark.parametrize("identical", [False, True])
 def test_feedback_job_figures(waveform, identical):
+    """Job figures against the gap Z_p of the delivered X, within its bound and the rounding."""
     rng = np.random.default_rng(13 + waveform + 2 * identical)
     layers = 8
     scales = pass_scales(rng, layers)
-    results = [invert(random_request(rng, layers, scales, identical), layers)
-               for _ in range(6)]
+    requests = [random_request(rng, layers, scales, identical) for _ in range(6)]
+    results = [invert(request, layers) for request in requests]
     desc = records.UplinkDescriptor(num_layers=layers, waveform=waveform, granule=4,
                                     prb_count=2)
-    statistics = dfe.feedback_statistics(desc, results, scales, layers)
+    statistics = dfe.feedback_statistics(desc, results, requests, scales, layers)
     diag = np.array([[value(result["diag"][p]) for p in range(layers)] for result in results])
-    g = np.mean(1 - diag, axis=0)
-    nu = np.mean(diag / (1 - diag), axis=0)
+    gaps = [gap_reference(request, result, scales, layers)
+            for request, result in zip(requests, results)]
+    z = np.array([gap[0] for gap in gaps])
+    error = np.max([gap[1] / gap[0] for gap in gaps], axis=0)
+    g = np.mean(z, axis=0)
     for p in range(layers):
         s = scale_value(scales[p])
         delta = s * s
+        nu = np.mean(delta * diag[:, p] / z[:, p])
+        limit = error[p] + 2.0**-12
         assert abs(statistics["gamma"][p] - 16384) <= 16
-        assert abs(statistics["kappa"][p] - min(4096 / g[p], 32767)) <= 4096 / g[p] * 2.0**-10
-        assert abs(value(statistics["cj"][p]) * g[p] / s - 1) <= 2.0**-12
-        assert abs(value(statistics["vj"][p]) * delta * nu[p] - 1) <= 2.0**-12
-        assert abs(statistics["sinr_log2"][p] - 256 * math.log2(1 / (delta * nu[p]))) <= 4
+        assert abs(dfe.kappa_value(statistics["kappa"][p]) * g[p] - 1) <= limit + 2.0**-12
+        assert abs(value(statistics["cj"][p]) * g[p] / s - 1) <= limit
+        assert abs(value(statistics["vj"][p]) * nu - 1) <= limit
+        assert abs(statistics["sinr_log2"][p] - 256 * math.log2(1 / nu)) <= \
+            4 + 256 * math.log2(1 + limit)
     if waveform:
         assert statistics["gains"][3] == statistics["cj"]
         assert statistics["weights"][5] == statistics["vj"]
     else:
-        row = dfe.feedback_row_figures(results[2]["diag"][0], scales[0])
+        row = dfe.feedback_rows(requests[2], results[2], scales, layers)[0]
         assert statistics["gains"][2][0] == row["cr"]
         assert statistics["weights"][2][0] == row["vr"]
 
 
-def test_first_pass_scales_reproduce_first_pass_figures():
+def test_unit_scales_stay_within_the_gap_bound_of_first_pass_figures():
+    """At s_p = 1 the gap replaces 1 - X_pp, so the figures move by the gap's error only."""
     rng = np.random.default_rng(17)
     layers = 8
-    results = [invert(random_request(rng, layers, [0x8000] * layers), layers)
-               for _ in range(4)]
+    requests = [random_request(rng, layers, [0x8000] * layers) for _ in range(4)]
+    results = [invert(request, layers) for request in requests]
     desc = records.UplinkDescriptor(num_layers=layers, waveform=1, granule=4, prb_count=1)
     first = dfe.job_statistics(desc, results, layers)
-    feedback = dfe.feedback_statistics(desc, results, [0x8000] * layers, layers)
-    for name in ("gains", "weights", "kappa", "gamma", "sinr_log2"):
-        assert feedback[name] == first[name]
+    feedback = dfe.feedback_statistics(desc, results, requests, [0x8000] * layers, layers)
+    diag = np.array([[value(result["diag"][p]) for p in range(layers)] for result in results])
+    z = np.array([gap_reference(request, result, [0x8000] * layers, layers)[0]
+                  for request, result in zip(requests, results)])
+    limit = np.max(np.abs(z / (1 - diag) - 1)) + 2.0**-11
+    for p in range(layers):
+        assert abs(value(feedback["gains"][0][p]) / value(first["gains"][0][p]) - 1) <= limit
+        assert abs(value(feedback["weights"][0][p]) / value(first["weights"][0][p]) - 1) <= limit
+        assert abs(dfe.kappa_value(feedback["kappa"][p]) /
+                   dfe.kappa_value(first["kappa"][p]) - 1) <= limit
+        assert abs(feedback["gamma"][p] - first["gamma"][p]) <= 16
 
 
 # ----------------------------------------------------------------------------
@@ -182,8 +247,8 @@ def feedback_case(rng, layers, waveform, identical=False, spread=0.3):
 
 def run_case(case, layers):
     """The same granule three times, the 12 REs of one PRB."""
-    statistics = dfe.feedback_statistics(case["desc"], [case["result"]] * 3, case["scales"],
-                                         layers)
+    statistics = dfe.feedback_statistics(case["desc"], [case["result"]] * 3,
+                                         [case["request"]] * 3, case["scales"], layers)
     b, m = np.tile(case["b"], (3, 1)), np.tile(case["m"], (3, 1))
     out = dfe.feedback_equalize(case["desc"], [case["result"]] * 3, [case["request"]] * 3,
                                 statistics, case["scales"], m.real.astype(np.int64),
@@ -270,7 +335,8 @@ def test_zero_soft_means_and_unit_scales_follow_the_first_pass():
     result = invert(request, layers)
     desc = records.UplinkDescriptor(num_layers=layers, waveform=0, granule=4, prb_count=1)
     first = dfe.job_statistics(desc, [result] * 3, layers)
-    feedback = dfe.feedback_statistics(desc, [result] * 3, [0x8000] * layers, layers)
+    feedback = dfe.feedback_statistics(desc, [result] * 3, [request] * 3, [0x8000] * layers,
+                                       layers)
     m = rng.integers(-32768, 32768, (2, 12, layers))
     exp_mf = rng.integers(-6, 4, 12)
     zero = np.zeros((12, layers), dtype=np.int64)
@@ -280,7 +346,10 @@ def test_zero_soft_means_and_unit_scales_follow_the_first_pass():
     # the residual drops one bit of mf, so the two differ by rounding only
     assert np.max(np.abs(one["re"] - two["re"])) <= 2
     assert np.max(np.abs(one["im"] - two["im"])) <= 2
-    assert np.array_equal(one["weight_mant"], two["weight_mant"])
+    # the gap replaces 1 - X_pp in the weights
+    ratio = two["weight_mant"] * 2.0 ** (two["weight_exp"] - one["weight_exp"]) / \
+        one["weight_mant"]
+    assert np.max(np.abs(ratio - 1)) <= 2.0**-10
 
 
 def test_residual_keeps_one_bit_of_headroom():

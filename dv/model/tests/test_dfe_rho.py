@@ -8,7 +8,7 @@ import numpy as np
 import pytest
 
 import feedback_bound
-from test_dfe_feedback import feedback_case
+from test_dfe_feedback import feedback_case, gap_reference
 from zm_ideal import ibdfe
 from zm_model import dfe, inv, records
 
@@ -99,7 +99,8 @@ def relative_errors(case):
     for waveform in (0, 1):
         desc = records.UplinkDescriptor(num_layers=layers, waveform=waveform, granule=4,
                                         prb_count=2)
-        statistics = dfe.feedback_statistics(desc, case["results"], case["scales"], layers)
+        statistics = dfe.feedback_statistics(desc, case["results"], case["requests"],
+                                             case["scales"], layers)
         figures = feedback_bound.pass_errors(desc, case["requests"], statistics, layers)
         errors[f"gain {waveform}"] = np.max(figures["gain"])
         errors[f"weight {waveform}"] = np.max(figures["weight"])
@@ -110,23 +111,20 @@ def relative_errors(case):
 # ----------------------------------------------------------------------------
 # Sweep
 # ----------------------------------------------------------------------------
-# points that miss the bound with the formats of this version
-GAIN_REASON = "1 - X_pp is formed from the 16-bit X_pp of zm_inv"
-GAP_REASON = ("1 - X_pp of the weak layer is formed from an X_pp near 0.98, which zm_inv "
-              "delivers with errors near 0.02 at condition numbers near 10^3")
-KAPPA_REASON = "kappa saturates at 32,767 (8.0) below g_p = 1/8"
+# points that miss the bound, where the gap on the delivered X is not 1 - X_pp of the exact inverse
+ENTRY_REASON = ("the gap (S X S G)_pp on the delivered X differs from 1 - X_pp of the exact "
+                "inverse by (S E S G)_pp, the entry error E of zm_inv times a cancellation ratio "
+                "near 2 G_pp + 1 on a shared channel")
+GAP_REASON = ("the gap of the weak layer near 0.02 carries the entry error of zm_inv times a "
+              "cancellation ratio near 2 G_pp + 1, and the rounded Gram is not positive "
+              "definite in some granules")
 BOTH_MODES = (EXACT, NEUMANN)
 
-GAIN_MISSED = {("shared", EXACT, 11): GAIN_REASON, ("shared", EXACT, 12): GAIN_REASON}
-GAIN_MISSED.update({("shared", NEUMANN, exponent): GAIN_REASON for exponent in (10, 11, 12)})
-GAIN_MISSED.update({("shared-gap", mode, exponent): GAP_REASON
-                    for mode in BOTH_MODES for exponent in range(0, 4)})
-KAPPA_MISSED = {("shared", mode, exponent): KAPPA_REASON
-                for mode in BOTH_MODES for exponent in range(4, 13)}
-KAPPA_MISSED.update({("shared-gap", mode, exponent): GAP_REASON
-                     for mode in BOTH_MODES for exponent in range(0, 4)})
-KAPPA_MISSED.update({("shared-gap", mode, exponent): KAPPA_REASON
-                     for mode in BOTH_MODES for exponent in range(10, 13)})
+GAIN_MISSED = {("shared", EXACT, 10): ENTRY_REASON}
+GAIN_MISSED.update({("shared", NEUMANN, exponent): ENTRY_REASON for exponent in (1, 6, 12)})
+GAIN_MISSED.update({("shared-gap", EXACT, exponent): GAP_REASON for exponent in (0, 1)})
+GAIN_MISSED.update({("shared-gap", NEUMANN, exponent): GAP_REASON for exponent in range(0, 4)})
+KAPPA_MISSED = {("shared-gap", NEUMANN, 1): GAP_REASON}
 
 
 def sweep_cases(missed):
@@ -157,8 +155,25 @@ def test_kappa_over_delta(channel, mode, exponent):
     assert errors["kappa"] <= BOUND, errors
 
 
-@pytest.mark.xfail(strict=True, reason="X_pp rounds to 1.0, so the gain saturates and the "
-                   "weight is zero")
+@pytest.mark.parametrize("channel, mode, exponent", list(sweep_cases({})))
+def test_gap_within_its_bound_over_delta(channel, mode, exponent):
+    """The gap against (S X S G)_pp of the delivered X, Algorithm Specification, section 9."""
+    case = job(channel, exponent, mode, 41 + exponent + 100 * mode)
+    layers, scales = case["layers"], case["scales"]
+    for request, result in zip(case["requests"], case["results"]):
+        z, bound = gap_reference(request, result, scales, layers)
+        sums, clamped = dfe.gap_sums(request, result, scales, layers)
+        rows = dfe.feedback_rows(request, result, scales, layers)
+        for p in range(layers):
+            if sums[p] > 0 and not clamped[p]:
+                assert abs(value(rows[p]["gz"]) - z[p]) <= bound[p], (p, z[p])
+            else:
+                assert rows[p]["gq"] == rows[p]["d"]
+
+
+@pytest.mark.xfail(strict=True, reason="the weight is not zero, but the gain is 44% from that "
+                   "of the exact inverse, from the entry error of zm_inv on two layers that "
+                   "share one channel")
 @pytest.mark.parametrize("mode", [EXACT, NEUMANN])
 def test_gain_of_a_layer_whose_x_pp_rounds_to_one(mode):
     """Third draw of seed 26 of the feedback equalizer test, 1 - X_pp = 2.44e-4."""
@@ -167,7 +182,7 @@ def test_gain_of_a_layer_whose_x_pp_rounds_to_one(mode):
     request = dict(case["request"], inv_mode=mode, neumann_factors=4)
     result = inv.invert(request, 8, 0x0010, (0x8000, -8))
     desc = records.UplinkDescriptor(num_layers=8, waveform=0, granule=4, prb_count=1)
-    statistics = dfe.feedback_statistics(desc, [result], case["scales"], 8)
+    statistics = dfe.feedback_statistics(desc, [result], [request], case["scales"], 8)
     delta = (np.array(case["scales"]) * 2.0**-15) ** 2
     x = ibdfe.inverse(gram_value(request), delta)
     gain = value(statistics["gains"][0][0]) * (1 - np.real(x[0, 0])) / math.sqrt(delta[0])

@@ -59,6 +59,41 @@ def fix(value, fraction):
     return min(rnd(value[0], -(value[1] - 15 + fraction)), 32767)
 
 
+KAPPA_SATURATED = 0xFFFF
+
+
+def kf(value):
+    """kappa field (2048 + M) 2^(E - 11) from a ufloat_t with bit 15 of its mantissa set."""
+    mant, exp = rnd(value[0], 4), value[1]
+    if mant == 1 << 12:
+        mant, exp = 1 << 11, exp + 1
+    if exp < 0:
+        return 0
+    if exp > 31:
+        return KAPPA_SATURATED
+    return exp << 11 | (mant - (1 << 11))
+
+
+def kappa_value(field):
+    return ((1 << 11) + (field & 0x7FF)) * 2.0 ** ((field >> 11) - 11)
+
+
+def bits(value):
+    """Width of the shortest two's-complement field that holds value."""
+    folded = -value - 1 if value < 0 else value
+    return folded.bit_length() + 1
+
+
+SAT48 = 1 << 47
+
+
+def align(value, shift):
+    """al(v, h) with sat48, and whether the clamp changed the value."""
+    aligned = value << shift if shift >= 0 else rnd(value, -shift)
+    clamped = min(max(aligned, -SAT48), SAT48 - 1)
+    return clamped, clamped != aligned
+
+
 def floor_scale(mant, shift):
     return mant << shift if shift >= 0 else mant >> -shift
 
@@ -104,7 +139,7 @@ def job_statistics(desc, inverses, num_layer):
         kj = recip(gm)
         wj = recip(nm)
         gj = fmul(kj, gm)
-        kappa[p] = fix(kj, 12)
+        kappa[p] = kf(kj)
         gamma[p] = fix(gj, 14)
         value = 256 * wj[1] + log_table()[wj[0] >> 9 & 0x3F]
         sinr[p] = max(-32768, min(32767, value))
@@ -244,12 +279,60 @@ def scale_figures(scale):
     return {"su": su, "dl": dl, "rdl": recip(dl)}
 
 
-def feedback_row_figures(diag, scale):
-    """Figures of section 4.1 with cr = s_p / (1 - X_pp) and vr = (1 - X_pp) / (Delta_p X_pp)."""
+def gap_sums(request, result, scales, layers):
+    """V_p of every layer below the job's layer count, in units of 2^-32.
+
+    Returns the sums and, per layer, whether one of its terms was clamped.
+    zm_dfe specification, section 8.4.
+    """
+    sums = [0] * layers
+    clamped = [False] * layers
+    row_exp = result["row_exp"]
+    for p in range(layers):
+        for q in range(p, layers):
+            x_re, x_im = result["x"][p][q]
+            g_re, g_im = request["gram"][p][q]
+            if p == q:
+                g_im = 0
+            product = x_re * g_re + x_im * g_im
+            zc = max(0, bits(product) - 16)
+            mant = min(max(rnd(product, zc), -32768), 32767)
+            shift = zc + row_exp[p] + row_exp[q] + request["gram_exp"] - 13
+            term, cut = align(mant * scales[q], shift)
+            sums[p] += term
+            clamped[p] |= cut
+            if q > p:
+                term, cut = align(mant * scales[p], shift)
+                sums[q] += term
+                clamped[q] |= cut
+    return sums, clamped
+
+
+def gap_figures(total, clamped, scale, d):
+    """gz and gq of one row, falling back to 1 - X_pp when V_p is not usable."""
+    if total > 0 and not clamped:
+        gz = fmul(ufl(total, 32), ufl(scale, 15))
+        return gz, min(floor_scale(gz[0], gz[1] + 16), 1 << 31)
+    return ufl(d, 31), d
+
+
+def feedback_row_figures(diag, scale, gap=None):
+    """Figures of section 8.4 of one feedback row, gap = (gz, gq) or 1 - X_pp without it.
+
+    cr = s_p / gap_p, vr = gap_p / (Delta_p X_pp) and ven = Delta_p X_pp / gap_p in Q14.40.
+    """
     figures = row_figures(diag)
     figures.update(scale_figures(scale))
-    figures["cr"] = fmul(figures["kr"], figures["su"])
-    figures["vr"] = fmul(figures["wr"], figures["rdl"])
+    gz, gq = gap if gap is not None else (ufl(figures["d"], 31), figures["d"])
+    kr = recip(gz)
+    wr = fmul(gz, recip(diag))
+    en = fmul(fmul(diag, figures["dl"]), kr)
+    figures.update({
+        "gz": gz, "gq": gq, "kr": kr, "wr": wr, "en": en,
+        "ven": min(floor_scale(en[0], en[1] + 25), (1 << 54) - 1),
+        "cr": fmul(kr, figures["su"]),
+        "vr": fmul(wr, figures["rdl"]),
+    })
     return figures
 
 
@@ -258,38 +341,48 @@ def sinr_field(weight):
     return max(-32768, min(32767, value))
 
 
-def feedback_statistics(desc, inverses, scales, num_layer):
+def feedback_rows(request, result, scales, layers):
+    """Figures of the rows below the layer count of one feedback result."""
+    sums, clamped = gap_sums(request, result, scales, layers)
+    rows = []
+    for p in range(layers):
+        d = row_figures(result["diag"][p])["d"]
+        gap = gap_figures(sums[p], clamped[p], scales[p], d)
+        rows.append(feedback_row_figures(result["diag"][p], scales[p], gap))
+    return rows
+
+
+def feedback_statistics(desc, inverses, requests, scales, num_layer):
     """Scalars and fb_weight_stats figures of one job in one feedback pass.
 
-    inverses are the job's zm_inv results in granule order and scales the
-    pass's s_p per lane. The result has the keys of job_statistics, with gains
-    cr or cj and weights vr or vj per granule, sinr_log2 taken from vj, and
-    also fallback_count and the job figures kj, wj, gj, cj and vj per layer.
+    inverses are the job's zm_inv results in granule order, requests the
+    matching inverter requests, whose Gram is that of the G bank, and scales
+    the pass's s_p per lane. The result has the keys of job_statistics, with
+    gains cr or cj and weights vr or vj per granule, sinr_log2 taken from vj,
+    and also fallback_count and the job figures kj, gj, cj and vj per layer.
     """
     layers = max(1, min(desc.num_layers, num_layer))
     count = len(inverses)
-    rows = [[feedback_row_figures(result["diag"][p], scales[p]) for p in range(layers)]
-            for result in inverses]
+    rows = [feedback_rows(request, result, scales, layers)
+            for request, result in zip(requests, inverses)]
     rk = recip(ufl(count, 0))
     kappa = [0] * num_layer
     gamma = [0] * num_layer
     sinr = [0] * num_layer
-    job = {name: [] for name in ("kj", "wj", "gj", "cj", "vj")}
+    job = {name: [] for name in ("kj", "gj", "cj", "vj")}
     for p in range(layers):
-        gsum = sum(row[p]["d"] for row in rows)
-        nsum = sum(row[p]["vnu"] for row in rows)
+        gsum = sum(row[p]["gq"] for row in rows)
+        nsum = sum(row[p]["ven"] for row in rows)
         gm = fmul(ufl(gsum, 31), rk)
         nm = fmul(ufl(nsum, 40), rk)
         kj = recip(gm)
-        wj = recip(nm)
+        vj = recip(nm)
         gj = fmul(kj, gm)
-        figures = scale_figures(scales[p])
-        cj = fmul(kj, figures["su"])
-        vj = fmul(wj, figures["rdl"])
-        kappa[p] = fix(kj, 12)
+        cj = fmul(kj, scale_figures(scales[p])["su"])
+        kappa[p] = kf(kj)
         gamma[p] = fix(gj, 14)
         sinr[p] = sinr_field(vj)
-        for name, value in (("kj", kj), ("wj", wj), ("gj", gj), ("cj", cj), ("vj", vj)):
+        for name, value in (("kj", kj), ("gj", gj), ("cj", cj), ("vj", vj)):
             job[name].append(value)
 
     if desc.waveform:

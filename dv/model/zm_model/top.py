@@ -331,7 +331,9 @@ def multi_pass(desc, settings, weights, requests, slot, deltas, stop_pass=None,
             inverses = [inv.invert(request, num_layer, settings.pivot_min,
                                    settings.resid_bound_ufloat())
                         for request in pass_requests(requests, scales)]
-            statistics = dfe.feedback_statistics(desc, inverses, scales, num_layer)
+            statistics = dfe.feedback_statistics(desc, inverses,
+                                                 pass_requests(requests, scales), scales,
+                                                 num_layer)
         if figures_seen is not None:
             request_set = requests if pass_number == 0 else pass_requests(requests, scales)
             figures_seen(desc, pass_number, request_set, inverses, statistics)
@@ -438,10 +440,11 @@ def reload_error_figures(desc, settings, weights, requests, delta):
     layers = max(1, min(desc.num_layers, num_layer))
     totals = sum_counts({}, first_pass_figures(desc, settings, weights))
     scales = dfe.layer_scales(delta, layers, num_layer)
+    scaled = pass_requests(requests, scales)
     inverses = [inv.invert(request, num_layer, settings.pivot_min,
                            settings.resid_bound_ufloat())
-                for request in pass_requests(requests, scales)]
-    statistics = dfe.feedback_statistics(desc, inverses, scales, num_layer)
+                for request in scaled]
+    statistics = dfe.feedback_statistics(desc, inverses, scaled, scales, num_layer)
     return dict(statistics, **sum_counts(totals, statistics))
 
 
