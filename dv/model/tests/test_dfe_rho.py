@@ -7,7 +7,8 @@ import math
 import numpy as np
 import pytest
 
-from test_dfe_feedback import feedback_case
+import feedback_bound
+from test_dfe_feedback import feedback_case, gap_reference
 from zm_ideal import ibdfe
 from zm_model import dfe, inv, records
 
@@ -15,8 +16,7 @@ DELTA_EXPONENTS = range(0, 13)
 GRANULES = 6
 EXACT, NEUMANN = 0, 1
 
-# worst layer within 1 dB
-BOUND = 10.0**0.1 - 1
+BOUND = feedback_bound.BOUND
 
 
 def value(u):
@@ -60,77 +60,87 @@ def shared_channel(rng):
     return np.repeat(h, 2, axis=1)
 
 
+def shared_gap_channel(rng):
+    """Two layers on one channel of 8 antennas, layer 1 20 dB below layer 0."""
+    return shared_channel(rng) * np.array([1.0, 0.1])
+
+
 def random_channel(rng):
     """Eight layers on 32 antennas."""
     return rng.normal(size=(32, 8)) + 1j * rng.normal(size=(32, 8))
 
 
-CHANNELS = {"shared": shared_channel, "random": random_channel}
+CHANNELS = {"shared": shared_channel, "random": random_channel, "shared-both": shared_channel,
+            "shared-gap": shared_gap_channel}
+# layers at the swept Delta, layer 0 alone unless listed
+LOWERED = {"shared-both": 2}
 
 
 # ----------------------------------------------------------------------------
 # Figures of one job
 # ----------------------------------------------------------------------------
 def job(channel, exponent, mode, seed):
-    """Layer 0 at Delta = 2^-exponent, the others at Delta = 1."""
+    """The first LOWERED[channel] layers at Delta = 2^-exponent, the others at Delta = 1."""
     rng = np.random.default_rng(seed)
     channels = [CHANNELS[channel](rng) for _ in range(GRANULES)]
     layers = channels[0].shape[1]
-    scales = [dfe.layer_scale(delta_record(exponent))] + [dfe.SCALE_ONE] * (layers - 1)
+    lowered = LOWERED.get(channel, 1)
+    scales = [dfe.layer_scale(delta_record(exponent))] * lowered + \
+        [dfe.SCALE_ONE] * (layers - lowered)
     requests = [gram_request(h, scales, mode) for h in channels]
     results = [inv.invert(request, layers, 0x0010, (0x8000, -8)) for request in requests]
-    delta = (np.array(scales) * 2.0**-15) ** 2
-    x = np.array([ibdfe.inverse(gram_value(request), delta) for request in requests])
-    return {"layers": layers, "scales": scales, "results": results, "delta": delta, "x": x}
+    return {"layers": layers, "scales": scales, "requests": requests, "results": results}
 
 
 def relative_errors(case):
     """Worst relative error of each figure over the granules and layers."""
-    layers, delta, x = case["layers"], case["delta"], case["x"]
-    s = np.sqrt(delta)
+    layers = case["layers"]
     errors = {}
     for waveform in (0, 1):
         desc = records.UplinkDescriptor(num_layers=layers, waveform=waveform, granule=4,
                                         prb_count=2)
-        statistics = dfe.feedback_statistics(desc, case["results"], case["scales"], layers)
-        gain = ibdfe.normalization(x, per_re=not waveform)
-        weight = 1 / ibdfe.error_variance_re(x, delta)
-        if waveform:
-            weight = np.broadcast_to(1 / ibdfe.error_variance_block(x, delta), weight.shape)
-        seen_gain = np.array([[value(c) for c in row] for row in statistics["gains"]])
-        seen_weight = np.array([[value(w) for w in row] for row in statistics["weights"]])
-        errors[f"gain {waveform}"] = np.max(np.abs(seen_gain * gain / s - 1))
-        errors[f"weight {waveform}"] = np.max(np.abs(seen_weight / weight - 1))
-        if waveform:
-            kappa = np.array(statistics["kappa"][:layers]) / 4096
-            errors["kappa"] = np.max(np.abs(kappa * gain[0] - 1))
+        statistics = dfe.feedback_statistics(desc, case["results"], case["requests"],
+                                             case["scales"], layers)
+        figures = feedback_bound.pass_errors(desc, case["requests"], statistics, layers)
+        errors[f"gain {waveform}"] = np.max(figures["gain"])
+        errors[f"weight {waveform}"] = np.max(figures["weight"])
+        errors["kappa"] = np.max(figures["kappa"])
     return errors
 
 
 # ----------------------------------------------------------------------------
 # Sweep
 # ----------------------------------------------------------------------------
-# shared-channel points that miss the bound with the formats of this version
-GAIN_MISSED = {(EXACT, 11), (EXACT, 12), (NEUMANN, 10), (NEUMANN, 11), (NEUMANN, 12)}
-KAPPA_MISSED = {(mode, exponent) for mode in (EXACT, NEUMANN) for exponent in range(4, 13)}
+# points that miss the bound, where the gap on the delivered X is not 1 - X_pp of the exact inverse
+ENTRY_REASON = ("the gap (S X S G)_pp on the delivered X differs from 1 - X_pp of the exact "
+                "inverse by (S E S G)_pp, the entry error E of zm_inv times a cancellation ratio "
+                "near 2 G_pp + 1 on a shared channel")
+GAP_REASON = ("the gap of the weak layer near 0.02 carries the entry error of zm_inv times a "
+              "cancellation ratio near 2 G_pp + 1, and the rounded Gram is not positive "
+              "definite in some granules")
+BOTH_MODES = (EXACT, NEUMANN)
 
-GAIN_REASON = "1 - X_pp is formed from the 16-bit X_pp of zm_inv"
-KAPPA_REASON = "kappa saturates at 32,767 (8.0) below g_p = 1/8"
+GAIN_MISSED = {("shared", EXACT, 10): ENTRY_REASON}
+GAIN_MISSED.update({("shared", NEUMANN, exponent): ENTRY_REASON for exponent in (1, 6, 12)})
+GAIN_MISSED.update({("shared-gap", EXACT, exponent): GAP_REASON for exponent in (0, 1)})
+GAIN_MISSED.update({("shared-gap", NEUMANN, exponent): GAP_REASON for exponent in range(0, 4)})
+KAPPA_MISSED = {("shared-gap", NEUMANN, 1): GAP_REASON}
 
 
-def sweep_cases(missed, reason):
+def sweep_cases(missed):
     for channel in CHANNELS:
-        for mode in (EXACT, NEUMANN):
+        for mode in BOTH_MODES:
             for exponent in DELTA_EXPONENTS:
                 marks = []
-                if channel == "shared" and (mode, exponent) in missed:
+                reason = missed.get((channel, mode, exponent))
+                if reason:
                     marks = [pytest.mark.xfail(strict=True, reason=reason)]
                 name = f"{channel}-{'neumann' if mode else 'exact'}-{exponent}"
                 yield pytest.param(channel, mode, exponent, marks=marks, id=name)
 
 
 @pytest.mark.parametrize("channel, mode, exponent",
-                         list(sweep_cases(GAIN_MISSED, GAIN_REASON)))
+                         list(sweep_cases(GAIN_MISSED)))
 def test_gains_and_weights_over_delta(channel, mode, exponent):
     errors = relative_errors(job(channel, exponent, mode, 41 + exponent + 100 * mode))
     del errors["kappa"]
@@ -139,14 +149,31 @@ def test_gains_and_weights_over_delta(channel, mode, exponent):
 
 
 @pytest.mark.parametrize("channel, mode, exponent",
-                         list(sweep_cases(KAPPA_MISSED, KAPPA_REASON)))
+                         list(sweep_cases(KAPPA_MISSED)))
 def test_kappa_over_delta(channel, mode, exponent):
     errors = relative_errors(job(channel, exponent, mode, 41 + exponent + 100 * mode))
     assert errors["kappa"] <= BOUND, errors
 
 
-@pytest.mark.xfail(strict=True, reason="X_pp rounds to 1.0, so the gain saturates and the "
-                   "weight is zero")
+@pytest.mark.parametrize("channel, mode, exponent", list(sweep_cases({})))
+def test_gap_within_its_bound_over_delta(channel, mode, exponent):
+    """The gap against (S X S G)_pp of the delivered X, Algorithm Specification, section 9."""
+    case = job(channel, exponent, mode, 41 + exponent + 100 * mode)
+    layers, scales = case["layers"], case["scales"]
+    for request, result in zip(case["requests"], case["results"]):
+        z, bound = gap_reference(request, result, scales, layers)
+        sums, clamped = dfe.gap_sums(request, result, scales, layers)
+        rows = dfe.feedback_rows(request, result, scales, layers)
+        for p in range(layers):
+            if sums[p] > 0 and not clamped[p]:
+                assert abs(value(rows[p]["gz"]) - z[p]) <= bound[p], (p, z[p])
+            else:
+                assert rows[p]["gq"] == rows[p]["d"]
+
+
+@pytest.mark.xfail(strict=True, reason="the weight is not zero, but the gain is 44% from that "
+                   "of the exact inverse, from the entry error of zm_inv on two layers that "
+                   "share one channel")
 @pytest.mark.parametrize("mode", [EXACT, NEUMANN])
 def test_gain_of_a_layer_whose_x_pp_rounds_to_one(mode):
     """Third draw of seed 26 of the feedback equalizer test, 1 - X_pp = 2.44e-4."""
@@ -155,7 +182,7 @@ def test_gain_of_a_layer_whose_x_pp_rounds_to_one(mode):
     request = dict(case["request"], inv_mode=mode, neumann_factors=4)
     result = inv.invert(request, 8, 0x0010, (0x8000, -8))
     desc = records.UplinkDescriptor(num_layers=8, waveform=0, granule=4, prb_count=1)
-    statistics = dfe.feedback_statistics(desc, [result], case["scales"], 8)
+    statistics = dfe.feedback_statistics(desc, [result], [request], case["scales"], 8)
     delta = (np.array(case["scales"]) * 2.0**-15) ** 2
     x = ibdfe.inverse(gram_value(request), delta)
     gain = value(statistics["gains"][0][0]) * (1 - np.real(x[0, 0])) / math.sqrt(delta[0])
