@@ -663,8 +663,9 @@ Before it takes the first row of a feedback result, the weight writer reads
 the L / 2 words of the granule's G from the G bank (address of section 8.3,
 granule unit u of section 2.2) in L / 8 cycles. It reads in cycles in which
 the equalizer's G loader does not read, and the feed reads only in cycles in
-which neither of them does. The words are held until the result's row 0 has
-been taken.
+which neither of them does. The reads start once the result's first row is
+offered, because in pass 1 the feed writes the words only while it sends the
+request. The words are held until the result's row 0 has been taken.
 
 With n the job's layer count (``num_layers`` of the job record, 0 taken as 1
 and above L taken as L), s_p of the job record as an unsigned 16-bit integer,

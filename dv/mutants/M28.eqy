@@ -3,13 +3,13 @@
 # ============================================================================
 
 [gold]
-read_slang --allow-toplevel-iface-ports --top zm_dfe_weights rtl/zm_pkg.sv rtl/if/zm_stream_if.sv rtl/common/zm_ram_pkg.sv rtl/common/zm_recip_seed.sv rtl/common/zm_fifo.sv rtl/common/zm_ufloat_front.sv rtl/common/zm_recip.sv rtl/inv/zm_inv_pkg.sv rtl/dfe/zm_dfe_pkg.sv rtl/dfe/zm_dfe_log_table.sv rtl/dfe/zm_dfe_weights.sv
+read_slang --allow-toplevel-iface-ports --top zm_dfe_weights rtl/zm_pkg.sv rtl/if/zm_stream_if.sv rtl/common/zm_ram_pkg.sv rtl/common/zm_recip_seed.sv rtl/common/zm_fifo.sv rtl/common/zm_ufloat_front.sv rtl/common/zm_recip.sv rtl/inv/zm_inv_pkg.sv rtl/dfe/zm_dfe_pkg.sv rtl/dfe/zm_dfe_log_table.sv rtl/dfe/zm_dfe_gap.sv rtl/dfe/zm_dfe_weights.sv
 prep -top zm_dfe_weights
 memory_map -rom-only
 flatten
 
 [gate]
-read_slang --allow-toplevel-iface-ports --top zm_dfe_weights rtl/zm_pkg.sv rtl/if/zm_stream_if.sv rtl/common/zm_ram_pkg.sv rtl/common/zm_recip_seed.sv rtl/common/zm_fifo.sv rtl/common/zm_ufloat_front.sv rtl/common/zm_recip.sv rtl/inv/zm_inv_pkg.sv rtl/dfe/zm_dfe_pkg.sv rtl/dfe/zm_dfe_log_table.sv build/mutants/M28/zm_dfe_weights.sv
+read_slang --allow-toplevel-iface-ports --top zm_dfe_weights rtl/zm_pkg.sv rtl/if/zm_stream_if.sv rtl/common/zm_ram_pkg.sv rtl/common/zm_recip_seed.sv rtl/common/zm_fifo.sv rtl/common/zm_ufloat_front.sv rtl/common/zm_recip.sv rtl/inv/zm_inv_pkg.sv rtl/dfe/zm_dfe_pkg.sv rtl/dfe/zm_dfe_log_table.sv rtl/dfe/zm_dfe_gap.sv build/mutants/M28/zm_dfe_weights.sv
 prep -top zm_dfe_weights
 memory_map -rom-only
 flatten

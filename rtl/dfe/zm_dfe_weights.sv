@@ -310,7 +310,9 @@ module zm_dfe_weights
     side_in.scale.scale = FEEDBACK ? job.layer_scale[row] : '0;
   end
 
-  // A feedback row enters once its granule's gap is complete
+  // A feedback row enters once its granule's gap is complete. The G words are
+  // read once the result is offered, because in pass 1 the feed writes them
+  // only while it sends the request.
   if (FEEDBACK) begin : g_gap
     zm_dfe_gap #(
         .NUM_LAYER(NUM_LAYER),
@@ -318,7 +320,7 @@ module zm_dfe_weights
     ) u_gap (
         .clk           (clk),
         .rst_n         (rst_n),
-        .load_want     (job_valid),
+        .load_want     (job_valid && inv_resp.valid && resp_firstpass),
         .load_unit     (unit),
         .g_full        (g_full),
         .g_rd_busy     (g_rd_busy),

@@ -202,7 +202,8 @@ def generate(args, rng, layers, mf_mem, mf_words, write, quantize_x):
                     "gram_exp": granule["exp"]})
             desc = types.SimpleNamespace(num_layers=job["num_layers"], waveform=job["waveform"],
                                          granule=job["granule"])
-            job["stats"] = model.feedback_statistics(desc, job["inverses"], scales, layers)
+            job["stats"] = model.feedback_statistics(desc, job["inverses"], job["requests"],
+                                                    scales, layers)
             stats = job["stats"]
             pad = [0] * (dfe.MAX_LAYER - layers)
             expected["stats"].append(dfe.pack_stats(

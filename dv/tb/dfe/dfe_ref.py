@@ -9,6 +9,7 @@ Every function follows the zm_dfe specification, sections 2 to 5.
 import math
 
 from zm_model.common import recip
+from zm_model.dfe import kf
 
 MAX_LAYER = 16
 UNIT_COUNT = 819
@@ -260,7 +261,7 @@ def job_figures(gsum, nsum, count):
     wj = recip_uf(nm)
     gj = fmul(kj, gm)
     sinr = 256 * wj[1] + LOG[(wj[0] >> 9) & 63]
-    return {"kj": kj, "wj": wj, "kappa": fix(kj, 12), "gamma": fix(gj, 14),
+    return {"kj": kj, "wj": wj, "kappa": kf(kj), "gamma": fix(gj, 14),
             "sinr": sinr & 0xFFFF, "gm": gm}
 
 
