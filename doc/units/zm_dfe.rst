@@ -1024,10 +1024,11 @@ dfe_fb_both_rate_small   32/8   The same job beside a first-pass OFDM job of 50 
 dfe_fb_random_large      64/16  Three first-pass jobs and two jobs in two feedback passes
 =======================  =====  ==============================================================
 
-In the last run, ``python3 dv/scripts/run_tests.py -k "^dfe_.*_small$" -j 2``,
-all eighteen small-build tests of this testbench passed. The seven large-build
-tests, ``dfe_fb_random_large`` among them, were not run after the feedback
-context was added.
+In the last run, ``python3 dv/scripts/run_tests.py -k "^dfe_(?!soft).*_small$" -j 3``,
+all seventeen small-build tests of this testbench passed with the gap of
+section 8.4 and the ``kappa`` field of section 4.4. The seven large-build tests,
+``dfe_fb_random_large`` among them, were not run after the feedback context was
+added.
 
 Every generated mf word carries random values in the lanes at or above the
 job's layer count, which the unit must ignore.

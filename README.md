@@ -284,12 +284,12 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
-| Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 25 points of `dv/model/tests/test_dfe_rho.py` (5 of the gain and weight sweep, 18 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
+| Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 13 points of `dv/model/tests/test_dfe_rho.py` (10 of the gain and weight sweep, 1 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only. It was repeated on the RTL of commit dbc9d44, with the job register `scale0_q`, which is loaded on the mutated line, now left unmatched beside the other job registers, and passed in 29 minutes of wall time with one job (`prove_mutant.py M28 -j 1`) |
 | Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, which simulation and synthesis both drop, so it is equivalent by reading, but no proof was run and it is listed as known because both waivers are taken. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds, and `make mutants` reads the waiver text and does not run the proofs again. Row M36 left the table, because the row writers per lane of the soft return removed its line. Rows M51 (zm_dfe_soft, killed by `dfe_soft_random_small`), M52 and M53 (zm_inv_resid, killed by `inv_bitexact_neumann_p3`), M54 (zm_prec, killed by `prec_fail_after_start_small`) and M55 (zm_dlw_issue, killed by `dlw_flush_small`) were drawn for the units changed in this version. The script draws lines from the whole file, so none of them falls on a line added in this version |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
-| Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain and the demapper weight from 1 - X_pp with X_pp a 16-bit value, and `kappa` as fix(kj, 12), which saturates at 8.0 whenever g_p is below 1/8. `test_dfe_rho.py` sweeps Delta_p of one layer from 1 to 2^-12 against the double-precision receiver on the same Gram (Verification Plan, section 4.7). On random channels every figure stays within 0.5%. On two layers that share one channel, the gain error in exact mode is 3.3% at Delta_p = 1, at most 23% down to 2^-10 and 45% at 2^-11, and in Neumann mode, whose series passes the residual check from 2^-10 on, it reaches 166% for the gain and 173% for the weight. In one draw of `test_dfe_feedback.py` (seed 26) X_pp rounds to 1.0, which saturates the gain and gives a zero weight and zero LLRs. The points past the 1 dB allowed to the worst layer, and `kappa` from Delta_p = 2^-4 on, are expected failures of that test. In the top-level runs a small Delta_p follows from a high SINR in the pass before, and the layers at the clamp in `top_two_pass_shared_rho_small` have 1 - X_pp of 0.073 to 0.113 with `kappa` saturated. Carrying 1 - X_pp with its own exponent, formed as (S X S G)_pp where X_pp is near 1, and a `kappa` field with an exponent in the completion record are not built |
+| Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain, `kappa` and the demapper weight from the gap (S X S G)_pp of the delivered X and the granule's G, summed with its own exponent (zm_dfe specification, section 8.4), and reports `kappa` as a 16-bit floating field (Interface Specification, completion record). `test_gap_within_its_bound_over_delta` in `dv/model/tests/test_dfe_rho.py` finds the gap within the bound of the Algorithm Specification, section 9, at every point of its sweep, and the X_pp = 1.0 draw of `test_dfe_feedback.py` (seed 26) now gives a finite gain and a non-zero weight. Against the double-precision receiver, `test_dfe_rho.py` (`make test-model`) sweeps Delta_p of one layer from 1 to 2^-12. On random channels every figure stays within 0.3% and `kappa` within 0.1%, and with both layers of a shared channel at the same Delta_p within 10%. On a layer that shares its channel with one layer at Delta = 1, the gain error is 6% to 33% in exact mode (33% at 2^-10), up to 31% for the gain and 32% for the weight in Neumann mode down to 2^-11, and 220% for the gain and 100% for the weight in Neumann mode at 2^-12. This error is (S E S G)_pp, the entry error E of X from zm_inv times a cancellation ratio near 2 G_pp + 1, which zm_dfe does not reduce, and the gain still removes the bias of the X that the engine applies. With a layer 20 dB below the other on one channel, the Gram rounded to 16 bits is not positive definite in some granules, and the weak layer's figures are off by 100% or more at Delta_p = 1 and 2^-1 in exact mode and from 1 to 2^-2 in Neumann mode, where its gain saturates in some granules. The points past the 1 dB allowed to the worst layer are expected failures of that test. `top_three_pass_rho_identical_users_small` is a known failure for the pivot clamp of zm_inv (row on the first-pass pivot). The entry error of zm_inv on shared channels, which starts in its Q16.16 pivots, is not changed, so the accuracy of a layer with rho near 1 that shares its channel stays open |
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
 | First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision |
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
-| Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 975 lines) are past the 600 lines of logic at which a module is split |
+| Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 1,050 lines) are past the 600 lines of logic at which a module is split |
