@@ -574,6 +574,7 @@ Feedback G bank         4 banks x 1,638 words x 560           3,669,120
 Feedback scalar store   819 words x 768                       628,992
 Feedback scale store    819 words x 256                       209,664
 Feedback operands       Flops, 2 G entries and 2 X entries    about 20,000
+Gap words and sums      Flops, G of one granule, L sums       about 9,000
 Feedback turn buffer    As the first-pass turn buffer         3,983,616
 Soft turn buffer        2 rings x 16 banks x 1,638 x 128      6,709,248
 ======================  ====================================  =============
@@ -749,8 +750,11 @@ The counts are formed as in the first pass.
 
 The rows of a result enter the scalar pipeline in the order L - 1 down to 0,
 as in the first pass, but only once row 0 has been taken and every V_p is
-complete. The gap product takes one row per cycle, so it keeps the rate of
-zm_inv. The first pass keeps the values of section 4.1, where Delta_p = 1.
+complete. The gap product takes one row per cycle. The first row of a result
+waits L / 8 + 2 cycles for the G words when the G loader leaves the port free,
+so a result takes L + L / 8 + 2 cycles at the intake, below the 2 L cycles of
+zm_inv's initiation interval. The first pass keeps the values of section 4.1,
+where Delta_p = 1.
 
 The gap is the gain of the delivered X on the layer's own symbol, so
 gamma_p = 1 holds for the equalizer as built even where X differs from the
