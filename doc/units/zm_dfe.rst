@@ -1031,8 +1031,8 @@ dfe_fb_random_large      64/16  Three first-pass jobs and two jobs in two feedba
 In the last run, ``python3 dv/scripts/run_tests.py -k "^dfe_(?!soft).*_small$" -j 3``,
 all seventeen small-build tests of this testbench passed with the gap of
 section 8.4 and the ``kappa`` field of section 4.4. The seven large-build tests,
-``dfe_fb_random_large`` among them, were not run after the feedback context was
-added.
+``dfe_fb_random_large`` among them, passed in the same version
+(``-k "^dfe_(random|fb_random|backpressure|reset|rate|full_ofdm|full_dfts)_large$"``).
 
 Every generated mf word carries random values in the lanes at or above the
 job's layer count, which the unit must ignore.
@@ -1066,8 +1066,8 @@ one feedback OFDM job of 50 PRBs, no stalls), the first-pass rows took 1,195
 cycles for 600 REs (0.502 per cycle) and the feedback rows 1,489 cycles
 (0.403 per cycle). Each window includes cycles in which the other context had
 finished, so neither figure is the shared rate of section 8.5. The first-pass
-rate tests run with the feedback context idle. The large-build figures were
-not measured again after the feedback context was added.
+rate tests run with the feedback context idle. The large-build rate test gave
+the figure of the table again with the feedback context and the gap in place.
 
 At the top level, the small-build full-load test (``top_full_load_small``,
 two slots of a 270-PRB and a 3-PRB DFT-spread job, seed 141) was run with the
