@@ -1031,8 +1031,8 @@ dfe_fb_random_large      64/16  Three first-pass jobs and two jobs in two feedba
 In the last run, ``python3 dv/scripts/run_tests.py -k "^dfe_(?!soft).*_small$" -j 3``,
 all seventeen small-build tests of this testbench passed with the gap of
 section 8.4 and the ``kappa`` field of section 4.4. The seven large-build tests,
-``dfe_fb_random_large`` among them, passed in the same version
-(``-k "^dfe_(random|fb_random|backpressure|reset|rate|full_ofdm|full_dfts)_large$"``).
+``dfe_fb_random_large`` among them, passed in the same version in two runs that
+selected them by name with ``-j 2``.
 
 Every generated mf word carries random values in the lanes at or above the
 job's layer count, which the unit must ignore.
