@@ -166,9 +166,9 @@ module zm_dfe #(
   );
 
   // The first pass forms no gap and reads no G
-  logic                                               unused_g_rd_en;
-  logic [$clog2(UnitCount * NUM_LAYER / 8)-1:0]       unused_g_rd_addr;
-  logic [                           XWordWidth-1:0]   unused_g_rd_data[XBanks];
+  logic                                         unused_g_rd_en;
+  logic [$clog2(UnitCount * NUM_LAYER / 8)-1:0] unused_g_rd_addr;
+  logic [                       XWordWidth-1:0] unused_g_rd_data [XBanks];
 
   assign unused_g_rd_data = '{default: '0};
 

@@ -24,20 +24,20 @@ module zm_dfe_gap
     input  logic [XWordWidth-1:0] g_rd_data[XBanks],
 
     input logic                                  row_take,
-    input logic        [         RowWidth-1:0]   row,
-    input cplx16_t     [        NUM_LAYER-1:0]   x_row,
-    input logic signed [                  7:0]   row_exp,
+    input logic        [     RowWidth-1:0]       row,
+    input cplx16_t     [    NUM_LAYER-1:0]       x_row,
+    input logic signed [              7:0]       row_exp,
     input ufloat_t                               diag,
-    input logic        [    LayerCntWidth-1:0]   layers,
-    input logic        [        NUM_LAYER-1:0][15:0] scale,
-    input logic        [        TAG_WIDTH-1:0]   tag,
+    input logic        [LayerCntWidth-1:0]       layers,
+    input logic        [    NUM_LAYER-1:0][15:0] scale,
+    input logic        [    TAG_WIDTH-1:0]       tag,
 
-    output logic                 out_valid,
-    output logic [TAG_WIDTH-1:0] out_tag,
-    output ufloat_t              out_gap,
-    output logic                 out_use,
-    output ufloat_t              out_diag,
-    output ufloat_t              out_delta_diag
+    output logic                    out_valid,
+    output logic    [TAG_WIDTH-1:0] out_tag,
+    output ufloat_t                 out_gap,
+    output logic                    out_use,
+    output ufloat_t                 out_diag,
+    output ufloat_t                 out_delta_diag
 );
 
   localparam int unsigned PairWords = NUM_LAYER / 2;
@@ -63,12 +63,12 @@ module zm_dfe_gap
   // --------------------------------------------------------------------------
   // G words of the granule
   // --------------------------------------------------------------------------
-  g_state_e                            state_q;
-  logic     [       StepWidth-1:0]     step_q;
-  logic                                capture_q;
-  logic     [       StepWidth-1:0]     capture_step_q;
-  logic     [      XWordWidth-1:0]     word_q        [PairWords];
-  logic                                load_issue;
+  g_state_e                  state_q;
+  logic     [ StepWidth-1:0] step_q;
+  logic                      capture_q;
+  logic     [ StepWidth-1:0] capture_step_q;
+  logic     [XWordWidth-1:0] word_q         [PairWords];
+  logic                      load_issue;
 
   assign load_issue = (state_q == LOAD) && (32'(step_q) < ReadCycles) && !g_rd_busy;
   assign g_rd_en    = load_issue;
@@ -152,16 +152,16 @@ module zm_dfe_gap
     end
   end
 
-  logic                       s0_valid;
-  logic                       s0_first;
-  logic                       s0_last;
-  logic    [  RowWidth-1:0]   s0_row;
-  cplx16_t [ NUM_LAYER-1:0]   s0_x;
-  cplx16_t [ NUM_LAYER-1:0]   s0_g;
-  logic signed [9:0]          s0_base    [NUM_LAYER];
-  logic    [ NUM_LAYER-1:0]   s0_mask;
-  logic    [ NUM_LAYER-1:0][15:0] s0_scale;
-  carry_t                     s0_carry;
+  logic                              s0_valid;
+  logic                              s0_first;
+  logic                              s0_last;
+  logic        [ RowWidth-1:0]       s0_row;
+  cplx16_t     [NUM_LAYER-1:0]       s0_x;
+  cplx16_t     [NUM_LAYER-1:0]       s0_g;
+  logic signed [          9:0]       s0_base  [NUM_LAYER];
+  logic        [NUM_LAYER-1:0]       s0_mask;
+  logic        [NUM_LAYER-1:0][15:0] s0_scale;
+  carry_t                            s0_carry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,10 +180,11 @@ module zm_dfe_gap
       s0_x     <= x_row;
       s0_scale <= scale;
       for (int q = 0; q < NUM_LAYER; q++) begin
-        s0_g[q]    <= g_rows[row][q];
+        s0_g[q] <= g_rows[row][q];
         s0_mask[q] <= (q >= int'(row)) && (q < int'(active_layers));
-        s0_base[q] <= 10'(row_exp) + 10'((q == int'(row)) ? row_exp : exp_q[q]) +
-            10'($signed(word_q[0][32*NUM_LAYER+32+:8])) - 10'sd13;
+        s0_base[q] <= 10'(row_exp) + 10'((q == int'(row)) ? row_exp : exp_q[q]) + 10'($signed(
+            word_q[0][32*NUM_LAYER+32+:8]
+        )) - 10'sd13;
       end
       s0_carry.tag    <= tag;
       s0_carry.active <= (32'(row) < 32'(active_layers));
@@ -195,13 +196,13 @@ module zm_dfe_gap
   // --------------------------------------------------------------------------
   // Term pipeline, one row of lanes per cycle
   // --------------------------------------------------------------------------
-  logic                       valid_q[1:6];
-  logic                       first_q[1:6];
-  logic                       last_q [1:6];
-  logic [RowWidth-1:0]        row_q  [1:6];
-  carry_t                     carry_q[1:6];
-  logic [NUM_LAYER-1:0]       mask_q [1:6];
-  logic [NUM_LAYER-1:0][15:0] scale_q[1:4];
+  logic                         valid_q[1:6];
+  logic                         first_q[1:6];
+  logic                         last_q [1:6];
+  logic   [ RowWidth-1:0]       row_q  [1:6];
+  carry_t                       carry_q[1:6];
+  logic   [NUM_LAYER-1:0]       mask_q [1:6];
+  logic   [NUM_LAYER-1:0][15:0] scale_q[1:4];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,23 +236,23 @@ module zm_dfe_gap
     end
   end
 
-  logic signed [31:0] real1_q   [NUM_LAYER];
-  logic signed [31:0] imag1_q   [NUM_LAYER];
-  logic signed [ 9:0] base1_q   [NUM_LAYER];
-  logic signed [ 9:0] base2_q   [NUM_LAYER];
-  logic signed [ 9:0] base3_q   [NUM_LAYER];
-  logic signed [32:0] sum2_q    [NUM_LAYER];
-  logic signed [32:0] sum3_q    [NUM_LAYER];
-  logic        [ 4:0] shift3_q  [NUM_LAYER];
-  logic signed [15:0] mant4_q   [NUM_LAYER];
-  logic signed [10:0] exp4_q    [NUM_LAYER];
-  logic signed [32:0] own5_q    [NUM_LAYER];
-  logic signed [32:0] other5_q  [NUM_LAYER];
-  logic signed [10:0] exp5_q    [NUM_LAYER];
-  logic signed [47:0] own6_q    [NUM_LAYER];
-  logic signed [47:0] other6_q  [NUM_LAYER];
-  logic        [ NUM_LAYER-1:0] own_clamp6_q;
-  logic        [ NUM_LAYER-1:0] other_clamp6_q;
+  logic signed [         31:0] real1_q        [NUM_LAYER];
+  logic signed [         31:0] imag1_q        [NUM_LAYER];
+  logic signed [          9:0] base1_q        [NUM_LAYER];
+  logic signed [          9:0] base2_q        [NUM_LAYER];
+  logic signed [          9:0] base3_q        [NUM_LAYER];
+  logic signed [         32:0] sum2_q         [NUM_LAYER];
+  logic signed [         32:0] sum3_q         [NUM_LAYER];
+  logic        [          4:0] shift3_q       [NUM_LAYER];
+  logic signed [         15:0] mant4_q        [NUM_LAYER];
+  logic signed [         10:0] exp4_q         [NUM_LAYER];
+  logic signed [         32:0] own5_q         [NUM_LAYER];
+  logic signed [         32:0] other5_q       [NUM_LAYER];
+  logic signed [         10:0] exp5_q         [NUM_LAYER];
+  logic signed [         47:0] own6_q         [NUM_LAYER];
+  logic signed [         47:0] other6_q       [NUM_LAYER];
+  logic        [NUM_LAYER-1:0] own_clamp6_q;
+  logic        [NUM_LAYER-1:0] other_clamp6_q;
 
   for (genvar q = 0; q < NUM_LAYER; q++) begin : g_lane
     logic        [32:0] magnitude;
@@ -262,13 +263,13 @@ module zm_dfe_gap
     logic               other_clamped;
 
     always_ff @(posedge clk) begin
-      real1_q[q] <= 32'(s0_x[q].re) * 32'(s0_g[q].re);
-      imag1_q[q] <= 32'(s0_x[q].im) * 32'(s0_g[q].im);
-      base1_q[q] <= s0_base[q];
-      sum2_q[q]  <= 33'(real1_q[q]) + 33'(imag1_q[q]);
-      base2_q[q] <= base1_q[q];
-      sum3_q[q]  <= sum2_q[q];
-      base3_q[q] <= base2_q[q];
+      real1_q[q]  <= 32'(s0_x[q].re) * 32'(s0_g[q].re);
+      imag1_q[q]  <= 32'(s0_x[q].im) * 32'(s0_g[q].im);
+      base1_q[q]  <= s0_base[q];
+      sum2_q[q]   <= 33'(real1_q[q]) + 33'(imag1_q[q]);
+      base2_q[q]  <= base1_q[q];
+      sum3_q[q]   <= sum2_q[q];
+      base3_q[q]  <= base2_q[q];
       shift3_q[q] <= (magnitude < 33'h8000) ? 5'd0 : 5'(msb64(64'(magnitude)) - 7'd14);
     end
 
@@ -326,14 +327,14 @@ module zm_dfe_gap
   // --------------------------------------------------------------------------
   // Own terms: lane sum of row p, in a high and a low half
   // --------------------------------------------------------------------------
-  logic signed [31:0] leaf_high   [NUM_LAYER];
-  logic        [31:0] leaf_low    [NUM_LAYER];
-  logic signed [31:0] tree_high_q [1:Levels][NUM_LAYER];
-  logic        [31:0] tree_low_q  [1:Levels][NUM_LAYER];
-  logic               tree_valid_q[1:Levels];
-  logic               tree_clamp_q[1:Levels];
-  logic [RowWidth-1:0] tree_row_q [1:Levels];
-  carry_t             tree_carry_q[1:Levels];
+  logic signed [        31:0] leaf_high   [NUM_LAYER];
+  logic        [        31:0] leaf_low    [NUM_LAYER];
+  logic signed [        31:0] tree_high_q [ 1:Levels] [NUM_LAYER];
+  logic        [        31:0] tree_low_q  [ 1:Levels] [NUM_LAYER];
+  logic                       tree_valid_q[ 1:Levels];
+  logic                       tree_clamp_q[ 1:Levels];
+  logic        [RowWidth-1:0] tree_row_q  [ 1:Levels];
+  carry_t                     tree_carry_q[ 1:Levels];
 
   always_comb begin
     for (int q = 0; q < NUM_LAYER; q++) begin

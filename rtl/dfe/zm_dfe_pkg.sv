@@ -9,16 +9,16 @@ package zm_dfe_pkg;
   // --------------------------------------------------------------------------
   // Store geometry
   // --------------------------------------------------------------------------
-  localparam int unsigned UnitCount    = SlotGranules;
-  localparam int unsigned UnitWidth    = GranuleWidth;
-  localparam int unsigned XBanks       = 4;
-  localparam int unsigned TurnBanks    = 4;
-  localparam int unsigned TurnRows     = NumSubcarrier / TurnBanks;
+  localparam int unsigned UnitCount = SlotGranules;
+  localparam int unsigned UnitWidth = GranuleWidth;
+  localparam int unsigned XBanks = 4;
+  localparam int unsigned TurnBanks = 4;
+  localparam int unsigned TurnRows = NumSubcarrier / TurnBanks;
   localparam int unsigned TurnAddrWidth = $clog2(2 * TurnRows);
   localparam int unsigned TurnCountWidth = $clog2(2 * TurnRows + 1);
   localparam int unsigned ScalarAddrWidth = $clog2(2 * UnitCount);
-  localparam int unsigned EqShift      = 5;
-  localparam int unsigned ExpWidth     = 12;
+  localparam int unsigned EqShift = 5;
+  localparam int unsigned ExpWidth = 12;
 
   typedef logic signed [ExpWidth-1:0] exp_t;
 

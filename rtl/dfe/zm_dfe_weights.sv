@@ -285,18 +285,18 @@ module zm_dfe_weights
   logic               unused_diag_tag;
   logic               unused_diag_zero;
 
-  row_side_t side_in;
-  logic      row_in_valid;
-  row_side_t row_in_side;
-  ufloat_t   row_in_diag;
-  ufloat_t   row_in_gap;
-  logic      row_in_use;
-  ufloat_t   row_in_delta_diag;
-  logic      use1_q, use2_q;
-  ufloat_t   gap1_q, gap2_q;
-  ufloat_t   delta_diag1_q, delta_diag2_q, delta_diag3_q;
-  logic      use3_q;
-  ufloat_t   gap3_float_q;
+  row_side_t          side_in;
+  logic               row_in_valid;
+  row_side_t          row_in_side;
+  ufloat_t            row_in_diag;
+  ufloat_t            row_in_gap;
+  logic               row_in_use;
+  ufloat_t            row_in_delta_diag;
+  logic use1_q, use2_q;
+  ufloat_t gap1_q, gap2_q;
+  ufloat_t delta_diag1_q, delta_diag2_q, delta_diag3_q;
+  logic    use3_q;
+  ufloat_t gap3_float_q;
 
   always_comb begin
     side_in             = '0;
@@ -894,10 +894,10 @@ module zm_dfe_weights
   logic    [15:0] gamma_field6_q;
   logic    [ 7:0] log_value;
   logic [15:0] scale4_q, scale5_q, scale6_q;
-  logic [17:0] fb_gain_product4_q;
-  exp_t        fb_gain_exp4_q;
-  logic        fb_gain_zero4_q;
-  ufloat_t     fb_gain5_q;
+  logic    [17:0] fb_gain_product4_q;
+  exp_t           fb_gain_exp4_q;
+  logic           fb_gain_zero4_q;
+  ufloat_t        fb_gain5_q;
 
   zm_dfe_log_table u_log (
       .index(weight_raw.mant[14:9]),
