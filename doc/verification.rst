@@ -857,49 +857,70 @@ shared machine.
 Every pass lies within 0.01 dB of the double-precision receiver, and pass 2 is below pass 1 at
 every point, so the bit-true model meets the iteration-gain target. The double-precision figures
 agree with those of section 2.5 within 0.07 dB, although that run used granule 4 and four channels
-per point.
+per point. These figures were measured before the feedback gap and the ``kappa`` field below
+were specified, and ``make measure-iteration`` has not been repeated on the model of this version.
 
 The self-tests of the feedback functions (``test_dfe_feedback.py``) and of the multi-pass jobs
-(``test_top_feedback.py``) are described in the model documentation. Two properties of the
-specified arithmetic showed in them. The gain of a feedback pass is formed from 1 - X_pp, and X_pp
-arrives as a 16-bit ``ufloat_t``, so 1 - X_pp is resolved to about 2^-16. For a layer at
-Delta_p = 2^-12 whose channel another layer shares, 1 - X_pp is near 2^-12, and the model of
-zm_inv delivered it with errors up to 25%. In one of six such draws (seed 26) X_pp came out as
-1.0, which gives that layer the saturated gain (16'hffff, 127), a zero weight and zero LLRs in
-that pass, as the zm_dfe specification (section 7) states for X_pp = 1. The ``kappa`` field of a
-feedback pass, fix(kj, 12), saturates at 32,767 whenever g_p is below 1/8, which a small Delta_p
-brings about, so the completion record then reports 8.0.
+(``test_top_feedback.py``) are described in the model documentation. A feedback pass forms its
+gain and weight from the gap (S X S G)_pp of the delivered X and the granule's G, with its own
+exponent, and reports ``kappa`` as a 16-bit floating field (zm_dfe specification, sections 4.4
+and 8.4). ``test_dfe_feedback.py`` checks every gap formed from its sum against (S X S G)_pp
+evaluated exactly on the delivered X and G, within the bound of the Algorithm Specification,
+section 9, on 40 draws of random and of shared channels, and checks the job figures against the
+same reference. In the third draw of seed 26, whose X_pp rounds to 1.0, the gap keeps a finite
+gain and a non-zero weight.
 
-``test_dfe_rho.py`` sweeps Delta_p of layer 0 from 1 to 2^-12 in factors of 2, with the other
-layers at Delta_p = 1, against the double-precision receiver of the same Gram and the same s_p.
-It runs both inversion modes on two layers that share one channel of 8 antennas (G_pp near 1,600
-at 20 dB) and on 8 layers over 32 antennas of random channels, six granules a point, and checks
-the per-RE and job gains, the demapper weights and ``kappa`` against the 1 dB allowed to the worst
-layer. Its results on the formats of this version are listed below, as the largest relative error
-over granules and layers.
+``test_dfe_rho.py`` sweeps Delta_p from 1 to 2^-12 in factors of 2 against the double-precision
+receiver of the same Gram and the same s_p, that is against 1 - X_pp of the exact inverse. It runs
+both inversion modes on four channel sets of six granules a point. These are 8 layers over 32
+antennas of random channels, two layers that share one channel of 8 antennas (G_pp near 1,600 at
+20 dB) with layer 0 swept, the same two layers both swept, and two layers on one channel with
+layer 1 20 dB below layer 0 and layer 0 swept. Every other layer stays at Delta_p = 1. The test
+checks the per-RE and job gains, the demapper weights and ``kappa`` against the 1 dB allowed to the
+worst layer, and at every point also the gap against its bound of section 9. Its results are
+listed below as the largest relative error over granules and layers (``make test-model``).
 
-.. table:: Feedback figures over Delta_p (``test_dfe_rho.py``)
+.. table:: Feedback figures over Delta_p (``make test-model``, ``test_dfe_rho.py``)
 
-   ===================  ===========  ================  ================================
-   Channel              Mode         Delta_p           Largest error
-   ===================  ===========  ================  ================================
-   Random, 8 layers     Exact        1 to 2^-12        0.03% (weight)
-   Random, 8 layers     Neumann      1 to 2^-12        0.5% (weight)
-   Shared, 2 layers     Exact        1                 3.3% (gain), 6.3% (weight)
-   Shared, 2 layers     Exact        2^-1 to 2^-10     23% (gain)
-   Shared, 2 layers     Exact        2^-11, 2^-12      45% and 33% (gain)
-   Shared, 2 layers     Neumann      2^-10 to 2^-12    166% (gain), 173% (weight)
-   Shared, 2 layers     Both         2^-4 to 2^-12     ``kappa`` saturated
-   ===================  ===========  ================  ================================
+   ======================  =======  =================================  ============================
+   Channel                 Mode     Largest error, 1 to 2^-12          Points past 1 dB
+   ======================  =======  =================================  ============================
+   Random, 8 layers        Exact    0.03% (kappa)                      None
+   Random, 8 layers        Neumann  0.35% (gain)                       None
+   Shared, layer 0         Exact    33% (gain), 6.2% (``kappa``)       2^-10
+   Shared, layer 0         Neumann  220% (gain), 10% (``kappa``)       2^-1, 2^-6, 2^-12
+   Shared, both layers     Both     6.6% (gain), 9.6% (weight)         None
+   Shared, 20 dB apart     Exact    Saturated gain at Delta_p = 1      1, 2^-1
+   Shared, 20 dB apart     Neumann  Saturated gain at Delta_p = 1      1 to 2^-3
+   ======================  =======  =================================  ============================
 
-In Neumann mode the shared channel falls back to the exact inverse in every granule down to
-Delta_p = 2^-9, and from 2^-10 on the series passes the residual check with a 1 - X_pp far from
-the double value. The points that miss the bound are expected failures of the test, as is the third
-draw of seed 26 above, on which X_pp rounds to 1.0 in both modes. A small Delta_p comes from a high
-SINR in the pass before, which keeps 1 - X_pp well above 2^-12 in the top-level runs. In
-``two_pass_shared_rho`` with seed 251 (layer 0 20 dB above layer 1 on the same channel), layers
-0, 2 and 3 reach the clamp (s_p = 512) in pass 1 with 1 - X_pp from 0.073 to 0.113, of which one
-LSB of X_pp is 0.02%, and ``kappa`` of all three is saturated.
+The gap stays within its bound of section 9 at every point of the sweep where it is formed from
+its sum. The points past 1 dB come from the inverse and not from zm_dfe. On a shared channel the
+cancellation ratio c_p of section 9 is near 2 G_pp + 1, so the entry error of the delivered X
+moves (S X S G)_pp away from 1 - X_pp of the exact inverse, by factors from 0.33 to 2.07 for a
+delivered Neumann series at 2^-12 and from 0.84 to 1.06 for the exact inverse at 2^-10. With
+layer 1 20 dB below layer 0, the rounded Gram is not positive definite in some granules, and at
+Delta_p = 1 the sum of the weak layer is negative, so that row falls back to 1 - X_pp, which
+rounds to zero. ``kappa`` no longer saturates and is within 1 dB at every point except the
+Neumann point at 2^-1 of the last set. The points past 1 dB, and the gain of the seed-26 draw
+against the exact inverse (44%, in both modes), are expected failures of the test.
+
+Two top-level cases run these conditions through the engine over its feedback passes. In
+``two_pass_rho_beside_normal`` a QPSK layer 0 at 0 dB per antenna reaches the Delta clamp in pass
+1 beside 64QAM layers, in an OFDM job in exact mode and a DFT-spread job in Neumann mode. In
+``three_pass_rho_identical_users`` layers 0 and 1 share one channel with layer 0 20 dB above, so
+layer 0 reaches rho near 1 in pass 1 and layer 1, freed of layer 0, in pass 2. That case needs
+three passes, because two users of equal power on one channel leave the first pass near 0 dB.
+For these cases the case generator compares the gains, weights and ``kappa`` of every feedback
+pass of the bit-true model with the double-precision receiver on the same requests and fails
+when one is past 1 dB or when a listed layer does not reach s_p of 16'h1000 or below, and the
+simulation must match the model bit for bit and pass the gamma and residual invariants. With the
+model of this version the first case is within 0.05% in both builds. The second misses 1 dB in
+pass 1 in both builds (79% for the gain and 557% for the weight of layer 0 in the small build).
+There zm_inv clamps a pivot of layer 1 to ``PIVOT_MIN`` in six of six granules (four of six in
+the large build) at a condition number near 100, by the mechanism of the known issue on the
+first-pass pivot of two users on identical channels, so both builds of that case are known
+issues.
 
 4.8 Downlink
 ------------
