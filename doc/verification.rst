@@ -912,9 +912,10 @@ Two top-level cases run these conditions through the engine over its feedback pa
 layer 0 reaches rho near 1 in pass 1 and layer 1, freed of layer 0, in pass 2. That case needs
 three passes, because two users of equal power on one channel leave the first pass near 0 dB.
 For these cases the case generator compares the gains, weights and ``kappa`` of every feedback
-pass of the bit-true model with the double-precision receiver on the same requests and fails
-when one is past 1 dB or when a listed layer does not reach s_p of 16'h1000 or below, and the
-simulation must match the model bit for bit and pass the gamma and residual invariants. With the
+pass of the bit-true model with the double-precision receiver on the same requests, and it stops
+when a listed layer does not reach s_p of 16'h1000 or below. The simulation must match the model
+bit for bit and pass the gamma and residual invariants, and then ``check_feedback_bound.py``
+fails the test when a figure is past 1 dB. With the
 model of this version the first case is within 0.05% in both builds. The second misses 1 dB in
 pass 1 in both builds (79% for the gain and 557% for the weight of layer 0 in the small build).
 There zm_inv clamps a pivot of layer 1 to ``PIVOT_MIN`` in six of six granules (four of six in

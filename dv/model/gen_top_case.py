@@ -17,7 +17,7 @@ sys.path.insert(0, str(HERE))
 
 from zm_ideal import channel as channel_model  # noqa: E402
 from zm_ideal import constellation, quantizer  # noqa: E402
-from feedback_bound import BOUND, FeedbackBound  # noqa: E402
+from feedback_bound import BOUND, FIGURES, FeedbackBound  # noqa: E402
 from gen_dl_case import add_downlink, write_downlink  # noqa: E402
 from zm_model import inv, invariants, records, top  # noqa: E402
 from zm_model.memory import (NUM_PRB, NUM_SUBCARRIER, NUM_SYMBOL, Memory,  # noqa: E402
@@ -608,32 +608,30 @@ class PassObservers:
             observer(*figures)
 
 
-def check_feedback_bound(case, bound):
-    """Fail the generation when a feedback-pass figure is outside the 1 dB bound.
+def write_feedback_bound(case, bound, path):
+    """Figures of every feedback pass against double precision, for the post check.
 
-    The layers of near_one_layers must also reach rho near 1 in a feedback
-    pass of every multi-pass job, or the case does not test what it states.
+    The layers of near_one_layers must reach rho near 1 in a feedback pass
+    of every multi-pass job, or the case does not test what it states.
     """
     if bound is None:
         return
     if not bound.rows:
         raise SystemExit("feedback_bound is set on a case without feedback passes")
-    worst = bound.worst()
-    print("Feedback passes against double precision, worst "
-          + ", ".join(f"{name} {100 * value:.2f}%" for name, value in worst.items()))
-    misses = bound.misses()
-    for tag, pass_number, layer, scale, errors in misses:
-        print(f"tag {tag} pass {pass_number} layer {layer} s_p {scale}: "
-              + ", ".join(f"{name} {100 * value:.2f}%" for name, value in errors.items()))
     for tag in sorted({row[0] for row in bound.rows}):
         for layer in case["feedback_bound"].get("near_one_layers", []):
             scales = [row[3] for row in bound.rows if row[0] == tag and row[2] == layer]
             if not scales or min(scales) > NEAR_ONE_SCALE:
                 raise SystemExit(f"layer {layer} of tag {tag} does not reach rho near 1 "
                                  f"(s_p {min(scales, default=None)})")
-    if misses:
-        raise SystemExit(f"{len(misses)} feedback-pass figures are outside {100 * BOUND:.1f}% "
-                         "of double precision")
+    lines = [f"bound {BOUND:.9f}"]
+    for tag, pass_number, layer, scale, errors in bound.rows:
+        lines.append(f"figure {tag} {pass_number} {layer} {scale} "
+                     + " ".join(f"{errors[name]:.9e}" for name in FIGURES))
+    path.write_text("".join(line + "\n" for line in lines))
+    worst = bound.worst()
+    print("Feedback passes against double precision, worst "
+          + ", ".join(f"{name} {100 * value:.2f}%" for name, value in worst.items()))
 
 
 def main():
@@ -664,7 +662,7 @@ def main():
     inv.invert = recorder.invert
     check_neumann_results(recorder.calls)
     figures.write(args.out / "invariants.txt")
-    check_feedback_bound(case, bound)
+    write_feedback_bound(case, bound, args.out / "feedback_bound.txt")
     print(f"{args.case} {args.build} seed {args.seed}: {len(result.blocks)} LLR blocks, "
           f"{len(result.completions)} completions, {len(beats)} stream beats")
     return 0
