@@ -920,8 +920,15 @@ model of this version the first case is within 0.05% in both builds. The second 
 pass 1 in both builds (79% for the gain and 557% for the weight of layer 0 in the small build).
 There zm_inv clamps a pivot of layer 1 to ``PIVOT_MIN`` in six of six granules (four of six in
 the large build) at a condition number near 100, by the mechanism of the known issue on the
-first-pass pivot of two users on identical channels, so both builds of that case are known
-issues.
+first-pass pivot of two users on identical channels. Those granules also fail the residual
+invariant, with residuals from 0.31 to 0.33 at condition numbers near 105, so both builds of that
+case are known issues.
+
+In the last run of the small builds on the engine of this version,
+``python3 dv/scripts/run_tests.py -k '^top_(two_pass_rho_beside_normal|three_pass_rho_identical_users|two_pass_shared_rho)_small$' -j 2``,
+``top_two_pass_rho_beside_normal_small`` and ``top_two_pass_shared_rho_small`` passed, and
+``top_three_pass_rho_identical_users_small`` matched the model bit for bit and failed its post
+check as stated above.
 
 4.8 Downlink
 ------------
