@@ -291,6 +291,6 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain, `kappa` and the demapper weight from the gap (S X S G)_pp of the delivered X and the granule's G, summed with its own exponent (zm_dfe specification, section 8.4), and reports `kappa` as a 16-bit floating field (Interface Specification, completion record). `test_gap_within_its_bound_over_delta` in `dv/model/tests/test_dfe_rho.py` finds the gap within the bound of the Algorithm Specification, section 9, at every point of its sweep, and the X_pp = 1.0 draw of `test_dfe_feedback.py` (seed 26) now gives a finite gain and a non-zero weight. Against the double-precision receiver, `test_dfe_rho.py` (`make test-model`) sweeps Delta_p of one layer from 1 to 2^-12. On random channels every figure stays within 0.3% and `kappa` within 0.1%, and with both layers of a shared channel at the same Delta_p within 10%. On a layer that shares its channel with one layer at Delta = 1, the gain error is 6% to 33% in exact mode (33% at 2^-10), up to 31% for the gain and 32% for the weight in Neumann mode down to 2^-11, and 220% for the gain and 100% for the weight in Neumann mode at 2^-12. This error is (S E S G)_pp, the entry error E of X from zm_inv times a cancellation ratio near 2 G_pp + 1, which zm_dfe does not reduce, and the gain still removes the bias of the X that the engine applies. With a layer 20 dB below the other on one channel, the Gram rounded to 16 bits is not positive definite in some granules, and the weak layer's figures are off by 100% or more at Delta_p = 1 and 2^-1 in exact mode and from 1 to 2^-2 in Neumann mode, where its gain saturates in some granules. The points past the 1 dB allowed to the worst layer are expected failures of that test. `top_three_pass_rho_identical_users_small` is a known failure for the pivot clamp of zm_inv (row on the first-pass pivot). The entry error of zm_inv on shared channels, which starts in its Q16.16 pivots, is not changed, so the accuracy of a layer with rho near 1 that shares its channel stays open |
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
-| First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision. The same clamp occurs in the feedback passes: in `top_three_pass_rho_identical_users_small`, with the weak user 20 dB below the other and a condition number near 100, zm_inv clamps a pivot of the weak layer in pass 1, and the gain and weight of both layers miss the 1 dB that the case generator allows against the double-precision receiver. That test is marked known |
+| First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision. The same clamp occurs in the feedback passes: in `top_three_pass_rho_identical_users_small`, with the weak user 20 dB below the other and a condition number near 100, zm_inv clamps a pivot of the weak layer in pass 1, those granules fail the residual invariant of `check_invariants.py`, and the gain and weight of both layers miss the 1 dB that `check_feedback_bound.py` allows against the double-precision receiver. That test is marked known |
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
 | Modules past the split rule | zm_sched.sv (about 1,270 lines) and zm_dfe_weights.sv (about 1,050 lines) are past the 600 lines of logic at which a module is split |
