@@ -928,7 +928,10 @@ In the last run of the small builds on the engine of this version,
 ``python3 dv/scripts/run_tests.py -k '^top_(two_pass_rho_beside_normal|three_pass_rho_identical_users|two_pass_shared_rho)_small$' -j 2``,
 ``top_two_pass_rho_beside_normal_small`` and ``top_two_pass_shared_rho_small`` passed, and
 ``top_three_pass_rho_identical_users_small`` matched the model bit for bit and failed its post
-check as stated above.
+check as stated above. The large builds ran with ``--group full`` and the same pattern for
+``_large``. ``top_two_pass_rho_beside_normal_large`` passed, and
+``top_three_pass_rho_identical_users_large`` matched the model bit for bit and failed its post
+check in the same way.
 
 4.8 Downlink
 ------------
