@@ -989,7 +989,7 @@ above a job's layer count carry random values.
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
-``dl_with_ul`` and ``dl_neumann_spread`` have large-build twins. The last three are the share cases of section 4.9.
+``dl_with_ul`` and ``dl_neumann_spread`` have large-build twins. The last five are the share cases of section 4.9.
 
 .. table:: Downlink cases
 
@@ -1023,6 +1023,12 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
                              273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
    ``dl_burst_feedback``     A two-pass job run twice, with a downlink burst during the second
                              run's feedback re-inversion (section 4.9)
+   ``dliq_stall_paced``      Three two-pass uplink slots at the air-interface pace beside three
+                             downlink slots, ``m_axis_dliq_tready`` low for 200,000 cycles
+                             (section 4.9)
+   ``llr_stall_paced``       The same load with the downlink at its pace and
+                             ``m_axis_llr_tready`` low for 150,000 of every 200,000 cycles
+                             (section 4.9)
    ========================  ====================================================================
 
 The specification leaves the points below open, and the model takes the reading given.
@@ -1065,7 +1071,7 @@ every job to have its weights before its slot start is decided.
 4.9 Downlink share
 ------------------
 
-Three cases check how the downlink shares zm_gram and zm_inv with the uplink (Interface
+Five cases check how the downlink shares zm_gram and zm_inv with the uplink (Interface
 Specification, sections 11.3 and 14). Every LLR block, antenna beat and completion record is
 compared with the bit-true model as in the case test, and each case adds the timing check given
 below. The cases are listed in the following table.
@@ -1089,9 +1095,21 @@ below. The cases are listed in the following table.
                                                        PRBs in granules of 4 with symbols 0 and 13
                                                        active, sent twice, and five downlink jobs in
                                                        exact mode over two slots of 273 PRBs each
+   ``dliq_stall_paced``   ``+test=paced_case``         Three slots of two two-pass DFT-spread 256QAM
+                                                       jobs of every layer on 270 and 3 PRBs in
+                                                       granules of 4, at the air-interface pace,
+                                                       beside three downlink slots of one job of every
+                                                       layer over 273 PRBs, ``m_axis_dliq_tready`` low
+                                                       from cycle 120,000 of the pace for 200,000
+                                                       cycles
+   ``llr_stall_paced``    ``+test=paced_case``         The same uplink and downlink load, with the
+                                                       downlink symbols at their pace and
+                                                       ``m_axis_llr_tready`` low for 150,000 cycles
+                                                       from cycles 200,000, 400,000, 600,000 and
+                                                       800,000 of the pace
    =====================  ===========================  ================================================
 
-``gen_top_case.py`` writes the first two cases and ``gen_dl_burst.py`` the third.
+``gen_top_case.py`` writes every case but ``dl_burst_feedback``, which ``gen_dl_burst.py`` writes.
 
 ``+test=dl_share`` posts every uplink descriptor before the antenna stream and sends the three
 uplink slots back to back. The descriptors of downlink slot k are posted once the first beat of
@@ -1122,6 +1140,46 @@ also prints, for each run, the cycles in which a feedback request waited at zm_i
 a downlink result was held, both counted while ``feedback_burst`` was high. With
 ``+burst_control`` (``top_dl_burst_control_small``) the test leaves the downlink out and fails
 unless both spans are equal, which checks that the two runs are alike.
+
+``+test=paced_case`` runs the air-interface pace of section 7.1 on a bit-exact case, with slot
+periods of 245,760 cycles and symbol periods of 17,792 cycles for symbol 0 and 17,536 for the
+others. Every uplink descriptor and the jobs of downlink slot 0 are posted first. The pace starts
+in the cycle that takes the first downlink beat, which waits for the weights of slot 0. The beats
+of each uplink symbol are queued at the start of its symbol period, and downlink symbol beat j at
+j ``NUM_ANT``/16 cycles after the start of its symbol period. The jobs of downlink slot s + 1 are
+posted at the start of slot period s. Every LLR block, antenna beat and completion record is
+compared as in the case test. The settings below drive ``TREADY`` of an output low for a time,
+and a plusarg of the same name overrides the setting of the case.
+
+.. table:: Pace settings of the paced case test
+
+   ==============================  =====================================================================
+   Key                             Meaning
+   ==============================  =====================================================================
+   ``pace_slot_cycles``            Slot period in cycles, which the test requires
+   ``pace_symbol_cycles``          Period of symbols 1 to 13
+   ``pace_first_symbol_cycles``    Period of symbol 0
+   ``dliq_hold_start``             Cycle of the pace at which ``m_axis_dliq_tready`` is first held low
+   ``dliq_hold_cycles``            Length of each hold
+   ``dliq_hold_period``            Cycles from the start of one hold to the start of the next
+   ``dliq_hold_repeats``           Number of holds, 1 by default
+   ``llr_hold_*``                  The same four settings for ``m_axis_llr_tready``
+   ``check_ul_pace``               1 fails the test on any cycle with ``s_axis_ul_tvalid`` high and
+                                   ``s_axis_ul_tready`` low after the pace starts, and on a last LLR
+                                   block of a slot more than 491,520 cycles after the slot's last
+                                   antenna beat
+   ``check_dl_pace``               1 fails the test unless every downlink slot sends all its antenna
+                                   beats and the last of them leaves before the next slot period starts
+   ==============================  =====================================================================
+
+``dliq_stall_paced`` holds the downlink output from cycle 120,000 of the pace for 200,000
+cycles, which covers the end of uplink slot 0 and its feedback re-inversion. It sets ``check_ul_pace``, because
+the Interface Specification, section 14, requires that a downlink output stall never stops the
+uplink. ``llr_stall_paced`` holds the LLR output during the final passes of every slot and sets
+``check_dl_pace``, because an uplink output stall must never stop the downlink. The uplink input
+may stall in that case. Both tests print, for each uplink slot, the cycles of its last antenna
+beat and last LLR block, and for each downlink slot the cycle of its last antenna beat and its
+margin to the next slot period.
 
 The bound checkers of ``dv/tb/top/tb_zm_share_checker.sv`` are bound to zm_inv and zm_gram in
 every top-level test and watch only their ports. The zm_inv checker takes a grant as the

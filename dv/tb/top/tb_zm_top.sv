@@ -423,6 +423,7 @@ module tb_zm_top
   `include "tb_zm_top_reset.svh"
   `include "tb_zm_top_corner.svh"
   `include "tb_zm_top_share.svh"
+  `include "tb_zm_top_paced.svh"
 
   initial begin
     string test;
@@ -441,6 +442,7 @@ module tb_zm_top
       "reset_backpressure": test_reset_backpressure();
       "dl_share": test_dl_share();
       "dl_burst_feedback": test_dl_burst_feedback();
+      "paced_case": test_paced_case();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 
