@@ -1100,7 +1100,7 @@ below. The cases are listed in the following table.
                                                        granules of 4, at the air-interface pace,
                                                        beside three downlink slots of one job of every
                                                        layer over 273 PRBs, ``m_axis_dliq_tready`` low
-                                                       from cycle 120,000 of the pace for 200,000
+                                                       from cycle 250,000 of the pace for 200,000
                                                        cycles
    ``llr_stall_paced``    ``+test=paced_case``         The same uplink and downlink load, with the
                                                        downlink symbols at their pace and
@@ -1172,8 +1172,10 @@ and a plusarg of the same name overrides the setting of the case.
                                    beats and the last of them leaves before the next slot period starts
    ==============================  =====================================================================
 
-``dliq_stall_paced`` holds the downlink output from cycle 120,000 of the pace for 200,000
-cycles, which covers the end of uplink slot 0 and its feedback re-inversion. It sets ``check_ul_pace``, because
+``dliq_stall_paced`` holds the downlink output from cycle 250,000 of the pace, just after slot
+period 1 starts, for 200,000 cycles. The hold stops the output of downlink slot 1 while the
+weights of downlink slot 2 are computed into the buffer that slot 0 has released, and covers the
+feedback re-inversion of uplink slot 0 and the first pass of uplink slot 1. It sets ``check_ul_pace``, because
 the Interface Specification, section 14, requires that a downlink output stall never stops the
 uplink. ``llr_stall_paced`` holds the LLR output during the final passes of every slot and sets
 ``check_dl_pace``, because an uplink output stall must never stop the downlink. The uplink input
