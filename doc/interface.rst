@@ -693,19 +693,30 @@ Section 2 gives the reset behaviour.
 14. Ordering and contention
 ===========================
 
-Where requests meet on one resource, the outcome is given below.
+14.1 Rules
+----------
+
+Where requests meet on one resource, the outcome is given below. Sections 14.2 to 14.4 state the
+rules for the Gram unit, the inverter and the AXI read port in full.
 
 .. table:: Contention rules
 
    ================================================  ================================================
    Case                                              Outcome
    ================================================  ================================================
-   Inverter requests from the feedback context,      Served in that order of priority. The downlink
-   the first-pass context and the downlink           gets at least one of every ``DL_SHARE`` grants
-                                                     while it waits, except during a feedback
-                                                     re-inversion
-   Gram unit requests from the first-pass context    First-pass ahead of the downlink, with the same
-   and the downlink                                  guaranteed share
+   Inverter requests from the feedback context,      Served in that order of priority among the
+   the first-pass context and the downlink           requests that can start (section 14.3). The
+                                                     downlink gets at least one of every
+                                                     ``DL_SHARE`` grants while it waits, except
+                                                     during a feedback re-inversion
+   Gram unit requests from the first-pass context    First-pass ahead of the downlink among the
+   and the downlink                                  requests that can start, with the same
+                                                     guaranteed share (section 14.2)
+   Gram beats and inverter results of the uplink     Each direction has its own output queue, and
+   and the downlink                                  neither direction's consumer holds the other
+                                                     (section 14.2)
+   Gram reload reads and downlink channel reads on   Bounded shares of the reorder slots and of the
+   the AXI read port                                 read address channel (section 14.4)
    LLR blocks of the two demapper lanes              Whole blocks alternate, and the order within a
                                                      job is kept (section 5.2)
    Completion records of uplink and downlink jobs    Written in the order in which the jobs end,
@@ -732,3 +743,73 @@ Where requests meet on one resource, the outcome is given below.
    Framing error while blocks of the slot are in     Blocks in flight finish, the rest are erasures
    flight                                            with ``error`` set (sections 4.4 and 5.3)
    ================================================  ================================================
+
+14.2 Gram unit
+--------------
+
+The Gram unit serves two directions, the uplink (first-pass context) and the downlink. Each
+direction has its own output queue of two matrices, 2 NG beats with NG = 17 in the large build and
+9 in the small one, and a credit count of the beats in its queue that are neither filled nor
+reserved. A request of a direction can start when the direction holds a job, its rows are offered
+and its credit count is at least NG. Only requests that can start are offered to the arbiter, and
+a grant reserves NG beats of the granted direction's queue before the first row of the granule is
+taken. A reserved beat returns to the count when it leaves the queue, for the uplink once both the
+inverter feed and the spill writer have taken it.
+
+The arbiter grants the uplink ahead of the downlink and gives the downlink one of every N grants
+while its request is offered, with N = ``DL_SHARE`` (0 acts as 1). Since the downlink credit count
+falls only at a downlink grant, a downlink request that is offered stays offered until it is
+granted or its rows stop. A full uplink queue therefore never delays a downlink granule, and a
+full downlink queue never delays an uplink granule. Each output leaves its queue in the order of
+that direction's grants.
+
+14.3 Inverter
+-------------
+
+The inverter serves three clients in two directions. The feedback and first-pass contexts form the
+uplink direction, and the downlink forms the other. Each direction has its own output queue of
+results, 16 results for the uplink and 8 for the downlink, with one credit per result. An exact
+request needs one credit and a Neumann request two, one for each of its results. A request can
+start when its direction holds the credits it needs and, for a Neumann request, when the Neumann
+unit holds no other matrix. Only requests that can start are offered to the arbiter, and a grant
+takes the credits. A credit returns when its result has left the queue, or has been dropped when
+the other result of a Neumann request is delivered.
+
+The arbiter grants the feedback context first, then the first-pass context, then the downlink,
+among the offered requests. It counts the grants to the uplink while a downlink request is valid,
+whether or not it is offered, and outside a feedback re-inversion (``feedback_burst``). Once that
+count has reached N - 1 with N = ``DL_SHARE`` (0 acts as 1), the downlink is granted at the first
+grant at which its request is offered. A downlink request that waits for the Neumann unit or for
+downlink credits therefore never holds the grant from the uplink, and is granted first when it can
+start again. The guarantee is suspended during a feedback re-inversion, as the contention rules
+of section 14.1 state. Each result output leaves its queue in the order of that direction's
+grants, so a downlink result held by its consumer never delays an uplink result, and the reverse.
+
+14.4 AXI read port
+------------------
+
+The AXI read port has 32 reorder slots, one for each read burst in flight or waiting in the
+reorder buffer. A slot is held from the burst's address handshake until its last beat has been
+passed to its client, so a client that holds its data holds its slots. The shares of the two
+clients named here are bounded as follows.
+
+.. table:: Bounds of the AXI read port
+
+   ====================================  ========================================================
+   Bound                                 Value
+   ====================================  ========================================================
+   Slots held by Gram reload reads       At most 8
+   Slots kept for downlink channel       8, less those that downlink channel reads already hold.
+   reads                                 Another client takes a slot only while more slots are
+                                         free than that reserve
+   Read bursts issued between two        At most 5, one of each other client in round-robin
+   bursts of the downlink channel        order, while the downlink channel offers a burst
+   client                                
+   Read bursts issued between two        At most 5 likewise, so at most one Gram reload burst
+   bursts of the Gram reload client      comes between two downlink channel bursts while both
+                                         offer
+   ====================================  ========================================================
+
+A downlink channel read therefore always finds a slot within the time the reserve takes to drain
+at the port, whatever the Gram reload client holds, and Gram reloads never hold more than a
+quarter of the reorder buffer.
