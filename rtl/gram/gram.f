@@ -4,4 +4,5 @@ rtl/gram/zm_gram_weight.sv
 rtl/gram/zm_gram_store.sv
 rtl/gram/zm_gram_array.sv
 rtl/gram/zm_gram_readout.sv
+rtl/gram/zm_gram_outq.sv
 rtl/gram/zm_gram.sv

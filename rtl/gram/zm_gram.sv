@@ -16,8 +16,9 @@ module zm_gram #(
     zm_stream_if.sink dl_req,
     zm_stream_if.sink dl_rows,
 
-    zm_stream_if.source gram_out,
+    zm_stream_if.source ul_out,
     zm_stream_if.source spill_out,
+    zm_stream_if.source dl_out,
 
     zm_mem_if.requester chan_store,
     zm_stream_if.source store_done
@@ -297,11 +298,13 @@ module zm_gram #(
   logic [1:0] arb_grant;
   logic       advance;
   logic       ul_pending;
+  logic [1:0] out_room;
 
-  // An uplink job requests as soon as its noise beats or rows are offered
+  // An uplink job requests as soon as its noise beats or rows are offered.
+  // Only a client whose output queue has room for a whole matrix is offered.
   assign ul_pending      = row_valid || (take_active && take_entry == issue_entry && ul_rows.valid);
-  assign arb_request[Ul] = ctx_valid[Ul] && ul_pending;
-  assign arb_request[Dl] = ctx_valid[Dl] && dl_rows.valid;
+  assign arb_request[Ul] = ctx_valid[Ul] && ul_pending && out_room[Ul];
+  assign arb_request[Dl] = ctx_valid[Dl] && dl_rows.valid && out_room[Dl];
   assign advance         = (state == LOAD_IDLE) && (arb_grant != '0);
 
   zm_wrr_arb #(
@@ -626,34 +629,23 @@ module zm_gram #(
   );
 
   // --------------------------------------------------------------------------
-  // Fork to the inverter and, for uplink Grams, the spill writer
+  // Output queues per direction
   // --------------------------------------------------------------------------
-  logic spill;
-  logic gram_sent;
-  logic spill_sent;
-
-  assign spill = beat.tag.client == CLIENT_FIRSTPASS;
-  assign beat_ready = rst_n && beat_valid && (gram_sent || gram_out.ready)
-                   && (!spill || spill_sent || spill_out.ready);
-
-  assign gram_out.valid = rst_n && beat_valid && !gram_sent;
-  assign gram_out.last = beat_last;
-  assign gram_out.data = beat;
-  assign spill_out.valid = rst_n && beat_valid && spill && !spill_sent;
-  assign spill_out.last = beat_last;
-  assign spill_out.data = beat;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gram_sent  <= 1'b0;
-      spill_sent <= 1'b0;
-    end else if (beat_ready) begin
-      gram_sent  <= 1'b0;
-      spill_sent <= 1'b0;
-    end else begin
-      gram_sent  <= gram_sent || (gram_out.valid && gram_out.ready);
-      spill_sent <= spill_sent || (spill_out.valid && spill_out.ready);
-    end
-  end
+  zm_gram_outq #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LAYER(NUM_LAYER)
+  ) u_outq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .reserve  (advance ? arb_grant : 2'b00),
+      .room     (out_room),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_last  (beat_last),
+      .in_beat  (beat),
+      .ul_out   (ul_out),
+      .spill_out(spill_out),
+      .dl_out   (dl_out)
+  );
 
 endmodule

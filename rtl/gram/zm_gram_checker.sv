@@ -53,7 +53,7 @@ module zm_gram_checker (
                    gram_valid && !gram_ready |=> gram_valid && $stable(
       gram_data
   ))
-  else $error("zm_gram: gram_out dropped or changed while stalled");
+  else $error("zm_gram: ul_out dropped or changed while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    spill_valid && !spill_ready |=> spill_valid && $stable(
@@ -102,9 +102,9 @@ bind zm_gram zm_gram_checker u_zm_gram_checker (
     .dl_req_ready   (dl_req.ready),
     .ul_rows_ready  (ul_rows.ready),
     .dl_rows_ready  (dl_rows.ready),
-    .gram_valid     (gram_out.valid),
-    .gram_ready     (gram_out.ready),
-    .gram_data      (1024'(gram_out.data)),
+    .gram_valid     (ul_out.valid),
+    .gram_ready     (ul_out.ready),
+    .gram_data      (1024'(ul_out.data)),
     .spill_valid    (spill_out.valid),
     .spill_ready    (spill_out.ready),
     .spill_data     (1024'(spill_out.data)),

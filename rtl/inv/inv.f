@@ -10,4 +10,6 @@ rtl/inv/zm_inv_xformat.sv
 rtl/inv/zm_inv_neumann.sv
 rtl/inv/zm_inv_nscale.sv
 rtl/inv/zm_inv_resid.sv
+rtl/inv/zm_inv_arb.sv
+rtl/inv/zm_inv_outq.sv
 rtl/inv/zm_inv.sv

@@ -7,7 +7,8 @@ module zm_inv
   import zm_inv_pkg::*;
 #(
     parameter int unsigned NUM_LAYER = 16,
-    parameter int unsigned CREDITS   = 16
+    parameter int unsigned CREDITS    = 16,
+    parameter int unsigned DL_CREDITS = 8
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -18,7 +19,8 @@ module zm_inv
           zm_stream_if.sink          feedback_req,
           zm_stream_if.sink          firstpass_req,
           zm_stream_if.sink          downlink_req,
-          zm_stream_if.source        result
+          zm_stream_if.source        ul_result,
+          zm_stream_if.source        dl_result
 );
 
   localparam int unsigned NumClient = 3;
@@ -27,6 +29,8 @@ module zm_inv
   localparam int unsigned NeumannMatrices = CREDITS / 2;
   localparam int unsigned IssueDelay = 2 * NUM_LAYER - NeumannIssueLatency - 1;
   localparam int unsigned CreditWidth = $clog2(CREDITS + 1);
+  localparam int unsigned Ul = 0;
+  localparam int unsigned Dl = 1;
   localparam int unsigned CoolWidth = $clog2(NeumannCooldown + 1);
   localparam int unsigned RowDepth = CREDITS * NUM_LAYER;
   localparam int unsigned GuardBits = GuardShift;
@@ -92,6 +96,7 @@ module zm_inv
   logic     [  NumClient-1:0] client_ready;
   inv_req_t                   client_data       [NumClient];
   logic     [  NumClient-1:0] request;
+  logic     [  NumClient-1:0] offer;
   logic     [  NumClient-1:0] grant;
   logic     [  NumClient-1:0] select;
   logic                       advance;
@@ -99,18 +104,17 @@ module zm_inv
   logic     [  NumClient-1:0] locked_q;
   logic     [ LayerWidth-1:0] beat_q;
   logic     [  CoolWidth-1:0] cool_q;
-  logic     [CreditWidth-1:0] in_flight_q;
+  logic     [CreditWidth-1:0] in_flight_q       [2];
+  logic     [            1:0] result_done;
   logic                       can_start;
   logic                       beat_valid;
   logic                       beat_last;
   logic                       parity_q;
-  logic                       matrix_done;
-  logic                       result_done;
   inv_req_t                   beat_req;
   inv_tag_t                   request_tag_q;
   logic                       request_neumann_q;
-  logic                       granted_neumann;
-  logic     [  CreditWidth:0] credit_need;
+  logic                       granted_downlink;
+  logic     [CreditWidth-1:0] credit_need;
   logic                       neumann_busy;
   logic                       neumann_start;
   logic     [FactorWidth-1:0] beat_factors;
@@ -124,22 +128,27 @@ module zm_inv
   assign firstpass_req.ready = client_ready[1];
   assign downlink_req.ready = client_ready[2];
 
-  // The mode of the granted client sets the credits it needs before it is selected
-  always_comb begin
-    granted_neumann = 1'b0;
-    for (int c = 0; c < NumClient; c++) begin
-      if (grant[c] && (client_data[c].inv_mode == INV_NEUMANN)) begin
-        granted_neumann = 1'b1;
-      end
-    end
+  // A request is offered only when it can start: its direction holds the
+  // credits of its results, and a Neumann request finds the Neumann unit free
+  for (genvar c = 0; c < NumClient; c++) begin : g_offer
+    logic                 neumann;
+    logic [CreditWidth:0] need;
+    logic [CreditWidth:0] held;
+    logic [CreditWidth:0] limit;
+
+    assign neumann = client_data[c].inv_mode == INV_NEUMANN;
+    assign need = neumann ? (CreditWidth + 1)'(2) : (CreditWidth + 1)'(1);
+    assign held = (CreditWidth + 1)'(in_flight_q[(c == NumClient - 1) ? Dl : Ul]);
+    assign limit = (c == NumClient - 1) ? (CreditWidth + 1)'(DL_CREDITS)
+                                        : (CreditWidth + 1)'(CREDITS);
+    assign offer[c] = client_valid[c] && (held + need <= limit) && !(neumann && neumann_busy);
   end
 
-  assign credit_need = granted_neumann ? (CreditWidth + 1)'(2) : (CreditWidth + 1)'(1);
-  assign can_start = rst_n && !in_request_q && (cool_q == '0) && !(neumann_busy && granted_neumann)
-                   && ((CreditWidth + 1)'(in_flight_q) + credit_need
-                       <= (CreditWidth + 1)'(CREDITS));
-  // The arbiter sees the raw requests, so that a waiting downlink keeps its
-  // count across the beats and idle cycles of other requests
+  assign granted_downlink = grant[NumClient-1];
+  assign credit_need = (beat_req.inv_mode == INV_NEUMANN) ? CreditWidth'(2) : CreditWidth'(1);
+  assign can_start = rst_n && !in_request_q && (cool_q == '0);
+  // The arbiter counts the grants passed over while the downlink request is
+  // valid, and grants only offered requests
   assign request = client_valid;
   assign select = in_request_q ? locked_q : (can_start ? grant : '0);
 
@@ -172,13 +181,14 @@ module zm_inv
 
   assign neumann_start = advance && (beat_req.inv_mode == INV_NEUMANN);
 
-  zm_wrr_arb #(
+  zm_inv_arb #(
       .NUM_REQ    (NumClient),
       .SHARE_WIDTH(4)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .request(request),
+      .offer  (offer),
       .advance(advance),
       .share  (dl_share),
       .suspend(feedback_burst),
@@ -213,13 +223,20 @@ module zm_inv
     end
   end
 
-  // A Neumann request holds two places, one for each of its results
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_flight_q <= '0;
-    end else begin
-      in_flight_q <= in_flight_q + (advance ? CreditWidth'(credit_need) : '0)
-                   - CreditWidth'(result_done);
+  // A Neumann request holds two places in its direction's queue, one for each
+  // of its results
+  for (genvar d = 0; d < 2; d++) begin : g_credit
+    logic taken;
+
+    assign taken = advance && (granted_downlink == (d == Dl));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_flight_q[d] <= '0;
+      end else begin
+        in_flight_q[d] <= in_flight_q[d] + (taken ? credit_need : '0)
+                        - CreditWidth'(result_done[d]);
+      end
     end
   end
 
@@ -731,30 +748,28 @@ module zm_inv
     end
   end
 
-  // Rows wait for their flags
+  // Direction of the formatted rows, taken with the matrix values at the
+  // first row and carried along the three format stages
+  logic       row_downlink_hold_q;
+  logic       row_downlink_in;
+  logic [2:0] row_downlink_q;
+
+  assign row_downlink_in = fmt_first ? (meta_out.tag.client == CLIENT_DOWNLINK)
+                                     : row_downlink_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_downlink_hold_q <= 1'b0;
+      row_downlink_q      <= '0;
+    end else begin
+      row_downlink_hold_q <= row_downlink_in;
+      row_downlink_q      <= {row_downlink_q[1:0], row_downlink_in};
+    end
+  end
+
   out_row_t out_in;
-  out_row_t out_head;
-  logic     out_in_ready;
-  logic     out_head_valid;
-  logic     out_queue_valid;
-  logic     out_pop;
 
   assign out_in = '{row: fmt_row, row_exp: fmt_exp, diag: fmt_diag, x_row: fmt_x};
-
-  zm_fifo #(
-      .WIDTH($bits(out_row_t)),
-      .DEPTH(RowDepth)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fmt_valid),
-      .in_ready (out_in_ready),
-      .in_data  (out_in),
-      .out_valid(out_queue_valid),
-      .out_ready(out_pop),
-      .out_data (out_head),
-      .count    ()
-  );
 
   // ==========================================================================
   // Residual R = I - M' X'
@@ -937,10 +952,7 @@ module zm_inv
   exact_flags_t resid_exact;
   exact_flags_t held_exact_q;
   flags_t       flags_in;
-  flags_t       flags_head;
   logic         flags_push;
-  logic         flags_in_ready;
-  logic         flags_valid;
 
   assign resid_exact = '{
           singular: resid_singular,
@@ -967,63 +979,73 @@ module zm_inv
     end
   end
 
-  zm_fifo #(
-      .WIDTH($bits(flags_t)),
-      .DEPTH(CREDITS)
-  ) u_flags_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (flags_push),
-      .in_ready (flags_in_ready),
-      .in_data  (flags_in),
-      .out_valid(flags_valid),
-      .out_ready(matrix_done),
-      .out_data (flags_head),
-      .count    ()
+  // ==========================================================================
+  // Output queues per direction
+  // ==========================================================================
+  logic     [1:0] out_row_room;
+  logic     [1:0] out_flags_room;
+  logic     [1:0] head_valid;
+  logic     [1:0] head_ready;
+  logic     [1:0] head_last;
+  out_row_t       head_row      [2];
+  flags_t         head_flags    [2];
+
+  zm_inv_outq #(
+      .NUM_LAYER  (NUM_LAYER),
+      .UL_RESULTS (CREDITS),
+      .DL_RESULTS (DL_CREDITS),
+      .ROW_WIDTH  ($bits(out_row_t)),
+      .FLAGS_WIDTH($bits(flags_t))
+  ) u_outq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .row_valid     (fmt_valid),
+      .row_downlink  (row_downlink_q[2]),
+      .row_last      (fmt_row == '0),
+      .row_data      (out_in),
+      .row_room      (out_row_room),
+      .flags_valid   (flags_push),
+      .flags_downlink(resid_tag.client == CLIENT_DOWNLINK),
+      .flags_neumann (flags_in.neumann),
+      .flags_fallback(flags_in.fallback),
+      .flags_data    (flags_in),
+      .flags_room    (out_flags_room),
+      .head_valid    (head_valid),
+      .head_ready    (head_ready),
+      .head_last     (head_last),
+      .head_row      (head_row),
+      .head_flags    (head_flags),
+      .result_done   (result_done)
   );
 
   // ==========================================================================
-  // Result stream
+  // Result streams
   // ==========================================================================
-  // A Neumann request has its exact rows first in the queue and its Neumann
-  // rows second, and the rows not chosen are dropped
-  logic second_q;
-  logic deliver;
-  logic drop;
-
-  assign deliver = !flags_head.neumann || (second_q != flags_head.fallback);
-  assign out_head_valid = out_queue_valid && deliver;
-  assign drop = out_queue_valid && flags_valid && !deliver;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      second_q <= 1'b0;
-    end else if (result_done && flags_head.neumann) begin
-      second_q <= !second_q;
+  function automatic inv_resp_t result_of(input out_row_t row, input flags_t flags);
+    inv_resp_t resp;
+    resp                      = '0;
+    resp.tag                  = flags.tag;
+    resp.row                  = row.row;
+    resp.row_exp              = row.row_exp;
+    resp.diag                 = row.diag;
+    resp.singular_count       = flags.exact.singular;
+    resp.ill_conditioned      = flags.exact.ill_conditioned;
+    resp.fallback             = flags.fallback;
+    resp.residual             = flags.exact.residual;
+    resp.x_row[NUM_LAYER-1:0] = row.x_row;
+    if (flags.neumann && !flags.fallback) begin
+      resp.ill_conditioned = 1'b0;
+      resp.residual        = flags.series_residual;
     end
-  end
+    return resp;
+  endfunction
 
-  always_comb begin
-    result.data                      = '0;
-    result.data.tag                  = flags_head.tag;
-    result.data.row                  = out_head.row;
-    result.data.row_exp              = out_head.row_exp;
-    result.data.diag                 = out_head.diag;
-    result.data.singular_count       = flags_head.exact.singular;
-    result.data.ill_conditioned      = flags_head.exact.ill_conditioned;
-    result.data.fallback             = flags_head.fallback;
-    result.data.residual             = flags_head.exact.residual;
-    result.data.x_row[NUM_LAYER-1:0] = out_head.x_row;
-    if (flags_head.neumann && !flags_head.fallback) begin
-      result.data.ill_conditioned = 1'b0;
-      result.data.residual        = flags_head.series_residual;
-    end
-  end
-
-  assign result.valid = rst_n && out_head_valid && flags_valid;
-  assign result.last  = (out_head.row == '0);
-  assign out_pop      = (result.valid && result.ready) || drop;
-  assign result_done  = out_pop && (out_head.row == '0);
-  assign matrix_done  = result_done && (!flags_head.neumann || second_q);
+  assign ul_result.valid = head_valid[Ul];
+  assign ul_result.last  = head_last[Ul];
+  assign ul_result.data  = result_of(head_row[Ul], head_flags[Ul]);
+  assign dl_result.valid = head_valid[Dl];
+  assign dl_result.last  = head_last[Dl];
+  assign dl_result.data  = result_of(head_row[Dl], head_flags[Dl]);
+  assign head_ready      = {dl_result.ready, ul_result.ready};
 
 endmodule

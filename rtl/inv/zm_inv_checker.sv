@@ -6,7 +6,8 @@ module zm_inv_checker
   import zm_pkg::*;
   import zm_inv_pkg::*;
 #(
-    parameter int unsigned CREDITS = 16
+    parameter int unsigned CREDITS    = 16,
+    parameter int unsigned DL_CREDITS = 8
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -17,7 +18,8 @@ module zm_inv_checker
     input logic                              beat_valid,
     input logic                              beat_last,
     input logic                              request_last,
-    input logic      [$clog2(CREDITS+1)-1:0] in_flight_q,
+    input logic      [$clog2(CREDITS+1)-1:0] ul_in_flight,
+    input logic      [$clog2(CREDITS+1)-1:0] dl_in_flight,
     input logic                              form_param_valid,
     input logic                              meta_in_ready,
     input logic                              meta_pop,
@@ -28,6 +30,7 @@ module zm_inv_checker
     input logic                              kept_valid,
     input logic                              fmt_valid,
     input logic                              out_in_ready,
+    input logic                              flags_push,
     input logic                              fmt_last,
     input logic                              info_in_ready,
     input logic                              resid_first,
@@ -43,9 +46,10 @@ module zm_inv_checker
     input logic                              residual_due,
     input logic                              issue_due,
     input logic                              series_waiting,
-    input logic                              result_valid,
-    input logic                              result_ready,
-    input inv_resp_t                         result_data
+    input logic      [                  1:0] result_valid,
+    input logic      [                  1:0] result_ready,
+    input inv_resp_t                         ul_result_data,
+    input inv_resp_t                         dl_result_data
 );
 
   // The residual compare takes the exponent first, so the bound must be
@@ -62,9 +66,13 @@ module zm_inv_checker
   a_last_on_row :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> (request_last == beat_last));
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= ($clog2(
+  assert property (@(posedge clk) disable iff (!rst_n) ul_in_flight <= ($clog2(
       CREDITS + 1
   ))'(CREDITS));
+  a_dl_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_in_flight <= ($clog2(
+      CREDITS + 1
+  ))'(DL_CREDITS));
   for (genvar c = 0; c < 3; c++) begin : g_client
     a_request_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -87,7 +95,7 @@ module zm_inv_checker
   a_info_pop :
   assert property (@(posedge clk) disable iff (!rst_n) resid_first |-> info_out_valid);
   a_flags_push :
-  assert property (@(posedge clk) disable iff (!rst_n) resid_done |-> flags_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) flags_push |-> flags_in_ready);
   a_kind_push :
   assert property (@(posedge clk) disable iff (!rst_n) fmt_last |-> kind_in_ready);
   a_kind_pop :
@@ -105,19 +113,30 @@ module zm_inv_checker
   a_series_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) issue_due |-> series_waiting);
 
-  // Result stream holds its beat until taken
-  a_result_hold :
+  // Result streams hold their beat until taken, each with its own direction
+  for (genvar d = 0; d < 2; d++) begin : g_result
+    a_result_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                                    result_valid[d] && !result_ready[d] |=> result_valid[d]);
+  end
+  a_ul_result_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                  result_valid && !result_ready |=> result_valid);
-  a_result_data :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=> $stable(
-      result_data
-  ));
+                   result_valid[0] && !result_ready[0] |=> $stable(ul_result_data));
+  a_dl_result_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   result_valid[1] && !result_ready[1] |=> $stable(dl_result_data));
+  a_ul_result_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   result_valid[0] |-> ul_result_data.tag.client != CLIENT_DOWNLINK);
+  a_dl_result_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   result_valid[1] |-> dl_result_data.tag.client == CLIENT_DOWNLINK);
 
 endmodule
 
 bind zm_inv zm_inv_checker #(
-    .CREDITS(CREDITS)
+    .CREDITS   (CREDITS),
+    .DL_CREDITS(DL_CREDITS)
 ) u_zm_inv_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -129,7 +148,8 @@ bind zm_inv zm_inv_checker #(
     .beat_last(beat_last),
     .request_last     ((select[0] && feedback_req.last) || (select[1] && firstpass_req.last)
                      || (select[2] && downlink_req.last)),
-    .in_flight_q(in_flight_q),
+    .ul_in_flight(in_flight_q[Ul]),
+    .dl_in_flight(in_flight_q[Dl]),
     .form_param_valid(form_param_valid),
     .meta_in_ready(meta_in_ready),
     .meta_pop(meta_pop),
@@ -139,13 +159,14 @@ bind zm_inv zm_inv_checker #(
     .kept_pop(kept_pop),
     .kept_valid(kept_valid),
     .fmt_valid(fmt_valid),
-    .out_in_ready(out_in_ready),
+    .out_in_ready(out_row_room[row_downlink_q[2]]),
+    .flags_push(flags_push),
     .fmt_last(fmt_last),
     .info_in_ready(info_in_ready),
     .resid_first(resid_first),
     .info_out_valid(info_out_valid),
     .resid_done(resid_done),
-    .flags_in_ready(flags_in_ready),
+    .flags_in_ready(out_flags_room[resid_tag.client == CLIENT_DOWNLINK]),
     .kind_in_ready(kind_in_ready),
     .kind_valid(kind_valid),
     .exact_valid(x_valid),
@@ -155,7 +176,8 @@ bind zm_inv zm_inv_checker #(
     .residual_due(ahead_q[ResidualLead] || ahead_neumann_q[SeriesLead]),
     .issue_due(issue_pending_q && (issue_timer_q == '0)),
     .series_waiting(series_waiting),
-    .result_valid(result.valid),
-    .result_ready(result.ready),
-    .result_data(result.data)
+    .result_valid({dl_result.valid, ul_result.valid}),
+    .result_ready({dl_result.ready, ul_result.ready}),
+    .ul_result_data(ul_result.data),
+    .dl_result_data(dl_result.data)
 );

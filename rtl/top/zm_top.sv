@@ -419,7 +419,13 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_out (
+  // Gram beats of each direction from their own queue
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_firstpass (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_downlink (
     .clk  (clk),
     .rst_n(rst_n)
   );
@@ -461,8 +467,9 @@ module zm_top
     .ul_rows   (gram_ul_rows),
     .dl_req    (gram_dl_req),
     .dl_rows   (gram_dl_rows),
-    .gram_out  (gram_out),
+    .ul_out    (gram_firstpass),
     .spill_out (gram_spill),
+    .dl_out    (gram_downlink),
     .chan_store(chan_store_write),
     .store_done(gram_store_done)
   );
@@ -499,29 +506,6 @@ module zm_top
     .mf_wr  (mf_write),
     .done   (mf_done)
   );
-
-  // Gram beats by client
-  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_firstpass (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(zm_gram_pkg::gram_beat_t)) gram_downlink (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  logic gram_for_downlink;
-
-  assign gram_for_downlink    = (gram_out.data.tag.client == CLIENT_DOWNLINK);
-
-  assign gram_firstpass.valid = gram_out.valid && !gram_for_downlink;
-  assign gram_firstpass.last  = gram_out.last;
-  assign gram_firstpass.data  = gram_out.data;
-  assign gram_downlink.valid  = gram_out.valid && gram_for_downlink;
-  assign gram_downlink.last   = gram_out.last;
-  assign gram_downlink.data   = gram_out.data;
-  assign gram_out.ready       = gram_for_downlink ? gram_downlink.ready : gram_firstpass.ready;
 
   // --------------------------------------------------------------------------
   // Downlink precoding
@@ -605,7 +589,13 @@ module zm_top
     .rst_n(rst_n)
   );
 
-  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_result (
+  // Inverter results of each direction from their own queue
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_equalizer (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_weights (
     .clk  (clk),
     .rst_n(rst_n)
   );
@@ -633,31 +623,9 @@ module zm_top
     .feedback_req  (inv_feedback),
     .firstpass_req (inv_firstpass),
     .downlink_req  (inv_downlink),
-    .result        (inv_result)
+    .ul_result     (inv_equalizer),
+    .dl_result     (inv_weights)
   );
-
-  // Inverter results by client
-  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_equalizer (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  zm_stream_if #(.payload_t(zm_inv_pkg::inv_resp_t)) inv_weights (
-    .clk  (clk),
-    .rst_n(rst_n)
-  );
-
-  logic result_for_downlink;
-
-  assign result_for_downlink = (inv_result.data.tag.client == CLIENT_DOWNLINK);
-
-  assign inv_equalizer.valid = inv_result.valid && !result_for_downlink;
-  assign inv_equalizer.last  = inv_result.last;
-  assign inv_equalizer.data  = inv_result.data;
-  assign inv_weights.valid   = inv_result.valid && result_for_downlink;
-  assign inv_weights.last    = inv_result.last;
-  assign inv_weights.data    = inv_result.data;
-  assign inv_result.ready    = result_for_downlink ? inv_weights.ready : inv_equalizer.ready;
 
   // --------------------------------------------------------------------------
   // Downlink weights and downlink control

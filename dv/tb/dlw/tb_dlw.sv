@@ -170,6 +170,12 @@ module tb_dlw
   );
   zm_stream_if #(
       .payload_t(zm_gram_pkg::gram_beat_t)
+  ) ul_gram_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_stream_if #(
+      .payload_t(zm_gram_pkg::gram_beat_t)
   ) spill_out (
       .clk  (clk),
       .rst_n(rst_n)
@@ -208,6 +214,12 @@ module tb_dlw
   zm_stream_if #(
       .payload_t(zm_inv_pkg::inv_resp_t)
   ) inv_result (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_stream_if #(
+      .payload_t(zm_inv_pkg::inv_resp_t)
+  ) ul_inv_result (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -268,8 +280,9 @@ module tb_dlw
       .ul_rows   (ul_rows),
       .dl_req    (gram_req),
       .dl_rows   (gram_rows),
-      .gram_out  (gram_out),
+      .ul_out    (ul_gram_out),
       .spill_out (spill_out),
+      .dl_out    (gram_out),
       .chan_store(chan_store),
       .store_done(store_done)
   );
@@ -286,7 +299,8 @@ module tb_dlw
       .feedback_req  (inv_feedback),
       .firstpass_req (inv_firstpass),
       .downlink_req  (inv_downlink),
-      .result        (inv_result)
+      .ul_result     (ul_inv_result),
+      .dl_result     (inv_result)
   );
 
   assign ul_req.valid        = 1'b0;
@@ -296,6 +310,8 @@ module tb_dlw
   assign ul_rows.last        = 1'b0;
   assign ul_rows.data        = '0;
   assign spill_out.ready     = 1'b1;
+  assign ul_gram_out.ready   = 1'b1;
+  assign ul_inv_result.ready = 1'b1;
   assign store_done.ready    = 1'b1;
   assign chan_store.gnt      = 1'b1;
   assign chan_store.rvalid   = 1'b0;

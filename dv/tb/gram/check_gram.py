@@ -71,11 +71,16 @@ class Checker:
         self.store_bit_checked = 0
         self.reset_cycle = None
         self.perf = None
+        self.grants = []
         with open("events.txt") as handle:
             for line in handle:
                 words = line.split()
                 if words and words[0] == "R":
                     self.reset_cycle = int(words[1])
+                elif len(words) == 5 and words[0] == "A":
+                    self.grants.append(tuple(int(w) for w in words[1:]))
+                elif len(words) == 2 and words[0] == "W":
+                    self.grants.append((int(words[1]), None, None, None))
                 elif words and words[0] == "P":
                     self.perf = (int(words[1]), int(words[2]))
                 elif words:
@@ -393,21 +398,52 @@ class Checker:
     # Arbitration share and throughput
     # ------------------------------------------------------------------------
     def check_share(self, order):
+        """Grant rule of the zm_gram specification, section 5.1, on the grants themselves.
+
+        Only offered requests are granted, the first-pass context ahead of the
+        downlink, and once N - 1 grants have gone to the first-pass context while
+        the downlink stayed offered, the downlink is granted.
+        """
         share = max(1, self.meta["share_check"])
-        clients = [c for c, _, _, _ in order]
-        remaining = {c: clients.count(c) for c in (CLIENT_FIRSTPASS, CLIENT_DOWNLINK)}
-        run_client, run = None, 0
-        for client in clients:
-            if remaining[CLIENT_FIRSTPASS] == 0 or remaining[CLIENT_DOWNLINK] == 0:
-                break
-            run = run + 1 if client == run_client else 1
-            run_client = client
-            # N = 1 gives the downlink every grant while it waits
-            limit = share - 1 if client == CLIENT_FIRSTPASS else (1 if share > 1 else len(clients))
-            if run > limit:
-                self.fail(f"client {client} granted {run} times in a row with share {share}")
-            remaining[client] -= 1
-        print(f"check_gram: grant order {''.join('U' if c == 1 else 'D' for c in clients)}")
+        passed, forced, grants = 0, 0, 0
+        clients = []
+        for cycle, downlink, ul_offer, dl_offer in self.grants:
+            if self.reset_cycle is not None and cycle <= self.reset_cycle + 1:
+                passed = 0
+                continue
+            if downlink is None:
+                passed = 0
+                continue
+            grants += 1
+            clients.append(CLIENT_DOWNLINK if downlink else CLIENT_FIRSTPASS)
+            if not (ul_offer if not downlink else dl_offer):
+                self.fail(f"cycle {cycle}: grant to a request that was not offered")
+            if dl_offer and ul_offer:
+                want_dl = passed >= share - 1
+                if downlink != want_dl:
+                    self.fail(f"cycle {cycle}: {'downlink' if downlink else 'uplink'} granted "
+                              f"after {passed} uplink grants with share {share}")
+                forced += int(downlink)
+            passed = 0 if downlink or not dl_offer else passed + 1
+        if grants == 0:
+            self.fail("no grants in events.txt")
+        print(f"check_gram: {grants} grants, {forced} to the downlink by the share, grant order "
+              f"{''.join('U' if c == CLIENT_FIRSTPASS else 'D' for c in clients)}")
+
+    def check_hold(self, order):
+        """The output not held keeps delivering while the other is held."""
+        hold = self.meta["hold"]
+        start, end = hold["from"], hold["from"] + hold["cycles"]
+        held = CLIENT_DOWNLINK if hold["client"] == "dl" else CLIENT_FIRSTPASS
+        inside = [c for c, _, _, cycle in order if start < cycle <= end]
+        other = sum(1 for c in inside if c != held)
+        print(f"check_gram: {other} matrices of the other direction while "
+              f"{hold['client']} was held for {hold['cycles']} cycles")
+        if any(c == held for c in inside):
+            self.fail("a matrix of the held direction was taken while held")
+        # More than the three matrices of a queue and the read-out could hold
+        if other < 6:
+            self.fail(f"only {other} matrices of the other direction while one was held")
 
     def check_perf(self):
         target = len(self.entries) // self.per_beat * self.ant // 8
@@ -428,6 +464,8 @@ def main():
     checker.check_store()
     if checker.meta["share_check"]:
         checker.check_share(order)
+    if checker.meta.get("hold"):
+        checker.check_hold(order)
     if checker.meta["perf"]:
         checker.check_perf()
     print(f"check_gram: largest Gram error {checker.worst:.3f} of its bound")

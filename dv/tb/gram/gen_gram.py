@@ -156,7 +156,8 @@ class Generator:
                 handle.write(f"{key} {value}\n")
         arrays, meta = {}, {"ant": ant, "layers": self.options.layers, "restart": restart,
                             "share_check": self.options.share_check,
-                            "perf": self.options.perf, "jobs": {}}
+                            "perf": self.options.perf, "hold": self.options.hold_meta,
+                            "jobs": {}}
         for client in ("ul", "dl"):
             meta["jobs"][client] = []
             for index, job in enumerate(self.jobs[client]):
@@ -182,7 +183,9 @@ def main():
     parser.add_argument("--stall", type=int, default=20)
     parser.add_argument("--gap", type=int, default=10)
     parser.add_argument("--share", type=int, default=4)
+    parser.add_argument("--hold", choices=("ul", "dl"), default="dl")
     options = parser.parse_args()
+    options.hold_meta = None
     options.restart_job = 0
     options.share_check = 0
     options.perf = 0
@@ -215,6 +218,19 @@ def main():
             gen.add_dl(top, 4)
         settings.update(req_gap=0, row_gap=0, gram_stall=0, spill_stall=0, store_stall=0,
                         done_stall=0)
+        options.share_check = options.share
+    elif options.case == "hold":
+        # One output held for a window while both clients have granules to come
+        for _ in range(3):
+            gen.add_ul(top, 4, 6)
+        for _ in range(3):
+            gen.add_dl(top, 6)
+        window = 40 * (options.ant * top * (top + 1) // 2 // (options.ant // 8)) // 8
+        settings.update(req_gap=0, row_gap=0, gram_stall=0, spill_stall=0, store_stall=0,
+                        done_stall=0)
+        settings[f"{options.hold}_hold_from"] = 100
+        settings[f"{options.hold}_hold_cycles"] = window
+        options.hold_meta = {"client": options.hold, "from": 100, "cycles": window}
         options.share_check = options.share
     elif options.case == "perf":
         gen.add_ul(top, 4, 40)

@@ -33,6 +33,10 @@ module tb_gram
   int unsigned                         store_stall;
   int unsigned                         done_stall;
   int unsigned                         share;
+  int unsigned                         ul_hold_from;
+  int unsigned                         ul_hold_cycles;
+  int unsigned                         dl_hold_from;
+  int unsigned                         dl_hold_cycles;
   int unsigned                         reset_at;
   int unsigned                         ul_restart_req;
   int unsigned                         ul_restart_row;
@@ -82,6 +86,10 @@ module tb_gram
     store_stall     = plus_int("store_stall", 0);
     done_stall      = plus_int("done_stall", 0);
     share           = plus_int("share", 4);
+    ul_hold_from    = plus_int("ul_hold_from", 0);
+    ul_hold_cycles  = plus_int("ul_hold_cycles", 0);
+    dl_hold_from    = plus_int("dl_hold_from", 0);
+    dl_hold_cycles  = plus_int("dl_hold_cycles", 0);
     reset_at        = plus_int("reset_at", 0);
     ul_restart_req  = plus_int("ul_restart_req", 0);
     ul_restart_row  = plus_int("ul_restart_row", 0);
@@ -160,7 +168,13 @@ module tb_gram
   );
   zm_stream_if #(
       .payload_t(gram_beat_t)
-  ) gram_out (
+  ) ul_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_stream_if #(
+      .payload_t(gram_beat_t)
+  ) dl_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -195,8 +209,9 @@ module tb_gram
       .ul_rows   (ul_rows),
       .dl_req    (dl_req),
       .dl_rows   (dl_rows),
-      .gram_out  (gram_out),
+      .ul_out    (ul_out),
       .spill_out (spill_out),
+      .dl_out    (dl_out),
       .chan_store(chan_store),
       .store_done(store_done)
   );
@@ -276,7 +291,10 @@ module tb_gram
   // Sinks with random back-pressure
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    gram_out.ready   <= $urandom_range(99) >= gram_stall;
+    ul_out.ready     <= $urandom_range(99) >= gram_stall
+                     && !(cycle >= ul_hold_from && cycle < ul_hold_from + ul_hold_cycles);
+    dl_out.ready     <= $urandom_range(99) >= gram_stall
+                     && !(cycle >= dl_hold_from && cycle < dl_hold_from + dl_hold_cycles);
     spill_out.ready  <= $urandom_range(99) >= spill_stall;
     store_done.ready <= $urandom_range(99) >= done_stall;
     chan_store.gnt   <= $urandom_range(99) >= store_stall;
@@ -289,6 +307,7 @@ module tb_gram
   // Dumps
   // --------------------------------------------------------------------------
   int unsigned matrices_seen;
+  logic        dl_offered_q;
   int unsigned done_seen;
   int unsigned errors;
   int unsigned first_last_cycle;
@@ -322,14 +341,30 @@ module tb_gram
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (gram_out.valid && gram_out.ready) begin
-        dump_beat(0, gram_out.data, gram_out.last);
-        if (gram_out.last) begin
+      if (ul_out.valid && ul_out.ready) begin
+        dump_beat(0, ul_out.data, ul_out.last);
+        if (ul_out.last) begin
           matrices_seen++;
           if (matrices_seen == 1) first_last_cycle = cycle;
           last_last_cycle = cycle;
         end
       end
+      if (dl_out.valid && dl_out.ready) begin
+        dump_beat(0, dl_out.data, dl_out.last);
+        if (dl_out.last) begin
+          matrices_seen++;
+          if (matrices_seen == 1) first_last_cycle = cycle;
+          last_last_cycle = cycle;
+        end
+      end
+      // Grants with the offered requests, and a downlink offer withdrawn
+      if (u_dut.advance) begin
+        $fwrite(event_file, "A %0d %0d %0d %0d\n", cycle, u_dut.arb_grant[1],
+                u_dut.arb_request[0], u_dut.arb_request[1]);
+      end else if (dl_offered_q && !u_dut.arb_request[1]) begin
+        $fwrite(event_file, "W %0d\n", cycle);
+      end
+      dl_offered_q <= u_dut.arb_request[1];
       if (spill_out.valid && spill_out.ready) begin
         dump_beat(1, spill_out.data, spill_out.last);
       end
@@ -365,10 +400,27 @@ module tb_gram
     );
   endproperty
 
-  assert property (held(gram_out.valid, gram_out.ready, 1024'(gram_out.data)))
+  assert property (held(ul_out.valid, ul_out.ready, 1024'(ul_out.data)))
   else begin
     errors++;
-    $error("gram_out changed while stalled");
+    $error("ul_out changed while stalled");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ul_out.valid |-> ul_out.data.tag.client == CLIENT_FIRSTPASS)
+  else begin
+    errors++;
+    $error("ul_out carries a matrix of client %0d", ul_out.data.tag.client);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dl_out.valid |-> dl_out.data.tag.client == CLIENT_DOWNLINK)
+  else begin
+    errors++;
+    $error("dl_out carries a matrix of client %0d", dl_out.data.tag.client);
+  end
+  assert property (held(dl_out.valid, dl_out.ready, 1024'(dl_out.data)))
+  else begin
+    errors++;
+    $error("dl_out changed while stalled");
   end
   assert property (held(spill_out.valid, spill_out.ready, 1024'(spill_out.data)))
   else begin
@@ -397,7 +449,7 @@ module tb_gram
     errors++;
     $error("input ready during reset");
   end
-  assert property (@(posedge clk) !rst_n |-> !gram_out.valid && !spill_out.valid
+  assert property (@(posedge clk) !rst_n |-> !ul_out.valid && !dl_out.valid && !spill_out.valid
                    && !store_done.valid && !chan_store.req)
   else begin
     errors++;

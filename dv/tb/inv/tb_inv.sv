@@ -29,7 +29,7 @@ module tb_inv;
   );
   zm_stream_if #(
       .payload_t(inv_resp_t)
-  ) result_if (
+  ) result_if[2] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -46,8 +46,22 @@ module tb_inv;
       .feedback_req  (client_if[0]),
       .firstpass_req (client_if[1]),
       .downlink_req  (client_if[2]),
-      .result        (result_if)
+      .ul_result     (result_if[0]),
+      .dl_result     (result_if[1])
   );
+
+  // Both result streams as arrays, uplink first
+  logic      [1:0] result_valid;
+  logic      [1:0] result_ready;
+  logic      [1:0] result_last;
+  inv_resp_t       result_data [2];
+
+  for (genvar d = 0; d < 2; d++) begin : g_result
+    assign result_valid[d]    = result_if[d].valid;
+    assign result_last[d]     = result_if[d].last;
+    assign result_data[d]     = result_if[d].data;
+    assign result_if[d].ready = result_ready[d];
+  end
 
   // ==========================================================================
   // Requests from requests.hex
@@ -247,14 +261,20 @@ module tb_inv;
   // Result monitor
   // ==========================================================================
   int unsigned result_count;
-  int unsigned expected_row;
   int unsigned first_accept_cycle;
   int unsigned last_result_cycle;
 
   int unsigned burst_percent;
 
+  // The rows of a result are written once its last row has arrived, so that
+  // the two streams never interleave in the dump
+  int unsigned expected_rows[2];
+  string       held_rows    [2][$];
+
   always_ff @(posedge clk) begin
-    result_if.ready <= ($urandom % 100) < ready_percent;
+    for (int d = 0; d < 2; d++) begin
+      result_ready[d] <= ($urandom % 100) < ready_percent;
+    end
     if ((cycle % 64) == 0) begin
       feedback_burst <= ($urandom % 100) < burst_percent;
     end
@@ -262,32 +282,47 @@ module tb_inv;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      expected_row <= NUM_LAYER - 1;
-    end else if (result_if.valid && result_if.ready) begin
-      inv_resp_t d;
-      d = result_if.data;
-      if (d.row != 4'(expected_row)) begin
-        $display("TEST FAILED row %0d where %0d was expected", d.row, expected_row);
-        errors++;
+      for (int d = 0; d < 2; d++) begin
+        expected_rows[d] <= NUM_LAYER - 1;
+        held_rows[d].delete();
       end
-      if (result_if.last != (d.row == 0)) begin
-        $display("TEST FAILED last flag on row %0d", d.row);
-        errors++;
-      end
-      $fwrite(result_fd, "%x %x %x %x %x %x %x %x %x %x %x %x", d.tag.client, d.tag.job,
-              d.tag.granule, d.tag.slot_buf, d.row, d.row_exp, d.diag.mant, d.diag.exp, d.fallback,
-              d.singular_count, d.ill_conditioned, d.residual.mant);
-      $fwrite(result_fd, " %x", d.residual.exp);
-      for (int q = 0; q < MaxLayer; q++) begin
-        $fwrite(result_fd, " %x %x", d.x_row[q].re, d.x_row[q].im);
-      end
-      $fwrite(result_fd, "\n");
-      if (d.row == 0) begin
-        result_count      <= result_count + 1;
-        last_result_cycle <= cycle;
-        expected_row      <= NUM_LAYER - 1;
-      end else begin
-        expected_row <= expected_row - 1;
+    end else begin
+      for (int d = 0; d < 2; d++) begin
+        if (result_valid[d] && result_ready[d]) begin
+          inv_resp_t d_resp;
+          string     line;
+          d_resp = result_data[d];
+          if (d_resp.row != 4'(expected_rows[d])) begin
+            $display("TEST FAILED row %0d where %0d was expected", d_resp.row, expected_rows[d]);
+            errors++;
+          end
+          if (result_last[d] != (d_resp.row == 0)) begin
+            $display("TEST FAILED last flag on row %0d", d_resp.row);
+            errors++;
+          end
+          if ((d_resp.tag.client == CLIENT_DOWNLINK) != (d == 1)) begin
+            $display("TEST FAILED client %0d result on output %0d", d_resp.tag.client, d);
+            errors++;
+          end
+          line = $sformatf("%x %x %x %x %x %x %x %x %x %x %x %x %x", d_resp.tag.client,
+                           d_resp.tag.job, d_resp.tag.granule, d_resp.tag.slot_buf, d_resp.row,
+                           d_resp.row_exp, d_resp.diag.mant, d_resp.diag.exp, d_resp.fallback,
+                           d_resp.singular_count, d_resp.ill_conditioned, d_resp.residual.mant,
+                           d_resp.residual.exp);
+          for (int q = 0; q < MaxLayer; q++) begin
+            line = {line, $sformatf(" %x %x", d_resp.x_row[q].re, d_resp.x_row[q].im)};
+          end
+          held_rows[d].push_back(line);
+          if (d_resp.row == 0) begin
+            foreach (held_rows[d][k]) $fwrite(result_fd, "%s\n", held_rows[d][k]);
+            held_rows[d].delete();
+            result_count      <= result_count + 1;
+            last_result_cycle <= cycle;
+            expected_rows[d]  <= NUM_LAYER - 1;
+          end else begin
+            expected_rows[d] <= expected_rows[d] - 1;
+          end
+        end
       end
     end
   end
@@ -345,7 +380,8 @@ module tb_inv;
 
     fork
       begin
-        wait (drivers_done && (u_dut.in_flight_q == 0) && (cycle > 20));
+        wait (drivers_done && (u_dut.in_flight_q[0] == 0) && (u_dut.in_flight_q[1] == 0)
+              && (cycle > 20));
       end
       begin
         wait (cycle >= max_cycles);
@@ -355,7 +391,7 @@ module tb_inv;
       end
     join_any
     repeat (50) @(posedge clk);
-    if (result_if.valid) begin
+    if (result_valid != '0) begin
       $display("TEST FAILED extra result");
       errors++;
     end
@@ -395,22 +431,27 @@ module tb_inv;
       passed <= 0;
       if (initial_reset) forced_grants <= 0;
     end else begin
+      // Only requests that can start are offered, and the rules apply among them
       if (u_dut.advance) begin
-        if (u_dut.grant[1] && client_if[0].valid) begin
+        if ((u_dut.grant & ~u_dut.offer) != '0) begin
+          $display("TEST FAILED grant to a request that cannot start");
+          errors++;
+        end
+        if (u_dut.grant[1] && u_dut.offer[0]) begin
           $display("TEST FAILED first-pass request granted over a feedback request");
           errors++;
         end
-        if (u_dut.grant[2] && (client_if[0].valid || client_if[1].valid)
+        if (u_dut.grant[2] && (u_dut.offer[0] || u_dut.offer[1])
             && (feedback_burst || (passed < share_limit))) begin
           $display("TEST FAILED downlink granted ahead of its turn");
           errors++;
         end
-        if (!u_dut.grant[2] && client_if[2].valid && !feedback_burst && (passed >= share_limit)) begin
+        if (!u_dut.grant[2] && u_dut.offer[2] && !feedback_burst && (passed >= share_limit)) begin
           $display("TEST FAILED downlink passed over after %0d grants", passed);
           errors++;
         end
       end
-      if (u_dut.advance && u_dut.grant[2] && (client_if[0].valid || client_if[1].valid)) begin
+      if (u_dut.advance && u_dut.grant[2] && (u_dut.offer[0] || u_dut.offer[1])) begin
         forced_grants <= forced_grants + 1;
       end
       if (!client_if[2].valid || feedback_burst || (u_dut.advance && u_dut.grant[2])) begin
@@ -438,7 +479,7 @@ module tb_inv;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_first <= 1'b0;
-    end else if (result_if.valid && !seen_first && (accept_cycles.size() > 0)) begin
+    end else if ((result_valid != '0) && !seen_first && (accept_cycles.size() > 0)) begin
       seen_first           <= 1'b1;
       first_result_latency <= cycle - accept_cycles[0];
     end

@@ -106,6 +106,12 @@ module tb_gram_mf
   );
   zm_stream_if #(
       .payload_t(gram_beat_t)
+  ) gram_dl_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zm_stream_if #(
+      .payload_t(gram_beat_t)
   ) spill_out (
       .clk  (clk),
       .rst_n(rst_n)
@@ -175,8 +181,9 @@ module tb_gram_mf
       .ul_rows   (ul_rows),
       .dl_req    (dl_req),
       .dl_rows   (dl_rows),
-      .gram_out  (gram_out),
+      .ul_out    (gram_out),
       .spill_out (spill_out),
+      .dl_out    (gram_dl_out),
       .chan_store(store_write),
       .store_done(store_done)
   );
@@ -238,6 +245,7 @@ module tb_gram_mf
   assign dl_rows.last     = 1'b0;
   assign dl_rows.data     = '0;
   assign gram_out.ready   = 1'b1;
+  assign gram_dl_out.ready = 1'b1;
   assign spill_out.ready  = 1'b1;
   assign store_done.ready = 1'b1;
 

@@ -42,6 +42,7 @@ module tb_zm_inv_share_checker (
     input logic       downlink_valid,
     input logic       downlink_ready,
     input logic       downlink_last,
+    input logic [2:0] offer,
     input logic       result_valid,
     input logic       result_ready,
     input logic       result_downlink
@@ -76,12 +77,13 @@ module tb_zm_inv_share_checker (
       if (downlink_valid && downlink_ready) downlink_inside <= !downlink_last;
 
       // Order of the grants
-      if (firstpass_grant && feedback_valid && !feedback_inside) begin
+      // Only requests that can start are offered, and the order holds among them
+      if (firstpass_grant && offer[0] && !feedback_inside) begin
         inv_violations++;
         $error("%m: first-pass request granted while a feedback request waits");
       end
-      if (downlink_grant && ((feedback_valid && !feedback_inside)
-                             || (firstpass_valid && !firstpass_inside))) begin
+      if (downlink_grant && ((offer[0] && !feedback_inside)
+                             || (offer[1] && !firstpass_inside))) begin
         if (feedback_burst) begin
           inv_violations++;
           $error("%m: downlink request granted ahead of the uplink during a feedback re-inversion");
@@ -93,7 +95,8 @@ module tb_zm_inv_share_checker (
           inv_share_grants++;
         end
       end
-      if ((feedback_grant || firstpass_grant) && downlink_waits && passed >= share - 1) begin
+      if ((feedback_grant || firstpass_grant) && downlink_waits && offer[2]
+          && passed >= share - 1) begin
         inv_violations++;
         $error("%m: downlink passed over after %0d grants to the uplink with share %0d", passed,
                share);
@@ -130,96 +133,51 @@ endmodule
 // ----------------------------------------------------------------------------
 // zm_gram granules
 // ----------------------------------------------------------------------------
-// The downlink requests while it holds a job and dl_rows is valid, and the
-// loader then takes its rows for one whole granule of NUM_ANT rows. Gram beats
-// leave in the order of the grants, so the uplink granules on gram_out between
-// two downlink granules were granted between the two downlink grants. The
-// check runs only on gaps in which the downlink waited in every cycle, because
-// the count of passed grants restarts whenever it stops waiting.
-module tb_zm_gram_share_checker #(
-    parameter int unsigned NUM_ANT = 64
-) (
+// A request is offered only when its client can start, and a grant starts one
+// granule. While the downlink stays offered, at most N - 1 uplink grants come
+// before its own. The count restarts whenever the downlink is not offered.
+module tb_zm_gram_share_checker (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] dl_share,
-    input logic       dl_req_valid,
-    input logic       dl_req_ready,
-    input logic [9:0] dl_req_granules,
-    input logic       dl_rows_valid,
-    input logic       dl_rows_ready,
-    input logic       gram_valid,
-    input logic       gram_ready,
-    input logic       gram_last,
-    input logic       gram_downlink
+    input logic       advance,
+    input logic       grant_downlink,
+    input logic       ul_offered,
+    input logic       dl_offered
 );
   import tb_zm_share_pkg::*;
 
-  longint unsigned rows_left;
-  int unsigned     row_in_granule;
-  logic            waited;
-  logic            gap_pending [$];
-  logic            gram_inside;
-  int unsigned     uplink_run;
-  int unsigned     share;
-  logic            holds_job;
+  int unsigned uplink_run;
+  int unsigned share;
 
-  assign share     = dl_share == 4'd0 ? 1 : int'(dl_share);
-  assign holds_job = rows_left != 0;
+  assign share = dl_share == 4'd0 ? 1 : int'(dl_share);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rows_left      <= 0;
-      row_in_granule <= 0;
-      waited         <= 1'b0;
-      gram_inside    <= 1'b0;
-      uplink_run     <= 0;
-      gap_pending.delete();
+      uplink_run <= 0;
     end else begin
-      longint unsigned rows;
-      rows = rows_left;
-
-      // Downlink rows and the gap before each granule
-      if (dl_rows_valid && dl_rows_ready && rows != 0) begin
-        if (row_in_granule == 0) begin
-          // The first gap of a job has no previous grant to count from
-          gap_pending.push_back(waited);
-        end
-        rows--;
-        row_in_granule <= row_in_granule + 1 == NUM_ANT ? 0 : row_in_granule + 1;
-        if (row_in_granule + 1 == NUM_ANT) waited <= 1'b1;
-      end else if (row_in_granule == 0 && !(holds_job && dl_rows_valid)) begin
-        waited <= 1'b0;
-      end
-      if (dl_req_valid && dl_req_ready) begin
-        rows += longint'(dl_req_granules) * NUM_ANT;
-        if (rows_left == 0) waited <= 1'b0;
-      end
-      rows_left <= rows;
-
-      // Granules on gram_out in grant order
-      if (gram_valid && gram_ready) begin
-        gram_inside <= !gram_last;
-        if (!gram_inside) begin
-          if (!gram_downlink) begin
-            uplink_run <= uplink_run + 1;
-          end else begin
-            gram_downlink_granules++;
-            if (gap_pending.size() == 0) begin
-              gram_violations++;
-              $error("%m: downlink Gram granule without its rows");
-            end else if (gap_pending.pop_front()) begin
-              gram_checked_gaps++;
-              if (uplink_run > gram_longest_run) gram_longest_run = uplink_run;
-              if (uplink_run == share - 1) gram_full_share_gaps++;
-              if (uplink_run > share - 1) begin
-                gram_violations++;
-                $error("%m: %0d uplink granules between two downlink granules while the downlink waited, share %0d",
-                       uplink_run, share);
-              end
-            end
-            uplink_run <= 0;
+      if (advance && grant_downlink) begin
+        gram_downlink_granules++;
+        if (ul_offered || uplink_run != 0) begin
+          gram_checked_gaps++;
+          if (uplink_run > gram_longest_run) gram_longest_run = uplink_run;
+          if (uplink_run == share - 1) gram_full_share_gaps++;
+          if (ul_offered && uplink_run < share - 1) begin
+            gram_violations++;
+            $error("%m: downlink granted ahead of the uplink after %0d of %0d grants", uplink_run,
+                   share - 1);
           end
         end
+        uplink_run <= 0;
+      end else if (!dl_offered) begin
+        uplink_run <= 0;
+      end else if (advance) begin
+        if (uplink_run + 1 > share - 1) begin
+          gram_violations++;
+          $error("%m: %0d uplink granules granted while the downlink was offered, share %0d",
+                 uplink_run + 1, share);
+        end
+        uplink_run <= uplink_run + 1;
       end
     end
   end
@@ -244,24 +202,18 @@ bind zm_inv tb_zm_inv_share_checker u_share_checker (
     .downlink_valid (downlink_req.valid),
     .downlink_ready (downlink_req.ready),
     .downlink_last  (downlink_req.last),
-    .result_valid   (result.valid),
-    .result_ready   (result.ready),
-    .result_downlink(result.data.tag.client == zm_pkg::CLIENT_DOWNLINK)
+    .offer          (offer),
+    .result_valid   (dl_result.valid),
+    .result_ready   (dl_result.ready),
+    .result_downlink(1'b1)
 );
 
-bind zm_gram tb_zm_gram_share_checker #(
-    .NUM_ANT        (NUM_ANT)
-) u_share_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .dl_share       (dl_share),
-    .dl_req_valid   (dl_req.valid),
-    .dl_req_ready   (dl_req.ready),
-    .dl_req_granules(dl_req.data.num_granules),
-    .dl_rows_valid  (dl_rows.valid),
-    .dl_rows_ready  (dl_rows.ready),
-    .gram_valid     (gram_out.valid),
-    .gram_ready     (gram_out.ready),
-    .gram_last      (gram_out.last),
-    .gram_downlink  (gram_out.data.tag.client == zm_pkg::CLIENT_DOWNLINK)
+bind zm_gram tb_zm_gram_share_checker u_share_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dl_share      (dl_share),
+    .advance       (advance),
+    .grant_downlink(arb_grant[1]),
+    .ul_offered    (arb_request[0]),
+    .dl_offered    (arb_request[1])
 );

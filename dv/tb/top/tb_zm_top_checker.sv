@@ -25,21 +25,15 @@ module tb_zm_top_checker
     input logic                     m_axi_wvalid,
     input logic                     irq,
 
-    input logic                     gram_valid,
-    input logic                     gram_ready,
-    input client_e                  gram_client,
+    input client_e                  gram_equalizer_client,
     input logic                     gram_equalizer_valid,
-    input logic                     gram_equalizer_ready,
+    input client_e                  gram_weights_client,
     input logic                     gram_weights_valid,
-    input logic                     gram_weights_ready,
 
-    input logic                     result_valid,
-    input logic                     result_ready,
-    input client_e                  result_client,
+    input client_e                  result_equalizer_client,
     input logic                     result_equalizer_valid,
-    input logic                     result_equalizer_ready,
-    input logic                     result_weights_valid,
-    input logic                     result_weights_ready
+    input client_e                  result_weights_client,
+    input logic                     result_weights_valid
 );
 
   // --------------------------------------------------------------------------
@@ -126,30 +120,19 @@ module tb_zm_top_checker
   // --------------------------------------------------------------------------
   // Shared results routed by client
   // --------------------------------------------------------------------------
-  // Downlink beats go to zm_dlw, first-pass and feedback beats to zm_dfe
+  // Each direction has its own output of zm_gram and zm_inv. Downlink beats go
+  // to zm_dlw, first-pass and feedback beats to zm_dfe.
   gram_beat_to_its_client :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gram_weights_valid == (gram_valid && gram_client == CLIENT_DOWNLINK)
-    && gram_equalizer_valid == (gram_valid && gram_client != CLIENT_DOWNLINK))
+    (!gram_weights_valid || gram_weights_client == CLIENT_DOWNLINK)
+    && (!gram_equalizer_valid || gram_equalizer_client != CLIENT_DOWNLINK))
   else $error("%m: a Gram beat is offered to a client it does not belong to");
-
-  gram_taken_by_its_client :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gram_valid |-> gram_ready == (gram_client == CLIENT_DOWNLINK ? gram_weights_ready
-                                                                 : gram_equalizer_ready))
-  else $error("%m: a Gram beat is taken on the readiness of another client");
 
   result_to_its_client :
   assert property (@(posedge clk) disable iff (!rst_n)
-    result_weights_valid == (result_valid && result_client == CLIENT_DOWNLINK)
-    && result_equalizer_valid == (result_valid && result_client != CLIENT_DOWNLINK))
+    (!result_weights_valid || result_weights_client == CLIENT_DOWNLINK)
+    && (!result_equalizer_valid || result_equalizer_client != CLIENT_DOWNLINK))
   else $error("%m: an inverter result is offered to a client it does not belong to");
-
-  result_taken_by_its_client :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    result_valid |-> result_ready == (result_client == CLIENT_DOWNLINK ? result_weights_ready
-                                                                       : result_equalizer_ready))
-  else $error("%m: an inverter result is taken on the readiness of another client");
 
   function automatic logic no_minus_128(input logic [AxisWidth-1:0] data,
                                         input logic [AxisKeepWidth-1:0] keep);
@@ -179,19 +162,13 @@ bind zm_top tb_zm_top_checker #(
     .m_axi_wvalid          (m_axi_wvalid),
     .irq                   (irq),
 
-    .gram_valid            (gram_out.valid),
-    .gram_ready            (gram_out.ready),
-    .gram_client           (gram_out.data.tag.client),
+    .gram_equalizer_client (gram_firstpass.data.tag.client),
     .gram_equalizer_valid  (gram_firstpass.valid),
-    .gram_equalizer_ready  (gram_firstpass.ready),
+    .gram_weights_client   (gram_downlink.data.tag.client),
     .gram_weights_valid    (gram_downlink.valid),
-    .gram_weights_ready    (gram_downlink.ready),
 
-    .result_valid          (inv_result.valid),
-    .result_ready          (inv_result.ready),
-    .result_client         (inv_result.data.tag.client),
+    .result_equalizer_client(inv_equalizer.data.tag.client),
     .result_equalizer_valid(inv_equalizer.valid),
-    .result_equalizer_ready(inv_equalizer.ready),
-    .result_weights_valid  (inv_weights.valid),
-    .result_weights_ready  (inv_weights.ready)
+    .result_weights_client (inv_weights.data.tag.client),
+    .result_weights_valid  (inv_weights.valid)
 );
