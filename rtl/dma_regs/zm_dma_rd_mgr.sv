@@ -52,6 +52,11 @@ module zm_dma_rd_mgr
   localparam int unsigned RobAddr = $clog2(RobDepth);
   localparam int unsigned BeatWidth = $clog2(MaxBurstBeats);
   localparam int unsigned CountWidth = $clog2(RobSlots + 1);
+  // Reorder slots held at most by Gram reloads, and kept for downlink channel reads
+  localparam int unsigned ReloadSlots = 8;
+  localparam int unsigned DownlinkReserve = 8;
+  localparam int unsigned Reload = int'(RD_SPILL);
+  localparam int unsigned Downlink = int'(RD_DL_CHAN);
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [BeatWidth-1:0] beat_t;
@@ -107,7 +112,6 @@ module zm_dma_rd_mgr
   logic  [     RobSlots-1:0] slot_err_q;
 
   slot_t                     alloc_slot;
-  logic                      any_free;
   logic                      ar_load;
   logic  [              2:0] grant_index;
   logic  [     RobSlots-1:0] alloc_mask;
@@ -123,7 +127,47 @@ module zm_dma_rd_mgr
     end
   end
 
-  assign any_free = |free_q;
+  // ==========================================================================
+  // Slot shares
+  // ==========================================================================
+  // A slot is held from the AR load until the pick of its last beat. Every
+  // client but the downlink channel leaves its unused reserve free.
+  logic [ CountWidth-1:0] free_count_q;
+  logic [ CountWidth-1:0] held_q        [Clients];
+  logic [ CountWidth-1:0] dl_reserve;
+  logic [    Clients-1:0] may_take;
+  logic                   slot_release;
+  logic [            2:0] release_index;
+
+  assign dl_reserve = (held_q[Downlink] >= CountWidth'(DownlinkReserve))
+                    ? '0 : CountWidth'(DownlinkReserve) - held_q[Downlink];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_share
+    if (c == Downlink) begin : g_downlink
+      assign may_take[c] = (free_count_q != '0);
+    end else if (c == Reload) begin : g_reload
+      assign may_take[c] = (free_count_q > dl_reserve)
+                         && (held_q[c] < CountWidth'(ReloadSlots));
+    end else begin : g_other
+      assign may_take[c] = (free_count_q > dl_reserve);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q[c] <= '0;
+      end else if (ar_grant[c] != (slot_release && release_index == 3'(c))) begin
+        held_q[c] <= ar_grant[c] ? held_q[c] + 1'b1 : held_q[c] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count_q <= CountWidth'(RobSlots);
+    end else if (ar_load != slot_release) begin
+      free_count_q <= ar_load ? free_count_q - 1'b1 : free_count_q + 1'b1;
+    end
+  end
 
   // ==========================================================================
   // AR arbitration and issue
@@ -143,8 +187,8 @@ module zm_dma_rd_mgr
     return request & (~request + Clients'(1));
   endfunction
 
-  assign ar_load  = rst_n && !block && any_free && (!ar_valid_q || m_axi_arready) && (offer != '0);
-  assign ar_grant = ar_load ? round_robin(offer, ar_last_q) : '0;
+  assign ar_load  = rst_n && !block && (!ar_valid_q || m_axi_arready) && ((offer & may_take) != '0);
+  assign ar_grant = ar_load ? round_robin(offer & may_take, ar_last_q) : '0;
 
   always_comb begin
     grant_index = '0;
@@ -329,6 +373,8 @@ module zm_dma_rd_mgr
   assign pick_end     = (sent_q[pick_index] == slot_len[pick_slot]);
   assign order_pop    = pick_any && pick_end ? pick : '0;
   assign release_mask = (pick_any && pick_end) ? (RobSlots'(1) << pick_slot) : '0;
+  assign slot_release  = pick_any && pick_end;
+  assign release_index = pick_index;
 
   // ==========================================================================
   // Pick, RAM read and return stages

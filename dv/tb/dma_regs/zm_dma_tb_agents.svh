@@ -211,6 +211,7 @@ logic        [NumClients-1:0] cdata_last;
 rd_req_t                      client_req_q          [NumClients] [$];
 exp_beat_t                    client_exp_q          [NumClients] [$];
 int unsigned                  client_ready_pct = 70;
+logic        [NumClients-1:0] client_hold = '0;
 int unsigned                  client_beats_done;
 bit                           debug = 0;
 
@@ -318,7 +319,7 @@ for (genvar k = 0; k < NumClients; k++) begin : g_client
           client_beats_done++;
         end
       end
-      cdata_ready[k] <= ($urandom % 100) < client_ready_pct;
+      cdata_ready[k] <= !client_hold[k] && (($urandom % 100) < client_ready_pct);
     end
   end
 end

@@ -980,6 +980,62 @@ always @(posedge clk) begin
   end
 end
 
+// ==========================================================================
+// Test: reorder slot shares
+// ==========================================================================
+// The Gram reload client (2) holds its data while it and the uplink clients
+// have reads queued, and downlink channel reads (3) must still be served
+task automatic test_rob_share();
+  longint unsigned region = 64'h0000_00cd_0000_0000;
+  int unsigned reload_peak = 0;
+  int unsigned dl_beats = 0;
+  int unsigned n = 0;
+  u_mem.rd_lat_min = 20;
+  u_mem.rd_lat_max = 60;
+  client_hold[2] = 1'b1;
+  for (int r = 0; r < 24; r++) begin
+    rd_req_t q;
+    q.addr = region + (longint'(r) << 10);
+    q.beats = 8'd16;
+    q.tag = 8'(r);
+    client_req_q[2].push_back(q);
+    for (int k = 0; k < 2; k++) begin
+      q.addr = region + 64'h10_0000 + (longint'(2 * r + k) << 10);
+      q.tag = 8'(64 + 2 * r + k);
+      client_req_q[k].push_back(q);
+    end
+  end
+  // Uplink data held as well, so that reads of every other client fill the slots
+  client_hold[0] = 1'b1;
+  client_hold[1] = 1'b1;
+  repeat (2000) begin
+    @(posedge clk);
+    if (int'(u_dut.u_rd.held_q[RD_SPILL]) > reload_peak) reload_peak = u_dut.u_rd.held_q[RD_SPILL];
+  end
+  for (int r = 0; r < 12; r++) begin
+    rd_req_t q;
+    q.addr = region + 64'h20_0000 + (longint'(r) << 10);
+    q.beats = 8'd16;
+    q.tag = 8'(128 + r);
+    client_req_q[3].push_back(q);
+  end
+  while (n < 20000 && (client_req_q[3].size() != 0 || client_exp_q[3].size() != 0)) begin
+    @(posedge clk);
+    n++;
+    if (int'(u_dut.u_rd.held_q[RD_SPILL]) > reload_peak) reload_peak = u_dut.u_rd.held_q[RD_SPILL];
+  end
+  $display("ROB share: Gram reloads held at most %0d slots, downlink reads done in %0d cycles",
+           reload_peak, n);
+  if (client_req_q[3].size() != 0 || client_exp_q[3].size() != 0) begin
+    fail("downlink channel reads not served while the other clients held their data");
+  end
+  if (reload_peak != 8) fail($sformatf("Gram reloads held %0d slots, bound 8", reload_peak));
+  client_hold = '0;
+  wait_cycles_until_idle(200000);
+  repeat (20) @(posedge clk);
+  if (!clients_drained()) fail("client beats missing");
+endtask
+
 task automatic test_rate();
   real read_rate;
   real write_rate;
@@ -1333,6 +1389,7 @@ initial begin
       u_mem.interleave = 1'b0;
       test_rob(150, 1'b1);
     end
+    "rob_share":  test_rob_share();
     "cpl_ring":   test_cpl_ring();
     "rate":       test_rate();
     "header":     test_header();
