@@ -1019,8 +1019,8 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
    ``dl_flush``              Flush after 30,000 antenna beats of a slot of two jobs
    ``dl_share``              Three loaded uplink slots, each beside a downlink slot of every
                              layer over 273 PRBs posted one slot ahead (section 4.9)
-   ``dl_grant_share``        A Neumann-mode uplink job on 273 PRBs beside a downlink slot over
-                             273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
+   ``dl_grant_share``        A Neumann-mode uplink job on 273 PRBs beside a Neumann-mode
+                             downlink slot over 273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
    ``dl_burst_feedback``     A two-pass job run twice, with a downlink burst during the second
                              run's feedback re-inversion (section 4.9)
    ``dliq_stall_paced``      Three two-pass uplink slots at the air-interface pace beside three
@@ -1089,8 +1089,9 @@ below. The cases are listed in the following table.
    ``dl_grant_share``     ``+test=case``               One OFDM job of every layer on 273 PRBs in
                                                        granules of 4, Neumann mode with 4 factors,
                                                        only symbol 0 active, beside one downlink job
-                                                       of every layer over 273 PRBs, all posted
-                                                       together, ``DL_SHARE`` 3
+                                                       of every layer over 273 PRBs in Neumann mode
+                                                       with 4 factors, all posted together,
+                                                       ``DL_SHARE`` 3
    ``dl_burst_feedback``  ``+test=dl_burst_feedback``  One two-pass OFDM job of every layer on 273
                                                        PRBs in granules of 4 with symbols 0 and 13
                                                        active, sent twice, and five downlink jobs in
@@ -1183,18 +1184,31 @@ may stall in that case. Both tests print, for each uplink slot, the cycles of it
 beat and last LLR block, and for each downlink slot the cycle of its last antenna beat and its
 margin to the next slot period.
 
+In ``dl_grant_share`` both directions request Neumann inversions. A Neumann request can start only
+while the Neumann unit of zm_inv holds no other matrix (Interface Specification, section 14.3), so
+both requests wait for it while their output queues have room, and the downlink results are taken
+at once by zm_dlw. The uplink then takes grants while the downlink request is valid, which is the
+condition under which the share is counted. With the downlink in exact mode, its requests can
+start while the uplink waits for the Neumann unit, so the downlink never waits behind N' - 1
+uplink grants and ``check_share.py`` fails on zm_inv, as ``dl_grant_share_short`` did on the RTL
+of commit aaba3f1 (96 downlink grants, none by the share).
+
 The bound checkers of ``dv/tb/top/tb_zm_share_checker.sv`` are bound to zm_inv and zm_gram in
-every top-level test and watch only their ports. The zm_inv checker takes a grant as the
-acceptance of beat 0 of a request. It fails a first-pass grant while a feedback request waits, a
-downlink grant ahead of a waiting uplink request during a feedback re-inversion or before N' - 1
-uplink grants have passed, and an uplink grant after N' - 1 uplink grants while the downlink
-waits, with N' = ``DL_SHARE`` or 1 for zero. The zm_gram checker counts the downlink rows of each
-granule of ``NUM_ANT`` rows on ``dl_rows`` and the granules on ``gram_out``, which leave in grant
-order. Between two downlink granules in whose gap the downlink held a job with ``dl_rows`` valid
-in every cycle, it fails more than N' - 1 uplink granules. Both print their counts when the
-simulation ends, and ``dv/scripts/check_share.py``, the post check of
-``top_dl_grant_share_small``, fails unless each unit granted the downlink by its share at least
-once and never passed more than N' - 1 uplink grants.
+every top-level test. They follow the grant rules of the Interface Specification, sections 14.2
+and 14.3, in which only requests that can start are offered to the arbiter. The zm_inv checker
+takes a grant as the acceptance of beat 0 of a request and reads the offered requests of the
+three clients from the unit. It fails a first-pass grant while a feedback request is offered, a
+downlink grant ahead of an offered uplink request during a feedback re-inversion or before
+N' - 1 uplink grants have passed, and an uplink grant while the downlink is offered after N' - 1
+uplink grants, with N' = ``DL_SHARE`` or 1 for zero. Its count of uplink grants runs while the
+downlink request is valid outside a feedback re-inversion, whether or not it is offered. The
+zm_gram checker reads the grants and the offered requests of the unit's arbiter, counts the
+uplink grants while the downlink is offered and restarts the count whenever it is not. It fails
+more than N' - 1 uplink grants in such a run and a downlink grant ahead of an offered uplink
+request after fewer. Both print their counts when the simulation ends, and
+``dv/scripts/check_share.py``, the post check of ``top_dl_grant_share_small`` and its short twin,
+fails unless each unit granted the downlink by its share at least once and never passed more than
+N' - 1 uplink grants.
 
 The runs below were made with ``run_tests.py``, the share cases of ``make test`` and
 ``make test-full``, on the RTL of commit 2552ae1, and that of ``top_dl_burst_feedback_small`` on
