@@ -1235,6 +1235,39 @@ the RTL of commit 44531ff. Their figures are given in the following table.
    ``top_dl_burst_control_small``   Both spans 34,995 cycles without the downlink              Pass
    ===============================  =========================================================  ======
 
+The runs below were made on the RTL of commit aaba3f1 with the reorder-slot bounds of commit
+51fcf45, which gives zm_gram and zm_inv an output queue per direction. The paced cases also ran on
+the RTL of commit db4101c, before that change, and passed with the same uplink figures, so no run
+showed an output stall of one direction stopping the other. ``top_dl_grant_share_small`` was run
+as its simulation and post check outside ``run_tests.py``, and the large twins of the paced cases
+were not run. The figures are given in the following table.
+
+.. table:: Downlink share results with an output queue per direction
+
+   ====================================  ===========================================================  ======
+   Test                                  Figures                                                      Result
+   ====================================  ===========================================================  ======
+   ``top_dliq_stall_paced_small``        No input stall cycle. Last-LLR latencies 170,001,            Pass
+                                         164,104 and 143,304 cycles (limit 491,520). Downlink
+                                         slot 1 ended 45,982 cycles into the next slot period
+                                         because of the hold, slots 0 and 2 10,973 cycles before it
+   ``top_llr_stall_paced_small``         Every downlink slot ended 10,973 cycles before the next      Pass
+                                         slot period. No input stall cycle, last-LLR latencies
+                                         355,365, 509,605 and 365,210 cycles with the LLR holds
+   ``top_dl_grant_share_short_small``    In zm_inv 94 of 96 downlink inversions granted by the        Pass
+                                         share, at most 2 uplink grants while the downlink waited.
+                                         In zm_gram 1 gap checked, with 2 uplink granules
+   ``top_dl_grant_share_small``          In zm_inv 271 of 273 downlink inversions granted by the      Pass
+                                         share, at most 2 uplink grants while the downlink waited.
+                                         In zm_gram 1 gap checked, with 2 uplink granules
+   ``top_dl_share_short_small``          In zm_gram 271 gaps checked, all with 3 uplink granules.     Pass
+                                         In zm_inv no uplink grant while the downlink waited
+   ====================================  ===========================================================  ======
+
+``top_dliq_stall_paced_small`` and ``top_llr_stall_paced_small`` run in ``make test``. On a loaded
+machine the first took 123 processor-seconds to generate its case and 540 to simulate, and their
+large twins are in the ``full`` group.
+
 ``top_dl_share_small`` and ``top_dl_grant_share_small`` run in ``make test``, because each
 simulation took less than 4 processor-minutes (201 and 119 seconds). ``top_dl_burst_feedback_small``
 took 243 seconds and is in the ``full`` group, as is its control run
