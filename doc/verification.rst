@@ -1021,7 +1021,7 @@ above a job's layer count carry random values.
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
-``dl_with_ul`` and ``dl_neumann_spread`` have large-build twins. The last three are the share cases of section 4.9.
+``dl_with_ul`` and ``dl_neumann_spread`` have large-build twins. The last five are the share cases of section 4.9.
 
 .. table:: Downlink cases
 
@@ -1051,10 +1051,16 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
    ``dl_flush``              Flush after 30,000 antenna beats of a slot of two jobs
    ``dl_share``              Three loaded uplink slots, each beside a downlink slot of every
                              layer over 273 PRBs posted one slot ahead (section 4.9)
-   ``dl_grant_share``        A Neumann-mode uplink job on 273 PRBs beside a downlink slot over
-                             273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
+   ``dl_grant_share``        A Neumann-mode uplink job on 273 PRBs beside a Neumann-mode
+                             downlink slot over 273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
    ``dl_burst_feedback``     A two-pass job run twice, with a downlink burst during the second
                              run's feedback re-inversion (section 4.9)
+   ``dliq_stall_paced``      Three two-pass uplink slots at the air-interface pace beside three
+                             downlink slots, ``m_axis_dliq_tready`` low for 200,000 cycles
+                             (section 4.9)
+   ``llr_stall_paced``       The same load with the downlink at its pace and
+                             ``m_axis_llr_tready`` low for 150,000 of every 200,000 cycles
+                             (section 4.9)
    ========================  ====================================================================
 
 The specification leaves the points below open, and the model takes the reading given.
@@ -1097,7 +1103,7 @@ every job to have its weights before its slot start is decided.
 4.9 Downlink share
 ------------------
 
-Three cases check how the downlink shares zm_gram and zm_inv with the uplink (Interface
+Five cases check how the downlink shares zm_gram and zm_inv with the uplink (Interface
 Specification, sections 11.3 and 14). Every LLR block, antenna beat and completion record is
 compared with the bit-true model as in the case test, and each case adds the timing check given
 below. The cases are listed in the following table.
@@ -1115,15 +1121,28 @@ below. The cases are listed in the following table.
    ``dl_grant_share``     ``+test=case``               One OFDM job of every layer on 273 PRBs in
                                                        granules of 4, Neumann mode with 4 factors,
                                                        only symbol 0 active, beside one downlink job
-                                                       of every layer over 273 PRBs, all posted
-                                                       together, ``DL_SHARE`` 3
+                                                       of every layer over 273 PRBs in Neumann mode
+                                                       with 4 factors, all posted together,
+                                                       ``DL_SHARE`` 3
    ``dl_burst_feedback``  ``+test=dl_burst_feedback``  One two-pass OFDM job of every layer on 273
                                                        PRBs in granules of 4 with symbols 0 and 13
                                                        active, sent twice, and five downlink jobs in
                                                        exact mode over two slots of 273 PRBs each
+   ``dliq_stall_paced``   ``+test=paced_case``         Three slots of two two-pass DFT-spread 256QAM
+                                                       jobs of every layer on 270 and 3 PRBs in
+                                                       granules of 4, at the air-interface pace,
+                                                       beside three downlink slots of one job of every
+                                                       layer over 273 PRBs, ``m_axis_dliq_tready`` low
+                                                       from cycle 250,000 of the pace for 200,000
+                                                       cycles
+   ``llr_stall_paced``    ``+test=paced_case``         The same uplink and downlink load, with the
+                                                       downlink symbols at their pace and
+                                                       ``m_axis_llr_tready`` low for 150,000 cycles
+                                                       from cycles 200,000, 400,000, 600,000 and
+                                                       800,000 of the pace
    =====================  ===========================  ================================================
 
-``gen_top_case.py`` writes the first two cases and ``gen_dl_burst.py`` the third.
+``gen_top_case.py`` writes every case but ``dl_burst_feedback``, which ``gen_dl_burst.py`` writes.
 
 ``+test=dl_share`` posts every uplink descriptor before the antenna stream and sends the three
 uplink slots back to back. The descriptors of downlink slot k are posted once the first beat of
@@ -1155,18 +1174,73 @@ a downlink result was held, both counted while ``feedback_burst`` was high. With
 ``+burst_control`` (``top_dl_burst_control_small``) the test leaves the downlink out and fails
 unless both spans are equal, which checks that the two runs are alike.
 
+``+test=paced_case`` runs the air-interface pace of section 7.1 on a bit-exact case, with slot
+periods of 245,760 cycles and symbol periods of 17,792 cycles for symbol 0 and 17,536 for the
+others. Every uplink descriptor and the jobs of downlink slot 0 are posted first. The pace starts
+in the cycle that takes the first downlink beat, which waits for the weights of slot 0. The beats
+of each uplink symbol are queued at the start of its symbol period, and downlink symbol beat j at
+j ``NUM_ANT``/16 cycles after the start of its symbol period. The jobs of downlink slot s + 1 are
+posted at the start of slot period s. Every LLR block, antenna beat and completion record is
+compared as in the case test. The settings below drive ``TREADY`` of an output low for a time,
+and a plusarg of the same name overrides the setting of the case.
+
+.. table:: Pace settings of the paced case test
+
+   ==============================  =====================================================================
+   Key                             Meaning
+   ==============================  =====================================================================
+   ``pace_slot_cycles``            Slot period in cycles, which the test requires
+   ``pace_symbol_cycles``          Period of symbols 1 to 13
+   ``pace_first_symbol_cycles``    Period of symbol 0
+   ``dliq_hold_start``             Cycle of the pace at which ``m_axis_dliq_tready`` is first held low
+   ``dliq_hold_cycles``            Length of each hold
+   ``dliq_hold_period``            Cycles from the start of one hold to the start of the next
+   ``dliq_hold_repeats``           Number of holds, 1 by default
+   ``llr_hold_*``                  The same four settings for ``m_axis_llr_tready``
+   ``check_ul_pace``               1 fails the test on any cycle with ``s_axis_ul_tvalid`` high and
+                                   ``s_axis_ul_tready`` low after the pace starts, and on a last LLR
+                                   block of a slot more than 491,520 cycles after the slot's last
+                                   antenna beat
+   ``check_dl_pace``               1 fails the test unless every downlink slot sends all its antenna
+                                   beats and the last of them leaves before the next slot period starts
+   ==============================  =====================================================================
+
+``dliq_stall_paced`` holds the downlink output from cycle 250,000 of the pace, just after slot
+period 1 starts, for 200,000 cycles. The hold stops the output of downlink slot 1 while the
+weights of downlink slot 2 are computed into the buffer that slot 0 has released, and covers the
+feedback re-inversion of uplink slot 0 and the first pass of uplink slot 1. It sets ``check_ul_pace``, because
+the Interface Specification, section 14, requires that a downlink output stall never stops the
+uplink. ``llr_stall_paced`` holds the LLR output during the final passes of every slot and sets
+``check_dl_pace``, because an uplink output stall must never stop the downlink. The uplink input
+may stall in that case. Both tests print, for each uplink slot, the cycles of its last antenna
+beat and last LLR block, and for each downlink slot the cycle of its last antenna beat and its
+margin to the next slot period.
+
+In ``dl_grant_share`` both directions request Neumann inversions. A Neumann request can start only
+while the Neumann unit of zm_inv holds no other matrix (Interface Specification, section 14.3), so
+both requests wait for it while their output queues have room, and the downlink results are taken
+at once by zm_dlw. The uplink then takes grants while the downlink request is valid, which is the
+condition under which the share is counted. With the downlink in exact mode, its requests can
+start while the uplink waits for the Neumann unit, so the downlink never waits behind N' - 1
+uplink grants and ``check_share.py`` fails on zm_inv, as ``dl_grant_share_short`` did on the RTL
+of commit aaba3f1 (96 downlink grants, none by the share).
+
 The bound checkers of ``dv/tb/top/tb_zm_share_checker.sv`` are bound to zm_inv and zm_gram in
-every top-level test and watch only their ports. The zm_inv checker takes a grant as the
-acceptance of beat 0 of a request. It fails a first-pass grant while a feedback request waits, a
-downlink grant ahead of a waiting uplink request during a feedback re-inversion or before N' - 1
-uplink grants have passed, and an uplink grant after N' - 1 uplink grants while the downlink
-waits, with N' = ``DL_SHARE`` or 1 for zero. The zm_gram checker counts the downlink rows of each
-granule of ``NUM_ANT`` rows on ``dl_rows`` and the granules on ``gram_out``, which leave in grant
-order. Between two downlink granules in whose gap the downlink held a job with ``dl_rows`` valid
-in every cycle, it fails more than N' - 1 uplink granules. Both print their counts when the
-simulation ends, and ``dv/scripts/check_share.py``, the post check of
-``top_dl_grant_share_small``, fails unless each unit granted the downlink by its share at least
-once and never passed more than N' - 1 uplink grants.
+every top-level test. They follow the grant rules of the Interface Specification, sections 14.2
+and 14.3, in which only requests that can start are offered to the arbiter. The zm_inv checker
+takes a grant as the acceptance of beat 0 of a request and reads the offered requests of the
+three clients from the unit. It fails a first-pass grant while a feedback request is offered, a
+downlink grant ahead of an offered uplink request during a feedback re-inversion or before
+N' - 1 uplink grants have passed, and an uplink grant while the downlink is offered after N' - 1
+uplink grants, with N' = ``DL_SHARE`` or 1 for zero. Its count of uplink grants runs while the
+downlink request is valid outside a feedback re-inversion, whether or not it is offered. The
+zm_gram checker reads the grants and the offered requests of the unit's arbiter, counts the
+uplink grants while the downlink is offered and restarts the count whenever it is not. It fails
+more than N' - 1 uplink grants in such a run and a downlink grant ahead of an offered uplink
+request after fewer. Both print their counts when the simulation ends, and
+``dv/scripts/check_share.py``, the post check of ``top_dl_grant_share_small`` and its short twin,
+fails unless each unit granted the downlink by its share at least once and never passed more than
+N' - 1 uplink grants.
 
 The runs below were made with ``run_tests.py``, the share cases of ``make test`` and
 ``make test-full``, on the RTL of commit 2552ae1, and that of ``top_dl_burst_feedback_small`` on
@@ -1192,6 +1266,39 @@ the RTL of commit 44531ff. Their figures are given in the following table.
                                     and none in the first
    ``top_dl_burst_control_small``   Both spans 34,995 cycles without the downlink              Pass
    ===============================  =========================================================  ======
+
+The runs below were made on the RTL of commit aaba3f1 with the reorder-slot bounds of commit
+51fcf45, which gives zm_gram and zm_inv an output queue per direction. The paced cases also ran on
+the RTL of commit db4101c, before that change, and passed with the same uplink figures, so no run
+showed an output stall of one direction stopping the other. ``top_dl_grant_share_small`` was run
+as its simulation and post check outside ``run_tests.py``, and the large twins of the paced cases
+were not run. The figures are given in the following table.
+
+.. table:: Downlink share results with an output queue per direction
+
+   ====================================  ===========================================================  ======
+   Test                                  Figures                                                      Result
+   ====================================  ===========================================================  ======
+   ``top_dliq_stall_paced_small``        No input stall cycle. Last-LLR latencies 170,001,            Pass
+                                         164,104 and 143,304 cycles (limit 491,520). Downlink
+                                         slot 1 ended 45,982 cycles into the next slot period
+                                         because of the hold, slots 0 and 2 10,973 cycles before it
+   ``top_llr_stall_paced_small``         Every downlink slot ended 10,973 cycles before the next      Pass
+                                         slot period. No input stall cycle, last-LLR latencies
+                                         355,365, 509,605 and 365,210 cycles with the LLR holds
+   ``top_dl_grant_share_short_small``    In zm_inv 94 of 96 downlink inversions granted by the        Pass
+                                         share, at most 2 uplink grants while the downlink waited.
+                                         In zm_gram 1 gap checked, with 2 uplink granules
+   ``top_dl_grant_share_small``          In zm_inv 271 of 273 downlink inversions granted by the      Pass
+                                         share, at most 2 uplink grants while the downlink waited.
+                                         In zm_gram 1 gap checked, with 2 uplink granules
+   ``top_dl_share_short_small``          In zm_gram 271 gaps checked, all with 3 uplink granules.     Pass
+                                         In zm_inv no uplink grant while the downlink waited
+   ====================================  ===========================================================  ======
+
+``top_dliq_stall_paced_small`` and ``top_llr_stall_paced_small`` run in ``make test``. On a loaded
+machine the first took 123 processor-seconds to generate its case and 540 to simulate, and their
+large twins are in the ``full`` group.
 
 ``top_dl_share_small`` and ``top_dl_grant_share_small`` run in ``make test``, because each
 simulation took less than 4 processor-minutes (201 and 119 seconds). ``top_dl_burst_feedback_small``
