@@ -1124,14 +1124,15 @@ a downlink result was held, both counted while ``feedback_burst`` was high. With
 unless both spans are equal, which checks that the two runs are alike.
 
 The bound checkers of ``dv/tb/top/tb_zm_share_checker.sv`` are bound to zm_inv and zm_gram in
-every top-level test and watch only their ports. The zm_inv checker takes a grant as the
-acceptance of beat 0 of a request. It fails a first-pass grant while a feedback request waits, a
-downlink grant ahead of a waiting uplink request during a feedback re-inversion or before N' - 1
-uplink grants have passed, and an uplink grant after N' - 1 uplink grants while the downlink
-waits, with N' = ``DL_SHARE`` or 1 for zero. The zm_gram checker counts the downlink rows of each
-granule of ``NUM_ANT`` rows on ``dl_rows`` and the granules on ``gram_out``, which leave in grant
-order. Between two downlink granules in whose gap the downlink held a job with ``dl_rows`` valid
-in every cycle, it fails more than N' - 1 uplink granules. Both print their counts when the
+every top-level test. Since each unit serves only the requests that can start (Interface
+Specification, sections 14.2 and 14.3), both read the offered requests of the unit's arbiter. The
+zm_inv checker takes a grant as the acceptance of beat 0 of a request. It fails a first-pass grant
+while a feedback request is offered, a downlink grant ahead of an offered uplink request during a
+feedback re-inversion or before N' - 1 uplink grants have passed, counted while the downlink
+request is valid, and an uplink grant after N' - 1 uplink grants while the downlink is offered,
+with N' = ``DL_SHARE`` or 1 for zero. The zm_gram checker reads each grant of the arbiter and fails
+a downlink grant ahead of an offered uplink request before N' - 1 uplink grants, and more than
+N' - 1 uplink grants while the downlink stays offered. Both print their counts when the
 simulation ends, and ``dv/scripts/check_share.py``, the post check of
 ``top_dl_grant_share_small``, fails unless each unit granted the downlink by its share at least
 once and never passed more than N' - 1 uplink grants.

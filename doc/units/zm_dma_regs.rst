@@ -130,8 +130,11 @@ reload and downlink channel) has its own splitter. A burst is the smaller of the
 and the beats to the next 4 KB boundary. A splitter offers one burst every second cycle at most,
 which is far above any client's need because a burst carries up to 16 beats.
 
-A round-robin arbiter over the six offers loads the AR output register when that register is free
-or being accepted, a reorder slot is free and no flush is in progress. The lowest free slot of 32
+A round-robin arbiter over the offers of the clients that may take a slot (section 3.2) loads the
+AR output register when that register is free or being accepted and no flush is in progress. While
+the downlink channel client offers a burst, each other client is granted at most once before it, so
+at most five bursts and at most one Gram reload burst come between two of its bursts. The lowest
+free slot of 32
 is taken, and its number is the ARID (``{1'b0, slot}``), so every burst in flight has its own ID
 and the memory may return bursts in any order and interleave their beats. Every AR carries
 ``ARSIZE`` 6, ``ARBURST`` INCR, ``ARCACHE`` 4'b0011 and ``ARPROT`` 0. The slot records the client,
@@ -158,7 +161,32 @@ freed and the client's order queue advances, so a client always receives its bur
 order. A freed slot is read once more in the cycle after its last pick, which is safe because its
 next burst has not yet been issued on AR.
 
-3.3 Outstanding reads and drain
+3.3 Slot shares
+---------------
+
+A slot is held from the AR load of its burst until the pick of its last beat, so a client whose
+output FIFO is not drained keeps its slots. The unit counts the free slots and the slots held by
+each client, and bounds the shares of the Gram reload client (``RD_SPILL``) and the downlink
+channel client (``RD_DL_CHAN``) as given below (Interface Specification, section 14.4).
+
+======================================  ==================================================
+Rule                                    Value
+======================================  ==================================================
+Slots held by the Gram reload client    At most 8
+Downlink reserve                        8 less the slots the downlink channel client holds,
+                                        at least 0
+Slot taken by the downlink channel      When any slot is free
+client
+Slot taken by any other client          When more slots are free than the downlink reserve
+======================================  ==================================================
+
+The other clients therefore hold at most 24 slots while the downlink channel client holds none,
+and all 32 are in use only when it holds at least 8. ``zm_dma_rd_share_checker`` asserts that the
+free count matches the free slots, that the held counts and the free count add up to 32, both
+bounds above, that a grant goes only to a client that may take a slot, and that no more than five
+bursts of other clients come between two bursts of the downlink channel client while it offers.
+
+3.4 Outstanding reads and drain
 -------------------------------
 
 At most 32 reads are outstanding, one per slot, counting from the AR load to the registered

@@ -43,7 +43,9 @@ Two accumulator banks alternate between granules. When the last antenna
 group of a granule has been added, the bank is read out one entry group per
 cycle, each entry is rounded to 16 bits with the matrix exponent and the beat
 is queued for the output. Read-out takes NG + 2 cycles, so a bank is free again
-long before the next granule but one needs it.
+long before the next granule but one needs it. The beats then enter the
+output queue of their direction, uplink or downlink, each of which holds three
+matrices.
 
 The noise table is read once per uplink job. Uplink noise beats and rows are
 taken from ``ul_rows`` one per cycle ahead of the loader, the noise beats into
@@ -74,8 +76,9 @@ Port            Direction  Type                   Use
 ``ul_rows``     sink       ``zm_pkg::rd_data_t``  Noise table, then channel rows of ``ul_req`` jobs
 ``dl_req``      sink       ``gram_req_t``         Downlink jobs
 ``dl_rows``     sink       ``zm_pkg::rd_data_t``  Channel rows of ``dl_req`` jobs
-``gram_out``    source     ``gram_beat_t``        Gram beats to zm_inv, ``last`` on the final beat
+``ul_out``      source     ``gram_beat_t``        Uplink Gram beats, ``last`` on the final beat
 ``spill_out``   source     ``gram_beat_t``        Copy of uplink Gram beats to the spill writer
+``dl_out``      source     ``gram_beat_t``        Downlink Gram beats, ``last`` on the final beat
 ``chan_store``  requester  ``zm_mem_if``          Channel store writes of C
 ``store_done``  source     ``gram_done_t``        One beat per uplink job after its last C write
 ==============  =========  =====================  =================================================
@@ -149,9 +152,10 @@ Field                Bits    Meaning
 The matrix value is G_pq = g_pq * 2^(exp_G - 15). In the small build
 ``entry[7:4]`` are zero. Diagonal entries have a zero imaginary part, and
 entries of layers at or above ``num_layers`` are zero. ``spill_out`` carries
-the same beats as ``gram_out`` for every uplink matrix and nothing for downlink
-matrices. The two outputs are independent, and a beat leaves the unit's queue
-once both have taken it.
+the same beats as ``ul_out`` for every uplink matrix, and ``dl_out`` carries
+every downlink matrix. ``ul_out`` and ``spill_out`` are independent, and an
+uplink beat leaves its queue once both have taken it. ``dl_out`` has its own
+queue, so neither direction waits for the consumer of the other.
 
 3.4 Channel store
 -----------------
@@ -283,15 +287,44 @@ int16 range is compared after clamping.
 5.1 Arbitration
 ---------------
 
-Arbitration is per granule. The downlink requests when it holds a job and its
-row stream is valid. The first-pass context requests when it holds a job and
-that job has a row in the row queue or a beat offered on ``ul_rows``.
-``zm_wrr_arb`` grants the first-pass context (index 0) ahead
-of the downlink (index 1) and gives the downlink one of every N grants while
-it waits, with N = ``dl_share``. Its ``suspend`` input is tied low. The grant
-is taken when the loader is idle, and the loader then takes that client's rows
-for one whole granule. An uplink granule waits for the weights of its job
-before its first row.
+Arbitration is per granule, and a grant starts one matrix. Each direction has
+an output queue of three matrices, 3 NG beats, and a credit count of the beats
+of that queue that are neither filled nor reserved. The downlink can start
+when it holds a job, its row stream is valid and its credit count is at least
+NG. The first-pass context can start when it holds a job, that job has a row
+in the row queue or a beat offered on ``ul_rows``, and its credit count is at
+least NG. Only requests that can start are offered to ``zm_wrr_arb``, which
+grants the first-pass context (index 0) ahead of the downlink (index 1) and
+gives the downlink one of every N grants while it is offered, with
+N = ``dl_share``. Its ``suspend`` input is tied low. The grant is taken when
+the loader is idle, and reserves NG beats of the granted direction's queue
+before the loader takes that client's rows for one whole granule. An uplink
+granule waits for the weights of its job before its first row.
+
+A reserved beat returns to its credit count when it leaves its queue, for the
+uplink once both ``ul_out`` and ``spill_out`` have taken it. The credit count
+of a direction falls only at its own grant, so an offered request stays
+offered until it is granted or its rows stop. A held ``dl_out`` therefore
+never delays an uplink granule, and a held ``ul_out`` or ``spill_out`` never
+delays a downlink granule. The queues and their credits are checked by
+``zm_gram_outq_checker``, which asserts that every credit, queued beat and
+reserved beat adds up to the queue depth, that a grant finds room and that a
+beat is never refused by its queue.
+
+The table below gives the output queues of the two builds.
+
+====================  ===========  ===========
+Quantity              Large build  Small build
+====================  ===========  ===========
+Matrices per queue    3            3
+Beats per queue       51           27
+Reserved per grant    17           9
+====================  ===========  ===========
+
+With two matrices per queue the small build took 36.5 cycles per granule in
+``gram_perf_small``, because the time from a grant to the last beat of its
+matrix spans about three granules there. Three matrices keep both builds at
+the array's rate.
 
 5.2 Back-pressure
 -----------------
@@ -300,10 +333,10 @@ Uplink beats are not taken from ``ul_rows`` while the queue they go to is
 full. Row input to the loader stalls when the next slot register is still in use by the array, or
 when the store queue (four words) has no room for the word that a row would
 complete. The array stalls at the start of a granule until its accumulator
-bank is free. Read-out stops when the four-beat output queue has no room, and
-the queue drains when both outputs that need a beat have taken it. The
-``store_done`` beat is held in a register, and the last store word of the next
-job is not requested until it has been taken.
+bank is free. Read-out stops when its four-beat queue has no room, and that
+queue drains into the output queue of each beat's direction, which always has
+room for a granted matrix. The ``store_done`` beat is held in a register, and
+the last store word of the next job is not requested until it has been taken.
 
 5.3 Timing
 ----------
@@ -367,12 +400,12 @@ struct in hexadecimal, most significant digit first.
 ===============  ===========================================================
 File             Line format
 ===============  ===========================================================
-``gram.txt``     ``G cycle port last beat``, port 0 for ``gram_out`` and 1
+``gram.txt``     ``G cycle port last beat``, port 0 for ``ul_out`` and ``dl_out``, 1
                  for ``spill_out``, ``beat`` the ``gram_beat_t`` in hex
 ``store.txt``    ``C cycle addr data``, ``data`` 512 hex digits
 ``done.txt``     ``D cycle done``, ``done`` the ``gram_done_t`` in hex
 ``events.txt``   ``R cycle`` when reset is asserted, ``P granules cycles``
-                 between the first and the last matrix on ``gram_out``
+                 between the first and the last matrix on ``ul_out`` and ``dl_out``
 ===============  ===========================================================
 
 Beyond the bounds, the check requires every expected matrix exactly once on
@@ -381,9 +414,14 @@ with ``last`` on the final one, one exponent per matrix, the largest diagonal
 of each non-zero matrix in [16384, 32767], zero diagonal imaginary parts, zero
 entries above ``num_layers``, the expected ``tag.error``, every store word of
 every uplink granule exactly once, and ``store_done`` beats in job order with
-exp_C equal to the value of section 3.4. In the share tests, while both
-clients still have matrices to come, the check allows at most N-1 uplink
-grants in a row and one downlink grant in a row (any number when N = 1).
+exp_C equal to the value of section 3.4. The testbench records every grant
+with the requests offered in its cycle. In the share tests the check requires
+that only offered requests are granted, that the first-pass context is granted
+when both are offered and fewer than N-1 uplink grants have passed while the
+downlink was offered, and that the downlink is granted otherwise. The
+testbench asserts that ``ul_out`` carries only first-pass matrices and
+``dl_out`` only downlink matrices, and can hold either output for a window of
+cycles (``ul_hold_from``, ``dl_hold_from``).
 
 7.2 Tests
 ---------
@@ -428,7 +466,7 @@ section 4.2 by truncation passes the bounds and fails this comparison.
 --------------------
 
 The figures below were measured by the perf tests, between the first and the
-last matrix on ``gram_out``: 120 granules of one uplink job, or 30 uplink jobs
+last matrix on ``ul_out``: 120 granules of one uplink job, or 30 uplink jobs
 of one granule each.
 
 ==============================  =====  ======  =========================================

@@ -8,7 +8,7 @@ zm_inv matrix inverter
 zm_inv inverts the Hermitian matrix of one granule, M = S G S + beta I on the
 uplink or A = G + alpha I on the downlink, and checks the result with the
 residual R = I - M X. Three clients (feedback context, first-pass context,
-downlink) share it through zm_wrr_arb. A request is one Gram matrix G with its
+downlink) share it through zm_inv_arb. A request is one Gram matrix G with its
 layer scales s_p and its diagonal load beta. The result is X = M^-1 with one
 exponent per layer, the diagonal X_pp as ufloat_t, the number of clamped
 pivots, the ill-conditioned flag and the largest residual entry.
@@ -53,7 +53,8 @@ rounding tie of the lower triangle (section 9).
 Store                            Size (bits)    Kind
 ===============================  =============  ================================
 M' rows kept for the residual    135,168        zm_fifo, 256 x 528, RAM
-Result rows waiting for flags    140,288        zm_fifo, 256 x 548, RAM
+Uplink result rows               140,544        zm_fifo, 256 x 549, RAM
+Downlink result rows             70,272         zm_fifo, 128 x 549, RAM
 Tag and layer shifts             2,384          zm_fifo, 16 x 149, flops
 LDL^H row pipeline, per stage    about 22,000   Flops, 21 rows of 16 slots
 Pivot banks, per stage           3,132          Flops, two matrices
@@ -70,7 +71,8 @@ Parameters are given in the table below.
 Parameter           Default  Meaning
 ==================  =======  ==================================================
 NUM_LAYER           16       Array size, 16 (large build) or 8 (small build)
-CREDITS             16       Matrices admitted and not yet delivered
+CREDITS             16       Uplink results admitted and not yet delivered
+DL_CREDITS          8        Downlink results admitted and not yet delivered
 ==================  =======  ==================================================
 
 2. Interfaces
@@ -86,14 +88,15 @@ Port                 Direction  Description
 ===================  =========  ================================================
 clk                  in         Clock
 rst_n                in         Synchronous reset, active low
-dl_share             in [3:0]   Downlink share N of zm_wrr_arb
+dl_share             in [3:0]   Downlink share N of the arbiter
 feedback_burst       in         Suspends the downlink guarantee while high
 pivot_min            in [15:0]  Smallest pivot, LSB 2^-16 in the M' scale
 resid_bound          in         ufloat_t bound of the residual, normalized
 feedback_req         sink       Requests of the feedback context (priority 0)
 firstpass_req        sink       Requests of the first-pass context (priority 1)
 downlink_req         sink       Requests of the downlink (guaranteed requester)
-result               source     Results
+ul_result            source     Results of the feedback and first-pass contexts
+dl_result            source     Results of the downlink
 ===================  =========  ================================================
 
 The request and result streams are ``zm_stream_if`` with the payloads
@@ -127,33 +130,57 @@ layer_scale      16x16   s_p, unsigned Q1.15 (16'h8000 is 1.0). Values above
 gram_row         16x32   cplx16_t g_pq, lane q
 ===============  ======  ========================================================
 
-A new request is accepted when no request is being received, the idle
-cycles that follow the last beat of the previous request have passed, the
-request finds room in CREDITS and, for a request in Neumann mode, the
-Neumann unit is free. An exact request is followed by NUM_LAYER idle cycles
-and counts as one matrix in flight, a Neumann request is followed by
-3 NUM_LAYER idle cycles and counts as two, because both of its results take
-room in the queues. A matrix is in flight from its acceptance until its last
-result beat is delivered or dropped.
+The clients form two directions. The feedback and first-pass contexts are
+the uplink, whose results leave on ``ul_result``, and the downlink leaves on
+``dl_result``. Each direction has its own output queue, 16 results (CREDITS)
+for the uplink and 8 (DL_CREDITS) for the downlink, and a count of the
+results it has in flight. An exact request counts as one result and a
+Neumann request as two, because both of its results take room in the queue
+of its direction. A result is in flight from the acceptance of its request
+until its last beat is delivered or dropped.
 
-The Neumann unit becomes busy when a Neumann request is accepted and free
-when its result has been written to the queue of waiting Neumann results
-(section 10.7). Exact requests are accepted while it is busy. The arbiter
-grants one client, and zm_inv takes all beats of that request before it
-grants again, so a Neumann request that holds the grant while the unit is
-busy also holds back the requests of the other clients. ``advance`` of
-zm_wrr_arb is the acceptance of beat 0. The arbiter sees the ``valid`` of
-every client in every cycle, so a waiting downlink keeps its count of passed
-grants while other requests are received and during the idle cycles between
-them. No ``ready`` is asserted while ``rst_n`` is low, and a request offered
-in the first cycle after reset is accepted in that cycle.
+A request can start when its direction has room for all of its results and,
+for a request in Neumann mode, the Neumann unit is free. The Neumann unit
+becomes busy when a Neumann request is accepted and free when its result has
+been written to the queue of waiting Neumann results (section 10.7). Only
+requests that can start are offered to the arbiter, zm_inv_arb, which grants
+the feedback context first, then the first-pass context, then the downlink.
+It counts the grants to the uplink while the downlink request is valid,
+whether offered or not, and outside ``feedback_burst``. Once N - 1 grants
+have passed, with N = ``dl_share`` (0 acts as 1), the downlink is granted at
+the first grant at which it is offered. A request that cannot start therefore
+never holds the grant, and a downlink request that waits for its queue or for
+the Neumann unit is granted first once it can start again.
+
+A granted request is accepted when no request is being received and the idle
+cycles that follow the last beat of the previous request have passed, and
+zm_inv takes all beats of that request before it grants again. An exact
+request is followed by NUM_LAYER idle cycles and a Neumann request by
+3 NUM_LAYER. ``advance`` of the arbiter is the acceptance of beat 0. No
+``ready`` is asserted while ``rst_n`` is low, and a request offered in the
+first cycle after reset is accepted in that cycle.
+
+The result queues are checked by ``zm_inv_outq_checker``, which asserts that
+no row or flags entry is pushed into a full queue, that a row leaves only
+with its flags, and that a held result stays. The bound checker of zm_inv
+asserts that each direction's count stays within its credits, and
+``zm_inv_arb_checker`` that only offered requests are granted and that the
+share holds among them.
+
+The internal queues of tags, layer shifts, M' rows and Neumann row scales keep
+the depth of 16 matrices. They empty at the output format, a fixed number of
+cycles after the request, and one request takes at least 2 NUM_LAYER cycles,
+so their depth does not depend on the output queues. The assertions
+``a_meta_push`` and ``a_kept_push`` of the bound checker check that they never
+overflow.
 
 2.3 Result
 ----------
 
 A result is exactly NUM_LAYER beats, one per row, in the order
-p = NUM_LAYER - 1 down to 0, with ``last`` on row 0. Results leave in the
-order in which the requests were accepted. The fields are given in the
+p = NUM_LAYER - 1 down to 0, with ``last`` on row 0. Each output carries the
+results of its direction in the order in which their requests were accepted,
+and neither output waits for the other. The fields are given in the
 following table.
 
 ===============  ======  ======================================================
@@ -698,16 +725,20 @@ Neumann requests, P = 3                176.34 cycles   118.00 cycles   inv_neuma
                                                                        inv_small_neumann_rate_p3
 Neumann requests, P = 4                204.00 cycles   148.90 cycles   inv_neumann_rate_p4,
                                                                        inv_small_neumann_rate_p4
-Three exact requests and one Neumann   56.94 cycles    37.39 cycles    inv_mixed_rate,
+Three exact requests and one Neumann   57.87 cycles    39.16 cycles    inv_mixed_rate,
 request with P = 4, repeated                                           inv_small_mixed_rate
 =====================================  ==============  ==============  ==========================
 
 In the mixed traffic the exact requests between two Neumann requests pass
 at their own interval, and the next Neumann request then waits for the unit,
 so the four requests take the Neumann interval of P = 4 and not
-2 NUM_LAYER per exact request. The arbiter grants one client at a time, so a
-request of another client queued behind the waiting Neumann request waits as
-well.
+2 NUM_LAYER per exact request. A Neumann request is offered only while the
+Neumann unit is free, so exact requests of the other clients pass it while
+it waits. Before this rule the mixed traffic took 56.94 and 37.39 cycles, and
+the waiting Neumann request held back the requests of the other clients. The
+exact requests that now pass it take engine slots that the Neumann products
+would have used, which is the likely cause of the longer interval, but this
+has not been traced.
 
 The first result of a Neumann request leaves 514 cycles after its first beat
 in the large build when the Neumann result is delivered (inv_neumann_rate_p1
