@@ -748,7 +748,7 @@ rules for the Gram unit, the inverter and the AXI read port in full.
 --------------
 
 The Gram unit serves two directions, the uplink (first-pass context) and the downlink. Each
-direction has its own output queue of two matrices, 2 NG beats with NG = 17 in the large build and
+direction has its own output queue of three matrices, 3 NG beats with NG = 17 in the large build and
 9 in the small one, and a credit count of the beats in its queue that are neither filled nor
 reserved. A request of a direction can start when the direction holds a job, its rows are offered
 and its credit count is at least NG. Only requests that can start are offered to the arbiter, and
