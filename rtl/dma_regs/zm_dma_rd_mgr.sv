@@ -132,12 +132,12 @@ module zm_dma_rd_mgr
   // ==========================================================================
   // A slot is held from the AR load until the pick of its last beat. Every
   // client but the downlink channel leaves its unused reserve free.
-  logic [ CountWidth-1:0] free_count_q;
-  logic [ CountWidth-1:0] held_q        [Clients];
-  logic [ CountWidth-1:0] dl_reserve;
-  logic [    Clients-1:0] may_take;
-  logic                   slot_release;
-  logic [            2:0] release_index;
+  logic [CountWidth-1:0] free_count_q;
+  logic [CountWidth-1:0] held_q        [Clients];
+  logic [CountWidth-1:0] dl_reserve;
+  logic [   Clients-1:0] may_take;
+  logic                  slot_release;
+  logic [           2:0] release_index;
 
   assign dl_reserve = (held_q[Downlink] >= CountWidth'(DownlinkReserve))
                     ? '0 : CountWidth'(DownlinkReserve) - held_q[Downlink];
@@ -146,8 +146,7 @@ module zm_dma_rd_mgr
     if (c == Downlink) begin : g_downlink
       assign may_take[c] = (free_count_q != '0);
     end else if (c == Reload) begin : g_reload
-      assign may_take[c] = (free_count_q > dl_reserve)
-                         && (held_q[c] < CountWidth'(ReloadSlots));
+      assign may_take[c] = (free_count_q > dl_reserve) && (held_q[c] < CountWidth'(ReloadSlots));
     end else begin : g_other
       assign may_take[c] = (free_count_q > dl_reserve);
     end
@@ -369,10 +368,10 @@ module zm_dma_rd_mgr
     end
   end
 
-  assign pick_slot    = order_head[pick_index];
-  assign pick_end     = (sent_q[pick_index] == slot_len[pick_slot]);
-  assign order_pop    = pick_any && pick_end ? pick : '0;
-  assign release_mask = (pick_any && pick_end) ? (RobSlots'(1) << pick_slot) : '0;
+  assign pick_slot     = order_head[pick_index];
+  assign pick_end      = (sent_q[pick_index] == slot_len[pick_slot]);
+  assign order_pop     = pick_any && pick_end ? pick : '0;
+  assign release_mask  = (pick_any && pick_end) ? (RobSlots'(1) << pick_slot) : '0;
   assign slot_release  = pick_any && pick_end;
   assign release_index = pick_index;
 

@@ -10,11 +10,11 @@ module zm_dma_rd_share_checker
     parameter int unsigned RELOAD_SLOTS     = 8,
     parameter int unsigned DOWNLINK_RESERVE = 8
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [   RobSlots-1:0] free_q,
-    input logic [COUNT_WIDTH-1:0] free_count,
-    input logic [COUNT_WIDTH-1:0] held        [NumRdClients],
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [    RobSlots-1:0] free_q,
+    input logic [ COUNT_WIDTH-1:0] free_count,
+    input logic [ COUNT_WIDTH-1:0] held      [NumRdClients],
     input logic [NumRdClients-1:0] offer,
     input logic [NumRdClients-1:0] may_take,
     input logic [NumRdClients-1:0] ar_grant
@@ -55,13 +55,16 @@ module zm_dma_rd_share_checker
 
   a_downlink_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) >= reserve)
-  else $error("zm_dma_rd_mgr: %0d slots free below the downlink reserve %0d", free_count,
-              reserve);
+  else $error("zm_dma_rd_mgr: %0d slots free below the downlink reserve %0d", free_count, reserve);
 
   a_grant_may_take :
   assert property (@(posedge clk) disable iff (!rst_n) (ar_grant & ~(offer & may_take)) == '0)
-  else $error("zm_dma_rd_mgr: grant %b outside the offers %b that may take a slot", ar_grant,
-              offer & may_take);
+  else
+    $error(
+        "zm_dma_rd_mgr: grant %b outside the offers %b that may take a slot",
+        ar_grant,
+        offer & may_take
+    );
 
   a_downlink_may_take :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,10 +81,12 @@ module zm_dma_rd_share_checker
   end
 
   a_downlink_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   others_since_downlink <= NumRdClients - 1)
-  else $error("zm_dma_rd_mgr: %0d bursts of other clients while the downlink offered",
-              others_since_downlink);
+  assert property (@(posedge clk) disable iff (!rst_n) others_since_downlink <= NumRdClients - 1)
+  else
+    $error(
+        "zm_dma_rd_mgr: %0d bursts of other clients while the downlink offered",
+        others_since_downlink
+    );
 
 endmodule
 

@@ -37,15 +37,15 @@ module zm_gram_outq #(
   localparam int unsigned CreditWidth = $clog2(QueueDepth + 1);
   localparam int unsigned BeatWidth = $bits(gram_beat_t);
 
-  logic                   in_downlink;
-  logic [            1:0] push;
-  logic [            1:0] queue_in_ready;
-  logic [            1:0] head_valid;
-  logic [            1:0] head_last;
-  gram_beat_t             head_beat     [2];
-  logic [            1:0] pop;
-  logic [CreditWidth-1:0] credit_q      [2];
-  logic [CreditWidth-1:0] count         [2];
+  logic                         in_downlink;
+  logic       [            1:0] push;
+  logic       [            1:0] queue_in_ready;
+  logic       [            1:0] head_valid;
+  logic       [            1:0] head_last;
+  gram_beat_t                   head_beat      [2];
+  logic       [            1:0] pop;
+  logic       [CreditWidth-1:0] credit_q       [2];
+  logic       [CreditWidth-1:0] count          [2];
 
   assign in_downlink = in_beat.tag.client == CLIENT_DOWNLINK;
   assign push[Ul]    = in_valid && !in_downlink;
@@ -103,12 +103,12 @@ module zm_gram_outq #(
   assign pop[Ul] = rst_n && head_valid[Ul] && (gram_sent_q || ul_out.ready)
                 && (spill_sent_q || spill_out.ready);
 
-  assign ul_out.valid    = rst_n && head_valid[Ul] && !gram_sent_q;
-  assign ul_out.last     = head_last[Ul];
-  assign ul_out.data     = head_beat[Ul];
+  assign ul_out.valid = rst_n && head_valid[Ul] && !gram_sent_q;
+  assign ul_out.last = head_last[Ul];
+  assign ul_out.data = head_beat[Ul];
   assign spill_out.valid = rst_n && head_valid[Ul] && !spill_sent_q;
-  assign spill_out.last  = head_last[Ul];
-  assign spill_out.data  = head_beat[Ul];
+  assign spill_out.last = head_last[Ul];
+  assign spill_out.data = head_beat[Ul];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -63,8 +63,15 @@ module zm_gram_outq_checker #(
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      credit[d] + count[d] + pending[d] == QUEUE_DEPTH)
-    else $error("zm_gram_outq: direction %0d credits %0d, queued %0d, reserved %0d, depth %0d",
-                d, credit[d], count[d], pending[d], QUEUE_DEPTH);
+    else
+      $error(
+          "zm_gram_outq: direction %0d credits %0d, queued %0d, reserved %0d, depth %0d",
+          d,
+          credit[d],
+          count[d],
+          pending[d],
+          QUEUE_DEPTH
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n) credit[d] <= QUEUE_DEPTH)
     else $error("zm_gram_outq: direction %0d credit count %0d above the depth", d, credit[d]);

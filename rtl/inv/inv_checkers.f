@@ -4,3 +4,4 @@ rtl/inv/zm_inv_product_checker.sv
 rtl/inv/zm_inv_neumann_checker.sv
 rtl/inv/zm_inv_nscale_checker.sv
 rtl/inv/zm_inv_arb_checker.sv
+rtl/inv/zm_inv_outq_checker.sv

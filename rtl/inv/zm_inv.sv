@@ -104,7 +104,7 @@ module zm_inv
   logic     [  NumClient-1:0] locked_q;
   logic     [ LayerWidth-1:0] beat_q;
   logic     [  CoolWidth-1:0] cool_q;
-  logic     [CreditWidth-1:0] in_flight_q       [2];
+  logic     [CreditWidth-1:0] in_flight_q       [        2];
   logic     [            1:0] result_done;
   logic                       can_start;
   logic                       beat_valid;
@@ -131,6 +131,8 @@ module zm_inv
   // A request is offered only when it can start: its direction holds the
   // credits of its results, and a Neumann request finds the Neumann unit free
   for (genvar c = 0; c < NumClient; c++) begin : g_offer
+    localparam int unsigned Direction = (c == NumClient - 1) ? Dl : Ul;
+
     logic                 neumann;
     logic [CreditWidth:0] need;
     logic [CreditWidth:0] held;
@@ -138,7 +140,7 @@ module zm_inv
 
     assign neumann = client_data[c].inv_mode == INV_NEUMANN;
     assign need = neumann ? (CreditWidth + 1)'(2) : (CreditWidth + 1)'(1);
-    assign held = (CreditWidth + 1)'(in_flight_q[(c == NumClient - 1) ? Dl : Ul]);
+    assign held = (CreditWidth + 1)'(in_flight_q[Direction]);
     assign limit = (c == NumClient - 1) ? (CreditWidth + 1)'(DL_CREDITS)
                                         : (CreditWidth + 1)'(CREDITS);
     assign offer[c] = client_valid[c] && (held + need <= limit) && !(neumann && neumann_busy);
@@ -987,8 +989,8 @@ module zm_inv
   logic     [1:0] head_valid;
   logic     [1:0] head_ready;
   logic     [1:0] head_last;
-  out_row_t       head_row      [2];
-  flags_t         head_flags    [2];
+  out_row_t       head_row       [2];
+  flags_t         head_flags     [2];
 
   zm_inv_outq #(
       .NUM_LAYER  (NUM_LAYER),

@@ -31,8 +31,8 @@ module zm_inv_outq #(
     output logic [            1:0] head_valid,
     input  logic [            1:0] head_ready,
     output logic [            1:0] head_last,
-    output logic [  ROW_WIDTH-1:0] head_row     [2],
-    output logic [FLAGS_WIDTH-1:0] head_flags   [2],
+    output logic [  ROW_WIDTH-1:0] head_row   [2],
+    output logic [FLAGS_WIDTH-1:0] head_flags [2],
     output logic [            1:0] result_done
 );
 
@@ -97,10 +97,10 @@ module zm_inv_outq #(
 
     // A Neumann request has its exact rows first and its Neumann rows second,
     // and the rows not chosen are dropped
-    assign neumann  = flags_head[FlagsWord-1];
-    assign fallback = flags_head[FlagsWord-2];
-    assign deliver  = !neumann || (second_q != fallback);
-    assign drop     = row_head_valid && flags_head_valid && !deliver;
+    assign neumann       = flags_head[FlagsWord-1];
+    assign fallback      = flags_head[FlagsWord-2];
+    assign deliver       = !neumann || (second_q != fallback);
+    assign drop          = row_head_valid && flags_head_valid && !deliver;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -110,13 +110,13 @@ module zm_inv_outq #(
       end
     end
 
-    assign head_valid[d]    = rst_n && row_head_valid && flags_head_valid && deliver;
-    assign head_last[d]     = row_head[RowWord-1];
-    assign head_row[d]      = row_head[ROW_WIDTH-1:0];
-    assign head_flags[d]    = flags_head[FLAGS_WIDTH-1:0];
-    assign pop              = (head_valid[d] && head_ready[d]) || drop;
-    assign result_done[d]   = pop && row_head[RowWord-1];
-    assign matrix_done      = result_done[d] && (!neumann || second_q);
+    assign head_valid[d]  = rst_n && row_head_valid && flags_head_valid && deliver;
+    assign head_last[d]   = row_head[RowWord-1];
+    assign head_row[d]    = row_head[ROW_WIDTH-1:0];
+    assign head_flags[d]  = flags_head[FLAGS_WIDTH-1:0];
+    assign pop            = (head_valid[d] && head_ready[d]) || drop;
+    assign result_done[d] = pop && row_head[RowWord-1];
+    assign matrix_done    = result_done[d] && (!neumann || second_q);
   end
 
 endmodule
