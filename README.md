@@ -147,6 +147,14 @@ bit-exact tests, `top_neumann_spread_small`, `top_dl_neumann_spread_small` and m
 (re-pointed to their moved lines, both killed) were run and passed, and identical case files were
 generated for two Neumann cases before and after. No `.ci/run` was made on them.
 
+The per-direction output queues of zm_gram and zm_inv and the slot shares of zm_dma_regs
+(Interface Specification, section 14) came after those runs. On them, `make lint-small lint-large`
+passed, and `run_tests.py` passed every test of `dv/tb/gram` (with the new `gram_hold_dl_large`
+and `gram_hold_ul_small`), `dv/tb/inv`, `dv/tb/dlw`, `dv/tb/mf` and `dv/tb/dma_regs` (with the
+new `dma_rob_share`) and the bit-exact zm_gram and zm_inv tests, 98 tests of zm_inv, zm_dlw and
+zm_mf, 34 of zm_gram and 13 of zm_dma_regs. The small-build top-level cases of `make test` were
+not run to the end on this RTL, nor were `make mutants`, `make formal` or a `.ci/run`.
+
 `make test-full` was run without the `long` group (`run_tests.py --all` on six jobs, leaving out
 `top_throughput_*`, `top_full_load_*`, `ingest_full_*` and `top_slot_drop_large`) on the RTL of
 this version before the last testbench change: 448 tests passed and 0 failed, and the known-issue
