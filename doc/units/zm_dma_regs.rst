@@ -376,6 +376,9 @@ to 16.
    dma_rob_reorder          Four clients, random requests of 1 to 40 beats, latency 1 to 400 then
                             200 to 400 cycles with 32 reads outstanding, random client ready,
                             SLVERR and DECERR pages
+   dma_rob_share            Gram reload, channel and noise reads with their data held, then 12
+                            downlink channel reads, which must all complete while the others
+                            stay held, and Gram reloads holding exactly their bound of 8 slots
    dma_split_4k             Requests that end near 4 KB boundaries, up to 256 beats, and one across
                             a carry out of the low 32 bits of the beat address, AR count against
                             a model of the split

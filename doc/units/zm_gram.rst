@@ -453,6 +453,10 @@ gram_perf_short_small    32/8     As above
 gram_slot_large          64/16    Two uplink jobs in one buffer, granule 4 on PRBs 0 to 9 and
                                   granule 12 on PRBs 10 to 19, and two in the other buffer
 gram_slot_small          32/8     As above
+gram_hold_dl_large       64/16    Three uplink and three downlink jobs of six granules, N = 3,
+                                  ``dl_out`` held for 40 granule times, at least six uplink
+                                  matrices required while it is held
+gram_hold_ul_small       32/8     As above with ``ul_out`` held and downlink matrices required
 =======================  =======  ==============================================================
 
 The double-precision check alone cannot detect a rounding change that stays
