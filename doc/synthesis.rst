@@ -340,10 +340,12 @@ The units and runs below have no figures on this version.
 =============  ====================================================================
 Unit           State
 =============  ====================================================================
-zm_dft         Started on commit e22d92c and stopped by hand after 3 minutes at
-               4.7 GB, in the mapping of the generic cells, so that it would not
-               run above 5 GB beside the flattened ``zm_ingest`` run, which was
-               then above 5 GB. Not started again for lack of time.
+zm_dft         Started on the RTL of commit ea15c4d and stopped by hand after 3
+               minutes at 4.7 GB, in the mapping of the generic cells, so that it
+               would not run above 5 GB beside the flattened ``zm_ingest`` run,
+               which was then above 5 GB. Started again on commit 7cc4aee and
+               stopped for lack of time after 7 minutes at 5.3 GB, in the
+               optimization that follows that mapping, before cell mapping.
 zm_dfe         Leaf blocks run. The unit run was stopped for lack of time in the
                cell mapping (section 6.2).
 zm_inv         Four of the seven leaf blocks run. The unit run was not reached
