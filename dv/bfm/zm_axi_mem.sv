@@ -243,6 +243,7 @@ module zm_axi_mem #(
   int          read_index;
   int unsigned read_beat;
   logic        read_error;
+  logic        read_reordered;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -252,6 +253,7 @@ module zm_axi_mem #(
       rid     <= '0;
       rdata   <= '0;
       rresp   <= RespOkay;
+      read_reordered <= 1'b0;
       reads.delete();
       read_index = -1;
       read_beat  = 0;
@@ -273,6 +275,8 @@ module zm_axi_mem #(
 
       if (read_index < 0) read_index = pick_burst(reads);
 
+      read_reordered <= 1'b0;
+
       if (read_index >= 0 && !(rvalid && !rready) && !stall()) begin
         addr_t first;
         addr_t last;
@@ -283,6 +287,7 @@ module zm_axi_mem #(
         rid <= reads[read_index].id;
         rlast <= read_beat == reads[read_index].beats - 1;
         rresp <= read_error ? RespSlv : RespOkay;
+        read_reordered <= read_beat == 0 && read_index > 0;
         rdata <= read_error ? '0 : peek_beat(
             beat_address(reads[read_index], read_beat) & ~(addr_t'(BusBytes) - 1)
         );
@@ -371,6 +376,19 @@ module zm_axi_mem #(
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  // A burst started ahead of an older one, which has another ID
+  read_out_of_order :
+  cover property (@(posedge clk) rst_n && read_reordered);
+
+  read_error_response :
+  cover property (@(posedge clk) rst_n && rvalid && rready && rresp != RespOkay);
+
+  write_error_response :
+  cover property (@(posedge clk) rst_n && bvalid && bready && bresp != RespOkay);
 
   zm_axi_checker #(
       .ADDR_WIDTH(ADDR_WIDTH),

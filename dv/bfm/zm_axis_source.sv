@@ -78,6 +78,16 @@ module zm_axis_source #(
   end
 
   // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic beat_taken_q;
+
+  always @(posedge clk) beat_taken_q <= rst_n && tvalid && tready;
+
+  beats_back_to_back :
+  cover property (@(posedge clk) rst_n && beat_taken_q && tvalid && tready);
+
+  // --------------------------------------------------------------------------
   // Beat tasks
   // --------------------------------------------------------------------------
   // Queue a beat and return at once

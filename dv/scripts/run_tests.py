@@ -24,6 +24,9 @@ one group and --all runs every test of every group. --build-only verilates
 and compiles the models of the chosen tests and runs no simulation. --plus
 adds plusargs to every simulation, as the mutant runs add +stop_on_fail to
 end a simulation at its first failing check, and does not change the build.
+--coverage builds every model with line, branch and user coverage in
+build/cov in place of build/test, and each simulation writes coverage.dat
+into its run folder, which make coverage merges.
 
 Tests with the same top, f and args share one Verilator model, built once.
 A model whose sources and arguments have not changed since its last
@@ -71,6 +74,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "test"
+
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 VERILATOR_FLAGS = [
     "--cc",
@@ -288,6 +293,8 @@ def simulate(group, key, seed, extra):
     timeout = int(group[0].get("timeout", "900"))
     log = folder / "sim.log"
     started = time.time()
+    # A failed run leaves no data of an earlier one behind
+    (folder / "coverage.dat").unlink(missing_ok=True)
     with open(log, "w") as handle:
         if "pre" in group[0]:
             pre = measured(group[0]["pre"], handle, timeout, shell=True, cwd=folder, env=env)
@@ -397,7 +404,15 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every group")
     parser.add_argument("--build-only", action="store_true", help="build the models and run nothing")
     parser.add_argument("--plus", default="", help="plusargs added to every simulation (quoted)")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage in build/cov")
     options = parser.parse_args()
+
+    # The coverage models differ in their arguments, so they get build keys of their own
+    global BUILD, DURATIONS
+    if options.coverage:
+        BUILD = ROOT / "build" / "cov"
+        DURATIONS = BUILD / "durations.tsv"
+        VERILATOR_FLAGS.extend(COVERAGE_FLAGS)
 
     tests = parse_lists(options.pattern, "all" if options.all else options.group)
     if options.list:

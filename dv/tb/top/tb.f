@@ -6,4 +6,5 @@
 +incdir+dv/tb/top
 dv/tb/top/tb_zm_top_checker.sv
 dv/tb/top/tb_zm_share_checker.sv
+dv/tb/top/tb_zm_top_cover.sv
 dv/tb/top/tb_zm_top.sv
