@@ -17,7 +17,7 @@ export OMP_NUM_THREADS      ?= 1
 
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-full test-rtl-full test-long mutants clean
+.PHONY: all ci lint elab elab-small elab-large test test-model test-rtl test-full test-rtl-full test-long mutants coverage clean
 
 all: ci
 
@@ -76,6 +76,14 @@ test-rtl-full:
 # Long measurements alone
 test-long:
 	$(PYTHON) dv/scripts/run_tests.py --group long -j $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Coverage of the make test simulations, built again in build/cov
+# ----------------------------------------------------------------------------
+# The report runs also after a failing test, and the target then fails
+coverage:
+	$(PYTHON) dv/scripts/run_tests.py --coverage -j $(JOBS); \
+	status=$$?; $(PYTHON) dv/scripts/coverage.py && exit $$status
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate one-line faults, applied to copies only)
