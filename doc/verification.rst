@@ -38,6 +38,8 @@ listed below.
    ``make test-full``  Model self-tests and every test of every group
    ``make test-long``  The ``long`` group alone, the full-size zm_ingest tests and the
                        full-load and throughput runs of section 7.1
+   ``make coverage``   The tests of ``make test`` without the model self-tests, built
+                       again with coverage, and the coverage check of section 8.2
    ==================  ==================================================================
 
 The ``full`` group holds every large-build top-level test of section 6.4 except
@@ -2252,29 +2254,128 @@ back and pays for both inversions. The table was taken by ``make measure-precode
 row-scaled Neumann residual and its rounding floor (zm_inv specification, section 10.5). None of
 these figures was measured on the RTL.
 
-8. Cover points
-===============
+8. Coverage
+===========
 
-The cover points below are counted by the testbench and required by the test or case named. The
-ones marked planned are not counted yet.
+8.1 Cover points
+----------------
+
+The cover points of the plan are cover properties and covergroup bins in testbench code. Those
+of the engine are in ``tb_zm_top_cover``, which is bound to ``zm_top``, and those of the buses are
+in the AXI memory model and the stream source model. ``make coverage`` reads their counts from
+the merged coverage data of the ``make test`` simulations and fails on a point that is neither
+hit nor excluded with a reason. The points and the tests meant to reach them are listed below.
 
 .. table:: Cover points
 
-   ======================================  ============================  ==========
-   Cover point                             Test                          State
-   ======================================  ============================  ==========
-   Reset in an APB setup phase             ``top_apb_reset``             Exists
-   Reset in an APB access phase            ``top_apb_reset``             Exists
-   Stream beats back to back               ``top_bfm_selftest``          Exists
-   Read returned out of order              ``top_bfm_selftest``          Exists
-   Read and write in an error range        ``top_bfm_selftest``          Exists
-   Job ring halted and resumed             ``top_registers``             Exists
-   Stall on every stream port              Uplink and downlink tests     Planned
-   Every status code in a completion       Uplink and downlink tests     Planned
-   Erasure block with and without error    ``abort``, ``job_no_slot``    Planned
-   Every DFT size class and modulation     ``ofdm_*`` and ``dfts_*``     Planned
-   Neumann fallback to exact               ``neumann``                   Planned
-   ======================================  ============================  ==========
+   ======================================  ===============================================  ==================================
+   Cover point                             Counted by                                       Tests
+   ======================================  ===============================================  ==================================
+   Reset in an APB setup phase             ``reset_in_apb_setup``                           ``top_apb_reset``
+   Reset in an APB access phase            ``reset_in_apb_access``                          ``top_apb_reset``
+   Stream beats back to back               ``beats_back_to_back``                           ``top_bfm_selftest``, case tests
+   Read returned out of order              ``read_out_of_order``                            ``top_bfm_selftest``
+   Read and write in an error range        ``read_error_response``,                         ``top_bfm_selftest``,
+                                           ``write_error_response``                         ``top_table_error``
+   Job ring halted and resumed             ``job_ring_resumed``                             ``top_registers``
+   Stall on every stream port              ``stall_ul_samples``, ``stall_llr``,             Uplink and downlink tests
+                                           ``stall_dl_symbols``, ``stall_dl_samples``
+   Every status code in a completion       ``completion_status_cg``, one bin per code       Uplink and downlink tests,
+                                                                                            ``top_rejects``,
+                                                                                            ``top_slot_rejects``
+   Erasure block with and without error    ``erasure_with_error``,                          ``top_abort``,
+                                           ``erasure_without_error``                        ``top_slot_start_inside``
+   Every DFT size class and modulation     ``job_modulation_cg``, ``dft_size_cg``           ``top_mixed``, ``top_multi_job``,
+                                                                                            ``top_dl_share_short``
+   Neumann fallback to exact               ``neumann_fallback``                             ``top_neumann``
+   ======================================  ===============================================  ==================================
+
+A stall is a cycle with ``tvalid`` high and ``tready`` low after reset. A status bin counts the
+records that leave zm_sched_dl_merge for the completion ring, uplink and downlink alike. The job
+bins count, for each layer of a job descriptor that passes the descriptor checks of zm_dma_regs,
+its waveform and modulation. A DFT size class is the set of odd factors of ``prb_count`` of a
+DFT-spread job, none, 3 alone, 5 alone or both. A fallback is a result beat of zm_inv with its
+``fallback`` flag. ``top_slot_rejects_small`` was added to ``make test`` for the status codes
+``SLOT_MISSING``, ``REJ_OVERLAP``, ``REJ_DUPLICATE`` and ``REJ_SLOT_DONE``, which the other tests of
+``make test`` do not reach. Its case holds a job of a slot that never starts, a repeated tag,
+overlapping PRBs and a descriptor of the slot that has just completed as missing.
+
+8.2 Line and branch coverage
+----------------------------
+
+``make coverage`` builds every model of ``make test`` again in ``build/cov`` with the Verilator
+options ``--coverage-line`` and ``--coverage-user`` (``run_tests.py --coverage``), runs the
+simulations of ``make test`` there, and then runs ``dv/scripts/coverage.py``. The script merges the
+coverage file of every simulation with ``verilator_coverage`` into ``build/cov/merged.dat``, writes
+an lcov file and annotated sources beside it, and counts the design files of ``rtl/zm_files.f``
+without the checkers of ``rtl/zm_checkers.f``. A line is a source line of a Verilator block point
+and is hit when a block or branch point on it ran. A branch point is one block, ``if`` or ``else``
+arm or ``case`` item, with its counts summed over instances and parameter sets. The limit is 90%
+of lines and 90% of branch points. Every exclusion is a line of ``dv/coverage/exclusions.txt`` with
+its reason, and an exclusion that matches no point fails the check. A simulation of ``make test``
+without coverage data fails it too. The lists of lines and points not hit are written to
+``build/cov/missed_lines.txt`` and ``build/cov/missed_branches.txt``.
+
+8.3 Results
+-----------
+
+``make coverage`` has not yet been run to its end on this version, and its check has not passed.
+One run on commit f26c282 was stopped after 81 of the 282 simulations of ``make test`` had written
+their coverage data. These are the 34 unit simulations of zm_inv, 8 of zm_dfe, 28 of zm_sched and
+11 of the 24 small-build top-level simulations, ``top_slot_rejects_small`` among them, which was run
+once by hand with the same command, seed and model. The large-build model of
+``top_multi_job_large`` was not built, ``top_bfm_selftest`` did not run, and no unit test of the
+other units ran. The figures below are from that data, and the check failed on the 201 simulations
+without data and on 19 cover bins not hit. The RTL of the units without unit runs is counted from
+the top-level simulations alone. No exclusion has been written, so ``dv/coverage/exclusions.txt`` holds none.
+
+.. table:: Line and branch coverage per RTL folder, partial run of ``make coverage`` (81 of 282 simulations)
+
+   ==========  ===========  =====  =============  =====
+   Unit        Lines hit    %      Branch points  %
+   ==========  ===========  =====  =============  =====
+   common      480/483      99.4   410/412        99.5 
+   demap       536/584      91.8   291/320        90.9 
+   dfe         1361/1390    97.9   791/841        94.1 
+   dft         508/511      99.4   221/237        93.2 
+   dlw         702/724      97.0   418/452        92.5 
+   dma_regs    489/527      92.8   325/357        91.0 
+   gram        503/513      98.1   283/296        95.6 
+   ingest      223/223      100.0  113/116        97.4 
+   inv         1072/1077    99.5   606/613        98.9 
+   mf          270/275      98.2   154/159        96.9 
+   prec        259/278      93.2   173/191        90.6 
+   sched       1364/1418    96.2   869/913        95.2 
+   top         5/5          100.0  7/7            100.0
+   Total       7772/8008    97.1   4661/4914      94.9 
+   ==========  ===========  =====  =============  =====
+
+The cover bins not hit in that run are ``read_error_response``, ``write_error_response``,
+``stall_dl_samples``, the status codes ``AXI_ERROR``, ``REJ_TYPE`` to ``REJ_JOB_COUNT`` except
+``REJ_OVERLAP``, and ``REJ_FACTORS``, the job kinds OFDM 256QAM, DFT-spread
+64QAM and 256QAM, the DFT size classes 5 alone and 3 with 5, and ``neumann_fallback``. The tests
+meant to reach them (``top_bfm_selftest``, ``top_table_error_small``, ``top_rejects_small``,
+``top_mixed_small``, ``top_dl_share_short_small``, ``top_neumann_small`` and the other downlink tests)
+were among those that did not run, so it is not known yet whether ``make test`` reaches them. The
+stall of ``m_axis_dliq`` is the exception. Only the case ``dl_abort`` of the ``full`` group lowers
+the ``tready`` of the sample sink, so ``make test`` probably does not reach ``stall_dl_samples``, and
+a case of ``make test`` with a lowered sink ``tready`` is still to be added.
+Every other bin was hit, ``SLOT_MISSING``, ``REJ_OVERLAP``, ``REJ_DUPLICATE`` and
+``REJ_SLOT_DONE`` among them, each once, by ``top_slot_rejects_small``.
+
+8.4 Cost
+--------
+
+``make coverage`` is a second build in ``build/cov``. Building ``make test`` itself with coverage
+would also give its models to ``make mutants``, which builds the unchanged testbenches in
+``build/test`` and compiles its fault copies from the same cache, so every fault would then be
+compiled and simulated with coverage as well. The partial run above used 74 processor-minutes on
+the shared machine, measured over the process groups of its two starts , without the first start
+of the unit models, which was not timed. That is more than the 63 processor-minutes that two cores
+have left within the 100 minutes of a two-core CI run after the 68 minutes 30 seconds of
+``.ci/run``, with 201 simulations and the large model still to come. The target is therefore not
+part of ``make ci``. A full timed run, which ``run_tests.py`` writes to ``build/cov/times.txt``,
+has not been made.
 
 9. Formal proofs
 ================

@@ -99,7 +99,7 @@ packages these use and runs `make ci`.
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
 test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and twenty-six small-build top-level tests chosen so that each feature keeps one case in the
+slot, and twenty-seven small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. They are listed below.
 
 | Feature | Small-build tests in `make test` |
@@ -108,7 +108,7 @@ per-landing run. They are listed below.
 | First pass, OFDM and DFT-spread, every modulation | `top_mixed_small` |
 | Several jobs in one slot, back-to-back slots | `top_multi_job_small`, `top_back_to_back_short_small` |
 | Abort, flush | `top_abort_small`, `top_flush_small` |
-| Descriptor rejects, AXI read error on a table | `top_rejects_small`, `top_table_error_small` |
+| Descriptor rejects, `SLOT_MISSING`, AXI read error on a table | `top_rejects_small`, `top_slot_rejects_small`, `top_table_error_small` |
 | Slot start inside a slot, which ends the cut slot as a framing error | `top_slot_start_inside_small` |
 | Neumann-mode uplink inversion, 20 dB power spread | `top_neumann_small`, `top_neumann_spread_small` |
 | Feedback pass of a layer at Delta_p = 2^-12 that shares its channel | `top_two_pass_shared_rho_small` |
@@ -126,6 +126,36 @@ longer cases run in the `full` group.
 group, which holds the other small-build and large-build top-level cases, and the `long` group,
 which holds the full-size zm_ingest tests and the full-load runs. `make test-long` runs the `long`
 group alone. A test keeps its `known` flag in either group.
+
+`make coverage` builds every model of `make test` a second time, with Verilator line and user
+coverage, in `build/cov` (`run_tests.py --coverage`), runs the simulations of `make test` there and
+checks the merged data with `dv/scripts/coverage.py`. It fails below 90% of the lines or of the
+branch points of the design files, checkers left out, on a cover point of `doc/verification.rst`,
+section 8.1, that is neither hit nor excluded, and on a missing coverage file. Every exclusion
+stands in `dv/coverage/exclusions.txt` with its reason. The target is not part of `make ci`, for
+the reason given in the known issues ("CI time on two cores, `make coverage` not in `make ci`").
+
+`make coverage` has not been run to its end. A run on commit f26c282 was stopped after 81 of the
+282 simulations of `make test`, and its check failed on the 201 simulations without data and on
+19 cover bins not hit (`doc/verification.rst`, section 8.3). The
+figures of that run, with no exclusion, are listed below per RTL folder.
+
+| RTL folder | Lines hit | % | Branch points hit | % |
+|---|---|---|---|---|
+| common | 480/483 | 99.4 | 410/412 | 99.5 |
+| demap | 536/584 | 91.8 | 291/320 | 90.9 |
+| dfe | 1361/1390 | 97.9 | 791/841 | 94.1 |
+| dft | 508/511 | 99.4 | 221/237 | 93.2 |
+| dlw | 702/724 | 97.0 | 418/452 | 92.5 |
+| dma_regs | 489/527 | 92.8 | 325/357 | 91.0 |
+| gram | 503/513 | 98.1 | 283/296 | 95.6 |
+| ingest | 223/223 | 100.0 | 113/116 | 97.4 |
+| inv | 1072/1077 | 99.5 | 606/613 | 98.9 |
+| mf | 270/275 | 98.2 | 154/159 | 96.9 |
+| prec | 259/278 | 93.2 | 173/191 | 90.6 |
+| sched | 1364/1418 | 96.2 | 869/913 | 95.2 |
+| top | 5/5 | 100.0 | 7/7 | 100.0 |
+| Total | 7772/8008 | 97.1 | 4661/4914 | 94.9 |
 
 Runs of this version, 2026-12-22. Each `.ci/run` below ran on a clean clone with an empty `HOME`
 and `CI=true`, pinned with `taskset`, so `JOBS` followed the cores it was given. On six cores
@@ -278,9 +308,9 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
 | zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
-| No coverage target, formal proofs partial | `make coverage` does not exist. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
+| Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. A run on commit f26c282 was stopped after 81 of the 282 simulations of `make test`, without the large-build model and without the unit tests of ten units, and gave 97.1% of lines (7,772 of 8,008) and 94.9% of branch points (4,661 of 4,914) with no exclusion, and 19 cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| CI time on two cores | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it. `make coverage` does not exist yet, and a coverage build of every model would add compile and simulation time that the two-core run has about 30 minutes left for. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
+| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it, which leaves about 63 processor-minutes on two cores. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
