@@ -2320,48 +2320,46 @@ without coverage data fails it too. The lists of lines and points not hit are wr
 -----------
 
 ``make coverage`` has not yet been run to its end on this version, and its check has not passed.
-One run on commit f26c282 was stopped after 81 of the 282 simulations of ``make test`` had written
-their coverage data. These are the 34 unit simulations of zm_inv, 8 of zm_dfe, 28 of zm_sched and
-11 of the 24 small-build top-level simulations, ``top_slot_rejects_small`` among them, which was run
-once by hand with the same command, seed and model. The large-build model of
-``top_multi_job_large`` was not built, ``top_bfm_selftest`` did not run, and no unit test of the
-other units ran. The figures below are from that data, and the check failed on the 201 simulations
-without data and on 19 cover bins not hit. The RTL of the units without unit runs is counted from
-the top-level simulations alone. No exclusion has been written, so ``dv/coverage/exclusions.txt`` holds none.
+A run on commit f26c282 was stopped after 81 of the 282 simulations of ``make test`` had written
+their coverage data, and ``top_bfm_selftest``, ``top_rejects_small``, ``top_mixed_small``,
+``top_table_error_small``, ``top_neumann_small``, ``top_dl_neumann_small`` and ``top_abort_small``
+were then run with ``run_tests.py --coverage`` on the same build, which makes 88. These are the 34
+unit simulations of zm_inv, 8 of zm_dfe, 28 of zm_sched, ``top_bfm_selftest`` and 17 of the 24
+small-build top-level simulations, ``top_slot_rejects_small`` among them, which was run once by hand
+with the same command, seed and model. The large-build model of ``top_multi_job_large`` was not
+built, and no unit test of the other units ran. The RTL of those units is counted from the
+top-level simulations alone. The check failed on the 194 simulations without data and on two cover
+bins not hit. No exclusion has been written, so ``dv/coverage/exclusions.txt`` holds none. The
+figures are listed below.
 
-.. table:: Line and branch coverage per RTL folder, partial run of ``make coverage`` (81 of 282 simulations)
+.. table:: Line and branch coverage per RTL folder, partial run of ``make coverage`` (88 of 282 simulations)
 
    ==========  ===========  =====  =============  =====
    Unit        Lines hit    %      Branch points  %
    ==========  ===========  =====  =============  =====
-   common      480/483      99.4   410/412        99.5 
-   demap       536/584      91.8   291/320        90.9 
-   dfe         1361/1390    97.9   791/841        94.1 
-   dft         508/511      99.4   221/237        93.2 
-   dlw         702/724      97.0   418/452        92.5 
-   dma_regs    489/527      92.8   325/357        91.0 
-   gram        503/513      98.1   283/296        95.6 
-   ingest      223/223      100.0  113/116        97.4 
-   inv         1072/1077    99.5   606/613        98.9 
-   mf          270/275      98.2   154/159        96.9 
-   prec        259/278      93.2   173/191        90.6 
-   sched       1364/1418    96.2   869/913        95.2 
+   common      480/483      99.4   410/412        99.5
+   demap       536/584      91.8   295/320        92.2
+   dfe         1364/1390    98.1   794/841        94.4
+   dft         508/511      99.4   221/237        93.2
+   dlw         707/724      97.7   430/452        95.1
+   dma_regs    505/527      95.8   335/357        93.8
+   gram        503/513      98.1   283/296        95.6
+   ingest      223/223      100.0  113/116        97.4
+   inv         1072/1077    99.5   606/613        98.9
+   mf          270/275      98.2   154/159        96.9
+   prec        263/278      94.6   176/191        92.1
+   sched       1364/1418    96.2   871/913        95.4
    top         5/5          100.0  7/7            100.0
-   Total       7772/8008    97.1   4661/4914      94.9 
+   Total       7800/8008    97.4   4695/4914      95.5
    ==========  ===========  =====  =============  =====
 
-The cover bins not hit in that run are ``read_error_response``, ``write_error_response``,
-``stall_dl_samples``, the status codes ``AXI_ERROR``, ``REJ_TYPE`` to ``REJ_JOB_COUNT`` except
-``REJ_OVERLAP``, and ``REJ_FACTORS``, the job kinds OFDM 256QAM, DFT-spread
-64QAM and 256QAM, the DFT size classes 5 alone and 3 with 5, and ``neumann_fallback``. The tests
-meant to reach them (``top_bfm_selftest``, ``top_table_error_small``, ``top_rejects_small``,
-``top_mixed_small``, ``top_dl_share_short_small``, ``top_neumann_small`` and the other downlink tests)
-were among those that did not run, so it is not known yet whether ``make test`` reaches them. The
-stall of ``m_axis_dliq`` is the exception. Only the case ``dl_abort`` of the ``full`` group lowers
-the ``tready`` of the sample sink, so ``make test`` probably does not reach ``stall_dl_samples``, and
-a case of ``make test`` with a lowered sink ``tready`` is still to be added.
-Every other bin was hit, ``SLOT_MISSING``, ``REJ_OVERLAP``, ``REJ_DUPLICATE`` and
-``REJ_SLOT_DONE`` among them, each once, by ``top_slot_rejects_small``.
+The cover bins not hit are ``stall_dl_samples`` and the DFT size class of 3 with 5
+(``dft_size_cg.size.both``). The second is meant for ``top_dl_share_short_small``, which did not
+run. Only the case ``dl_abort`` of the ``full`` group lowers the ``tready`` of the sample sink, so
+``make test`` probably does not reach ``stall_dl_samples``, and a case of ``make test`` with a
+lowered sink ``tready`` is still to be added. Every other bin was hit, ``SLOT_MISSING``,
+``REJ_OVERLAP``, ``REJ_DUPLICATE`` and ``REJ_SLOT_DONE`` among them, each once, by
+``top_slot_rejects_small``.
 
 8.4 Cost
 --------
@@ -2373,7 +2371,7 @@ compiled and simulated with coverage as well. The partial run above used 74 proc
 the shared machine, measured over the process groups of its two starts , without the first start
 of the unit models, which was not timed. That is more than the 63 processor-minutes that two cores
 have left within the 100 minutes of a two-core CI run after the 68 minutes 30 seconds of
-``.ci/run``, with 201 simulations and the large model still to come. The target is therefore not
+``.ci/run``, with 201 simulations and the large model still to come at that point. The target is therefore not
 part of ``make ci``. A full timed run, which ``run_tests.py`` writes to ``build/cov/times.txt``,
 has not been made.
 

@@ -135,27 +135,28 @@ section 8.1, that is neither hit nor excluded, and on a missing coverage file. E
 stands in `dv/coverage/exclusions.txt` with its reason. The target is not part of `make ci`, for
 the reason given in the known issues ("CI time on two cores, `make coverage` not in `make ci`").
 
-`make coverage` has not been run to its end. A run on commit f26c282 was stopped after 81 of the
-282 simulations of `make test`, and its check failed on the 201 simulations without data and on
-19 cover bins not hit (`doc/verification.rst`, section 8.3). The
-figures of that run, with no exclusion, are listed below per RTL folder.
+`make coverage` has not been run to its end. On commit f26c282, 88 of the 282 simulations of
+`make test` were run with coverage (`doc/verification.rst`, section 8.3), without the large-build
+model and without the unit tests of ten units, and the check failed on the 194 simulations without
+data and on two cover bins not hit, the stall of `m_axis_dliq` and the DFT size class of 3 with 5.
+The figures of those simulations, with no exclusion, are listed below per RTL folder.
 
 | RTL folder | Lines hit | % | Branch points hit | % |
 |---|---|---|---|---|
 | common | 480/483 | 99.4 | 410/412 | 99.5 |
-| demap | 536/584 | 91.8 | 291/320 | 90.9 |
-| dfe | 1361/1390 | 97.9 | 791/841 | 94.1 |
+| demap | 536/584 | 91.8 | 295/320 | 92.2 |
+| dfe | 1364/1390 | 98.1 | 794/841 | 94.4 |
 | dft | 508/511 | 99.4 | 221/237 | 93.2 |
-| dlw | 702/724 | 97.0 | 418/452 | 92.5 |
-| dma_regs | 489/527 | 92.8 | 325/357 | 91.0 |
+| dlw | 707/724 | 97.7 | 430/452 | 95.1 |
+| dma_regs | 505/527 | 95.8 | 335/357 | 93.8 |
 | gram | 503/513 | 98.1 | 283/296 | 95.6 |
 | ingest | 223/223 | 100.0 | 113/116 | 97.4 |
 | inv | 1072/1077 | 99.5 | 606/613 | 98.9 |
 | mf | 270/275 | 98.2 | 154/159 | 96.9 |
-| prec | 259/278 | 93.2 | 173/191 | 90.6 |
-| sched | 1364/1418 | 96.2 | 869/913 | 95.2 |
+| prec | 263/278 | 94.6 | 176/191 | 92.1 |
+| sched | 1364/1418 | 96.2 | 871/913 | 95.4 |
 | top | 5/5 | 100.0 | 7/7 | 100.0 |
-| Total | 7772/8008 | 97.1 | 4661/4914 | 94.9 |
+| Total | 7800/8008 | 97.4 | 4695/4914 | 95.5 |
 
 Runs of this version, 2026-12-22. Each `.ci/run` below ran on a clean clone with an empty `HOME`
 and `CI=true`, pinned with `taskset`, so `JOBS` followed the cores it was given. On six cores
@@ -308,7 +309,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
 | zm_inv not synthesized, several units without figures | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes. zm_dma_regs (commit 17f7c02), zm_sched (commit dce911b) and zm_gram (commit 17f7c02) meet the clock with 451, 126 and 196 ps to spare (`doc/synthesis.rst`, section 6.1). zm_dlw missed by 83.3 ps on commit af82306, on the job select of the root powers ahead of the gain products of its output stage, which are now loaded into registers a step earlier. On commit b999dcb it misses by 49.4 ps on the column shifts of zm_dlw_array, which took the layer-count mask, the 16-exponent maximum tree and the clamp in one cycle. Commit 0269ec8 starts them from registered exponents, and zm_dlw then meets the clock with 116 ps to spare. zm_prec missed by 7,525 ps on commit 6ad32fb, where one gate per address bit drove the 160 weight-RAM macros of a bank from the input valid. Each lane RAM now has its own registered controls, read a cycle later, which takes the zm_prec issue pipeline from 10 to 11 cycles (zm_prec specification, section 4). On commit 161857b zm_prec meets the clock with 353 ps to spare, on a write-data bit that drives 160 macros unbuffered. zm_demap, zm_dft and zm_ingest stopped at the memory guard on earlier RTL with no netlist, and the LLR and soft-symbol leaf blocks of zm_demap have not been run. zm_dfe was never run, and its 1,024 inline array products have no leaf module. For zm_inv (large) both repeated blocks were synthesized and meet the clock on their own paths (product-engine lane 144,549 cells, +240 ps; LDL^H lane 9,828 cells, +703 ps), but the unit run was stopped by a 12 GB memory guard after 20 minutes, before the Neumann unit was added, so zm_inv has no cell count, area or slack. The unit with its Neumann products on the two engines of the exact path, and zm_dlw with its rebuilt output stage, have not been synthesized, so the cells saved by removing the third product engine are not known. Earlier flattened runs of zm_inv and zm_mf wrote no netlist either. zm_mf was timed with models of its multipliers, which take a sharp input edge, and the netlist with every multiplier spelled out gives +323 ps on an unbuffered enable of 1,281 loads. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
-| Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. A run on commit f26c282 was stopped after 81 of the 282 simulations of `make test`, without the large-build model and without the unit tests of ten units, and gave 97.1% of lines (7,772 of 8,008) and 94.9% of branch points (4,661 of 4,914) with no exclusion, and 19 cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
+| Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. On commit f26c282, 88 of the 282 simulations of `make test` ran with coverage, without the large-build model and without the unit tests of ten units, and gave 97.4% of lines (7800 of 8008) and 95.5% of branch points (4695 of 4914) with no exclusion, and two cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4) and the share of zm_wrr_arb without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the slot-store region ownership and credits of zm_sched and its LLR block accounting. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it, which leaves about 63 processor-minutes on two cores. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
