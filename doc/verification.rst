@@ -1815,9 +1815,9 @@ sections 7.1 to 7.3 give the figures of the runs that exist.
    Throughput and latency  8 back-to-back target slots with a concurrent downlink slot   Paced runs of both builds
                            on the large build, cycles per slot and last-LLR latency,     on earlier RTL missed the
                            and a capacity run at the full input rate                     input stall. On the
-                                                                                         current RTL neither large
-                                                                                         run has reached its end
-                                                                                         (section 7.1)
+                                                                                         current RTL both large
+                                                                                         runs were stopped before
+                                                                                         their end (section 7.1)
    SINR accuracy           100 channels at 20 dB and 30 dB, per-layer SINR of the RTL    Model side built
                            against ``measure_sinr.py``, mean within 0.3 dB, worst        (section 2.4), bit-true
                            layer within 1 dB                                             model measured (sections
@@ -2065,6 +2065,29 @@ completion record arrives with its framing, and every downlink slot sends all it
 beats. Input periods, input stall and latencies are reported and not checked, because the input
 waits for a free slot buffer by design in this run. ``top_capacity_small`` runs the same case on
 the small build (seed 161).
+
+The capacity run was started on the RTL of commit db4101c, with the testbench of commit d651226, by
+``python3 dv/scripts/run_tests.py --group long -j 3 -k '^top_capacity_large$'``. It was stopped
+after its progress line of cycle 1,100,000, before its end, so it gave no slot table and no result.
+The lines it printed up to then are given below.
+
+.. table:: Progress lines of the capacity run, large build, RTL of commit db4101c
+
+   ====  ==========  =========================  ===========  =============
+   Slot  Slot start  ``CNT_IN_STALL`` at start  Last LLR     Output period
+   ====  ==========  =========================  ===========  =============
+   0     172         0                          592,314      \-
+   1     183,628     0                          805,999      213,685
+   2     367,086     2                          1,015,444    209,445
+   3     585,357     34,817                     not reached  \-
+   4     799,042     65,046                     not reached  \-
+   5     1,008,465   91,013                     not reached  \-
+   ====  ==========  =========================  ===========  =============
+
+``CNT_IN_STALL`` is read at each slot start and counts the stall cycles of the run up to that read,
+so the input took slots 0 and 1 at one beat per cycle, and 34,815 stall cycles came between the
+starts of slots 2 and 3. The output periods so far (213,685, 209,445 cycles) include the start of
+the run, so they are not the steady figure, which is taken from slot 0 to slot 5.
 
 The full-rate runs ``top_full_load_large`` and ``top_full_load_small`` (group ``long``) remain.
 They use the definition ``dv/tests/cases/top/full_load.json``, the same slot with one pass and no
