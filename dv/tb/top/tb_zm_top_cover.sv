@@ -207,7 +207,8 @@ bind zm_top tb_zm_top_cover u_top_cover (
     .desc_ready         (ul_desc.ready),
     .desc_status        (ul_desc.data.status),
     .desc_bits          (ul_desc.data.desc),
-    .inv_result_valid   (inv_result.valid),
-    .inv_result_ready   (inv_result.ready),
-    .inv_result_fallback(inv_result.data.fallback)
+    .inv_result_valid   (inv_equalizer.valid || inv_weights.valid),
+    .inv_result_ready   (inv_equalizer.ready || inv_weights.ready),
+    .inv_result_fallback((inv_equalizer.valid && inv_equalizer.ready && inv_equalizer.data.fallback)
+                         || (inv_weights.valid && inv_weights.ready && inv_weights.data.fallback))
 );
