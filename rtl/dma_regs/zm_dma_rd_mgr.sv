@@ -139,8 +139,13 @@ module zm_dma_rd_mgr
   logic                  slot_release;
   logic [           2:0] release_index;
 
-  assign dl_reserve = (held_q[Downlink] >= CountWidth'(DownlinkReserve))
-                    ? '0 : CountWidth'(DownlinkReserve) - held_q[Downlink];
+  // The reduced client sets of the proofs have no downlink channel client
+  if (Downlink < Clients) begin : g_dl_reserve
+    assign dl_reserve = (held_q[Downlink] >= CountWidth'(DownlinkReserve))
+                      ? '0 : CountWidth'(DownlinkReserve) - held_q[Downlink];
+  end else begin : g_no_dl_reserve
+    assign dl_reserve = '0;
+  end
 
   for (genvar c = 0; c < Clients; c++) begin : g_share
     if (c == Downlink) begin : g_downlink
