@@ -2401,7 +2401,8 @@ build was not run after the change to zm_mf.
 ``make measure-sinr`` runs the two commands of section 4.6 (OFDM and DFT-spread, 100 draws on the
 large build at 20 dB and 30 dB, seed 1) and prints the per-layer first-pass SINR of the bit-true
 model against the double-precision model. The run reproduced every figure of the table in section
-4.6, so the bit-true model meets the accuracy target. The RTL was not simulated in this
+4.6, so the bit-true model meets the accuracy target, and a second run on the model with the
+feedback gap and the floating ``kappa`` field reproduced them again. The RTL was not simulated in this
 measurement, and no top-level test runs these channels, so the SINR of the RTL itself is not
 measured.
 
