@@ -66,7 +66,7 @@ and "top" means it carries data in the top-level tests of `dv/tb/top`.
 | zm_gram (weighted and plain Gram, C = D^-1 H, an output queue of three matrices per direction reserved at the grant) | Built, unit tests, bit exact, top (uplink and downlink). Each output held for a window while the other keeps delivering (`gram_hold_dl_large`, `gram_hold_ul_small`) |
 | zm_inv (exact LDL^H inverse, Neumann series of 1 to 4 factors with fallback to the exact inverse, residual, per-layer exponents, two product engines shared by both modes, result queues of 16 uplink and 8 downlink results, grants only to requests that can start) | Built, unit tests against numpy and scipy, bit exact in both modes, request intervals of both modes measured (`inv_neumann_rate_p1` to `_p4`, `inv_mixed_rate`), a delivered Neumann result within 2 `RESID_BOUND` of the inverse or fallen back (zm_inv specification, section 11), top (Neumann mode in `top_neumann_small`, `top_dl_neumann_small` and the 20 dB power-spread cases `top_neumann_spread_small` and `top_dl_neumann_spread_small`) |
 | zm_mf and the channel store | Built, unit tests, top |
-| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context, soft return) | Built, unit tests, bit exact, top |
+| zm_dfe (inverter feed, UL weight store, first-pass equalizer, corner turn, feedback context with the gap (S X S G)_pp summed with its own exponent, `kappa` as a 16-bit floating field, soft return) | Built, unit tests, bit exact, top (the rho-near-1 cases `top_two_pass_rho_beside_normal_small` and `_large`, see Known issues for the accuracy left) |
 | zm_dft (three instances, all 53 sizes, DFT and IDFT) | Built, unit tests against numpy.fft, bit exact, top (all three) |
 | zm_demap (max-log LLRs, soft symbols, Delta) | Built, unit tests, bit exact, top (both lanes) |
 | zm_sched (queue, validation, slot binding, first-pass and feedback-pass sequencing, layer scales, credits, LLR block accounting, completion records, abort, flush) | Built, unit tests, top. Gram spill and reload built. Buffer hand-over after the first pass built, unit tests (`sched_handover_overlap`, `sched_spill_set_wait`, `sched_handover_wait`, `sched_heir_arrival`, `sched_late_figures`) and twelve small top-level cases run with it (see Known issues) |
