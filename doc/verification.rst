@@ -2165,30 +2165,32 @@ downlink keeps the pace here too. The margin of 4,421 cycles is the gap of 4,432
 last symbol of a slot less 11 cycles from the last symbol beat to the last antenna beat.
 ``m_axis_dliq`` had 5 gap cycles in slot 0 and none after, and was never held.
 
-``top_throughput_large`` was started again under the four terms on the RTL of commit db4101c,
-which has the input FIFO, with ``python3 dv/scripts/run_tests.py --group long -j 1 -k
-'^top_throughput_large$'``. It was stopped at cycle 1,500,000 of about 2,376,000, so it gave no
-slot table and no result. The lines it printed up to then are given below.
+``top_throughput_large`` ran to its end under the four terms on the RTL of commit 2602a14, which
+has the input FIFO of zm_ingest and the output queues per direction of zm_gram and zm_inv, with
+``python3 dv/scripts/run_tests.py --group long -j 2 -k '^top_(throughput|capacity)_large$'``
+(``make measure-throughput``), and passed. Its slot table is given below.
 
-.. table:: Progress lines of the stopped run, large build, RTL of commit db4101c
+.. table:: Paced run, large build, RTL of commit 2602a14
 
-   ====  ==========  =========================  ===========  =============
-   Slot  Slot start  ``CNT_IN_STALL`` at start  Last LLR     Output period
-   ====  ==========  =========================  ===========  =============
-   0     150,258     0                          662,949      \-
-   1     396,018     0                          908,278      245,329
-   2     641,778     0                          1,154,639    246,361
-   3     887,538     0                          1,400,321    245,682
-   4     1,133,298   0                          not reached  \-
-   5     1,379,058   0                          not reached  \-
-   ====  ==========  =========================  ===========  =============
+   ====  ============  ===========  =============  =======
+   Slot  Input stall   Last LLR     Output period  Latency
+   ====  ============  ===========  =============  =======
+   0     0             663,691      \-             272,105
+   1     0             909,684      245,993        272,338
+   2     0             1,155,234    245,550        272,128
+   3     0             1,401,414    246,180        272,548
+   4     0             1,647,238    245,824        272,612
+   5     0             1,893,142    245,904        272,756
+   6     0             2,129,021    235,879        262,875
+   7     0             2,372,348    243,327        260,442
+   ====  ============  ===========  =============  =======
 
-The pace started at cycle 150,257. ``CNT_IN_STALL`` read 0 at each of the six slot starts, and the
-last LLRs of slots 0 and 3 are 737,372 cycles apart, 245,790.7 cycles per slot, which is above the
-target of 245,760 over those three intervals. The mean output period of the four terms is taken
-from slot 0 to slot 7, and the last slots of a run have shorter latencies (see the runs above), so
-these lines do not decide the term. The latency, the downlink margin and the port count of stall
-cycles are printed only at the end of the run and were not reached.
+No cycle had ``s_axis_ul_tvalid`` high and ``s_axis_ul_tready`` low, the longest last-LLR latency
+was 272,756 cycles against the limit of 491,520, and the last LLRs of slots 0 and 7 are 1,708,657
+cycles apart, 244,093.9 cycles per slot against the target of 245,760. Every downlink slot's last
+antenna beat left 4,420 cycles before the next slot period, with each symbol beat taken 4 cycles
+after its place in the pace. The latency is flat over slots 0 to 5 and shorter for the last two
+slots, whose feedback passes have no first pass of a next slot beside them.
 
 The capacity run ``top_capacity_large``, which ``make measure-throughput`` runs as well, measures
 the processing time per slot. It uses the definition ``dv/tests/cases/top/capacity.json``, the
@@ -2208,28 +2210,27 @@ beats. Input periods, input stall and latencies are reported and not checked, be
 waits for a free slot buffer by design in this run. ``top_capacity_small`` runs the same case on
 the small build (seed 161).
 
-The capacity run was started on the RTL of commit db4101c, with the testbench of commit d651226, by
-``python3 dv/scripts/run_tests.py --group long -j 3 -k '^top_capacity_large$'``. It was stopped
-after its progress line of cycle 1,100,000, before its end, so it gave no slot table and no result.
-The lines it printed up to then are given below.
+The capacity run ran to its end in the same ``make measure-throughput`` on the RTL of commit
+2602a14 and passed. Its slot table is given below.
 
-.. table:: Progress lines of the capacity run, large build, RTL of commit db4101c
+.. table:: Capacity run, large build, RTL of commit 2602a14
 
-   ====  ==========  =========================  ===========  =============
-   Slot  Slot start  ``CNT_IN_STALL`` at start  Last LLR     Output period
-   ====  ==========  =========================  ===========  =============
-   0     172         0                          592,314      \-
-   1     183,628     0                          805,999      213,685
-   2     367,086     2                          1,015,444    209,445
-   3     585,357     34,817                     not reached  \-
-   4     799,042     65,046                     not reached  \-
-   5     1,008,465   91,013                     not reached  \-
-   ====  ==========  =========================  ===========  =============
+   ====  ============  ===========  ===========  =============  =======
+   Slot  Input period  Input stall  Last LLR     Output period  Latency
+   ====  ============  ===========  ===========  =============  =======
+   0     183,456       0            593,550      \-             409,923
+   1     183,458       2            809,117      215,567        442,032
+   2     219,505       36,049       1,018,565    209,448        431,975
+   3     215,567       32,111       1,228,262    209,697        426,105
+   4     209,424       25,968       1,426,857    198,595        415,276
+   5     \-            26,240       1,624,396    197,539        403,119
+   ====  ============  ===========  ===========  =============  =======
 
-``CNT_IN_STALL`` is read at each slot start and counts the stall cycles of the run up to that read,
-so the input took slots 0 and 1 at one beat per cycle, and 34,815 stall cycles came between the
-starts of slots 2 and 3. The output periods so far (213,685, 209,445 cycles) include the start of
-the run, so they are not the steady figure, which is taken from slot 0 to slot 5.
+The steady output period, the last LLR of slot 5 less that of slot 0 over 5, is 206,169.2 cycles
+against the target of 245,760. The last slot has no first pass of a next slot beside its feedback
+pass, and without it the mean from slot 0 to slot 4 is 208,326.8 cycles. The input waited 120,370
+cycles in all for a free slot buffer, as the run allows, and every downlink slot sent its 183,456
+antenna beats.
 
 The full-rate runs ``top_full_load_large`` and ``top_full_load_small`` (group ``long``) remain.
 They use the definition ``dv/tests/cases/top/full_load.json``, the same slot with one pass and no
