@@ -2165,12 +2165,13 @@ downlink keeps the pace here too. The margin of 4,421 cycles is the gap of 4,432
 last symbol of a slot less 11 cycles from the last symbol beat to the last antenna beat.
 ``m_axis_dliq`` had 5 gap cycles in slot 0 and none after, and was never held.
 
-``top_throughput_large`` ran to its end under the four terms on the RTL of commit 2602a14, which
+``top_throughput_large`` ran to its end under the four terms on the RTL of commit 0479560, which
 has the input FIFO of zm_ingest and the output queues per direction of zm_gram and zm_inv, with
 ``python3 dv/scripts/run_tests.py --group long -j 2 -k '^top_(throughput|capacity)_large$'``
-(``make measure-throughput``), and passed. Its slot table is given below.
+(``make measure-throughput``), and passed. That commit differs from the RTL of this version only in
+a generate guard of zm_dma_rd_mgr that selects the same logic at full size. Its slot table is given below.
 
-.. table:: Paced run, large build, RTL of commit 2602a14
+.. table:: Paced run, large build, RTL of commit 0479560
 
    ====  ============  ===========  =============  =======
    Slot  Input stall   Last LLR     Output period  Latency
@@ -2211,9 +2212,9 @@ waits for a free slot buffer by design in this run. ``top_capacity_small`` runs 
 the small build (seed 161).
 
 The capacity run ran to its end in the same ``make measure-throughput`` on the RTL of commit
-2602a14 and passed. Its slot table is given below.
+0479560 and passed. Its slot table is given below.
 
-.. table:: Capacity run, large build, RTL of commit 2602a14
+.. table:: Capacity run, large build, RTL of commit 0479560
 
    ====  ============  ===========  ===========  =============  =======
    Slot  Input period  Input stall  Last LLR     Output period  Latency
