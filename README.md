@@ -30,11 +30,16 @@ the full slot, alone and beside an uplink slot, does so in the large build as we
 slots posted one slot ahead get their weights in time beside loaded uplink slots, with the
 downlink share of zm_gram and zm_inv checked at their ports. A downlink job whose channel read fails sends
 zeros with `error` in every symbol of its slot, and a flush ends the jobs of both directions before
-`FlushDone`. The engine is not complete: the throughput target, which no run on the current RTL
-has yet shown under its terms (mean output period at the air-interface pace, steady output period
-at the full input rate), 24 cycles per slot of the first pass at the full input rate, the accuracy of a layer with rho near 1 that
-shares its channel, coverage and the synthesis
-of several units are open (see Known issues).
+`FlushDone`. zm_gram and zm_inv keep the results of each direction in an output queue of its own,
+reserved when a request is granted, so a stall of `m_axis_dliq` or `m_axis_llr` leaves the other
+direction running (Interface Specification, section 14). The large build meets the throughput
+target: 8 two-pass target slots at the air-interface pace beside a full downlink slot in every
+slot period gave no input stall, a mean LLR output period of 244,094 cycles and last-LLR
+latencies up to 272,756 cycles, and the same load at the full input rate a steady output period
+of 206,169 cycles (`make measure-throughput`). The engine is not complete: the accuracy of a
+layer with rho near 1 that shares its channel with a stronger layer, 24 cycles per slot of the
+single-pass runs at the full input rate, coverage in CI, and the synthesis of several units are
+open (see Known issues).
 
 ## Block diagram
 
