@@ -2191,7 +2191,11 @@ was 272,756 cycles against the limit of 491,520, and the last LLRs of slots 0 an
 cycles apart, 244,093.9 cycles per slot against the target of 245,760. Every downlink slot's last
 antenna beat left 4,420 cycles before the next slot period, with each symbol beat taken 4 cycles
 after its place in the pace. The latency is flat over slots 0 to 5 and shorter for the last two
-slots, whose feedback passes have no first pass of a next slot beside them.
+slots, whose feedback passes have no first pass of a next slot beside them. The small-build twins ran on the
+RTL of commit ccca2e2 (``run_tests.py --group long -j 2 -k '^top_(throughput|capacity)_small$'``)
+and passed as well: ``top_throughput_small`` with no input stall cycle, latencies of 143,325 to
+173,636 cycles, a mean output period of 241,891.4 cycles and a downlink margin of 10,973 cycles
+in every slot, and ``top_capacity_small`` with a steady output period of 144,192.6 cycles.
 
 The capacity run ``top_capacity_large``, which ``make measure-throughput`` runs as well, measures
 the processing time per slot. It uses the definition ``dv/tests/cases/top/capacity.json``, the
