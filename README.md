@@ -165,40 +165,22 @@ The figures of those simulations, with no exclusion, are listed below per RTL fo
 | Total | 7800/8008 | 97.4 | 4695/4914 | 95.5 |
 
 Runs of this version, 2026-12-22. Each `.ci/run` below ran on a clean clone with an empty `HOME`
-and `CI=true`, pinned with `taskset`, so `JOBS` followed the cores it was given. On six cores
-(`taskset -c 2-7`) the clone of commit b992809, which has the RTL, tests and mutant table of this
-version, passed in 24 minutes 1 second of wall time and 138 processor-minutes, beside the two-core
-run below on the other two cores. `make lint`, `make elab` and `make formal` passed, the model
-self-tests gave 598 passed and 28 expected failures, `make test` passed 341 tests with 0 failures,
-and `make mutants` killed 47 of the 52 rows, with M14 and M28 waived, M48 and M49 proved
-equivalent and M46 a known survivor. Its `make test` took 34 processor-minutes of C++ compiles, 6
-of verilation, 42 of simulation and 4 of case generation and checks, and its peak resident memory
-was 8.6 GB in the small-build elaboration. On two cores (`taskset -c 0,1`) the clone of commit 2c69bcf passed in 68 minutes 30
-seconds of wall time and 136 processor-minutes, with the same results. That commit differs from
-b992809 only in the testbench's wait for late downlink jobs and in the `known` flags of `full`
-group cases, which `make ci` does not run. The limits asked are 30 minutes on the 8-core machine
-and 100 minutes on two cores. Two later commits keep one double-precision request matrix in the
-inverter model in place of four copies and form the lane shifts of zm_inv_resid once. After them
-`make lint`, the model self-tests (598 passed, 28 expected failures), the 58 zm_inv unit and
-bit-exact tests, `top_neumann_spread_small`, `top_dl_neumann_spread_small` and mutants M52 and M53
-(re-pointed to their moved lines, both killed) were run and passed, and identical case files were
-generated for two Neumann cases before and after. No `.ci/run` was made on them.
+and `CI=true`, pinned with `taskset`, so `JOBS` followed the cores it was given. On two cores
+(`taskset -c 0,1`) the clone of commit 2602a14, which has the RTL, tests and mutant table of this
+version, passed in 86 minutes 41 seconds of wall time, beside other work on the other six cores. Its `make test` took 37 processor-minutes of C++ compiles, 6 of verilation, 70 of simulation and 8 of case generation and checks, and the two paced cases `top_dliq_stall_paced_small` and `top_llr_stall_paced_small` alone took 22 of those simulation minutes. `make lint`,
+`make elab` and `make formal` passed, the model self-tests gave 832 passed and 16 expected
+failures, `make test` passed 348 tests with 0 failures and the known failure of
+`top_three_pass_rho_identical_users_small`, and `make mutants` killed 47 of the 52 rows, with M14
+and M28 waived and M46, M48 and M49 proved equivalent. On four cores (`taskset -c 2-5`, beside
+the two-core run and two measurement runs) the clone of commit 0479560, which differs only in the
+generate guard of zm_dma_rd_mgr that the reorder-buffer proof needs, took 46 minutes 15 seconds
+and gave the same results for `make lint`, `make elab`, the model self-tests, `make test` (348
+passed, 0 failed) and `make mutants`, while `make formal` failed on that proof, which the guard
+mends. The limits asked are 30 minutes on the 8-core machine and 100 minutes on two cores. The
+8-core machine was not measured alone. The earlier figure of 24 minutes 1 second on six cores
+was taken before the paced top-level cases and the rho-near-1 cases joined `make test`.
 
-The per-direction output queues of zm_gram and zm_inv and the slot shares of zm_dma_regs
-(Interface Specification, section 14) came after those runs. On them, `make lint-small lint-large`
-passed, and `run_tests.py` passed every test of `dv/tb/gram` (with the new `gram_hold_dl_large`
-and `gram_hold_ul_small`), `dv/tb/inv`, `dv/tb/dlw`, `dv/tb/mf` and `dv/tb/dma_regs` (with the
-new `dma_rob_share`) and the bit-exact zm_gram and zm_inv tests, 98 tests of zm_inv, zm_dlw and
-zm_mf, 34 of zm_gram and 13 of zm_dma_regs. The small-build top-level cases of `make test` were
-not run to the end on this RTL, nor were `make mutants`, `make formal` or a `.ci/run`.
-
-`make test-full` was run without the `long` group (`run_tests.py --all` on six jobs, leaving out
-`top_throughput_*`, `top_full_load_*`, `ingest_full_*` and `top_slot_drop_large`) on the RTL of
-this version before the last testbench change: 448 tests passed and 0 failed, and the known-issue
-tests `top_abort_backpressure_d16_small`, `top_abort_backpressure_large` and
-`top_dl_flush_precoding_small` failed. The last of them then passed with the testbench's wait for
-the late downlink jobs, together with `top_dl_flush_weights_small`, and both lost their `known`
-flags. The `long` group was not run on this version.
+FULL_PARA
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -333,7 +315,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Synthesis on this version: zm_ingest misses the port budget, zm_dfe and zm_inv unfinished, seven units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only four of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_dft, zm_mf, zm_dlw, zm_prec, zm_sched, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. On commit f26c282, 88 of the 282 simulations of `make test` ran with coverage, without the large-build model and without the unit tests of ten units, and gave 97.4% of lines (7800 of 8008) and 95.5% of branch points (4695 of 4914) with no exclusion, and two cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4), the share of zm_wrr_arb, the region credits and owners of zm_sched (`zm_sched_regions`, two buffers of two symbols) and its LLR stream stage (`zm_sched_llr`, four jobs and 2-bit tags) without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the zm_sched region owners at full size and the assumptions their proof makes of the sequencer and zm_ingest (asserted in simulation only), and the LLR block accounting of a zm_sched job (its block count across passes and aborts), whose counts stay in the job table of zm_sched.sv. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 68 minutes 30 seconds on two cores against a limit of 100 (test section), with `make formal` in it, which leaves about 63 processor-minutes on two cores. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The six-core figure of 24 minutes stands for the 8-core machine, which was not measured alone |
+| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 86 minutes 41 seconds on two cores against a limit of 100 (test section), with `make formal` and the paced top-level cases in it, which leaves about 26 processor-minutes on two cores. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone, and the four-core run of this version took 46 minutes 15 seconds beside other work |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
