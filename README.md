@@ -104,7 +104,7 @@ packages these use and runs `make ci`.
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
 test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and twenty-seven small-build top-level tests chosen so that each feature keeps one case in the
+slot, and thirty-one small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. They are listed below.
 
 | Feature | Small-build tests in `make test` |
@@ -122,6 +122,7 @@ per-landing run. They are listed below.
 | gamma_p of every pass and the inverse residual against the condition number, both inversion modes | `top_two_pass_neumann_small`, and the `_invariants` post checks of the three feedback tests above |
 | Downlink, exact and Neumann mode, 20 dB power spread | `top_dl_exact_small`, `top_dl_neumann_small`, `top_dl_neumann_spread_small` |
 | Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_short_small` |
+| One output held while the other direction keeps its pace | `top_dliq_stall_paced_small`, `top_llr_stall_paced_small` |
 
 The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
 the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, and
