@@ -181,7 +181,15 @@ mends. The limits asked are 30 minutes on the 8-core machine and 100 minutes on 
 8-core machine was not measured alone. The earlier figure of 24 minutes 1 second on six cores
 was taken before the paced top-level cases and the rho-near-1 cases joined `make test`.
 
-FULL_PARA
+`make test-full` was run in parts on the RTL of this version. `make test` ran in the two-core
+`.ci/run` above, and the `full` group ran as `run_tests.py --group full -j 4` on commit a999458,
+whose RTL and tests are those of commit 2602a14, in 80 minutes of wall time on four cores: 118
+tests passed and 0 failed, among them every large-build twin of the group, and the known-issue
+tests `top_three_pass_rho_identical_users_large`, `top_abort_backpressure_large` and
+`top_abort_backpressure_d16_small` failed as listed. Of the `long` group, `top_throughput_large`
+and `top_capacity_large` (commit 0479560) and `top_throughput_small` and `top_capacity_small`
+(commit ccca2e2) ran and passed (Measured results). `top_full_load_*`, `ingest_full_*` and
+`top_slot_drop_large` were not run on this version.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
