@@ -302,7 +302,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | zm_ingest cells, logic area, macros, worst setup slack, before placement | large | 2,147,334 cells with 168 zm_ram_sp and 5 zm_ram_1r1w leaves, 236,284.2 µm² of logic, 3,640 fakeram7_256x256, 784 fakeram7_2048x39, 240 fakeregfile_128x64 and 13 fakeregfile_32x46 (12,713,394.5 µm²), -486.6 ps on the combinational grant from `antenna_read_addr` to `antenna_read_gnt`, +172.6 ps on paths that touch no port, 1.1 GB, 8.8 min, commit 52c8694 | `make synth UNIT=zm_ingest BUILD=large` |
 | zm_dfe synthesis | large | No unit figures. Its 256 array products are now zm_cmul leaves, 8,070 cells and 973.7 µm² with plain operands and 8,019 cells and 976.0 µm² with the first operand conjugated. The unit run with the leaves as black boxes was stopped for lack of time after 37 min in the cell mapping, at 6.3 GB in Yosys and 2.1 GB in the mapper, commit ea15c4d | `make synth UNIT=zm_dfe BUILD=large` |
 | zm_inv synthesis | large | No unit figures. Leaf runs on this version: product-engine lane 144,549 cells (18,072.2 µm², 12.3 min, 1.0 GB), LDL^H lane 9,828 cells, pivot reciprocal 7,132 cells, Neumann unit 213,323 cells (29,365.6 µm², 21.2 min, 1.9 GB). zm_inv_form was stopped for lack of time, and zm_inv_yscale, zm_inv_resid and the unit remainder were not reached, commit b4fedb9 | `make synth UNIT=zm_inv BUILD=large` |
-| zm_dft, zm_top synthesis | large | Not run on this version. zm_dft was stopped by hand after 3 min at 4.7 GB to keep within the memory share, and a second run was stopped for lack of time after 7 min at 5.3 GB, before cell mapping. No configuration exists for zm_top with the units as black boxes | `make synth UNIT=zm_dft BUILD=large` |
+| zm_dft, zm_top synthesis | large | Not run on this version. zm_dft was stopped by hand after 3 min at 4.7 GB to keep within the memory share, and a second run was stopped for lack of time after 7 min at 5.3 GB, before cell mapping. A third run on the RTL of commit 8ff9d1c was stopped for lack of time after 46 min in ABC technology mapping. No configuration exists for zm_top with the units as black boxes | `make synth UNIT=zm_dft BUILD=large` |
 | Synthesis sum over the units with figures on this version | large | zm_demap (commit 4e47615) and zm_ingest (commit 52c8694): 2,873,581 cells, 333,520.9 µm² of logic, 12,763,662.2 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 | Synthesis sum over the units of earlier versions | large | zm_dma_regs and zm_gram (commit 17f7c02), zm_sched (commit dce911b), zm_dlw (commit 0269ec8) and zm_prec (commit 161857b): 4,938,160 cells, 618,066.3 µm² of logic, 924,644.8 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
 
