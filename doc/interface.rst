@@ -391,9 +391,9 @@ A downlink descriptor goes through the checks ``REJ_TYPE``, ``REJ_PRB``, ``REJ_L
 checked against the downlink jobs only, so an uplink and a downlink job may hold the same tag, and
 ``CTRL.ABORT_TAG`` then aborts both. The engine hands the jobs of a downlink slot on in ring order
 and one slot after the other (section 11.3), so a downlink slot that is followed in the ring by a
-descriptor of another slot is closed. A descriptor of a closed slot is rejected with ``REJ_LAST``,
-and a descriptor of a slot older than the newest queued downlink slot, or not newer than the
-newest downlink slot start, is rejected with ``REJ_SLOT_DONE``. The downlink queue holds 64 jobs,
+descriptor of another slot is closed. A descriptor of the newest queued downlink slot after it has
+closed is rejected with ``REJ_LAST``, and a descriptor of an older slot, or of a slot not newer
+than the newest downlink slot start, with ``REJ_SLOT_DONE``. The downlink queue holds 64 jobs,
 two slots of 32, from the descriptor until the completion record is handed to the completion ring.
 
 9.4 Downlink job descriptor
