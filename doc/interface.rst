@@ -44,6 +44,8 @@ normally.
 A reset loses every job, queued descriptor and buffered sample. Ring indices return to zero,
 so software must reinitialize the rings after a reset. The AXI interconnect and memory must be
 reset with the engine, because responses to requests issued before the reset are not tracked.
+The LDPC decoder and the downlink IFFT on ``m_axis_llr`` and ``m_axis_dliq`` must be reset with
+the engine, because a block or symbol in progress is cut without ``tlast``.
 
 3. Ports
 ========
