@@ -82,8 +82,6 @@ for every symbol of the block. The demapper receives the weight w = 1/nu per sam
 5. Feedback passes
 ==================
 
-The feedback passes are specified here and are not built in this version.
-
 A job runs ``passes`` passes (1 to 4), numbered j = 0 to passes - 1 in the ``pass`` fields of the
 engine, so pass 0 is the first pass and pass passes - 1 the final pass. Every pass except the final
 one produces soft symbols and Delta_p and no LLRs. The final pass produces the LLRs and nothing

@@ -20,13 +20,12 @@ non-final pass produces no LLRs. Its LLR codes instead drive the soft-symbol
 pipeline, whose means and variances leave on the soft stream, and the variances
 are accumulated into Delta_p.
 
-Lane 1 and the soft stream are used only by the feedback passes, whose use is
-specified here and is not built in this version. At the top level lane 1 takes
-zm_dfe's ``fb_demap_out`` (blocks of passes 1 to 3) and lane 0 its
-``demap_out`` (pass 0). ``soft_out`` goes to zm_dfe's ``soft_in`` and
-``delta_out`` to zm_sched, which takes a record in every cycle. A block of pass
-0 therefore always arrives on lane 0 and a block of a later pass on lane 1, and
-a job's LLR blocks all come from the lane of its final pass.
+Lane 1 and the soft stream are used only by the feedback passes. At the top
+level lane 1 takes zm_dfe's ``fb_demap_out`` (blocks of passes 1 to 3) and
+lane 0 its ``demap_out`` (pass 0). ``soft_out`` goes to zm_dfe's ``soft_in``
+and ``delta_out`` to zm_sched, which takes a record in every cycle. A block of
+pass 0 therefore always arrives on lane 0 and a block of a later pass on lane
+1, and a job's LLR blocks all come from the lane of its final pass.
 
 The LLR of bit b of a sample is the max-log value
 

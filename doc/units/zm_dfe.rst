@@ -1092,8 +1092,7 @@ zm_dft, and all of them use inverter results formed in double precision, so
 the joint behaviour with zm_inv is left to the top-level tests. The feedback tests use echoes for zm_dft #1 and #2, soft means
 drawn at random rather than from the demapper, and inverses formed in double
 precision, and they check the ``soft_done`` records but not the soft rows
-written. The feedback context has not run at the top level, where its ports
-are tied off. The expected values come from the bit-true model of this
+written. The expected values come from the bit-true model of this
 specification, so a misreading shared by the model and the RTL would not be
 found by these tests.
 

@@ -45,9 +45,7 @@ stalls inside a block. A stage starts a block when the whole block is in its
 input store and the next store has room for it. Only the input beats and the
 output beats follow the stream handshakes.
 
-The three instances have fixed roles, given below. Only instance #0 is
-connected in this version. The roles of #1 and #2 are specified here and are
-not built.
+The three instances have fixed roles, given below.
 
 .. table:: Instances
 

@@ -114,21 +114,19 @@ In the antenna field, lane a (bits 32a+31:32a) is antenna 16g+a with I in the
 low half. The store keeps the mf and soft-symbol words as written and does not
 interpret them.
 
-The soft-symbol ports and ``fb_mf_rd`` are built and tested in the unit
-testbench, but the feedback context that uses them is not built in this
-version, so zm_top holds their requests low. Row k of region (b, s) holds the frequency-domain
-soft-symbol means of subcarrier k for every layer of the job that covers k,
-written in one access by zm_dfe's soft return after a non-final pass of that
-job on symbol s (the zm_dfe specification, section 8.6), and read by the
-feedback context in the next pass of the job. The row of a subcarrier that no
-multi-pass job covers, or of a symbol cleared in the job's mask, is neither
-written nor read. Nothing clears the field between slots, so a row is read
-only after its ``soft_done``, and zm_sched releases a region only after the
-last reader and the last soft write of its slot have ended. The feedback
-context reads the mf field through a second read port, ``fb_mf_rd``, with the
-address, data and latency of ``mf_rd``. It is not granted while ``mf_wr`` or
-``mf_rd`` accesses the same region in that cycle, which does not happen in
-normal operation because the two contexts work on different buffers.
+Row k of region (b, s) holds the frequency-domain soft-symbol means of
+subcarrier k for every layer of the job that covers k, written in one access
+by zm_dfe's soft return after a non-final pass of that job on symbol s (the
+zm_dfe specification, section 8.6), and read by the feedback context in the
+next pass of the job. The row of a subcarrier that no multi-pass job covers,
+or of a symbol cleared in the job's mask, is neither written nor read. Nothing
+clears the field between slots, so a row is read only after its ``soft_done``,
+and zm_sched releases a region only after the last reader and the last soft
+write of its slot have ended. The feedback context reads the mf field through
+a second read port, ``fb_mf_rd``, with the address, data and latency of
+``mf_rd``. It is not granted while ``mf_wr`` or ``mf_rd`` accesses the same
+region in that cycle, which does not happen in normal operation because the
+two contexts work on different buffers.
 
 3.2 Exponent store
 ------------------

@@ -915,10 +915,7 @@ not with zm_dma_regs and zm_dfe. A spill write error or reload read error
 during a flush and a reset with spill writes or reloads in flight are not
 covered by a test. The record register of the reload is filled and emptied in
 turn, so a granule takes 9 + NG cycles at least, and the spill record
-register holds NE entries as flops in both directions. The feedback passes are verified only against the task models of the unit
-testbench, because zm_top ties the feedback ports of zm_dfe until its feedback
-context exists. There a job of two or more passes stops at its first feedback
-record. The first pass with the real units is covered by the top-level tests.
+register holds NE entries as flops in both directions.
 The unit has not been synthesized, so its timing at 491.52 MHz is not known.
 The wide per-job searches (done and free job, weights ready, Delta records
 ready, further passes per entry and the tag hold of the table reader) are single-level priority encoders and OR
