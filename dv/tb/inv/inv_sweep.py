@@ -51,9 +51,9 @@ def request(condition, seed):
             "layer_scale": [0x8000] * 16, "gram": rows}
 
 
-def measure(condition, seed):
+def measure(condition, seed, pivot_min=PIVOT_MIN, resid_bound=RESID_BOUND):
     req = request(condition, seed)
-    result = inv.invert(req, 16, PIVOT_MIN, RESID_BOUND)
+    result = inv.invert(req, 16, pivot_min, resid_bound)
     matrix = inv.request_matrix(req)
     reference = scipy.linalg.inv(matrix)
     delivered = np.array([[inv.delivered_value(result, p, q) for q in range(16)]
@@ -132,14 +132,21 @@ def main():
     parser.add_argument("--draws", type=int, default=16)
     parser.add_argument("--neumann", action="store_true",
                         help="Neumann mode against antennas per layer instead")
+    parser.add_argument("--pivot-min", type=lambda text: int(text, 0), default=PIVOT_MIN,
+                        help="minimum pivot, unsigned with 16 fraction bits")
+    parser.add_argument("--resid-bound", type=lambda text: int(text, 0), default=None,
+                        help="residual bound, unsigned with 16 fraction bits")
     options = parser.parse_args()
+    resid_bound = RESID_BOUND if options.resid_bound is None else \
+        ufloat(options.resid_bound / 2.0 ** 16)
     if options.neumann:
         neumann_sweep(options.draws)
         return 0
     print("condition  entry      X_pp       reported residual    flags  singular  "
           "tolerance used  large residuals")
     for condition in CONDITIONS:
-        runs = [measure(condition, seed) for seed in range(options.draws)]
+        runs = [measure(condition, seed, options.pivot_min, resid_bound)
+                for seed in range(options.draws)]
         below = [run["margin"] for run in runs if run["recomputed"] < 2.0 ** 6]
         above = [run["reported"] for run in runs if run["recomputed"] >= 2.0 ** 6]
         print(f"{condition:9.3g}  {max(r['entry'] for r in runs):9.3e}  "
