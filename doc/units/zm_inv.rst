@@ -597,8 +597,16 @@ Residual below resid_bound (2^-3)          Required        Condition number up
                                                            to 10^3
 ill_conditioned set                        Required        Condition number from
                                                            3 10^4
+Residual below resid_bound (2^-8)          Required        Condition number up
+                                                           to 30, pivot_min
+                                                           16'h0010
+ill_conditioned set (resid_bound 2^-8)     Required        Condition number from
+                                                           10^3, pivot_min
+                                                           16'h0010
 Singular count                             0               Condition number up
                                                            to 10^3
+Singular count (pivot_min 16'h0010)        0               Condition number up
+                                                           to 10^4
 Singular count, ill_conditioned set        Exactly 1, set  Two identical users,
                                                            alpha = 0, pivot_min
                                                            16'h0040
@@ -616,6 +624,14 @@ for 6 of the 16 matrices. The error and the residual grow roughly as 2 to
 4 10^-5 times the condition number, because every multiplier operand has
 16 bits. Between 10^3 and 3 10^4 the flag depends on the matrix and follows
 the reported residual.
+At the register reset values, resid_bound 2^-8 and pivot_min 16'h0010
+(2^-12), the same sweep
+(``python3 dv/tb/inv/inv_sweep.py --resid-bound 0x0100 --pivot-min 0x0010``)
+left the flag clear for every matrix up to a condition number of 30 (largest
+residual 1.9 10^-3) and set it for 2 of the 16 matrices at 100 and for every
+matrix from 300 (smallest residual 4.1 10^-3). The singular count stayed zero
+up to 2 10^4 and was nonzero for 1 of the 16 matrices at 3 10^4 and for every
+matrix from 10^5.
 
 The entry error of a delivered Neumann result, measured as above against the
 inverse of M, is at most 2 resid_bound for any number of factors. The bound
