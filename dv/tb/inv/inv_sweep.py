@@ -104,7 +104,7 @@ def neumann_series(matrix, factors):
     return product * precondition[None, :]
 
 
-def neumann_sweep(draws):
+def neumann_sweep(draws, pivot_min=PIVOT_MIN, resid_bound=RESID_BOUND):
     print("antennas/layer  P  fallbacks  worst error against the series  largest delivered "
           "residual")
     for ratio in ANTENNAS_PER_LAYER:
@@ -112,7 +112,7 @@ def neumann_sweep(draws):
             fallbacks, error, largest = 0, 0.0, 0.0
             for seed in range(draws):
                 req = neumann_request(ratio, factors, seed)
-                result = inv.invert(req, 16, PIVOT_MIN, RESID_BOUND)
+                result = inv.invert(req, 16, pivot_min, resid_bound)
                 if result["fallback"]:
                     fallbacks += 1
                     continue
@@ -140,7 +140,7 @@ def main():
     resid_bound = RESID_BOUND if options.resid_bound is None else \
         ufloat(options.resid_bound / 2.0 ** 16)
     if options.neumann:
-        neumann_sweep(options.draws)
+        neumann_sweep(options.draws, options.pivot_min, resid_bound)
         return 0
     print("condition  entry      X_pp       reported residual    flags  singular  "
           "tolerance used  large residuals")
