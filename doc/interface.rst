@@ -433,11 +433,8 @@ order in which the jobs end. A job ends when its last LLR block has been sent, o
 without blocks, once its slot has been processed, and a rejected descriptor ends when it is
 validated. A record is pending from the end of its job until it is written, and records that are
 pending at the same time are not ordered among themselves. A pending uplink rejection record is
-written ahead of pending uplink job records, and other pending records of one direction are
-written in an order of the engine's choosing. When an uplink and a downlink record are ready to be
-written in the same cycle, the direction that did not write the last record goes first, and the
-uplink record goes first when no record has been written since reset. Its fields are listed
-below.
+written ahead of pending uplink job records. Other pending records, of one direction or of both,
+are written in an order of the engine's choosing. Its fields are listed below.
 
 .. table:: Completion record
 
