@@ -269,8 +269,10 @@ are listed below.
                           scheduler
    ``CNT_IN_STALL``       Cycles in which ``s_axis_ul_tvalid`` was high and ``tready`` low
    ``CNT_DROP_SLOTS``     Uplink slots dropped (section 4.2)
-   ``CNT_UL_JOBS``        Uplink jobs completed
-   ``CNT_DL_JOBS``        Downlink jobs completed
+   ``CNT_UL_JOBS``        Uplink completion records handed to the completion ring, rejections
+                          included
+   ``CNT_DL_JOBS``        Downlink completion records handed to the completion ring, rejections
+                          included
    =====================  ======================================================================
 
 10.10 Flush as seen in the registers
