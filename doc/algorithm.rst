@@ -202,7 +202,10 @@ counted as ill-conditioned. For a Neumann result the entries of R are weighted b
 sqrt(X_pp / X_qq), and the largest is raised to a floor set by the rounding of A, so that a
 delivered Neumann result keeps an entry error of at most 2 ``RESID_BOUND`` against the inverse
 (zm_inv Specification, sections 10.5 and 11). A pivot below ``PIVOT_MIN`` is clamped to it and
-counted as singular.
+counted as singular. The inversion of two users with identical channels can be counted in
+``singular_count`` or ``residual_count``. A counted inversion carries no accuracy bound for the
+inverse entries or the LLRs of the two layers concerned, and the other layers keep the bounds of
+the zm_inv Specification, section 11.
 
 9. Rounding and saturation
 ==========================
