@@ -151,11 +151,13 @@ present (for example an invalid size), the ring halts again at once and the bit 
 
 ``ERR_DETAIL``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` capture one AXI error response of SLVERR
 or DECERR, from any read client or from either write source. The capture is held (``VALID``
-set) and later errors do not replace it. Any write to ``INT_STATUS`` after which
-``UlRingErr``, ``DlRingErr`` and ``CplRingErr`` are all clear releases the capture, and the next
-error response is then captured. The released values stay readable with ``VALID`` clear. The
-address is that of the first beat of the failing burst. The fields of ``ERR_DETAIL`` are given
-below.
+set) and later errors do not replace it. Of two error responses, the one that counts first is
+captured. An R beat counts in the cycle after its handshake and a B response in the cycle of its
+handshake, and when both count in the same cycle the R beat is captured. Any write to
+``INT_STATUS`` after which ``UlRingErr``, ``DlRingErr`` and ``CplRingErr`` are all clear releases
+the capture, and the next error response is then captured. The released values stay readable
+with ``VALID`` clear. The address is that of the first beat of the failing burst. The fields of
+``ERR_DETAIL`` are given below.
 
 .. table:: ``ERR_DETAIL`` fields
 
