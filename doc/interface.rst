@@ -684,8 +684,12 @@ where the terms are given in the following table.
    T_PRB      ``NUM_ANT`` x ``NUM_LAYER``/4 + 4 ``NUM_ANT`` + T_G + T_I + 64, the time of one
               PRB through the weight unit, with T_G and T_I the time that zm_gram and zm_inv
               take for one downlink request including its wait behind uplink requests
-   R          Completion records, one per ended job of either direction, at one per cycle
-              while the completion ring has room
+   R          Completion records, one per ended job of either direction, written one at a
+              time while the completion ring has room. Each record takes at most 10 cycles
+              from the B handshake of the record before it, or from the end of T_AXI for
+              the first, to the first cycle of its ``m_axi_awvalid``, and then the cycles
+              to the B handshake of its last burst (at least 4). The flush ends 2 cycles
+              after the B handshake of the last record
    =========  ===========================================================================
 
 13.3 Reset
