@@ -506,14 +506,14 @@ and the variance is ``m x 2^(e - 15)`` in the units of the squared sample value 
 ---------------------
 
 The spill is specified here and is not built in this version. The first-pass Gram of every uplink
-granule of a job with two or more passes is written to the spill region at ``SPILL_BASE`` and
-reloaded by the feedback passes. The region holds three slot sets of 512 KiB, and slot set k starts
-at ``SPILL_BASE + k x 2^19``. Every queued slot takes a set when its Grams are computed, which is
-before its slot start at full load, and consecutive slots take sets 0, 1, 2, 0 and so on. The Grams
-of a job with two or more passes are computed only once the previous owner of its slot's set has no
-feedback pass left, so a reload never reads a Gram of a later slot. The record of the granule that
-starts at subcarrier 4u is 9 beats at offset 576 x u within the set, laid out as below. The software
-must not use this region for anything else.
+granule of a job with two or more passes and a nonzero ``symbol_mask`` is written to the spill
+region at ``SPILL_BASE`` and reloaded by the feedback passes. The region holds three slot sets of
+512 KiB, and slot set k starts at ``SPILL_BASE + k x 2^19``. Every queued slot takes a set when its
+Grams are computed, which is before its slot start at full load, and consecutive slots take sets 0,
+1, 2, 0 and so on. The Grams of such a job are computed only once the previous owner of its slot's
+set has no feedback pass left, so a reload never reads a Gram of a later slot. The record of the
+granule that starts at subcarrier 4u is 9 beats at offset 576 x u within the set, laid out as
+below. The software must not use this region for anything else.
 
 .. table:: Gram spill record
 
@@ -545,8 +545,10 @@ An uplink job is fetched from the ring, validated and queued. Its channel and no
 and its Grams and first-pass inverses are computed as soon as the inverter is free, which for the
 throughput figure means during the previous slot. When its slot arrives, the first pass runs
 symbol by symbol across all jobs of the slot in queue order. A job with more passes then runs its
-feedback passes while the next slot takes its first pass. LLRs leave during the final pass, and the
-completion record is written after the job's last block has left.
+feedback passes while the next slot takes its first pass. A job with a zero ``symbol_mask`` sends
+no LLR and runs no feedback pass, and its record gives ``passes_done`` equal to ``passes``. LLRs
+leave during the final pass, and the completion record is written after the job's last block has
+left.
 
 11.2 Slot store credits
 -----------------------

@@ -39,12 +39,13 @@ The unit is built from the modules below, listed in compile order in
    zm_sched_spill_checker    Bound assertions of the spill and reload
    ========================  ==================================================================
 
-The present version runs every job for the number of passes its ``passes``
-field gives, with the feedback passes, layer scales and completion fields of
-section 8, and it writes the Gram spill and reloads it in pass 1 (sections
-8.3 and 8.4). An entry hands its buffer over to the next slot once its first
-pass has ended (section 8.6), so up to three entries hold spill sets at a time
-and a multi-pass job's table reads wait for a freed set (section 8.4).
+The present version runs every job with a nonzero ``symbol_mask`` for the
+number of passes its ``passes`` field gives, with the feedback passes, layer
+scales and completion fields of section 8, and it writes the Gram spill and
+reloads it in pass 1 (sections 8.3 and 8.4). An entry hands its buffer over to
+the next slot once its first pass has ended (section 8.6), so up to three
+entries hold spill sets at a time and the table reads of a job with feedback
+passes wait for a freed set (section 8.4).
 
 2. Interfaces
 =============
@@ -223,10 +224,13 @@ answered once it does.
 4. Tables and weights
 =====================
 
-The table reader takes the jobs of the owned entries in entry order and job
-order. It waits on an entry that it has already read, because an entry that
-retires ahead of older ones is taken again in ring order, and the reader may
-come round to an older entry that has not yet retired. For each job that has not failed it sends, in this order, the
+The table reader keeps a read position for each entry and takes the next
+unread job of the oldest entry that owns a buffer or is LOST, in job order.
+A QUEUED entry without ``last_in_slot`` may still receive jobs, so the reader
+moves on to a newer entry once the queued jobs of the older one are read and
+returns to it when another job arrives. An entry has been read when every job
+of it has been taken and it is no longer QUEUED or has ``last_in_slot``. For
+each job that has not failed it sends, in this order, the
 ``weight_job`` beat (``layer_scale`` all 1.0, 16'h8000 in unsigned Q1.15,
 pass 0), the
 ``gram_req`` beat, one noise read and the channel reads. The fields of the
@@ -366,9 +370,13 @@ ensures. A job expects ``num_layers`` blocks for every symbol set in its mask.
 6.2 Completion
 --------------
 
-A job completes when its entry has been sequenced and all its blocks have
-left. Its record is then handed on, and its index returns to the free list
-once its table work has also ended. The fields of the record are given below.
+A job completes when its entry has been sequenced and all its blocks have left.
+Its record is then handed on, and its index returns to the free list once its
+table work has also ended. A failed job can complete while a ``soft_done`` or a
+spill write response of its entry is still to come, so its index returns only
+once its entry has no first-pass command counted (section 8.6), no feedback
+command awaiting its ``soft_done`` and no spill write outstanding. No later job
+then takes those answers as its own. The fields of the record are given below.
 
 .. table:: Completion record of an uplink job
 
@@ -438,18 +446,21 @@ progress.
 -----------------------
 
 A job with ``passes`` = P runs passes 0 to P - 1, and pass P - 1 is its final
-pass. The first-pass context of section 5.2 runs pass 0 of every entry and
-sets ``final_pass`` on a job's commands when P = 1. Pass 0 of an entry begins
-when the sequencer takes the entry. An entry with a job of
-P >= 2 that has not failed before its first pass begins then joins the
-feedback queue, in the order in which the first passes of the entries end. The
-feedback context takes the entry at the head of that queue and runs passes 1 to
-P_max - 1 of it, where P_max is the largest ``passes`` of its jobs, one pass
-after the other. It then takes the next entry. Each pass walks symbols 0 to 13,
-with the jobs of the entry in queue order inside each symbol, as the first
-pass does. The two contexts run at the same time, so slot n's feedback passes
-overlap slot n+1's first pass. They share zm_dfe's array, zm_inv (feedback
-requests first), the soft stream through zm_dft #1 and the LLR output.
+pass. A job whose ``symbol_mask`` is zero has no block and gets no Delta
+record, so it takes pass 0 as its final pass for every P, as an empty-slot job
+does, and takes part in no feedback pass. The first-pass context of section 5.2
+runs pass 0 of every entry and sets ``final_pass`` on a job's commands when
+P = 1. Pass 0 of an entry begins when the sequencer takes the entry. An entry
+with a job of P >= 2 with a nonzero ``symbol_mask`` that has not failed before
+its first pass begins then joins the feedback queue, in the order in which the
+first passes of the entries end. The feedback context takes the entry at the
+head of that queue and runs passes 1 to P_max - 1 of it, where P_max is the
+largest ``passes`` of its jobs, one pass after the other. It then takes the
+next entry. Each pass walks symbols 0 to 13, with the jobs of the entry in
+queue order inside each symbol, as the first pass does. The two contexts run at
+the same time, so slot n's feedback passes overlap slot n+1's first pass. They
+share zm_dfe's array, zm_inv (feedback requests first), the soft stream through
+zm_dft #1 and the LLR output.
 
 A job takes part in pass j when j < P. Its commands in pass j have ``pass`` =
 j and ``final_pass`` set when j = P - 1. Feedback commands go to zm_dfe's
@@ -550,21 +561,21 @@ it.
 --------------
 
 zm_gram's ``spill_out`` carries every uplink Gram. The beats of a job with
-P >= 2 that has not failed are packed into the 9-beat record of its granule
-and written with one spill write request per granule, in the order zm_gram
-produces them, to the entry's spill set. The beats of any other job are
-taken and dropped. A response with the error flag fails the job with
-``AXI_ERROR``, and that job is never reloaded. The sequencer counts the
-outstanding responses of each entry.
+P >= 2 and a nonzero ``symbol_mask`` that has not failed are packed into the
+9-beat record of its granule and written with one spill write request per
+granule, in the order zm_gram produces them, to the entry's spill set. The
+beats of any other job are taken and dropped. A response with the error flag
+fails the job with ``AXI_ERROR``, and that job is never reloaded. The sequencer
+counts the outstanding responses of each entry.
 
-Every entry takes a spill set when it takes a table buffer (section 8.6),
-sets 0, 1 and 2 in turn, so the sets follow the entry order even when a
-multi-pass descriptor of an entry arrives after its buffer. The set is free again once its entry
-has no feedback pass left, which is when its feedback passes have sent their
-last commands or its entry has become LOST or retired. The Gram request of a job with
-P >= 2 is sent only when its entry holds a set and the previous owner of that
-set has freed it, so zm_gram never waits for ``spill_out`` and the downlink
-Grams are never held behind it.
+Every entry takes a spill set when it takes a table buffer (section 8.6), sets
+0, 1 and 2 in turn, so the sets follow the entry order even when a multi-pass
+descriptor of an entry arrives after its buffer. The set is free again once its
+entry has no feedback pass left, which is when its feedback passes have sent
+their last commands or its entry has become LOST or retired. The Gram request
+of such a job is sent only when its entry holds a set and the previous owner of
+that set has freed it, so zm_gram never waits for ``spill_out`` and the
+downlink Grams are never held behind it.
 
 The spill and reload are built in ``zm_sched_spill`` as described below.
 
@@ -666,12 +677,13 @@ when it owns and inherits no region, so that its index is not reused while a
 region still names it.
 
 The first-pass commands of an entry are counted from their push into the
-command queue. A final command ends when it is sent, and its job's blocks are
-then waited for as stated above. A non-final command ends with its
+command queue. Each command carries the entry that pushed it, and its end is
+counted to that entry. A final command ends when it is sent, and its job's
+blocks are then waited for as stated above. A non-final command ends with its
 ``soft_done``. The entry hands its buffer over once its first pass has been
-sequenced, the table reader has left it, no first-pass command of it is
-counted, every job whose final pass is pass 0 has sent all its blocks and no
-job of the entry has table work outstanding.
+sequenced, the table reader has read it (section 4), no first-pass command of
+it is counted, every job whose final pass is pass 0 has sent all its blocks and
+no job of the entry has table work outstanding.
 
 8.7 Completion
 --------------
@@ -679,17 +691,17 @@ job of the entry has table work outstanding.
 A job completes when the pass that is its final pass has been sequenced and all
 its blocks have left. ``passes_done`` is P for ``OK``, and for a failed job the
 number of its non-final passes that had ended before it failed, so a failed
-single-pass job reports 0 as section 6.2 states. The
-counts, ``kappa``, ``gamma`` and ``sinr_log2`` come from the stats record of the
-final pass, with ``singular_count``, ``residual_count`` and ``fallback_count``
-summed over all its passes and saturated at 65,535. ``delta`` holds, per layer,
+single-pass job reports 0 as section 6.2 states. The counts, ``kappa``,
+``gamma`` and ``sinr_log2`` come from the stats record of the final pass, with
+``singular_count``, ``residual_count`` and ``fallback_count`` summed over all
+its passes and saturated at 65,535. ``delta`` holds, per layer,
 rnd(m, -(e + 1)) limited to 65,535 of the Delta record (m, e) with which the
-final pass was equalized, which is 65,535 for P = 1 because the first pass uses
-Delta_p = 1. This is fix(Delta_p, 16) of the zm_dfe specification, section 3,
-with the limit 65,535 in place of 32,767. Layers at or above the job's layer
-count hold zero. A failed job reports the Delta of the last pass for which it
-sent a ``fb_weight_job`` record, or the first-pass value of section 6.2 when it
-sent none.
+final pass was equalized, which is 65,535 for a job whose final pass is pass 0,
+because the first pass uses Delta_p = 1. This is fix(Delta_p, 16) of the zm_dfe
+specification, section 3, with the limit 65,535 in place of 32,767. Layers at
+or above the job's layer count hold zero. A failed job reports the Delta of the
+last pass for which it sent a ``fb_weight_job`` record, or the first-pass value
+of section 6.2 when it sent none.
 
 8.8 Abort, flush and reset
 --------------------------
@@ -739,7 +751,8 @@ is outstanding and never before the last pass of its entry has passed its
 symbol, that a buffer is never owned by two entries, that each job gets at
 most one record, that every ``fb_weight_job`` is answered by one
 ``fb_weight_stats`` before the job's next record, that every ``soft_done``
-has a command, that every ``symbol_done`` names the owner or heir of its
+has a command and names a job that still holds its index in the entry that
+pushed the command, that every ``symbol_done`` names the owner or heir of its
 region or an unclaimed region, that no entry counts more first-pass commands
 than the command queue, the command register and the soft-row queue hold
 (8 + 1 + 16 = 25), and that the stream sources hold their payload.
@@ -757,7 +770,7 @@ without bound on small sizes, as the Verification Plan, section 9, states.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All forty-nine pass with
+``sched_large_basic`` and ``sched_large_two_pass``. All fifty-two pass with
 the default seed on this version. The first forty-one also passed with seeds
 3 and 17 before the tag map was moved to intake, and no other seed has been
 run since. ``sched_heir_arrival`` and ``sched_late_figures`` fail on the
@@ -893,6 +906,17 @@ and whose table reader did not wait for late figures.
                              the same buffer is read only after those figures and runs ``OK``
    sched_first_pass_backlog  Soft rows of the first pass held back. The first-pass command count of
                              the entry peaks at 24 against the asserted bound of 25
+   sched_far_slot_ahead      Jobs without ``last_in_slot`` of slots 165, 161 and 162, posted in
+                             that order. Slot 161 runs in buffer 1 and hands it to slot 162, slot
+                             165 runs in buffer 0, and no slot is dropped
+   sched_mask_zero_passes    Jobs with ``symbol_mask`` 0 and two, three and four passes beside a
+                             one-pass and a two-pass job with data, then three slots. The mask-0
+                             jobs end ``OK`` with ``passes_done`` = ``passes``, the first-pass
+                             figures and no feedback record
+   sched_abort_index_reuse   A three-pass job aborted in its first pass while the soft rows of its
+                             first-pass commands are held back past its record. A job with its tag
+                             enters the queue before they return, and they are counted to the
+                             aborted job's entry
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both

@@ -142,6 +142,8 @@ module zm_sched
   logic         [    NumEntry-1:0]                                  entry_sequenced;
   logic         [    NumEntry-1:0]                                  entry_corrupt;
   logic         [    NumEntry-1:0]                                  entry_read;
+  logic         [    NumEntry-1:0][     PosWidth-1:0]               read_position;
+  logic         [    NumEntry-1:0]                                  read_done;
   logic         [    NumEntry-1:0]                                  entry_feedback;
   logic         [    NumEntry-1:0]                                  entry_first_done;
   logic         [    NumEntry-1:0]                                  entry_handed;
@@ -241,45 +243,65 @@ module zm_sched
   logic                  reader_skip;
   logic                  reader_ready;
   logic                  reader_take;
-  logic                  reader_leave;
+  logic [  NumEntry-1:0] reader_open;
+  logic                  reader_found;
+  logic [EntryWidth-1:0] reader_next;
   logic                  tag_held;
   logic                  table_error_valid;
   logic                  spill_write_error_valid;
   logic [  JobWidth-1:0] spill_write_error_job;
+  logic [  NumEntry-1:0] spill_write_pending;
   logic                  spill_read_error_valid;
   logic [  JobWidth-1:0] spill_read_error_job;
   logic                  spill_busy;
   logic [  JobWidth-1:0] table_error_job;
   logic                  tables_busy;
 
-  assign reader_job = entry_list[reader_entry][reader_position[PosWidth-2:0]];
+  // Each entry keeps its own read position. A QUEUED slot without
+  // last_in_slot may still receive jobs, so the reader leaves it once its
+  // queued jobs are read and comes back when another arrives, instead of
+  // holding the entries behind it.
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      reader_open[e] = entry_state[e] != ENTRY_FREE && read_position[e] != entry_count[e] &&
+                       (entry_owns[e] || entry_state[e] == ENTRY_LOST);
+      read_done[e] = entry_state[e] != ENTRY_FREE && !entry_read[e] &&
+                     read_position[e] == entry_count[e] &&
+                     (entry_state[e] != ENTRY_QUEUED || entry_last[e]) &&
+                     !(accept_valid && insert_entry == EntryWidth'(e));
+    end
+    reader_found = 1'b0;
+    reader_next  = '0;
+    for (int i = NumEntry - 1; i >= 0; i--) begin
+      if (reader_open[entry_head+EntryWidth'(i)]) begin
+        reader_found = 1'b1;
+        reader_next  = entry_head + EntryWidth'(i);
+      end
+    end
+  end
 
-  // The reader waits on an entry it has already read. An entry may retire
-  // ahead of older ones and be taken again, so the reader can come round to
-  // an older entry that still waits to retire and must not read it twice.
-  assign reader_here = entry_state[reader_entry] != ENTRY_FREE && !entry_read[reader_entry];
-  assign reader_valid = reader_here && reader_position != entry_count[reader_entry] &&
-                        (entry_owns[reader_entry] || entry_state[reader_entry] == ENTRY_LOST) &&
+  // Oldest entry with a job to read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reader_entry  <= '0;
+      read_position <= '0;
+    end else begin
+      if (reader_found) reader_entry <= reader_next;
+      if (reader_take) read_position[reader_entry] <= reader_position + 1'b1;
+      if (accept_valid && accept_new_entry) read_position[entry_tail] <= '0;
+    end
+  end
+
+  assign reader_position = read_position[reader_entry];
+  assign reader_job = entry_list[reader_entry][reader_position[PosWidth-2:0]];
+  assign reader_here = reader_open[reader_entry];
+  assign reader_valid = reader_here &&
                         !(set_blocked[reader_entry] && !reader_skip &&
-                          job_passes[reader_job] >= PassWidth'(2)) &&
+                          job_last_pass[reader_job] != 2'd0) &&
                         !(tag_held && !reader_skip);
   assign reader_skip  = !entry_owns[reader_entry] || job_status[reader_job] != ST_OK ||
                         job_empty[reader_job];
   assign reader_take = reader_valid && reader_ready;
-  assign reader_leave = reader_here && reader_position == entry_count[reader_entry] &&
-                        (entry_state[reader_entry] != ENTRY_QUEUED || entry_last[reader_entry]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reader_entry    <= '0;
-      reader_position <= '0;
-    end else if (reader_take) begin
-      reader_position <= reader_position + 1'b1;
-    end else if (reader_leave) begin
-      reader_entry    <= reader_entry + 1'b1;
-      reader_position <= '0;
-    end
-  end
 
   zm_sched_tables #(
       .NUM_ANT  (NUM_ANT),
@@ -642,7 +664,9 @@ module zm_sched
   logic         [   JobWidth-1:0] soft_take_job;
   logic         [SymbolWidth-1:0] soft_take_symbol;
   logic                           fb_soft_expected;
+  logic         [ EntryWidth-1:0] fb_soft_entry;
   logic         [   JobWidth-1:0] fb_soft_job;
+  logic         [   NumEntry-1:0] fb_soft_pending;
   logic         [SymbolWidth-1:0] fb_soft_symbol;
   logic                           fb_add_valid;
   logic         [RegionWidth-1:0] fb_add_region;
@@ -676,9 +700,9 @@ module zm_sched
   logic                           seq_push;
   logic         [   NumEntry-1:0] entry_regions;
   logic                           seq_final_sent;
-  logic         [   JobWidth-1:0] seq_final_job;
+  logic         [ EntryWidth-1:0] seq_final_entry;
   logic                           seq_soft_seen;
-  logic         [   JobWidth-1:0] seq_soft_seen_job;
+  logic         [ EntryWidth-1:0] seq_soft_seen_entry;
 
   assign seq_begin = seq_found && seq_ready;
 
@@ -744,9 +768,9 @@ module zm_sched
       .fb_sequenced_entry (fb_entry),
       .push_valid         (seq_push),
       .final_sent_valid   (seq_final_sent),
-      .final_sent_job     (seq_final_job),
+      .final_sent_entry   (seq_final_entry),
       .soft_seen_valid    (seq_soft_seen),
-      .soft_seen_job      (seq_soft_seen_job),
+      .soft_seen_entry    (seq_soft_seen_entry),
       .bind_valid         (bind_valid),
       .bind_buffer        (answer_buffer),
       .bind_entry         (answer_entry),
@@ -801,6 +825,7 @@ module zm_sched
       .clk             (clk),
       .rst_n           (rst_n),
       .entry_valid     (queue_valid),
+      .entry_index     (queue_entry),
       .entry_buffer    (entry_buffer[queue_entry]),
       .entry_count     (entry_count[queue_entry]),
       .entry_list      (entry_list[queue_entry]),
@@ -833,8 +858,10 @@ module zm_sched
       .fb_done         (fb_done),
       .soft_valid      (soft_done.valid && soft_done.data.pass != 2'd0),
       .soft_expected   (fb_soft_expected),
+      .soft_entry      (fb_soft_entry),
       .soft_job        (fb_soft_job),
       .soft_symbol     (fb_soft_symbol),
+      .soft_pending    (fb_soft_pending),
       .add_valid       (fb_add_valid),
       .add_region      (fb_add_region),
       .done_valid      (fb_done_valid),
@@ -895,7 +922,7 @@ module zm_sched
   logic [JobWidth-1:0] spill_job;
 
   assign spill_job = owner_job[gram_spill.data.tag.buffer][gram_spill.data.tag.job_tag];
-  assign spill_job_keep = job_valid[spill_job] && job_passes[spill_job] >= PassWidth'(2) &&
+  assign spill_job_keep = job_valid[spill_job] && job_last_pass[spill_job] != 2'd0 &&
                           !job_failed[spill_job];
 
   zm_sched_spill #(
@@ -918,6 +945,7 @@ module zm_sched
       .spill_wr_rsp     (spill_wr_rsp),
       .write_error_valid(spill_write_error_valid),
       .write_error_job  (spill_write_error_job),
+      .write_pending    (spill_write_pending),
       .reload_valid     (fb_announce_valid),
       .reload_job       (fb_announce_job),
       .reload_entry     (fb_entry),
@@ -1008,8 +1036,20 @@ module zm_sched
   // A job keeps the first failure it reaches. A job whose blocks have all
   // left has reached its status and only waits for the record writer, so an
   // abort passes it by.
-  logic    [NumJob-1:0] inserting;
-  status_e [NumJob-1:0] status_next;
+  logic    [  NumJob-1:0] inserting;
+  status_e [  NumJob-1:0] status_next;
+  logic    [NumEntry-1:0] entry_named;
+  logic    [  NumJob-1:0] job_named;
+
+  // A failed job can end while a soft_done or spill write response of its
+  // own commands is still to come. Its index stays taken until its entry
+  // has none left, so that no later job takes those answers as its own.
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      entry_named[e] = entry_commands[e] != '0 || fb_soft_pending[e] || spill_write_pending[e];
+    end
+    for (int j = 0; j < NumJob; j++) job_named[j] = job_failed[j] && entry_named[job_entry[j]];
+  end
 
   always_comb begin
     for (int j = 0; j < NumJob; j++) begin
@@ -1079,7 +1119,7 @@ module zm_sched
           if (block_valid && block_job == JobWidth'(j)) job_sent[j] <= job_sent[j] + 1'b1;
           if (done_take && done_job == JobWidth'(j)) job_recorded[j] <= 1'b1;
           if (job_valid[j] && job_recorded[j] && job_passed[j] && !job_table_busy[j] &&
-              !job_fb_wait[j]) begin
+              !job_fb_wait[j] && !job_named[j]) begin
             job_valid[j] <= 1'b0;
           end
           if ((seq_done && job_entry[j] == seq_current && job_last_pass[j] == 2'd0) ||
@@ -1097,13 +1137,18 @@ module zm_sched
   // Pass state of each job
   // --------------------------------------------------------------------------
   // A job that has failed when one of its passes begins takes that pass as
-  // its final pass
+  // its final pass. A job without a masked symbol sends no block and gets
+  // no Delta record, so its first pass is its final pass.
   function automatic logic [SymbolWidth-1:0] last_symbol(logic [NumSymbol-1:0] mask);
     last_symbol = '0;
     for (int s = 0; s < NumSymbol; s++) begin
       if (mask[s]) last_symbol = SymbolWidth'(s);
     end
   endfunction
+
+  logic accept_blockless;
+
+  assign accept_blockless = accept.rec.empty || accept.rec.symbol_mask == '0;
 
   always_comb begin
     for (int j = 0; j < NumJob; j++) job_final[j] = job_last_pass[j] == 2'd0;
@@ -1121,7 +1166,7 @@ module zm_sched
     for (int j = 0; j < NumJob; j++) begin
       if (inserting[j]) begin
         job_passes[j]       <= accept.rec.passes;
-        job_last_pass[j]    <= accept.rec.empty ? 2'd0 : 2'(accept.rec.passes - 1'b1);
+        job_last_pass[j]    <= accept_blockless ? 2'd0 : 2'(accept.rec.passes - 1'b1);
         job_pass[j]         <= 2'd0;
         job_passes_done[j]  <= '0;
         job_last_symbol[j]  <= last_symbol(accept.rec.symbol_mask);
@@ -1187,8 +1232,8 @@ module zm_sched
       for (int e = 0; e < NumEntry; e++) begin
         entry_commands[e] <= entry_commands[e] +
             6'(seq_push && seq_current == EntryWidth'(e)) -
-            6'(seq_final_sent && job_entry[seq_final_job] == EntryWidth'(e)) -
-            6'(seq_soft_seen && job_entry[seq_soft_seen_job] == EntryWidth'(e));
+            6'(seq_final_sent && seq_final_entry == EntryWidth'(e)) -
+            6'(seq_soft_seen && seq_soft_seen_entry == EntryWidth'(e));
       end
     end
   end
@@ -1292,7 +1337,9 @@ module zm_sched
       end
       if (seq_done && !entry_feedback[seq_current]) entry_sequenced[seq_current] <= 1'b1;
       if (fb_run_end) entry_sequenced[fb_entry] <= 1'b1;
-      if (reader_leave && !reader_take) entry_read[reader_entry] <= 1'b1;
+      for (int e = 0; e < NumEntry; e++) begin
+        if (read_done[e]) entry_read[e] <= 1'b1;
+      end
 
       for (int e = 0; e < NumEntry; e++) begin
         if (retire[e]) entry_state[e] <= ENTRY_FREE;

@@ -56,7 +56,10 @@ module zm_sched_checker
     input logic         [          JobWidth-1:0]                  fb_stats_job,
     input logic         [            NumJob-1:0]                  job_fb_wait,
     input logic                                                   soft_done_valid,
-    input logic                                                   soft_fire
+    input logic                                                   soft_fire,
+    input logic         [            NumJob-1:0][ EntryWidth-1:0] job_entry,
+    input logic         [          JobWidth-1:0]                  soft_job,
+    input logic         [        EntryWidth-1:0]                  soft_entry
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -174,6 +177,14 @@ module zm_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) soft_done_valid |-> soft_fire)
   else $error("zm_sched: soft_done with no non-final command outstanding");
 
+  // Every soft_done names a job that still holds its index in the entry that
+  // pushed the command
+  a_soft_done_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_fire |-> job_valid[soft_job] && job_entry[soft_job] == soft_entry)
+  else
+    $error("zm_sched: soft_done of entry %0d names job %0d of another entry", soft_entry, soft_job);
+
   // Slot order
   logic [SlotNumWidth-1:0] accept_age;
 
@@ -245,5 +256,8 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .fb_stats_job     (fb_stats_job),
     .job_fb_wait      (job_fb_wait),
     .soft_done_valid  (soft_done.valid),
-    .soft_fire        (soft_fire)
+    .soft_fire        (soft_fire),
+    .job_entry        (job_entry),
+    .soft_job         (soft_job),
+    .soft_entry       (soft_done.data.pass == 2'd0 ? seq_soft_seen_entry : fb_soft_entry)
 );

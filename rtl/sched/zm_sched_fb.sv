@@ -11,6 +11,7 @@ module zm_sched_fb
 
     // Head of the feedback queue
     input  logic                                   entry_valid,
+    input  logic [   EntryWidth-1:0]               entry_index,
     input  logic                                   entry_buffer,
     input  logic [     PosWidth-1:0]               entry_count,
     input  logic [MaxJobPerSlot-1:0][JobWidth-1:0] entry_list,
@@ -54,8 +55,10 @@ module zm_sched_fb
     // Soft rows of non-final feedback commands
     input  logic                   soft_valid,
     output logic                   soft_expected,
+    output logic [ EntryWidth-1:0] soft_entry,
     output logic [   JobWidth-1:0] soft_job,
     output logic [SymbolWidth-1:0] soft_symbol,
+    output logic [   NumEntry-1:0] soft_pending,
 
     // Readers and finished symbols
     output logic                   add_valid,
@@ -89,8 +92,10 @@ module zm_sched_fb
   localparam int unsigned EntryBits = $bits(fb_entry_t);
   localparam int unsigned TrackWidth = $bits(eq_track_t);
   localparam int unsigned SoftWidth = $bits(soft_track_t);
+  localparam int unsigned SoftCountWidth = $clog2(SoftDepth + 1);
 
   state_e                                      state;
+  logic      [   EntryWidth-1:0]               entry_q;
   logic                                        buffer_q;
   logic      [     PosWidth-1:0]               count_q;
   logic      [MaxJobPerSlot-1:0][JobWidth-1:0] list_q;
@@ -203,6 +208,7 @@ module zm_sched_fb
 
   always_ff @(posedge clk) begin
     if (state == ST_IDLE && entry_valid) begin
+      entry_q  <= entry_index;
       buffer_q <= entry_buffer;
       count_q  <= entry_count;
       list_q   <= entry_list;
@@ -308,6 +314,7 @@ module zm_sched_fb
   assign push   = state == ST_DECIDE && active && push_room;
 
   always_comb begin
+    push_entry.entry          = entry_q;
     push_entry.job            = job;
     push_entry.cmd.tag        = rec.tag;
     push_entry.cmd.buffer     = buffer_q;
@@ -338,6 +345,7 @@ module zm_sched_fb
   logic                         head_go;
   logic                         cmd_fire;
   logic                         cmd_counted;
+  logic        [EntryWidth-1:0] cmd_entry;
   logic        [  JobWidth-1:0] cmd_job;
   logic                         track_valid;
   eq_track_t                    track_push;
@@ -401,6 +409,7 @@ module zm_sched_fb
   always_ff @(posedge clk) begin
     if (head_go) begin
       cmd_counted         <= !head.cmd.erasure;
+      cmd_entry           <= head.entry;
       cmd_job             <= head.job;
       fb_cmd.data         <= head.cmd;
       fb_cmd.data.erasure <= head_erasure;
@@ -438,6 +447,7 @@ module zm_sched_fb
 
   assign soft_push.counted = cmd_counted;
   assign soft_push.region  = region_of(fb_cmd.data.buffer, fb_cmd.data.symbol);
+  assign soft_push.entry   = cmd_entry;
   assign soft_push.job     = cmd_job;
   assign soft_push.symbol  = fb_cmd.data.symbol;
 
@@ -458,10 +468,30 @@ module zm_sched_fb
 
   assign soft_head = soft_track_t'(soft_bits);
   assign soft_fire = soft_valid && soft_expected;
+  assign soft_entry = soft_head.entry;
   assign soft_job = soft_head.job;
   assign soft_symbol = soft_head.symbol;
   assign soft_done_valid = soft_fire && soft_head.counted;
   assign soft_done_region = soft_head.region;
+
+  // Non-final commands of each entry that await their soft rows
+  logic [NumEntry-1:0][SoftCountWidth-1:0] entry_soft;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_soft <= '0;
+    end else begin
+      for (int e = 0; e < NumEntry; e++) begin
+        entry_soft[e] <= entry_soft[e] +
+            SoftCountWidth'(cmd_fire && !fb_cmd.data.final_pass && cmd_entry == EntryWidth'(e)) -
+            SoftCountWidth'(soft_fire && soft_head.entry == EntryWidth'(e));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) soft_pending[e] = entry_soft[e] != '0;
+  end
 
   // Walking the symbols of a pass, for the bound checker
   logic walking;

@@ -96,9 +96,10 @@ package zm_sched_pkg;
   // First-pass command queue
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                wait_mf;
-    logic [JobWidth-1:0] job;
-    eq_cmd_t             cmd;
+    logic                  wait_mf;
+    logic [EntryWidth-1:0] entry;
+    logic [JobWidth-1:0]   job;
+    eq_cmd_t               cmd;
   } cmd_entry_t;
 
   typedef struct packed {
@@ -110,6 +111,7 @@ package zm_sched_pkg;
   typedef struct packed {
     logic                   counted;
     logic [RegionWidth-1:0] region;
+    logic [EntryWidth-1:0]  entry;
     logic [JobWidth-1:0]    job;
     logic [SymbolWidth-1:0] symbol;
   } soft_track_t;
@@ -126,8 +128,9 @@ package zm_sched_pkg;
   // Feedback command queue
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [JobWidth-1:0] job;
-    eq_cmd_t             cmd;
+    logic [EntryWidth-1:0] entry;
+    logic [JobWidth-1:0]   job;
+    eq_cmd_t               cmd;
   } fb_entry_t;
 
   // Region index of buffer b, symbol s

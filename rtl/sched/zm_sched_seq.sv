@@ -54,11 +54,11 @@ module zm_sched_seq
     input logic [ EntryWidth-1:0] fb_sequenced_entry,
 
     // First-pass commands of each entry
-    output logic                push_valid,
-    output logic                final_sent_valid,
-    output logic [JobWidth-1:0] final_sent_job,
-    output logic                soft_seen_valid,
-    output logic [JobWidth-1:0] soft_seen_job,
+    output logic                  push_valid,
+    output logic                  final_sent_valid,
+    output logic [EntryWidth-1:0] final_sent_entry,
+    output logic                  soft_seen_valid,
+    output logic [EntryWidth-1:0] soft_seen_entry,
 
     // Slot store regions
     input  logic                   bind_valid,
@@ -118,6 +118,7 @@ module zm_sched_seq
   eq_track_t                                        track_push;
   logic                                             cmd_fire;
   logic                                             eq_counted;
+  logic        [   EntryWidth-1:0]                  eq_entry;
   logic        [     JobWidth-1:0]                  eq_job;
   logic                                             mf_done_fire;
   logic                                             eq_done_fire;
@@ -214,6 +215,7 @@ module zm_sched_seq
   // --------------------------------------------------------------------------
   always_comb begin
     push_entry.wait_mf        = use_mf;
+    push_entry.entry          = current_entry;
     push_entry.job            = job;
     push_entry.cmd.tag        = rec.tag;
     push_entry.cmd.buffer     = buffer_q;
@@ -289,6 +291,7 @@ module zm_sched_seq
   always_ff @(posedge clk) begin
     if (head_go) begin
       eq_counted          <= head.wait_mf;
+      eq_entry            <= head.entry;
       eq_job              <= head.job;
       eq_cmd.data         <= head.cmd;
       eq_cmd.data.erasure <= head.cmd.erasure || job_failed[head.job];
@@ -333,6 +336,7 @@ module zm_sched_seq
   // A non-final command reads its region until its soft rows are written
   assign soft_push.counted = eq_counted;
   assign soft_push.region  = region_of(eq_cmd.data.buffer, eq_cmd.data.symbol);
+  assign soft_push.entry   = eq_entry;
   assign soft_push.job     = eq_job;
   assign soft_push.symbol  = eq_cmd.data.symbol;
 
@@ -356,13 +360,13 @@ module zm_sched_seq
   assign soft_job    = soft_head.job;
   assign soft_symbol = soft_head.symbol;
 
-  // A final command ends for its entry when it is sent, a non-final one
-  // when its soft rows are written
+  // A final command ends for the entry that pushed it when it is sent, a
+  // non-final one when its soft rows are written
   assign push_valid       = push;
   assign final_sent_valid = cmd_fire && eq_cmd.data.final_pass;
-  assign final_sent_job   = eq_job;
+  assign final_sent_entry = eq_entry;
   assign soft_seen_valid  = soft_fire;
-  assign soft_seen_job    = soft_head.job;
+  assign soft_seen_entry  = soft_head.entry;
 
   // --------------------------------------------------------------------------
   // Region owners, readers and releases

@@ -32,6 +32,7 @@ module zm_sched_spill
            zm_stream_if.sink                  spill_wr_rsp,
     output logic                              write_error_valid,
     output logic               [JobWidth-1:0] write_error_job,
+    output logic               [NumEntry-1:0] write_pending,
 
     // Reload
     input  logic                                reload_valid,
@@ -255,6 +256,10 @@ module zm_sched_spill
             OutstandingWidth'(rsp_take && rsp_head[EntryWidth-1:0] == EntryWidth'(e));
       end
     end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) write_pending[e] = outstanding[e] != '0;
   end
 
   // --------------------------------------------------------------------------

@@ -942,10 +942,12 @@ module tb_sched
   int unsigned soft_wait = 30;
 
   // Lane soft_hold_lane is held until more soft rows are owed than the
-  // scheduler may have outstanding, or until 2,000 cycles pass without a new one
+  // scheduler may have outstanding, or until soft_idle_limit cycles pass
+  // without a new one
   int          soft_hold_lane = -1;
   int unsigned soft_idle = 0;
   int unsigned soft_owed = 0;
+  int unsigned soft_idle_limit = 2000;
 
   always @(posedge clk) begin
     if (soft_hold_lane >= 0 && soft_queue[soft_hold_lane].size() > soft_owed) soft_idle <= 0;
@@ -954,7 +956,8 @@ module tb_sched
   end
 
   function automatic bit lane_open(input int lane);
-    return lane != soft_hold_lane || soft_queue[lane].size() > 16 || soft_idle >= 2000;
+    return lane != soft_hold_lane || soft_queue[lane].size() > 16 ||
+           soft_idle >= soft_idle_limit;
   endfunction
 
   initial begin
@@ -1025,6 +1028,12 @@ module tb_sched
   function automatic bit figures_free(input int unsigned tag);
     return int'(tag) != fb_hold_tag ||
            (record_cycle.exists(tag) && cycle >= record_cycle[tag] + fb_hold_cycles);
+  endfunction
+
+  // A job without a masked symbol takes its first pass as its final pass,
+  // so its figures and Delta are those of pass 0
+  function automatic int unsigned equalized_passes(input expect_t job);
+    return job.mask == '0 ? 1 : job.passes;
   endfunction
 
   function automatic weight_stats_t pass_stats(input int unsigned tag, input logic buffer,
@@ -1428,9 +1437,9 @@ module tb_sched
           end
           if (job.status == ST_OK && !job.empty) begin
             // Counts summed over the passes, figures of the final pass
-            automatic weight_stats_t last = pass_stats(tag, 1'b0, job.passes - 1);
+            automatic weight_stats_t last = pass_stats(tag, 1'b0, equalized_passes(job) - 1);
             automatic int unsigned sums[3] = '{0, 0, 0};
-            for (int p = 0; p < int'(job.passes); p++) begin
+            for (int p = 0; p < int'(equalized_passes(job)); p++) begin
               automatic weight_stats_t stats = pass_stats(tag, 1'b0, p);
               sums[0] += stats.singular_count;
               sums[1] += stats.residual_count;
@@ -1458,7 +1467,7 @@ module tb_sched
           // layers; an ended job may or may not have reached them
           first_pass_delta = '0;
           for (int l = 0; l < int'(job.layers); l++) first_pass_delta[16*l+:16] = 16'hffff;
-          if (job.status == ST_OK && !job.empty && job.passes == 1) begin
+          if (job.status == ST_OK && !job.empty && equalized_passes(job) == 1) begin
             if (rec.delta != first_pass_delta) fail($sformatf("tag %0d delta", tag));
           end else if (job.status == ST_OK && !job.empty) begin
             for (int l = 0; l < MaxLayer; l++) begin
@@ -2410,7 +2419,7 @@ module tb_sched
   task automatic check_feedback_records();
     foreach (expected[tag]) begin
       if (expected[tag].status == ST_OK && !expected[tag].empty) begin
-        for (int p = 1; p < int'(expected[tag].passes); p++) begin
+        for (int p = 1; p < int'(equalized_passes(expected[tag])); p++) begin
           if (!fb_records.exists(pass_key(tag, 0, p))) begin
             fail($sformatf("tag %0d has no feedback record of pass %0d", tag, p));
           end
@@ -2643,6 +2652,82 @@ module tb_sched
     wait_records();
   endtask
 
+  // Three jobs without last_in_slot, the one of a far slot posted first.
+  // Slot 165 takes buffer 0 and slot 161 buffer 1, slot 161 runs and hands
+  // its buffer to slot 162 after its first pass, and slot 165 runs last.
+  task automatic scenario_far_slot_ahead();
+    add_job(170, 165, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(171, 161, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(172, 162, 2, 3, 1, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    fork
+      begin
+        send_slot(161);
+        send_slot(162);
+        send_slot(165);
+      end
+    join_none
+    wait_records(100000);
+    check_feedback_records();
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // Jobs with symbol_mask 0 and two, three and four passes beside a
+  // one-pass and a two-pass job with data, then three slots of one job
+  // each. The mask-0 jobs end OK with their first pass and take no
+  // feedback record.
+  task automatic scenario_mask_zero_passes();
+    add_job(180, 170, 0, 2, 2, 14'h0000, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(181, 170, 2, 2, 1, 14'h0000, 1'b0, ST_OK, ST_OK, 1'b1, 3);
+    add_job(182, 170, 4, 1, NUM_LAYER, 14'h0000, 1'b0, ST_OK, ST_OK, 1'b1, 4);
+    add_job(183, 170, 5, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 1);
+    add_job(184, 170, 7, 1, 1, 14'h1ff8, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    add_job(185, 171, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    add_job(186, 172, 0, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    add_job(187, 173, 0, 1, 2, 14'h0f0f, 1'b1, ST_OK, ST_OK, 1'b1, 3);
+    run_slots(170, 4);
+    for (int tag = 180; tag <= 182; tag++) begin
+      if (fb_records.exists(pass_key(tag, 0, 1))) fail($sformatf("tag %0d feedback record", tag));
+    end
+  endtask
+
+  // A three-pass job aborted in its first pass while the soft rows of its
+  // first-pass commands are held back, so its record is written before
+  // they return. A job with the same tag enters the queue before they
+  // return, and they must neither be counted to its entry nor be taken as
+  // its own soft rows.
+  task automatic scenario_abort_index_reuse();
+    soft_hold_lane  = 0;
+    soft_idle_limit = 1000000;
+    add_job(190, 175, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED, 1'b1, 3);
+    add_job(191, 175, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    add_job(192, 176, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    expected[190].passes_done = 0;
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(175);
+      begin
+        wait_commands(190, 0, 4);
+        abort_one(190);
+      end
+    join
+    wait_record(190, 100000);
+    if (soft_queue[0].size() == 0) fail("tag 190 has no soft rows outstanding at its record");
+    forget_tag(190);
+    spill_set.delete(190);
+    add_job(190, 177, 4, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    while (desc_queue.size() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    soft_hold_lane = -1;
+    while (soft_queue[0].size() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    for (int symbol = 0; symbol < NumSymbol; symbol++) soft_sent.delete(pass_key(190, symbol, 0));
+    send_slot(176);
+    send_slot(177);
+    wait_records();
+    check_feedback_records();
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -2720,6 +2805,9 @@ module tb_sched
       "heir_arrival": scenario_heir_arrival();
       "late_figures": scenario_late_figures();
       "first_pass_backlog": scenario_first_pass_backlog();
+      "far_slot_ahead": scenario_far_slot_ahead();
+      "mask_zero_passes": scenario_mask_zero_passes();
+      "abort_index_reuse": scenario_abort_index_reuse();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
