@@ -770,8 +770,9 @@ without bound on small sizes, as the Verification Plan, section 9, states.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All fifty-two pass with
-the default seed on this version. The first forty-one also passed with seeds
+those whose names begin with ``sched_large_``, which run the test of the same
+name without ``large_`` in the large build. All fifty-five pass with the
+default seed on this version. The first forty-one also passed with seeds
 3 and 17 before the tag map was moved to intake, and no other seed has been
 run since. ``sched_heir_arrival`` and ``sched_late_figures`` fail on the
 previous version of the unit, whose region owners took any ``symbol_done``
