@@ -143,6 +143,15 @@ The two buffers are handed to queued slots in descriptor order. The host should 
 the descriptors of its slots in slot-number order, since a slot whose descriptors follow those of
 two newer slots finds both buffers taken and is dropped.
 
+A job taken from the ring counts as queued from the moment it is taken (section 13.1), so a slot
+start waits while a descriptor of its slot that was taken before it is still being validated. The
+queue holds the jobs of at most four slots, and a descriptor for which the queue or these four
+slots have no room waits in validation. While a slot start waits for a descriptor in validation,
+every queued job of an older slot completes at once as ``SLOT_MISSING``, as when the slot is
+accepted, which frees room for it. When only queued jobs of the same slot or of newer slots hold the room,
+which happens only when descriptors are posted out of slot-number order, the slot start is decided
+without that descriptor, and the descriptor is rejected with ``REJ_SLOT_DONE``.
+
 A queued job that is aborted or fails before its slot arrives no longer counts as queued. When
 every job of a slot has ended in that way, the jobs complete without waiting for the slot, and the
 slot start that follows finds no queued job and is dropped. A descriptor for that slot that
@@ -154,8 +163,8 @@ arrives before its slot start is accepted as usual.
 The port feeds an input FIFO of eight beats, and ``s_axis_ul_tready`` is high while ``rst_n`` is
 high and that FIFO is not full. The ready output therefore depends on no input of the same cycle,
 neither ``s_axis_ul_tvalid`` nor ``s_axis_ul_tlast`` nor ``s_axis_ul_tuser``. The engine spends
-four cycles binding a slot at its slot start (section 4.2), and the FIFO takes the beats that
-arrive meanwhile. When the beats of each symbol arrive back to back and an idle gap follows each
+four cycles binding a slot at its slot start (section 4.2), and longer while a descriptor of the
+slot is still being validated, and the FIFO takes the beats that arrive meanwhile. When the beats of each symbol arrive back to back and an idle gap follows each
 symbol, as at the air-interface pace, the FIFO empties in every gap and a slot start does not
 lower ``s_axis_ul_tready``.
 
@@ -364,7 +373,8 @@ gives the completion status. A rejected job produces no LLRs and one completion 
    ``REJ_LAST``          the slot has no earlier job with ``last_in_slot``
    ``REJ_JOB_COUNT``     the slot has fewer than 32 jobs
    ``REJ_SLOT_DONE``     the slot has not yet started, that is, its number is newer than the
-                         newest slot number (section 4.2)
+                         newest slot number, and its slot start was not decided without the
+                         descriptor (section 4.2)
    ====================  ===================================================================
 
 A job is taken only for a slot that is still to come. A descriptor whose slot number equals the

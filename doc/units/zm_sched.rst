@@ -148,20 +148,25 @@ per cycle. The checks and their order are given below.
    Status                 Fails when
    =====================  ===============================================================
    ``REJ_DUPLICATE``      A queued or running job of any slot has the same tag
-   ``REJ_OVERLAP``        A queued job of the same slot has a PRB range that meets it
+   ``REJ_OVERLAP``        A job of the same slot whose entry is not LOST has a PRB range
+                          that meets it
    ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
    ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
-   ``REJ_SLOT_DONE``      The slot number equals the newest slot number or is older, or
-                          the slot entry of that number is already bound or lost
+   ``REJ_SLOT_DONE``      The slot number equals the newest slot number or is older, the
+                          slot entry of that number is already bound, or its slot start
+                          was decided without it (section 5.1)
    =====================  ===============================================================
 
-Two cases hold a descriptor in the second stage instead of deciding it. While
-a slot start of the same or a newer number is being decided (section 5.1), the
-descriptor waits for the decision, since the decision may move the newest slot
-number to or past the descriptor's slot and so make it a late descriptor. When
-its slot entry is LOST but its number is newer than the newest slot number, it
-waits until that entry retires and then enters a new entry, so that whether it
-is taken does not depend on how long the lost entry takes to drain.
+A descriptor taken while a slot start of the same or an older number is being
+decided (section 5.1) is held in the second stage until the decision, since the
+decision may move the newest slot number to or past the descriptor's slot and
+so make it a late descriptor. A descriptor that was already in either stage
+when the decision began was taken before the slot start. When its number is
+the decided one and newer than the newest slot number, it counts as a queued
+job of that slot, and the decision waits until it has entered the queue or
+been rejected. Meanwhile the other descriptors taken before the slot start are
+not held. A LOST entry takes no further job, so a descriptor of its number
+that is newer than the newest slot number opens a new entry.
 
 A job holds its tag from the cycle it enters the queue until its completion
 record has been handed to the completion path. A job aborted during a
@@ -281,9 +286,20 @@ and the answer is decided in the following cycles as below.
    A QUEUED entry has the number, no buffer yet      Wait until it owns one
    A QUEUED entry has the number, no buffer, and     Drop, the entry is LOST and its jobs fail
    both buffers belong to entries of newer slots     as ``SLOT_MISSING``
+   The intake holds a descriptor of the number       Wait until it has entered the queue or
+   taken before the slot start                       been rejected, then decide as above
    No QUEUED entry has the number, or a flush is     Drop
    in progress
    ================================================  ==========================================
+
+While the slot start waits for a descriptor in the intake, the newest number
+stays, and every QUEUED entry whose number is older than the slot start's
+becomes LOST with its jobs failing as ``SLOT_MISSING``. The entry or the queue
+room that the descriptor may wait for is thus freed by entries that retire
+without the stream. When that room is held only by QUEUED entries of the same
+or newer numbers, which retire only after later slot starts, the slot start is
+decided without the descriptor, which is rejected with ``REJ_SLOT_DONE``. This
+happens only when the host posts descriptors out of slot-number order.
 
 The number of every decided slot start is kept as the previous number, which
 reset clears. An accepted slot becomes the newest slot number. So does a slot
@@ -307,8 +323,10 @@ raise no event here.
 5.2 First pass
 --------------
 
-The sequencer takes the oldest entry that is BOUND or LOST and not yet
-sequenced. For a BOUND entry it first waits until every job of the entry that
+The sequencer takes the oldest LOST entry that is not yet sequenced, and
+otherwise the oldest such BOUND entry. A LOST entry thus goes ahead of an
+older BOUND entry, whose first pass may wait a whole slot for its symbols.
+For a BOUND entry it first waits until every job of the entry that
 has not failed has its ``gram_done`` and ``weight_stats``. It then goes
 through symbols 0 to 13. Before symbol s of a BOUND entry whose slot is not
 corrupt it waits until the entry owns that region and its ``symbol_done`` has
@@ -757,7 +775,7 @@ without bound on small sizes, as the Verification Plan, section 9, states.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-``sched_large_basic`` and ``sched_large_two_pass``. All forty-nine pass with
+the five whose names begin with ``sched_large_``. All fifty-six pass with
 the default seed on this version. The first forty-one also passed with seeds
 3 and 17 before the tag map was moved to intake, and no other seed has been
 run since. ``sched_heir_arrival`` and ``sched_late_figures`` fail on the
@@ -893,6 +911,24 @@ and whose table reader did not wait for late figures.
                              the same buffer is read only after those figures and runs ``OK``
    sched_first_pass_backlog  Soft rows of the first pass held back. The first-pass command count of
                              the entry peaks at 24 against the asserted bound of 25
+   sched_bind_lost_entry     Slot 69 runs with the completion ring stopped, so its record holds the
+                             record writer. The only job of slot 70 is aborted and its LOST entry
+                             cannot retire. Two later jobs of slot 70, one on the PRBs of the
+                             aborted job, are bound to the slot and run ``OK`` with no drop
+   sched_bind_entry_room     Queued slots 30 to 33, which the stream skips, hold every slot entry,
+                             and two descriptors of slot 34 wait in the intake stages. The start of
+                             slot 34 waits for them, slots 30 to 33 end ``SLOT_MISSING`` and slot
+                             34 runs ``OK`` with no drop
+   sched_bind_room_newer     Queued slots 35 to 38 hold every slot entry ahead of a descriptor of
+                             slot 34. The start of slot 34 is dropped, the descriptor is rejected
+                             as ``REJ_SLOT_DONE`` within 1,000 cycles, and slots 35 to 38 run ``OK``
+   sched_lost_first          Slot 48 is cut after two symbols, which keeps the sequencer busy when
+                             slot 50 starts. A job of slot 49, posted behind slot 50, ends
+                             ``SLOT_MISSING`` within 3,000 cycles, while the first symbol of slot 50
+                             is held back for 20,000 cycles
+   sched_large_lost_entry    As sched_bind_lost_entry in the large build
+   sched_large_entry_room    As sched_bind_entry_room in the large build
+   sched_large_lost_first    As sched_lost_first in the large build
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both

@@ -174,6 +174,8 @@ module zm_sched
   logic                                                             intake_busy;
   logic                                                             deciding;
   logic         [SlotNumWidth-1:0]                                  deciding_slot;
+  logic                                                             deciding_wait;
+  logic         [      NumJob-1:0]                                  job_lost;
   logic                                                             free_found;
   logic         [    JobWidth-1:0]                                  free_job;
 
@@ -188,6 +190,10 @@ module zm_sched
     end
   end
 
+  always_comb begin
+    for (int j = 0; j < NumJob; j++) job_lost[j] = entry_state[job_entry[j]] == ENTRY_LOST;
+  end
+
   zm_sched_intake u_intake (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -195,6 +201,7 @@ module zm_sched
       .job_valid       (job_valid),
       .job_live        (job_valid & ~job_recorded),
       .job_empty       (job_empty),
+      .job_lost        (job_lost),
       .job_tag         (job_tag),
       .job_slot        (job_slot),
       .job_prb_first   (job_prb_first),
@@ -203,7 +210,7 @@ module zm_sched
       .entry_slot      (entry_slot),
       .entry_count     (entry_count),
       .entry_last      (entry_last),
-      .entry_room      (entry_state[entry_tail] == ENTRY_FREE),
+      .entry_tail      (entry_tail),
       .job_room        (free_found),
       .newest_valid    (newest_valid),
       .newest_slot     (newest_slot),
@@ -220,6 +227,7 @@ module zm_sched
       .reject_valid    (reject_valid),
       .reject_ready    (reject_ready),
       .reject          (reject),
+      .binding_wait    (deciding_wait),
       .busy            (intake_busy)
   );
 
@@ -520,8 +528,14 @@ module zm_sched
   // Decision
   assign deciding = query_state == QS_DECIDE;
   assign deciding_slot = query_slot;
-  assign take_slot = deciding && !flush_active && match_found && entry_owns[match_entry];
-  assign drop_stuck = deciding && !flush_active && stuck;
+
+  // A descriptor of the slot that was taken before the slot start counts as
+  // queued, so the decision waits while the intake still holds it. The newest
+  // slot stays meanwhile, and the queued slots older than the decided one
+  // retire, which frees the room the descriptor may wait for.
+  assign take_slot = deciding && !flush_active && !deciding_wait && match_found &&
+                     entry_owns[match_entry];
+  assign drop_stuck = deciding && !flush_active && !deciding_wait && stuck;
 
   // A job-less slot start that follows its predecessor by one and is newer
   // than the newest slot advances the newest slot, so a stream that skips
@@ -529,13 +543,13 @@ module zm_sched
   assign newest_age = newest_slot - query_slot;
   assign query_newer = !newest_valid || newest_age[7];
   assign consecutive = previous_valid && query_slot == previous_slot + 1'b1;
-  assign gap_advance = deciding && !match_found && consecutive && query_newer;
+  assign gap_advance = deciding && !deciding_wait && !match_found && consecutive && query_newer;
 
   // A matched slot becomes the newest slot while it still waits for a
   // buffer. Older queued slots that hold the buffers then retire and free
   // them, where waiting for them would deadlock the stream.
-  assign wait_advance  = deciding && !flush_active && match_found && !entry_owns[match_entry] &&
-                         !stuck && query_newer;
+  assign wait_advance  = deciding && !flush_active && !deciding_wait && match_found &&
+                         !entry_owns[match_entry] && !stuck && query_newer;
   assign newest_moves = take_slot || gap_advance || wait_advance;
 
   always_ff @(posedge clk) begin
@@ -551,7 +565,8 @@ module zm_sched
           if (query_fire) query_state <= QS_DECIDE;
         end
         QS_DECIDE: begin
-          if (flush_active || !match_found || entry_owns[match_entry] || stuck) begin
+          if (flush_active ||
+              (!deciding_wait && (!match_found || entry_owns[match_entry] || stuck))) begin
             query_state    <= QS_ANSWER;
             previous_valid <= 1'b1;
             previous_slot  <= query_slot;
@@ -603,7 +618,8 @@ module zm_sched
   always_comb begin
     for (int e = 0; e < NumEntry; e++) begin
       entry_age[e] = query_slot - entry_slot[e];
-      missing_now[e] = (newest_moves && entry_state[e] == ENTRY_QUEUED && !locked[e] &&
+      missing_now[e] = ((newest_moves || (deciding && !flush_active && deciding_wait)) &&
+                        entry_state[e] == ENTRY_QUEUED && !locked[e] &&
                         entry_age[e] != 8'd0 && !entry_age[e][7]) ||
                        (drop_stuck && match_entry == EntryWidth'(e));
       corrupt_now[e] = slot_event_valid && slot_event.kind == SLOT_CORRUPT &&
@@ -682,16 +698,31 @@ module zm_sched
 
   assign seq_begin = seq_found && seq_ready;
 
+  // A lost entry goes ahead of older bound ones, because its erasures never
+  // wait while a bound entry may wait a whole slot for its symbols
+  logic                  lost_found;
+  logic [EntryWidth-1:0] lost_entry;
+
   always_comb begin
-    seq_found = 1'b0;
-    seq_entry = '0;
+    seq_found  = 1'b0;
+    seq_entry  = '0;
+    lost_found = 1'b0;
+    lost_entry = '0;
     for (int i = NumEntry - 1; i >= 0; i--) begin
-      if ((entry_state[entry_head + EntryWidth'(i)] == ENTRY_BOUND ||
-           entry_state[entry_head + EntryWidth'(i)] == ENTRY_LOST) &&
+      if (entry_state[entry_head + EntryWidth'(i)] == ENTRY_BOUND &&
           !entry_started[entry_head + EntryWidth'(i)]) begin
         seq_found = 1'b1;
         seq_entry = entry_head + EntryWidth'(i);
       end
+      if (entry_state[entry_head + EntryWidth'(i)] == ENTRY_LOST &&
+          !entry_started[entry_head + EntryWidth'(i)]) begin
+        lost_found = 1'b1;
+        lost_entry = entry_head + EntryWidth'(i);
+      end
+    end
+    if (lost_found) begin
+      seq_found = 1'b1;
+      seq_entry = lost_entry;
     end
     for (int e = 0; e < NumEntry; e++) begin
       weights_ready[e] = 1'b1;

@@ -15,6 +15,7 @@ module zm_sched_intake
     input logic         [      NumJob-1:0]                   job_valid,
     input logic         [      NumJob-1:0]                   job_live,
     input logic         [      NumJob-1:0]                   job_empty,
+    input logic         [      NumJob-1:0]                   job_lost,
     input logic         [      NumJob-1:0][    TagWidth-1:0] job_tag,
     input logic         [      NumJob-1:0][SlotNumWidth-1:0] job_slot,
     input logic         [      NumJob-1:0][    PrbWidth-1:0] job_prb_first,
@@ -23,7 +24,7 @@ module zm_sched_intake
     input logic         [    NumEntry-1:0][SlotNumWidth-1:0] entry_slot,
     input logic         [    NumEntry-1:0][    PosWidth-1:0] entry_count,
     input logic         [    NumEntry-1:0]                   entry_last,
-    input logic                                              entry_room,
+    input logic         [  EntryWidth-1:0]                   entry_tail,
     input logic                                              job_room,
     input logic                                              newest_valid,
     input logic         [SlotNumWidth-1:0]                   newest_slot,
@@ -42,6 +43,7 @@ module zm_sched_intake
     output logic                     reject_valid,
     input  logic                     reject_ready,
     output reject_t                  reject,
+    output logic                     binding_wait,
     output logic                     busy
 );
 
@@ -161,6 +163,63 @@ module zm_sched_intake
   end
 
   // --------------------------------------------------------------------------
+  // Descriptors taken before a slot start
+  // --------------------------------------------------------------------------
+  // A descriptor in either stage when a slot start of its number begins to be
+  // decided counts as a queued job of that slot, so the decision waits until
+  // it has entered the queue or been rejected
+  logic                    binding_seen;
+  logic                    binding_first;
+  logic                    binding_newer;
+  logic [SlotNumWidth-1:0] binding_newest_age;
+  logic                    a_before;
+  logic                    b_before;
+  logic                    a_early;
+  logic                    b_early;
+  logic                    a_late;
+  logic                    b_late;
+  logic                    a_counted;
+  logic                    b_counted;
+  logic                    room_stuck;
+
+  assign binding_first      = binding_valid && !binding_seen;
+  assign binding_newest_age = newest_slot - binding_slot;
+  assign binding_newer      = !newest_valid || binding_newest_age[SlotNumWidth-1];
+  assign a_early            = a_valid && (binding_first || a_before);
+  assign b_early            = b_valid && (binding_first || b_before);
+  assign a_counted          = binding_valid && binding_newer && a_early && !a_late &&
+                              a_desc.slot_num == binding_slot;
+  assign b_counted          = binding_valid && binding_newer && b_early && !b_late &&
+                              b_desc.slot_num == binding_slot;
+  assign binding_wait       = a_counted || b_counted;
+
+  // A counted descriptor that waits for room held only by queued jobs of its
+  // own or newer slots would stall the stream for good, so it is given up and
+  // rejected as late. The flag is registered to keep the descriptor checks
+  // out of the decision path, so the decision waits one cycle longer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      binding_seen <= 1'b0;
+      a_before     <= 1'b0;
+      b_before     <= 1'b0;
+      a_late       <= 1'b0;
+      b_late       <= 1'b0;
+    end else begin
+      binding_seen <= binding_valid;
+
+      if (ul_desc.valid && ul_desc.ready) a_before <= 1'b0;
+      else a_before <= a_early;
+      if (a_advance) b_before <= a_early;
+      else b_before <= b_early;
+
+      if (ul_desc.valid && ul_desc.ready) a_late <= 1'b0;
+      else if (a_valid) a_late <= a_late || (room_stuck && a_counted);
+      if (a_advance) b_late <= a_valid && (a_late || (room_stuck && a_counted));
+      else if (b_valid) b_late <= b_late || (room_stuck && b_counted);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Stage B: checks against the slot entry and decision
   // --------------------------------------------------------------------------
   logic                     entry_found;
@@ -172,8 +231,11 @@ module zm_sched_intake
   logic                     too_many;
   logic                     slot_done;
   logic                     age_done;
-  logic                     entry_wait;
   logic                     slot_hold;
+  logic                     entry_room;
+  logic                     room_wait;
+  logic    [  NumEntry-1:0] entry_blocks;
+  logic                     jobs_block;
   logic    [           7:0] age;
   logic    [           7:0] binding_age;
   status_e                  status;
@@ -181,11 +243,14 @@ module zm_sched_intake
 
   assign b_desc = ul_desc_t'(b_item.desc);
 
+  // A lost entry takes no further job, so a descriptor of its slot that is
+  // still to come opens a new entry
   always_comb begin
     entry_found = 1'b0;
     entry_index = '0;
     for (int e = 0; e < NumEntry; e++) begin
-      if (entry_state[e] != ENTRY_FREE && entry_slot[e] == b_desc.slot_num) begin
+      if ((entry_state[e] == ENTRY_QUEUED || entry_state[e] == ENTRY_BOUND) &&
+          entry_slot[e] == b_desc.slot_num) begin
         entry_found = 1'b1;
         entry_index = EntryWidth'(e);
       end
@@ -194,25 +259,41 @@ module zm_sched_intake
 
   assign same_slot = bypass_valid && bypass_slot == b_desc.slot_num;
   assign duplicate = |(b_duplicate & job_live) || (bypass_valid && bypass_tag == b_desc.tag);
-  assign overlap     = |(b_overlap & job_valid) ||
+  assign overlap     = |(b_overlap & job_valid & ~job_lost) ||
       (same_slot && !bypass_empty && !b_empty &&
        {1'b0, bypass_prb_first} <= b_prb_last && {1'b0, b_desc.prb_start} <= bypass_prb_last);
   assign second_last = entry_found && entry_last[entry_index];
   assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);
   assign age = newest_slot - b_desc.slot_num;
   assign age_done = newest_valid && !age[7];
-  assign slot_done = age_done || (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
+  assign slot_done = age_done || b_late ||
+      (entry_found && entry_state[entry_index] != ENTRY_QUEUED);
 
-  // A descriptor whose slot entry was lost while its slot has not started
-  // waits for that entry to retire and then enters a new one. Rejecting it
-  // would make the outcome depend on how long the lost entry takes to drain.
-  assign entry_wait  = status == ST_REJ_SLOT_DONE && !age_done && entry_found &&
-                       entry_state[entry_index] == ENTRY_LOST;
-
-  // Hold a descriptor of the slot whose start is being decided, or of an
-  // older slot, because the decision may move the newest slot past it
+  // Hold a descriptor taken after the slot start being decided when it is of
+  // that slot or an older one, because the decision may move the newest slot
+  // past it. A descriptor taken before goes on while the decision waits for a
+  // counted one, which keeps the newest slot where it is.
   assign binding_age = binding_slot - b_desc.slot_num;
-  assign slot_hold   = binding_valid && !binding_age[7];
+  assign slot_hold   = binding_valid && !binding_age[7] && !(b_early && (a_counted || b_counted));
+
+  // Room that only queued jobs of the decided slot or newer slots hold
+  assign entry_room = entry_state[entry_tail] == ENTRY_FREE;
+  assign room_wait  = b_valid && !slot_hold && status == ST_OK &&
+                      !(job_room && (entry_found || entry_room));
+
+  always_comb begin
+    jobs_block = 1'b1;
+    for (int e = 0; e < NumEntry; e++) begin
+      automatic logic [7:0] entry_age = binding_slot - entry_slot[e];
+      entry_blocks[e] = entry_state[e] == ENTRY_QUEUED &&
+                        (entry_age == 8'd0 || entry_age[7]);
+      if (entry_state[e] != ENTRY_FREE && !entry_blocks[e]) jobs_block = 1'b0;
+    end
+  end
+
+  assign room_stuck = binding_valid && room_wait &&
+                      ((!job_room && jobs_block) ||
+                       (!entry_found && !entry_room && entry_blocks[entry_tail]));
 
   always_comb begin
     if (b_item.status != ST_OK) status = b_item.status;
@@ -234,7 +315,7 @@ module zm_sched_intake
   assign accept_aborted   = b_aborted;
   assign accept_new_entry = !entry_found;
   assign accept_entry     = entry_index;
-  assign reject_valid     = b_valid && !slot_hold && status != ST_OK && !entry_wait;
+  assign reject_valid     = b_valid && !slot_hold && status != ST_OK;
   assign b_done           = accept_valid || (reject_valid && reject_ready);
   assign busy             = a_valid || b_valid;
 
@@ -271,6 +352,7 @@ module zm_sched_intake
   assign unused_desc = ^{b_desc.reserved, b_desc.reserved0a, b_desc.reserved0b, b_desc.reserved1,
                          b_desc.reserved1a, b_desc.reserved1b, b_desc.reserved1c, b_desc.reserved2,
                          b_desc.reserved3, b_desc.flags_reserved, b_desc.desc_type, a_desc,
-                         load_desc, ul_desc.last, age[6:0], binding_age[6:0]};
+                         load_desc, ul_desc.last, age[6:0], binding_age[6:0],
+                         binding_newest_age[SlotNumWidth-2:0]};
 
 endmodule

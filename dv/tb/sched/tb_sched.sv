@@ -2643,6 +2643,91 @@ module tb_sched
     wait_records();
   endtask
 
+  // Slot 69 runs while the completion ring is stopped, so its record holds
+  // the record writer. The only job of slot 70 is then aborted and its record
+  // cannot be read, so its lost entry cannot retire. Two further jobs of slot
+  // 70, taken before the slot start, one of them on the PRBs of the aborted
+  // job, are bound to the slot.
+  task automatic scenario_bind_lost_entry();
+    add_job(219, 69, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(220, 70, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
+    repeat (2000) @(posedge clk);
+    cpl_hold = 1'b1;
+    send_slot(69);
+    repeat (1000) @(posedge clk);
+    if (!dut.u_out.busy) fail("record of slot 69 not held in the writer");
+    abort_one(220);
+    repeat (1000) @(posedge clk);
+    if (!blocks.exists(220) || blocks[220] != 28) fail("erasures of tag 220 not sent");
+    if (dut.job_recorded[dut.entry_list[1][0]]) fail("record of tag 220 read into the writer");
+    add_job(218, 70, 4, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(221, 70, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (500) @(posedge clk);
+    send_slot(70);
+    cpl_hold = 1'b0;
+    wait_records(20000);
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // Queued jobs of slots 30 to 33, which the stream skips, hold every slot
+  // entry, so the two descriptors of slot 34 wait in the intake stages. The
+  // start of slot 34 counts them. Slots 30 to 33 retire as missing, the two
+  // jobs enter the queue and slot 34 is taken.
+  task automatic scenario_bind_entry_room();
+    for (int s = 0; s < 4; s++) begin
+      add_job(222 + s, 30 + s, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    end
+    add_job(226, 34, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(227, 34, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    if (desc_queue.size() != 0 || !dut.u_intake.a_valid || !dut.u_intake.b_valid) begin
+      fail("descriptors of slot 34 not held in the intake stages");
+    end
+    send_slot(34);
+    wait_records(20000);
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // Queued jobs of slots 35 to 38, posted ahead of the job of slot 34, hold
+  // every slot entry. The start of slot 34 cannot wait for them, so it is
+  // dropped and the job is rejected as late at once. Slots 35 to 38 then run.
+  task automatic scenario_bind_room_newer();
+    for (int s = 0; s < 4; s++) begin
+      add_job(228 + s, 35 + s, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    end
+    add_job(232, 34, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_REJ_SLOT_DONE);
+    repeat (2000) @(posedge clk);
+    send_slot(34);
+    wait_record(232, 1000);
+    for (int s = 0; s < 4; s++) send_slot(35 + s);
+    wait_records(40000);
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
+  endtask
+
+  // Slot 48 is cut after two symbols, so its erasures keep the sequencer
+  // busy when slot 50 starts. The job of slot 49, posted behind slot 50,
+  // becomes missing at that start and completes while slot 50 still waits
+  // for its first symbol.
+  task automatic scenario_lost_first();
+    add_job(233, 48, 0, 4, NUM_LAYER, 14'h3fff, 1'b0, ST_OK, ST_INPUT_ERROR);
+    add_job(234, 48, 4, 4, NUM_LAYER, 14'h3fff, 1'b1, ST_OK, ST_INPUT_ERROR);
+    add_job(235, 50, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_INPUT_ERROR);
+    add_job(236, 49, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_SLOT_MISSING);
+    repeat (3000) @(posedge clk);
+    send_slot(48, 2);
+    fork
+      send_slot(50, 0, 40, 1'b0, 1'b0, 20000);
+      begin
+        while (!answer_cycle.exists(50)) @(posedge clk);
+        if (dut.seq_ready) fail("sequencer idle when slot 50 was bound");
+        wait_record(236, 3000);
+        if (records.exists(235)) fail("slot 50 recorded before the job of slot 49");
+      end
+    join
+    wait_records(20000);
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -2720,6 +2805,10 @@ module tb_sched
       "heir_arrival": scenario_heir_arrival();
       "late_figures": scenario_late_figures();
       "first_pass_backlog": scenario_first_pass_backlog();
+      "bind_lost_entry": scenario_bind_lost_entry();
+      "bind_entry_room": scenario_bind_entry_room();
+      "bind_room_newer": scenario_bind_room_newer();
+      "lost_first": scenario_lost_first();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
