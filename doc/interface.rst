@@ -677,7 +677,9 @@ where the terms are given in the following table.
    =========  ===========================================================================
    T_AXI      From t = 0 to the last R or B beat of the requests issued before the flush
    T_UL       The uplink part, in which the blocks in flight and the erasures of the
-              aborted jobs leave on ``m_axis_llr`` (section 5.3)
+              aborted jobs leave on ``m_axis_llr`` (section 5.3), and the Gram requests
+              already sent end. The rows of such a request that were not read before
+              t = 0 are taken at up to one per cycle without a memory read
    T_DL       max(P + S_DL + 32, 8 T_PRB)
    P          Beats of the slot being precoded that remain at t = 0, at most
               14 x 3,276 x ``NUM_ANT``/16 (183,456 in the large build and 91,728

@@ -278,9 +278,11 @@ are listed below.
 
 A flush runs in three steps. First no new AR or AW request is issued, spill beats still owed to
 accepted write bursts are sent with ``WSTRB`` low, and the engine waits for every R and B response.
-Then completion record writes resume, so that the records of the jobs that the scheduler aborts
-reach the completion ring, and the engine waits until the scheduler reports that it has handed on
-the last of them and that record has been written. Finally ``CTRL.FLUSH`` returns to zero and
+A read that the engine has requested but not issued when the flush begins, or requests during the
+flush, is answered inside the engine with zero data and never reaches memory. Then completion record writes
+resume, so that the records of the jobs that the scheduler aborts reach the completion ring, and
+the engine waits until the scheduler reports that it has handed on the last of them, that its table
+reads have ended and that record has been written. Finally ``CTRL.FLUSH`` returns to zero and
 ``INT_STATUS.FlushDone`` is set. A flush therefore completes only when the completion ring can take
 the records of the aborted jobs. Job ring fetching resumes after the flush if ``CTRL.ENABLE`` is
 set, from the current ``HEAD``.

@@ -57,8 +57,9 @@ input units and are listed below.
    ``abort_tag_valid``    1      out   One-cycle abort of the job with tag ``abort_tag``
    ``abort_tag``          8      out   Tag of the abort, valid with ``abort_tag_valid``
    ``flush_req``          1      out   High from the ``CTRL.FLUSH`` write until the flush is complete
-   ``flush_done``         1      in    One-cycle pulse from the scheduler once it has aborted every job
-                                       and handed on every completion record of the flush
+   ``flush_done``         1      in    One-cycle pulse from the scheduler once it has aborted every job,
+                                       handed on every completion record of the flush and ended its
+                                       table work
    ``sched_idle``         1      in    Scheduler holds no uplink or downlink job (``STATUS.IDLE``)
    ``cpl_room``           1      out   The completion ring takes a record offered on ``cpl`` in this
                                        cycle (section 5.2)
@@ -111,7 +112,8 @@ A read request names a 64-byte aligned address (bits 5:0 are ignored), a beat co
 (0 reads 256 beats) and a tag. The data stream returns exactly that many beats, each with the
 request's tag, in the order of the client's requests, with ``last`` on the final beat of each
 request. ``error`` is set on every beat of an AXI burst that received SLVERR or DECERR on any of
-its beats. Every accepted request is answered in full, also across a flush.
+its beats. Every accepted request is answered in full, also across a flush, in which the bursts
+not yet issued are answered without a memory read (section 7).
 
 A spill write request names a 64-byte aligned address and 1 to 255 beats (0 means 256). The data
 beats of the requests follow on ``spill_wr_data`` in request order, with ``strb`` used as
@@ -131,7 +133,9 @@ and the beats to the next 4 KB boundary. A splitter offers one burst every secon
 which is far above any client's need because a burst carries up to 16 beats.
 
 A round-robin arbiter over the offers of the clients that may take a slot (section 3.2) loads the
-AR output register when that register is free or being accepted and no flush is in progress. While
+AR output register when that register is free or being accepted and no flush is in progress.
+During a flush the arbiter grants offers in the same way, whatever the state of the AR register,
+but the granted burst is answered locally (section 7) and not loaded. While
 the downlink channel client offers a burst, each other client is granted at most once before it, so
 at most five bursts and at most one Gram reload burst come between two of its bursts. The lowest
 free slot of 32
@@ -235,10 +239,10 @@ request, which is therefore one burst. Each returned beat is checked and placed 
 register, and ``HEAD`` advances when the scheduler takes it. The next request is issued only when
 every descriptor of the previous one has been handed on, so ``HEAD`` is exact when a fetch starts.
 
-A beat with the error bit halts the ring (``halt_set``) and it and the rest of the request are
-dropped. While a flush is in progress returned beats are dropped too. In both cases ``HEAD`` stays
-put and the descriptors are read again later. An invalid ``SIZE`` while ``CTRL.ENABLE`` is set
-halts the ring from idle.
+A beat with the error bit outside a flush halts the ring (``halt_set``), and it and the rest of the
+request are dropped. While a flush is in progress returned beats are dropped too. In both cases
+``HEAD`` stays put and the descriptors are read again later. An invalid ``SIZE`` while
+``CTRL.ENABLE`` is set halts the ring from idle.
 
 5.2 Completion ring
 -------------------
@@ -285,31 +289,41 @@ The flush sequence is held in ``zm_dma_apb_regs`` and has three states.
    State   Behaviour
    ======  ====================================================================================
    IDLE    Normal operation. A write of ``CTRL.FLUSH`` moves to DRAIN
-   DRAIN   ``flush_req`` high. No AR is loaded and no AW of either source. The spill splitter
-           cuts its request. Spill beats still owed to loaded bursts are sent as zero data with
-           ``WSTRB`` 0, and ``spill_wr_data`` is accepted and dropped. Job rings drop returned
-           beats. Moves to WAIT when no read is outstanding, the AW register is empty and every
-           B response has returned
+   DRAIN   ``flush_req`` high. No AR is loaded and no AW of either source. Read bursts are
+           answered locally. The spill splitter cuts its request. Spill beats still owed to
+           loaded bursts are sent as zero data with ``WSTRB`` 0, and ``spill_wr_data`` is
+           accepted and dropped. Job rings drop returned beats. Moves to WAIT when no read is
+           outstanding, the AW register is empty and every B response has returned
    WAIT    As DRAIN, except that completion record bursts are issued again. Moves to IDLE and sets
            ``FlushDone`` once ``flush_done`` has been seen (in DRAIN or WAIT), the completion
-           writer is idle and every B response has returned
+           writer is idle, every B response has returned, no read splitter holds a request and
+           every beat answered locally has been taken by its client
    ======  ====================================================================================
 
 A spill request cut in DRAIN answers once the bursts it issued have their B responses, and a
 spill request that arrives during the flush is answered at once without any burst. Both answers,
-and every other spill answer given during the flush, carry the error flag. Reads that were
-requested but not yet issued stay in their splitters and are issued after the flush.
+and every other spill answer given during the flush, carry the error flag.
+
+A read burst that a splitter offers during the flush, whether its request came before the flush
+or during it, is answered locally. It takes a reorder slot and a place in its client's order
+queue like an issued burst, but no AR, and the slot is ready at once. Its beats are returned in
+client order with zero data and the error bit set, and they do not reach ``ERR_DETAIL``. A burst
+already held in the AR register when the flush begins is issued and answered by memory. When
+the flush ends, no read requested before its end is left to be issued, so no read of a flushed
+job reaches memory after ``FlushDone``.
 
 8. Reset
 ========
 
-All control state is reset by ``rst_n``. During reset ``apb_pready``, ``m_axi_arvalid``,
-``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready``, every stream ``valid``
-and every sink ``ready`` are low from the first reset edge on. Read data is taken into the APB
-read register in every cycle of a transfer and ``apb_pready`` follows one cycle later, so an access
-whose setup phase is the first cycle after reset completes with zero wait states, and one whose
-setup phase was in reset takes one wait state. Outstanding AXI transactions are not tracked across
-reset, so the interconnect must be reset with the engine.
+All control state is reset by ``rst_n``. ``apb_pready``, ``irq``, ``m_axi_arvalid``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and every sink ``ready``
+are gated with ``rst_n``, so they are low in every cycle in which ``rst_n`` is low, including the
+cycle before the first edge that samples it. Every stream ``valid`` to the other units is low from
+the first reset edge on. Read data is taken into the APB read register in every cycle of a transfer
+and ``apb_pready`` follows one cycle later, so an access whose setup phase is the first cycle after
+reset completes with zero wait states, and one whose setup phase was in reset takes one wait state.
+Outstanding AXI transactions are not tracked across reset, so the interconnect must be reset with
+the engine.
 
 9. Checkers
 ===========
@@ -330,16 +344,20 @@ The bound checkers hold the assertions below. They run in every test of the unit
    ``rd_beat_room``              No R beat beyond the length of its burst
    ``rd_last_place``             ``RLAST`` exactly on the last beat
    ``rob_client_known``          A client beat belongs to a burst the client asked for
-   ``rob_beat_received``         Every client beat was received on R, and is returned once
-   ``rob_beat_data``             Client beat data equals the R beat, in client request order
-   ``rob_beat_error``            Client error bit equals the OR of the burst's responses
+   ``rob_beat_received``         Every client beat was received on R or answered locally, and is
+                                 returned once
+   ``rob_beat_data``             Client beat data equals the R beat, in client request order, or
+                                 zero for a burst answered locally
+   ``rob_beat_error``            Client error bit equals the OR of the burst's responses, or one
+                                 for a burst answered locally
    ``rob_request_known``         A client beat belongs to a request the client made
    ``rob_request_tag``           Client beat tag equals the tag of its request, in request order
    ``rob_request_last``          ``last`` exactly on the final beat of each request
    ``w_after_aw``                A W beat belongs to an address already presented
    ``w_last_place``              ``WLAST`` exactly after ``AWLEN`` + 1 beats
    ``b_after_data``              A B response is taken only after its AW and all its data
-   ``reset_quiet``               Valid and ready outputs low from the second reset cycle
+   ``reset_quiet``               AXI valid and ready outputs low in every reset cycle
+   ``rd_local_not_issued``       A burst answered locally never appears on AR
    ============================  ==================================================================
 
 10. Verification
@@ -398,6 +416,13 @@ to 16.
    dma_reset_mid            Reset with reads, a spill write and an APB setup phase in flight,
                             quiet ports in reset, APB accesses across the end of reset and in the
                             first cycle after it, traffic again afterwards
+   dma_flush_reads          Flush with 1,144 channel and noise beats requested and most of them
+                            still in the splitters: no AR during or after the flush, every beat
+                            not issued returned as zero with error set, ``FlushDone`` only after
+                            every request is answered, a read after the flush served by memory
+   dma_reset_first          ``rst_n`` falling between two edges with AR, AW and W held without
+                            ready and ``irq`` high: the four outputs low at the first edge that
+                            samples the reset, traffic again afterwards
    dma_data_rate            Sustained client read and spill write rate
    dma_regs_header          ``sw/zm_regs.h`` offsets, bits, status codes and every record field
                             against ``zm_pkg``, through DPI-C

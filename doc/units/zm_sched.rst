@@ -68,7 +68,7 @@ ports are listed below.
    ``abort_tag``          8      in    Tag of the abort
    ``flush_req``          1      in    Flush in progress
    ``flush_done``         1      out   One-cycle pulse once every job of the flush has its record
-                                       handed on
+                                       handed on and ``sched_idle`` is high
    ``sched_idle``         1      out   No job is held and no record is waiting
    ``cpl_room``           1      in    The completion ring takes a record offered on ``cpl`` in
                                        this cycle
@@ -252,7 +252,9 @@ The noise read is ``NUM_ANT``/16 beats at ``noise_addr``. The channel table is
 the address advances in two steps (low 32 bits, then the carry). zm_dma_regs
 cuts them into bursts.
 Once a Gram request has been sent, all its reads are sent, even for a job that
-is aborted meanwhile, because zm_gram waits for every row of a request.
+is aborted meanwhile, because zm_gram waits for every row of a request. During
+a flush zm_dma_regs answers these reads without a memory read, with zero rows
+and ``error`` set (zm_dma_regs specification, section 7).
 
 The row stream to zm_gram takes the jobs in the same order, first the noise
 beats from ``noise_data`` and then the channel beats from ``chan_data``. The
@@ -421,10 +423,10 @@ that fails a check is rejected as usual.
 On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
 every QUEUED entry becomes LOST, a job that enters the queue is aborted at
 once, slot starts are dropped and the sequencer no longer waits for
-``symbol_done``. When every job has its record handed on, ``flush_done``
-pulses once. A job's table
-work is not waited for, because zm_dma_regs issues reads that were still in
-its splitters only after the flush.
+``symbol_done``. When every job has its record handed on and ``sched_idle``
+is high, ``flush_done`` pulses once. The table work of the aborted jobs has
+then ended. zm_dma_regs answers the table reads made during the flush without
+a memory read, so no read of a flushed job reaches memory after the flush.
 
 ``slot_cycles`` is loaded with the cycles from the ``SLOT_ACCEPTED`` event to
 the ``symbol_done`` of symbol 13 of the same buffer. ``sched_idle`` is high
@@ -697,8 +699,8 @@ sent none.
 An abort acts on a job in a feedback pass as section 8.5 states. A flush aborts
 every job. The spill writes that zm_dma_regs answers with an error during the
 flush change nothing, because the jobs have already failed, and the reload
-reads it still issues after the flush return beats that are sent on to zm_dfe
-or dropped as section 8.3 states. A spill record whose request was sent before
+reads made during the flush are answered with zero beats and ``error`` set,
+which are sent on to zm_dfe or dropped as section 8.3 states. A spill record whose request was sent before
 the flush is sent to its last beat, which zm_dma_regs accepts and drops, so no
 beat of it is left to be taken as data of a later request. The later beats of
 zm_gram belong to aborted jobs and are taken and dropped. Reset empties the feedback queue, the Delta table and
@@ -792,6 +794,9 @@ and whose table reader did not wait for late figures.
                              ``OK``), and of a queued job of the next slot
    sched_flush               Flush in mid-slot with queued jobs and an empty-slot descriptor, one
                              ``flush_done`` after every record, a job after the flush
+   sched_flush_tables        Flush 136 to 399 cycles after the first channel read of a 100-PRB
+                             job, ``flush_done`` with the unit idle and every table beat
+                             delivered, no table read in the 3,000 cycles after it
    sched_queue_full          128 descriptors of four slots, ring intake stopped at 98, every
                              job completed once the slots arrive
    sched_job_count           A 33rd and 34th job of one slot rejected

@@ -37,6 +37,7 @@ module zm_dma_apb_regs
     output logic flush_active,
     output logic flush_drain,
     input  logic rd_idle,
+    input  logic rd_drained,
     input  logic wr_idle,
     input  logic cpl_idle,
 
@@ -146,7 +147,7 @@ module zm_dma_apb_regs
       RegCtrl[ApbAddrWidth-1:2]
   ) && strb[0] && ctrl_data[1] && (flush_state_q == FLUSH_IDLE);
   assign flush_end   = (flush_state_q == FLUSH_WAIT) && (sched_done_q || flush_done)
-                       && cpl_idle && wr_idle;
+                       && cpl_idle && wr_idle && rd_drained;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,7 +256,7 @@ module zm_dma_apb_regs
     end
   end
 
-  assign irq = irq_q;
+  assign irq = rst_n && irq_q;
 
   // ==========================================================================
   // Error capture

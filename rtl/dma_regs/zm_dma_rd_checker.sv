@@ -27,7 +27,9 @@ module zm_dma_rd_checker
     input rd_data_t                    data_data    [NumRdClients],
     input logic     [NumRdClients-1:0] data_last,
     input logic     [NumRdClients-1:0] ar_grant,
-    input logic     [   SlotWidth-1:0] alloc_slot
+    input logic     [   SlotWidth-1:0] alloc_slot,
+    input logic                        block,
+    input logic     [             4:0] offer_beats  [NumRdClients]
 );
 
   // ==========================================================================
@@ -57,16 +59,8 @@ module zm_dma_rd_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_rvalid |-> (m_axi_rid < AxiIdWidth'(RobSlots)));
 
-  // Outputs are checked from the second reset cycle, after the first edge
-  // has cleared the flops
-  logic in_reset_q;
-
-  initial in_reset_q = 1'b0;
-
-  always @(posedge clk) in_reset_q <= !rst_n;
-
   reset_quiet :
-  assert property (@(posedge clk) !rst_n && in_reset_q |-> !m_axi_arvalid && !m_axi_rready);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_rready);
 
   // ==========================================================================
   // Outstanding reads
@@ -97,6 +91,7 @@ module zm_dma_rd_checker
   int unsigned                        serial_count[longint unsigned];
   int unsigned                        serial_len  [longint unsigned];
   logic                               serial_err  [longint unsigned];
+  logic                               serial_local[longint unsigned];
   longint unsigned                    client_queue[NumRdClients]     [$];
   int unsigned                        client_beat [NumRdClients];
 
@@ -112,6 +107,7 @@ module zm_dma_rd_checker
       serial_count.delete();
       serial_len.delete();
       serial_err.delete();
+      serial_local.delete();
     end else begin
       for (int c = 0; c < NumRdClients; c++) begin
         if (ar_grant[c]) begin
@@ -119,12 +115,26 @@ module zm_dma_rd_checker
           slot_serial[alloc_slot]   = next_serial;
           serial_count[next_serial] = 0;
           serial_err[next_serial]   = 1'b0;
+          serial_local[next_serial] = block;
           client_queue[c].push_back(next_serial);
+
+          // A burst granted while blocked is answered as zero beats with error
+          if (block) begin
+            serial_len[next_serial] = int'(offer_beats[c]);
+            serial_err[next_serial] = 1'b1;
+            for (int b = 0; b < int'(offer_beats[c]); b++) begin
+              beat_store[next_serial*MaxBurstBeats+64'(b)] = '0;
+            end
+          end
         end
       end
 
       if (m_axi_arvalid && m_axi_arready) begin
-        serial_len[slot_serial[m_axi_arid[SlotWidth-1:0]]] = int'(m_axi_arlen) + 1;
+        automatic longint unsigned n = slot_serial[m_axi_arid[SlotWidth-1:0]];
+        rd_local_not_issued :
+        assert (!serial_local[n])
+        else $error("burst answered locally was issued on AR with ID %0d", m_axi_arid);
+        serial_len[n] = int'(m_axi_arlen) + 1;
       end
 
       if (m_axi_rvalid && m_axi_rready) begin
@@ -168,6 +178,7 @@ module zm_dma_rd_checker
               serial_count.delete(n);
               serial_len.delete(n);
               serial_err.delete(n);
+              serial_local.delete(n);
             end
           end
         end
@@ -253,5 +264,7 @@ bind zm_dma_rd_mgr zm_dma_rd_checker u_rd_checker (
     .data_data    (data_data),
     .data_last    (data_last),
     .ar_grant     (ar_grant),
-    .alloc_slot   (alloc_slot)
+    .alloc_slot   (alloc_slot),
+    .block        (block),
+    .offer_beats  (offer_beats)
 );

@@ -21,6 +21,7 @@ module zm_dma_rd_mgr
     // Control and status
     input  logic     block,
     output logic     idle,
+    output logic     drained,
     output logic     err_valid,
     output axi_err_t err_info,
 
@@ -47,7 +48,7 @@ module zm_dma_rd_mgr
   // three-cycle loop from the pick through the RAM read to the FIFO count
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
-  localparam int unsigned OutWidth = $bits(rd_data_t) + 1;
+  localparam int unsigned OutWidth = $bits(rd_data_t) + 2;
   localparam int unsigned RobDepth = RobSlots * MaxBurstBeats;
   localparam int unsigned RobAddr = $clog2(RobDepth);
   localparam int unsigned BeatWidth = $clog2(MaxBurstBeats);
@@ -110,11 +111,15 @@ module zm_dma_rd_mgr
   beat_t                     slot_recv    [RobSlots];
   logic  [     RobSlots-1:0] slot_done_q;
   logic  [     RobSlots-1:0] slot_err_q;
+  logic  [     RobSlots-1:0] slot_local_q;
 
   slot_t                     alloc_slot;
+  logic                      grant_load;
   logic                      ar_load;
+  logic                      local_load;
   logic  [              2:0] grant_index;
   logic  [     RobSlots-1:0] alloc_mask;
+  logic  [     RobSlots-1:0] local_mask;
   logic  [     RobSlots-1:0] release_mask;
 
   // Lowest free slot
@@ -168,8 +173,8 @@ module zm_dma_rd_mgr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_count_q <= CountWidth'(RobSlots);
-    end else if (ar_load != slot_release) begin
-      free_count_q <= ar_load ? free_count_q - 1'b1 : free_count_q + 1'b1;
+    end else if (grant_load != slot_release) begin
+      free_count_q <= grant_load ? free_count_q - 1'b1 : free_count_q + 1'b1;
     end
   end
 
@@ -191,8 +196,13 @@ module zm_dma_rd_mgr
     return request & (~request + Clients'(1));
   endfunction
 
-  assign ar_load  = rst_n && !block && (!ar_valid_q || m_axi_arready) && ((offer & may_take) != '0);
-  assign ar_grant = ar_load ? round_robin(offer & may_take, ar_last_q) : '0;
+  // While blocked, every burst is answered locally instead of being issued,
+  // so that an accepted request is answered in full without a read that
+  // would land after the flush
+  assign grant_load = rst_n && ((offer & may_take) != '0) && (block || !ar_valid_q || m_axi_arready);
+  assign ar_load = grant_load && !block;
+  assign local_load = grant_load && block;
+  assign ar_grant = grant_load ? round_robin(offer & may_take, ar_last_q) : '0;
 
   always_comb begin
     grant_index = '0;
@@ -208,9 +218,11 @@ module zm_dma_rd_mgr
       ar_valid_q <= 1'b0;
       ar_last_q  <= '0;
     end else begin
+      if (grant_load) begin
+        ar_last_q <= ar_grant;
+      end
       if (ar_load) begin
         ar_valid_q <= 1'b1;
-        ar_last_q  <= ar_grant;
       end else if (m_axi_arready) begin
         ar_valid_q <= 1'b0;
       end
@@ -225,13 +237,14 @@ module zm_dma_rd_mgr
     end
   end
 
-  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arvalid = rst_n && ar_valid_q;
   assign m_axi_arsize = 3'd6;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot = 3'b000;
 
-  assign alloc_mask = ar_load ? (RobSlots'(1) << alloc_slot) : '0;
+  assign alloc_mask = grant_load ? (RobSlots'(1) << alloc_slot) : '0;
+  assign local_mask = local_load ? alloc_mask : '0;
 
   // ==========================================================================
   // Client order queues
@@ -344,12 +357,14 @@ module zm_dma_rd_mgr
   logic  [     TagWidth-1:0] p_tag_q;
   logic                      p_last_q;
   logic                      p_err_q;
+  logic                      p_local_q;
 
   logic                      d_valid_q;
   logic  [              2:0] d_client_q;
   logic  [     TagWidth-1:0] d_tag_q;
   logic                      d_last_q;
   logic                      d_err_q;
+  logic                      d_local_q;
 
   // Room for the beats in flight
   for (genvar c = 0; c < Clients; c++) begin : g_elig
@@ -412,12 +427,14 @@ module zm_dma_rd_mgr
       p_tag_q    <= slot_tag[pick_slot];
       p_last_q   <= pick_end && slot_last[pick_slot];
       p_err_q    <= slot_err_q[pick_slot];
+      p_local_q  <= slot_local_q[pick_slot];
     end
     if (p_valid_q) begin
       d_client_q <= p_client_q;
       d_tag_q    <= p_tag_q;
       d_last_q   <= p_last_q;
       d_err_q    <= p_err_q;
+      d_local_q  <= p_local_q;
     end
   end
 
@@ -429,30 +446,32 @@ module zm_dma_rd_mgr
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_q      <= '1;
-      slot_done_q <= '0;
-      slot_err_q  <= '0;
+      free_q       <= '1;
+      slot_done_q  <= '0;
+      slot_err_q   <= '0;
+      slot_local_q <= '0;
       for (int s = 0; s < RobSlots; s++) begin
         slot_recv[s] <= '0;
       end
     end else begin
       free_q      <= (free_q & ~alloc_mask) | release_mask;
-      slot_done_q <= (slot_done_q & ~alloc_mask) | r_done_mask;
+      slot_done_q <= (slot_done_q & ~alloc_mask) | r_done_mask | local_mask;
       if (r_valid_q) begin
         slot_recv[r_slot] <= slot_recv[r_slot] + 1'b1;
         if (r_resp_q[1]) begin
           slot_err_q[r_slot] <= 1'b1;
         end
       end
-      if (ar_load) begin
-        slot_recv[alloc_slot]  <= '0;
-        slot_err_q[alloc_slot] <= 1'b0;
+      if (grant_load) begin
+        slot_recv[alloc_slot]    <= '0;
+        slot_err_q[alloc_slot]   <= local_load;
+        slot_local_q[alloc_slot] <= local_load;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_load) begin
+    if (grant_load) begin
       slot_client[alloc_slot] <= grant_index;
       slot_tag[alloc_slot]    <= offer_tag[grant_index];
       slot_len[alloc_slot]    <= beat_t'(offer_beats[grant_index] - 5'd1);
@@ -476,6 +495,37 @@ module zm_dma_rd_mgr
 
   assign idle = (outstanding_q == '0);
 
+  // ==========================================================================
+  // Local answers
+  // ==========================================================================
+  // Drained once no splitter holds a request and every beat answered locally
+  // has been taken by its client
+  localparam int unsigned LocalCountWidth = $clog2(RobDepth + 1);
+
+  logic [        Clients-1:0] local_take;
+  logic [LocalCountWidth-1:0] local_beats_q;
+  logic [LocalCountWidth-1:0] local_added;
+  logic [LocalCountWidth-1:0] local_taken;
+
+  assign local_added = local_load ? LocalCountWidth'(offer_beats[grant_index]) : '0;
+
+  always_comb begin
+    local_taken = '0;
+    for (int c = 0; c < Clients; c++) begin
+      local_taken = local_taken + LocalCountWidth'(local_take[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_beats_q <= '0;
+    end else begin
+      local_beats_q <= local_beats_q + local_added - local_taken;
+    end
+  end
+
+  assign drained = (req_ready == {Clients{1'b1}}) && (local_beats_q == '0);
+
   logic unused_rd;
   assign unused_rd = ^r_id_q[AxiIdWidth-1:SlotWidth];
 
@@ -489,7 +539,7 @@ module zm_dma_rd_mgr
     rd_data_t                beat;
 
     assign push       = d_valid_q && (d_client_q == 3'(c));
-    assign beat.data  = rob_rd_data;
+    assign beat.data  = d_local_q ? '0 : rob_rd_data;
     assign beat.error = d_err_q;
     assign beat.tag   = d_tag_q;
 
@@ -501,15 +551,16 @@ module zm_dma_rd_mgr
         .rst_n    (rst_n),
         .in_valid (push),
         .in_ready (in_ready),
-        .in_data  ({d_last_q, beat}),
+        .in_data  ({d_local_q, d_last_q, beat}),
         .out_valid(data_valid[c]),
         .out_ready(data_ready[c]),
         .out_data (out_word),
         .count    (out_count[c])
     );
 
-    assign data_data[c] = out_word[OutWidth-2:0];
-    assign data_last[c] = out_word[OutWidth-1];
+    assign data_data[c]  = out_word[OutWidth-3:0];
+    assign data_last[c]  = out_word[OutWidth-2];
+    assign local_take[c] = data_valid[c] && data_ready[c] && out_word[OutWidth-1];
 
     logic unused_out;
     assign unused_out = in_ready;

@@ -116,6 +116,7 @@ module zm_dma_regs
   logic             flush_active;
   logic             flush_drain;
   logic             rd_idle;
+  logic             rd_drained;
   logic             wr_idle;
   logic             cpl_idle;
   logic             cpl_written;
@@ -150,6 +151,7 @@ module zm_dma_regs
       .flush_active     (flush_active),
       .flush_drain      (flush_drain),
       .rd_idle          (rd_idle),
+      .rd_drained       (rd_drained),
       .wr_idle          (wr_idle),
       .cpl_idle         (cpl_idle),
       .ring             (ring),
@@ -287,6 +289,7 @@ module zm_dma_regs
       .data_last    (rd_data_last),
       .block        (flush_active),
       .idle         (rd_idle),
+      .drained      (rd_drained),
       .err_valid    (rd_err_valid),
       .err_info     (rd_err_info),
       .m_axi_arvalid(m_axi_arvalid),

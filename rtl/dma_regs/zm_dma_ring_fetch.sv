@@ -136,7 +136,7 @@ module zm_dma_ring_fetch
 
   // Ring errors mark the SIZE register or the memory, so the ring halts
   assign halt_set = ((state_q == FETCH_IDLE) && enable && !ring.halted && !ring.size_ok)
-                    || (beat_take && data_data.error && !drop_q);
+                    || (beat_take && data_data.error && !drop_q && !flush);
 
   // ==========================================================================
   // Descriptor beats

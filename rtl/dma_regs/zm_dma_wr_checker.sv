@@ -49,17 +49,8 @@ module zm_dma_wr_checker
     m_axi_awvalid |-> (m_axi_awaddr[5:0] == '0) && (m_axi_awlen < 8'(MaxBurstBeats))
                       && ({1'b0, m_axi_awaddr[11:0]} + {m_axi_awlen[6:0], 6'd0} < 13'h1000));
 
-  // Outputs are checked from the second reset cycle, after the first edge
-  // has cleared the flops
-  logic in_reset_q;
-
-  initial in_reset_q = 1'b0;
-
-  always @(posedge clk) in_reset_q <= !rst_n;
-
   reset_quiet :
-  assert property (@(posedge clk)
-    !rst_n && in_reset_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   // ==========================================================================
   // Burst accounting

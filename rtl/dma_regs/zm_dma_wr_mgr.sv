@@ -166,7 +166,7 @@ module zm_dma_wr_mgr
     end
   end
 
-  assign m_axi_awvalid = aw_valid_q;
+  assign m_axi_awvalid = rst_n && aw_valid_q;
   assign m_axi_awid    = '0;
   assign m_axi_awsize  = 3'd6;
   assign m_axi_awburst = 2'b01;
@@ -271,7 +271,7 @@ module zm_dma_wr_mgr
     end
   end
 
-  assign m_axi_wvalid = w_valid_q;
+  assign m_axi_wvalid = rst_n && w_valid_q;
 
   // ==========================================================================
   // Per-source request records and responses

@@ -1313,10 +1313,7 @@ module zm_sched
   // --------------------------------------------------------------------------
   // Flush
   // --------------------------------------------------------------------------
-  logic all_recorded;
-
-  assign flush_rise   = flush_req && !flush_seen;
-  assign all_recorded = !(|(job_valid & ~job_recorded)) && !intake_busy && !out_busy;
+  assign flush_rise = flush_req && !flush_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1327,7 +1324,7 @@ module zm_sched
       flush_seen <= flush_req;
       flush_done <= 1'b0;
       if (flush_rise) flush_active <= 1'b1;
-      else if (flush_active && all_recorded && !flush_done) begin
+      else if (flush_active && sched_idle && !flush_done) begin
         flush_active <= 1'b0;
         flush_done   <= 1'b1;
       end

@@ -48,8 +48,9 @@ module zm_sched_llr
   logic                     block_error;
   logic                     s1_error;
   logic      [JobWidth-1:0] out_job;
+  logic                     out_valid_q;
 
-  assign advance      = !llr_out.valid || llr_out.ready;
+  assign advance      = !out_valid_q || llr_out.ready;
   assign llr_in.ready = rst_n && (!s1_valid || advance);
 
   always_ff @(posedge clk) begin
@@ -76,11 +77,11 @@ module zm_sched_llr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      llr_out.valid <= 1'b0;
-      block_start   <= 1'b1;
-      block_error   <= 1'b0;
+      out_valid_q <= 1'b0;
+      block_start <= 1'b1;
+      block_error <= 1'b0;
     end else if (advance) begin
-      llr_out.valid <= s1_valid;
+      out_valid_q <= s1_valid;
       if (s1_valid) begin
         block_start <= s1_last;
         block_error <= s1_error;
@@ -97,7 +98,8 @@ module zm_sched_llr
     end
   end
 
-  assign block_valid = llr_out.valid && llr_out.ready && llr_out.last;
-  assign block_job   = out_job;
+  assign llr_out.valid = rst_n && out_valid_q;
+  assign block_valid   = llr_out.valid && llr_out.ready && llr_out.last;
+  assign block_job     = out_job;
 
 endmodule

@@ -39,6 +39,7 @@ module zm_dma_rd_formal
   rd_data_t                    data_data       [NumRdClients];
   logic     [NumRdClients-1:0] data_last;
   logic                        idle;
+  logic                        drained;
   logic                        err_valid;
   axi_err_t                    err_info;
 
@@ -69,6 +70,7 @@ module zm_dma_rd_formal
       .data_last    (data_last),
       .block        (1'b0),
       .idle         (idle),
+      .drained      (drained),
       .err_valid    (err_valid),
       .err_info     (err_info),
       .m_axi_arvalid(m_axi_arvalid),
@@ -261,7 +263,7 @@ module zm_dma_rd_formal
   end
 
   logic unused_formal;
-  assign unused_formal = ^{idle, err_valid, err_info, m_axi_arsize, m_axi_arburst, m_axi_arcache,
-                           m_axi_arprot};
+  assign unused_formal = ^{idle, drained, err_valid, err_info, m_axi_arsize, m_axi_arburst,
+                           m_axi_arcache, m_axi_arprot};
 
 endmodule

@@ -198,6 +198,7 @@ typedef struct {
   logic                    error;
   logic [7:0]              tag;
   logic                    last;
+  longint unsigned         beat;
 } exp_beat_t;
 
 logic        [NumClients-1:0] creq_valid;
@@ -214,6 +215,17 @@ int unsigned                  client_ready_pct = 70;
 logic        [NumClients-1:0] client_hold = '0;
 int unsigned                  client_beats_done;
 bit                           debug = 0;
+
+// Beats never issued on AR may be answered locally as zero with error set
+bit                           local_answers = 1'b0;
+bit                           ar_beats              [longint unsigned];
+int unsigned                  local_beats_seen;
+
+always @(posedge clk) begin
+  if (rst_n && arvalid && arready) begin
+    for (int unsigned i = 0; i <= int'(arlen); i++) ar_beats[(longint'(araddr) >> 6) + i] = 1'b1;
+  end
+end
 
 assign chan_req.valid      = creq_valid[0];
 assign chan_req.data       = creq_data[0];
@@ -269,6 +281,7 @@ for (genvar k = 0; k < NumClients; k++) begin : g_client
           e.error = (u_mem.page_resp(beat << 6) != 2'b00);
           e.tag   = creq_data[k].tag;
           e.last  = (i == beats - 1);
+          e.beat  = beat;
           client_exp_q[k].push_back(e);
         end
         void'(client_req_q[k].pop_front());
@@ -303,6 +316,11 @@ for (genvar k = 0; k < NumClients; k++) begin : g_client
           fail($sformatf("client %0d: unexpected beat", k));
         end else begin
           automatic exp_beat_t e = client_exp_q[k].pop_front();
+          if (local_answers && !ar_beats.exists(e.beat)) begin
+            e.data  = '0;
+            e.error = 1'b1;
+            local_beats_seen++;
+          end
           if (cdata_data[k].data !== e.data || cdata_data[k].error !== e.error
                 || cdata_data[k].tag !== e.tag || cdata_last[k] !== e.last) begin
             fail($sformatf(

@@ -1342,6 +1342,156 @@ task automatic test_unused_mod();
 endtask
 
 // ==========================================================================
+// Test: reads left in the splitters when a flush begins
+// ==========================================================================
+bit          flush_ended;
+int unsigned ar_after_flush;
+
+always @(posedge clk) begin
+  if (rst_n && flush_ended && arvalid && arready) ar_after_flush++;
+end
+
+task automatic test_flush_reads();
+  longint unsigned region = 64'h0000_00ce_0000_0000;
+  int unsigned     wait_cycles;
+
+  u_mem.rd_lat_min = 300;
+  u_mem.rd_lat_max = 400;
+  local_answers    = 1'b1;
+  flush_ended      = 1'b0;
+  local_beats_seen = 0;
+
+  // Channel and noise reads far beyond the reorder slots
+  for (int r = 0; r < 4; r++) begin
+    rd_req_t req;
+    req.addr  = region + (longint'(r) << 14);
+    req.beats = 8'd0;
+    req.tag   = 8'(r);
+    client_req_q[0].push_back(req);
+  end
+  for (int r = 0; r < 3; r++) begin
+    rd_req_t req;
+    req.addr  = region + 64'h10_0000 + (longint'(r) << 12);
+    req.beats = 8'd40;
+    req.tag   = 8'(8 + r);
+    client_req_q[1].push_back(req);
+  end
+  repeat (150 + $urandom % 250) @(posedge clk);
+
+  // Flush, with the scheduler done soon after
+  apb_write(RegCtrl, 32'h0000_0002);
+  @(posedge clk);
+  if (!flush_req) fail("flush request not raised");
+  repeat (20 + $urandom % 40) @(posedge clk);
+  flush_done <= 1'b1;
+  @(posedge clk);
+  flush_done <= 1'b0;
+
+  // Every accepted request is answered before FlushDone
+  wait_cycles = 0;
+  while (flush_req && wait_cycles < 50000) begin
+    @(posedge clk);
+    wait_cycles++;
+  end
+  if (flush_req) fail("flush did not end");
+  flush_ended = 1'b1;
+  if (!clients_drained()) fail("flush ended with client reads not answered");
+  if (u_mem.outstanding != 0) fail("flush ended with reads outstanding");
+  if (local_beats_seen == 0) fail("no read was left in a splitter when the flush began");
+  if (new_ar_in_flush != 0) fail($sformatf("%0d AR issued during the flush", new_ar_in_flush));
+  check_reg(RegIntStatus, 32'h0000_0080, "INT_STATUS after the flush");
+
+  // Nothing of the flushed reads is issued afterwards
+  repeat (3000) @(posedge clk);
+  if (ar_after_flush != 0) fail($sformatf("%0d AR issued after the flush", ar_after_flush));
+
+  // Reads work again
+  begin
+    rd_req_t req;
+    req.addr  = region + 64'h20_0000;
+    req.beats = 8'd48;
+    req.tag   = 8'd5;
+    client_req_q[0].push_back(req);
+  end
+  wait_cycles = 0;
+  while (!clients_drained() && wait_cycles < 5000) begin
+    @(posedge clk);
+    wait_cycles++;
+  end
+  if (!clients_drained()) fail("read after the flush not answered");
+  if (ar_after_flush != 3) fail($sformatf("%0d AR for the read after the flush", ar_after_flush));
+  $display("flush reads: %0d beats answered locally", local_beats_seen);
+endtask
+
+// ==========================================================================
+// Test: outputs in the first cycle of a reset
+// ==========================================================================
+// rst_n falls between two rising edges, and the outputs are sampled at the
+// first edge that sees it low
+bit          check_reset_first;
+int unsigned reset_first_samples;
+
+always @(posedge clk) begin
+  if (check_reset_first && !rst_n) begin
+    reset_first_samples++;
+    if (arvalid || awvalid || wvalid || irq) begin
+      fail($sformatf("in reset AR %0b AW %0b W %0b irq %0b", arvalid, awvalid, wvalid, irq));
+    end
+  end
+end
+
+task automatic test_reset_first();
+  int unsigned wait_cycles;
+
+  u_mem.ar_ready_pct = 0;
+  u_mem.aw_ready_pct = 0;
+  u_mem.w_ready_pct  = 0;
+  apb_write(RegIntEnable, 32'h0000_0010);
+  pulse_events(7'h01, 1);
+  begin
+    rd_req_t req;
+    wr_req_t wreq;
+    req.addr  = 64'h0000_00cf_0000_0000;
+    req.beats = 8'd16;
+    req.tag   = 8'd1;
+    client_req_q[0].push_back(req);
+    wreq.addr  = 64'h0000_00cf_0001_0000;
+    wreq.beats = 8'd4;
+    sw_req_q.push_back(wreq);
+    for (int b = 0; b < 4; b++) begin
+      wr_data_t w;
+      w.data = {16{$urandom}};
+      w.strb = '1;
+      sw_data_q.push_back(w);
+    end
+  end
+
+  wait_cycles = 0;
+  while (!(arvalid && awvalid && wvalid && irq) && wait_cycles < 2000) begin
+    @(posedge clk);
+    wait_cycles++;
+  end
+  if (!(arvalid && awvalid && wvalid && irq)) fail("outputs not raised before the reset");
+
+  check_reset_first = 1'b1;
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  check_reset_first = 1'b0;
+  if (reset_first_samples != 3) fail($sformatf("%0d reset cycles sampled", reset_first_samples));
+
+  // Traffic runs again
+  u_mem.ar_ready_pct = 80;
+  u_mem.aw_ready_pct = 80;
+  u_mem.w_ready_pct  = 80;
+  repeat (5) @(posedge clk);
+  u_mem.ar_count = 0;
+  test_rob(40, 1'b0);
+endtask
+
+// ==========================================================================
 // Test sequencer
 // ==========================================================================
 initial begin
@@ -1396,6 +1546,8 @@ initial begin
     "flush":      test_flush();
     "errors":     test_errors();
     "reset_mid":  test_reset_mid();
+    "flush_reads": test_flush_reads();
+    "reset_first": test_reset_first();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 

@@ -2643,6 +2643,37 @@ module tb_sched
     wait_records();
   endtask
 
+  // A flush while the channel table of a long job is read. The flush ends
+  // only after the table work, with the unit idle, and no read follows it.
+  task automatic scenario_flush_tables();
+    automatic int unsigned waited = 0;
+    automatic int unsigned late_reads = 0;
+    add_job(80, 74, 0, 100, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    while (!(chan_req.valid && chan_req.ready) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no channel table read");
+    repeat (136 + $urandom % 264) @(posedge clk);
+    flush_req <= 1'b1;
+    waited = 0;
+    while (!flush_done && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flush_done) fail("no flush done");
+    if (!sched_idle) fail("not idle at flush done");
+    if (chan_beats.size() != 0 || chan_data.valid || noise_beats.size() != 0 || noise_data.valid)
+      fail("table beats still due at flush done");
+    flush_req <= 1'b0;
+    repeat (3000) begin
+      @(posedge clk);
+      if ((chan_req.valid && chan_req.ready) || (noise_req.valid && noise_req.ready)) late_reads++;
+    end
+    if (late_reads != 0) fail($sformatf("%0d table reads after flush done", late_reads));
+    wait_records();
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -2720,6 +2751,7 @@ module tb_sched
       "heir_arrival": scenario_heir_arrival();
       "late_figures": scenario_late_figures();
       "first_pass_backlog": scenario_first_pass_backlog();
+      "flush_tables": scenario_flush_tables();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
