@@ -797,6 +797,8 @@ and whose table reader did not wait for late figures.
    sched_flush_tables        Flush 136 to 399 cycles after the first channel read of a 100-PRB
                              job, ``flush_done`` with the unit idle and every table beat
                              delivered, no table read in the 3,000 cycles after it
+   sched_reset_llr_first     ``rst_n`` falling between two edges while an LLR beat is offered,
+                             ``llr_out.valid`` low at the first edge that samples the reset
    sched_queue_full          128 descriptors of four slots, ring intake stopped at 98, every
                              job completed once the slots arrive
    sched_job_count           A 33rd and 34th job of one slot rejected

@@ -2674,6 +2674,42 @@ module tb_sched
     wait_records();
   endtask
 
+  // rst_n falls between two edges while an LLR beat is offered, and the
+  // beat must be gone at the first edge that samples the reset
+  bit          check_llr_reset = 1'b0;
+  int unsigned llr_reset_samples = 0;
+
+  always @(posedge clk) begin
+    if (check_llr_reset && !rst_n) begin
+      llr_reset_samples++;
+      if (llr_out.valid) fail("LLR valid in reset");
+    end
+  end
+
+  task automatic scenario_reset_llr_first();
+    automatic int unsigned waited = 0;
+    add_job(81, 75, 0, 4, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(75);
+      begin
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!llr_out.valid && waited < 100000);
+      end
+    join_any
+    disable fork;
+    if (!llr_out.valid) fail("no LLR beat offered");
+    check_llr_reset = 1'b1;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    check_llr_reset = 1'b0;
+    if (llr_reset_samples != 2) fail($sformatf("%0d reset cycles sampled", llr_reset_samples));
+    reset_engine();
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -2752,6 +2788,7 @@ module tb_sched
       "late_figures": scenario_late_figures();
       "first_pass_backlog": scenario_first_pass_backlog();
       "flush_tables": scenario_flush_tables();
+      "reset_llr_first": scenario_reset_llr_first();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
