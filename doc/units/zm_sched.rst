@@ -69,7 +69,7 @@ ports are listed below.
    ``abort_tag``          8      in    Tag of the abort
    ``flush_req``          1      in    Flush in progress
    ``flush_done``         1      out   One-cycle pulse once every job of the flush has its record
-                                       handed on
+                                       handed on and ``sched_idle`` is high
    ``sched_idle``         1      out   No job is held and no record is waiting
    ``cpl_room``           1      in    The completion ring takes a record offered on ``cpl`` in
                                        this cycle
@@ -261,7 +261,9 @@ The noise read is ``NUM_ANT``/16 beats at ``noise_addr``. The channel table is
 the address advances in two steps (low 32 bits, then the carry). zm_dma_regs
 cuts them into bursts.
 Once a Gram request has been sent, all its reads are sent, even for a job that
-is aborted meanwhile, because zm_gram waits for every row of a request.
+is aborted meanwhile, because zm_gram waits for every row of a request. During
+a flush zm_dma_regs answers these reads without a memory read, with zero rows
+and ``error`` set (zm_dma_regs specification, section 7).
 
 The row stream to zm_gram takes the jobs in the same order, first the noise
 beats from ``noise_data`` and then the channel beats from ``chan_data``. The
@@ -447,10 +449,10 @@ that fails a check is rejected as usual.
 On the rising edge of ``flush_req`` every job is aborted. Until ``flush_done``,
 every QUEUED entry becomes LOST, a job that enters the queue is aborted at
 once, slot starts are dropped and the sequencer no longer waits for
-``symbol_done``. When every job has its record handed on, ``flush_done``
-pulses once. A job's table
-work is not waited for, because zm_dma_regs issues reads that were still in
-its splitters only after the flush.
+``symbol_done``. When every job has its record handed on and ``sched_idle``
+is high, ``flush_done`` pulses once. The table work of the aborted jobs has
+then ended. zm_dma_regs answers the table reads made during the flush without
+a memory read, so no read of a flushed job reaches memory after the flush.
 
 ``slot_cycles`` is loaded with the cycles from the ``SLOT_ACCEPTED`` event to
 the ``symbol_done`` of symbol 13 of the same buffer. ``sched_idle`` is high
@@ -727,8 +729,8 @@ of section 6.2 when it sent none.
 An abort acts on a job in a feedback pass as section 8.5 states. A flush aborts
 every job. The spill writes that zm_dma_regs answers with an error during the
 flush change nothing, because the jobs have already failed, and the reload
-reads it still issues after the flush return beats that are sent on to zm_dfe
-or dropped as section 8.3 states. A spill record whose request was sent before
+reads made during the flush are answered with zero beats and ``error`` set,
+which are sent on to zm_dfe or dropped as section 8.3 states. A spill record whose request was sent before
 the flush is sent to its last beat, which zm_dma_regs accepts and drops, so no
 beat of it is left to be taken as data of a later request. The later beats of
 zm_gram belong to aborted jobs and are taken and dropped. Reset empties the feedback queue, the Delta table and
@@ -788,9 +790,8 @@ without bound on small sizes, as the Verification Plan, section 9, states.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-those whose names begin with ``sched_large_``, which run the test of the same
-name without ``large_`` in the large build. All NNN pass with the
-default seed on this version. The first forty-one also passed with seeds
+the eight whose names begin with ``sched_large_``, which run in the large build.
+All sixty-four pass with the default seed on this version. The first forty-one also passed with seeds
 3 and 17 before the tag map was moved to intake, and no other seed has been
 run since. ``sched_heir_arrival`` and ``sched_late_figures`` fail on the
 previous version of the unit, whose region owners took any ``symbol_done``
@@ -824,6 +825,11 @@ and whose table reader did not wait for late figures.
                              ``OK``), and of a queued job of the next slot
    sched_flush               Flush in mid-slot with queued jobs and an empty-slot descriptor, one
                              ``flush_done`` after every record, a job after the flush
+   sched_flush_tables        Flush 136 to 399 cycles after the first channel read of a 100-PRB
+                             job, ``flush_done`` with the unit idle and every table beat
+                             delivered, no table read in the 3,000 cycles after it
+   sched_reset_llr_first     ``rst_n`` falling between two edges while an LLR beat is offered,
+                             ``llr_out.valid`` low at the first edge that samples the reset
    sched_queue_full          128 descriptors of four slots, ring intake stopped at 98, every
                              job completed once the slots arrive
    sched_job_count           A 33rd and 34th job of one slot rejected

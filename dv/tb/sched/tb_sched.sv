@@ -2809,6 +2809,71 @@ module tb_sched
     join
     wait_records(20000);
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  // A flush while the channel table of a long job is read. The flush ends
+  // only after the table work, with the unit idle, and no read follows it.
+  task automatic scenario_flush_tables();
+    automatic int unsigned waited = 0;
+    automatic int unsigned late_reads = 0;
+    add_job(80, 74, 0, 100, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    while (!(chan_req.valid && chan_req.ready) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no channel table read");
+    repeat (136 + $urandom % 264) @(posedge clk);
+    flush_req <= 1'b1;
+    waited = 0;
+    while (!flush_done && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flush_done) fail("no flush done");
+    if (!sched_idle) fail("not idle at flush done");
+    if (chan_beats.size() != 0 || chan_data.valid || noise_beats.size() != 0 || noise_data.valid)
+      fail("table beats still due at flush done");
+    flush_req <= 1'b0;
+    repeat (3000) begin
+      @(posedge clk);
+      if ((chan_req.valid && chan_req.ready) || (noise_req.valid && noise_req.ready)) late_reads++;
+    end
+    if (late_reads != 0) fail($sformatf("%0d table reads after flush done", late_reads));
+    wait_records();
+  endtask
+
+  // rst_n falls between two edges while an LLR beat is offered, and the
+  // beat must be gone at the first edge that samples the reset
+  bit          check_llr_reset = 1'b0;
+  int unsigned llr_reset_samples = 0;
+
+  always @(posedge clk) begin
+    if (check_llr_reset && !rst_n) begin
+      llr_reset_samples++;
+      if (llr_out.valid) fail("LLR valid in reset");
+    end
+  end
+
+  task automatic scenario_reset_llr_first();
+    automatic int unsigned waited = 0;
+    add_job(81, 75, 0, 4, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(75);
+      begin
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!llr_out.valid && waited < 100000);
+      end
+    join_any
+    disable fork;
+    if (!llr_out.valid) fail("no LLR beat offered");
+    check_llr_reset = 1'b1;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    check_llr_reset = 1'b0;
+    if (llr_reset_samples != 2) fail($sformatf("%0d reset cycles sampled", llr_reset_samples));
+    reset_engine();
   endtask
 
   initial begin
@@ -2895,6 +2960,8 @@ module tb_sched
       "bind_entry_room": scenario_bind_entry_room();
       "bind_room_newer": scenario_bind_room_newer();
       "lost_first": scenario_lost_first();
+      "flush_tables": scenario_flush_tables();
+      "reset_llr_first": scenario_reset_llr_first();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
