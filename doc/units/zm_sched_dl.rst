@@ -129,11 +129,12 @@ first of the following cases.
 * A descriptor of another slot is accepted.
 * ``head_start`` is high and ``query_slot`` is the tail slot or a newer slot.
 
-The job in the holding register is pushed into the queue when its slot closes
-or when the next job is accepted, with ``last_in_slot`` set when its slot has
-closed. The queue therefore holds the jobs in acceptance order, which is slot
-order, with the flag on exactly the last job of each slot, as zm_dlw requires
-(zm_dlw specification, section 2.2).
+The job in the holding register is pushed into the queue when its slot closes,
+when the next job is accepted or when it is aborted, with ``last_in_slot`` set
+when its slot has closed. An aborted job is then dropped at the queue head
+(section 9). The queue therefore holds the jobs in acceptance order, which is
+slot order, with the flag on exactly the last job of each slot, as zm_dlw
+requires (zm_dlw specification, section 2.2).
 
 The job record copies ``tag``, ``slot_num``, ``inv_mode``,
 ``neumann_factors``, ``prb_start``, ``prb_count``, ``num_layers``,
@@ -359,6 +360,9 @@ sched_dl_flush          Flush with an offered job and a queued one: both recorde
 sched_dl_flush_held     Flush with one job loaded into the weight unit and one taken by it but
                         never loaded: ``flush_done`` only after both done records and the
                         loaded job's event, ``dl_idle`` high at ``flush_done``
+sched_dl_held_abort     A job without ``last_in_slot`` in the holding register aborted by tag
+                        (record, ``dl_idle`` high, not sent), a second one caught by a flush
+                        (``flush_done``, ``dl_idle`` high, not sent), then a slot that runs
 ======================  =========================================================================
 
 12.3 Coverage limits

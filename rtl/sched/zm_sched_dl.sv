@@ -235,11 +235,13 @@ module zm_sched_dl
   // Held tail job and queue to zm_dlw
   // --------------------------------------------------------------------------
   // The last job of a slot is known only when the slot closes, so the newest
-  // job waits here until a later job, its own flag or its slot start
+  // job waits here until a later job, its own flag or its slot start. An
+  // aborted job leaves at once and is dropped at the queue head.
   logic                      hold_valid;
   logic                      hold_closed;
   dlw_job_t                  hold_job;
   logic     [DlJobWidth-1:0] hold_entry;
+  logic                      hold_aborted;
   logic                      hold_push;
   logic                      queue_in_ready;
   logic                      queue_out_valid;
@@ -251,7 +253,9 @@ module zm_sched_dl
   logic                      head_drop;
   dlw_job_t                  new_job;
 
-  assign hold_push = hold_valid && queue_in_ready && (hold_closed || head_closes_tail || accept);
+  assign hold_aborted = hold_valid && entry_aborted[hold_entry];
+  assign hold_push = hold_valid && queue_in_ready &&
+                     (hold_closed || head_closes_tail || accept || hold_aborted);
   assign hold_room = !hold_valid || queue_in_ready;
 
   dlw_job_t push_job;

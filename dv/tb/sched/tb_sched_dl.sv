@@ -553,6 +553,44 @@ module tb_sched_dl
     if (!dl_idle) fail("not idle after the flush");
   endtask
 
+  // A job without last_in_slot waits in the holding register. An abort by tag
+  // and then a flush each find such a job there.
+  task automatic scenario_held_abort();
+    bit loaded;
+    post(70, 30, 0, 4, 1'b0);
+    settle();
+    if (taken_jobs.size() != 0) fail("the open slot 30 was sent before it closed");
+    if (dl_idle) fail("idle while job 70 is held");
+    pulse_abort(70, 1'b0);
+    expect_record(70, ST_ABORTED, 20);
+    settle(20);
+    if (!dl_idle) fail("not idle after the held job 70 was aborted");
+    post(71, 31, 0, 4, 1'b0);
+    settle();
+    @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b0;
+    for (int t = 0; t < 200 && !flush_done; t++) @(posedge clk);
+    if (!flush_done) fail("flush did not complete with job 71 held");
+    if (!dl_idle) fail("not idle when the flush completed");
+    @(negedge clk);
+    flush_req = 1'b0;
+    expect_record(71, ST_ABORTED);
+    expect_no_job(70);
+    expect_no_job(71);
+    post(72, 32, 0, 4, 1'b1);
+    settle();
+    expect_job(72, 1'b1);
+    start_slot(32, loaded);
+    if (!loaded) fail("slot 32 started before its weights were loaded");
+    expect_record(72, ST_OK);
+    settle();
+    if (!dl_idle) fail("not idle after slot 32");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     rst_n           = 1'b0;
@@ -576,6 +614,7 @@ module tb_sched_dl
       "missing": scenario_missing();
       "flush":   scenario_flush();
       "flush_held": scenario_flush_held();
+      "held_abort": scenario_held_abort();
       default:   fail({"unknown test ", test_name});
     endcase
     settle();
