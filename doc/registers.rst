@@ -115,7 +115,9 @@ still validated and handed on, and the completion ring is written whatever the v
    1        ``DL_HALTED``    The downlink job ring is halted (``INT_STATUS.DlRingErr``)
    2        ``CPL_HALTED``   The completion ring is halted (``INT_STATUS.CplRingErr``)
    3        ``FLUSH_BUSY``   A flush is in progress (equal to ``CTRL.FLUSH``)
-   4        ``IDLE``         The scheduler holds no job
+   4        ``IDLE``         The scheduler holds no job. An aborted downlink job whose weights
+                             are still computed is held until its slot has been sent, a
+                             newer downlink slot has started or a flush has ended
    =======  ===============  =============================================================
 
 10.5 Interrupts

@@ -15,11 +15,11 @@ and takes part in the flush.
 
 The unit holds a job table of 64 entries, two slots of 32 jobs, which is what
 the two weight buffers of zm_prec can hold. An entry is taken when a
-descriptor is accepted and freed when its record has been written and zm_dlw
-and zm_prec have reported on the job. The descriptor itself waits in a queue
-of 32 jobs (``zm_fifo`` in RAM) until zm_dlw takes it. The newest job waits in
-a holding register in front of the queue until it is known whether it is the
-last job of its slot (section 4).
+descriptor is accepted and freed once its record has been written and no
+report of zm_dlw or zm_prec has to be matched to it in the table (section 9).
+The descriptor itself waits in a queue of 32 jobs (``zm_fifo`` in RAM) until
+zm_dlw takes it. The newest job waits in a holding register in front of the
+queue until it is known whether it is the last job of its slot (section 4).
 
 The weight-buffer credit of the Interface Specification, section 11.3, is kept
 by zm_dlw, which starts the work of a slot only while ``free_buffers`` of
@@ -211,9 +211,10 @@ event status      The zm_prec event arrives (``OK``, ``SLOT_MISSING``,
 ================  ===============================================================
 
 Done records and events are matched with the job by tag. A job whose record
-was written on an abort still waits for its done record and event in the
-table, and these are matched to it ahead of any later job with the same tag,
-because zm_dlw and zm_prec report in the order in which they took the jobs.
+was written on an abort still owes its done record and event, and these are
+matched to it ahead of any later job with the same tag, because zm_dlw and
+zm_prec report in the order in which they took the jobs and the tag is taken
+again only after the record. Section 9 gives where such a job waits.
 
 8.2 Record
 ----------
@@ -274,11 +275,29 @@ A flush aborts every job, and ``flush_req`` also reaches zm_dlw and zm_prec,
 which end their work on the flushed jobs without the channel reads that the
 flush holds back (zm_dlw specification, section 6.6, and zm_prec
 specification, section 5.4). The unit's ``flush_done`` pulses once every job
-has been handed to the record port, every entry has been freed and zm_sched's
-``flush_done`` pulse has come. An entry is freed when its record has been
-handed on and the job was dropped before zm_dlw, or its done record has
-arrived and, when zm_prec took its job record, its event too. ``dl_idle`` is
+has been handed to the record port, every entry has been freed, no retired
+job owes a report and zm_sched's ``flush_done`` pulse has come. ``dl_idle`` is
 therefore high when ``flush_done`` pulses.
+
+An entry is freed when its record has been handed on and one of the
+following holds.
+
+* The job was dropped before zm_dlw.
+* Its done record has arrived and, when zm_prec took its job record, its
+  event too.
+* zm_prec has taken its job record. The job is then retired.
+
+A retired job is counted against its tag, in one count of owed done records
+and one of owed events per tag, until both reports have arrived. A done record
+or event whose tag has a count above zero lowers the count and is not matched
+in the table. One job is retired per cycle, chosen a cycle ahead, lowest entry
+first, and not before its owed abort has been sent. A count holds at most
+three jobs, and a job whose count is full stays in the table until the count
+falls. An aborted job in a weight buffer is therefore held only by the counts,
+until zm_prec releases the buffer when its slot has been sent or a newer slot
+has started, and the table takes new descriptors meanwhile. ``dl_idle`` is
+high while no entry is taken, no retired job owes a report and no descriptor
+or record is in the unit.
 
 10. Reset
 =========
@@ -298,11 +317,15 @@ its ports are checked by ``zm_stream_checker`` and those of its queue by
 ========================  ==================================================================
 Property                  Rule
 ========================  ==================================================================
-``a_done_owner``          Every done record finds a job taken by zm_dlw with its tag
-``a_event_owner``         Every event finds a job whose record zm_prec took with its tag
+``a_done_owner``          Every done record finds a retired job or a job taken by zm_dlw with
+                          its tag
+``a_event_owner``         Every event finds a retired job or a job whose record zm_prec took
+                          with its tag
 ``a_load_owner``          Every job record taken by zm_prec finds a job taken by zm_dlw
 ``a_accept_room``         A job is accepted only with a free entry and room in the queue
 ``a_slot_jobs``           The tail slot never has more than 32 jobs
+``a_retire_room``         Retired only when zm_prec took the job and its counts have room
+``a_flush_owed``          ``flush_done`` pulses only when no retired job owes a report
 ``a_loaded_after_sent``   A job is taken by zm_prec only after zm_dlw took it
 ``a_result_after_sent``   A done record or event comes only after zm_dlw took the job
 ``a_event_after_load``    An event comes only after zm_prec took the job record
@@ -363,6 +386,10 @@ sched_dl_flush_held     Flush with one job loaded into the weight unit and one t
 sched_dl_held_abort     A job without ``last_in_slot`` in the holding register aborted by tag
                         (record, ``dl_idle`` high, not sent), a second one caught by a flush
                         (``flush_done``, ``dl_idle`` high, not sent), then a slot that runs
+sched_dl_abort_loaded   64 jobs of slots 40 and 41 loaded and aborted with ``ABORT_ALL``: 64
+                        records, the job in validation recorded ``ABORTED``, the other three
+                        jobs of slot 42 taken and sent before any event arrives, then slot 42
+                        started, its jobs ``OK`` and ``dl_idle`` high
 ======================  =========================================================================
 
 12.3 Coverage limits
@@ -372,5 +399,6 @@ The tests drive the unit with models, so the connection to the real zm_dlw,
 zm_prec and zm_dma_regs is exercised only by the top-level cases, and no
 top-level downlink case exists yet. The uplink top-level cases listed in the
 README run with the downlink connected and idle. No test resets the unit
-mid-traffic, fills the 64 entries or offers two records to the merge in one
-cycle.
+mid-traffic or offers two records to the merge in one cycle. No test gives a
+tag to a new job while a retired job with that tag still owes a report, or
+fills the counts of a tag.

@@ -397,13 +397,61 @@ module zm_sched_dl
   assign dlw_done.ready   = rst_n;
   assign prec_event.ready = rst_n;
 
+  // --------------------------------------------------------------------------
+  // Reports owed by retired jobs
+  // --------------------------------------------------------------------------
+  // A recorded job that zm_prec has loaded leaves the table and is counted
+  // against its tag until its done record and event arrive. Every counted job
+  // is older than a job in the table with the same tag, because the tag is
+  // taken again only after the record, so a report goes to the counts first.
+  logic done_to_owed;
+  logic event_to_owed;
+  logic done_owner;
+  logic event_owner;
+  logic owed_empty;
+
+  assign done_owner  = done_found || done_to_owed;
+  assign event_owner = event_found || event_to_owed;
+
   logic done_take;
   logic event_take;
   logic load_take;
 
-  assign done_take  = dlw_done.valid && done_found;
-  assign event_take = prec_event.valid && event_found;
+  assign done_take  = dlw_done.valid && done_found && !done_to_owed;
+  assign event_take = prec_event.valid && event_found && !event_to_owed;
   assign load_take  = weight_job_taken && load_found;
+
+  logic                  retire;
+  logic [DlJobWidth-1:0] retire_entry;
+  logic                  retire_room;
+
+  zm_sched_dl_owed #(
+      .NUM_DL_JOB(NumDlJob)
+  ) u_owed (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_valid     (entry_valid),
+      .entry_recorded  (entry_recorded),
+      .entry_loaded    (entry_loaded),
+      .entry_done      (entry_done),
+      .entry_event     (entry_event),
+      .entry_abort_owed(entry_abort_owed),
+      .entry_tag       (entry_tag),
+      .done_valid      (dlw_done.valid),
+      .done_tag        (dlw_done.data.tag),
+      .done_take       (done_take),
+      .done_entry      (done_entry),
+      .done_owed_hit   (done_to_owed),
+      .event_valid     (prec_event.valid),
+      .event_tag       (prec_event.data.tag),
+      .event_take      (event_take),
+      .event_entry     (event_entry),
+      .event_owed_hit  (event_to_owed),
+      .retire          (retire),
+      .retire_entry    (retire_entry),
+      .retire_room     (retire_room),
+      .owed_empty      (owed_empty)
+  );
 
   // Weights still to come for the slot at the head, or for an older slot
   always_comb begin
@@ -550,7 +598,8 @@ module zm_sched_dl
                        (abort_every || (abort_tag_valid && abort_tag == entry_tag[e]));
     // A job that zm_prec never loaded, which only a flush leaves, is owed no event
     assign free_now = entry_valid[e] && entry_recorded[e] &&
-                      (entry_dropped[e] || (entry_done[e] && (entry_event[e] || !entry_loaded[e])));
+                      (entry_dropped[e] || (entry_done[e] && (entry_event[e] || !entry_loaded[e])) ||
+                       (retire && retire_entry == DlJobWidth'(e)));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -686,7 +735,8 @@ module zm_sched_dl
   logic dl_drained;
 
   assign flush_rise = flush_req && !flush_seen;
-  assign dl_drained = !(|entry_valid) && !a_valid && !b_valid && !reject_valid && !out_valid;
+  assign dl_drained = !(|entry_valid) && owed_empty && !a_valid && !b_valid &&
+                      !reject_valid && !out_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -710,7 +760,7 @@ module zm_sched_dl
     end
   end
 
-  assign dl_idle = !(|entry_valid) && !a_valid && !b_valid && !reject_valid && !out_valid;
+  assign dl_idle = dl_drained;
 
   logic unused_inputs;
   assign unused_inputs = ^{dl_desc.last, dlw_done.last, dlw_done.data.slot_num, prec_event.last,

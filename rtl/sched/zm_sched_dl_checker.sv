@@ -19,6 +19,11 @@ module zm_sched_dl_checker
     input logic                  done_found,
     input logic                  prec_event_valid,
     input logic                  event_found,
+    input logic                  retire,
+    input logic                  retire_room,
+    input logic                  retire_loaded,
+    input logic                  owed_empty,
+    input logic                  flush_done,
     input logic                  weight_job_taken,
     input logic                  load_found,
     input logic                  accept,
@@ -45,6 +50,15 @@ module zm_sched_dl_checker
   a_load_owner :
   assert property (@(posedge clk) disable iff (!rst_n) weight_job_taken |-> load_found)
   else $error("zm_sched_dl: weight job record of a tag that no sent job holds");
+
+  // Retired jobs
+  a_retire_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> retire_room && retire_loaded)
+  else $error("zm_sched_dl: job retired without room in its counts or before it was loaded");
+
+  a_flush_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> owed_empty)
+  else $error("zm_sched_dl: flush done while a retired job still owes a report");
 
   // Table room
   a_accept_room :
@@ -106,9 +120,14 @@ bind zm_sched_dl zm_sched_dl_checker #(
     .entry_done      (entry_done),
     .entry_event     (entry_event),
     .dlw_done_valid  (dlw_done.valid),
-    .done_found      (done_found),
+    .done_found      (done_owner),
     .prec_event_valid(prec_event.valid),
-    .event_found     (event_found),
+    .event_found     (event_owner),
+    .retire          (retire),
+    .retire_room     (retire_room),
+    .retire_loaded   (entry_loaded[retire_entry]),
+    .owed_empty      (owed_empty),
+    .flush_done      (flush_done),
     .weight_job_taken(weight_job_taken),
     .load_found      (load_found),
     .accept          (accept),

@@ -591,6 +591,33 @@ module tb_sched_dl
     if (!dl_idle) fail("not idle after slot 32");
   endtask
 
+  // Two full slots are loaded into the weight buffers and aborted. Their
+  // events come only when a newer slot starts, so the descriptors of that
+  // slot must be taken once the records are written.
+  task automatic scenario_abort_loaded();
+    bit loaded;
+    for (int j = 0; j < 2 * MaxJobPerSlot; j++) begin
+      post(1 + j, 40 + j / MaxJobPerSlot, j % MaxJobPerSlot, 1,
+           j % MaxJobPerSlot == MaxJobPerSlot - 1);
+    end
+    for (int j = 0; j < 4; j++) post(65 + j, 42, j, 1, j == 3);
+    for (int t = 0; t < 2000 && loaded_jobs.size() < 2 * MaxJobPerSlot; t++) @(posedge clk);
+    if (loaded_jobs.size() != 2 * MaxJobPerSlot) fail("slots 40 and 41 were not loaded");
+    settle();
+    if (records.size() != 0) fail("a record was written before the abort");
+    pulse_abort(0, 1'b1);
+    for (int j = 0; j < 2 * MaxJobPerSlot; j++) expect_record(1 + j, ST_ABORTED, 400);
+    expect_record(65, ST_ABORTED, 400);
+    settle(400);
+    for (int j = 1; j < 4; j++) expect_job(65 + j, j == 3);
+    if (records.size() != 0) fail("slot 42 ended before its slot start");
+    start_slot(42, loaded);
+    if (!loaded) fail("slot 42 started before its weights were loaded");
+    for (int j = 1; j < 4; j++) expect_record(65 + j, ST_OK);
+    settle();
+    if (!dl_idle) fail("not idle after slot 42");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     rst_n           = 1'b0;
@@ -615,6 +642,7 @@ module tb_sched_dl
       "flush":   scenario_flush();
       "flush_held": scenario_flush_held();
       "held_abort": scenario_held_abort();
+      "abort_loaded": scenario_abort_loaded();
       default:   fail({"unknown test ", test_name});
     endcase
     settle();
