@@ -2726,6 +2726,8 @@ module tb_sched
     send_slot(177);
     wait_records();
     check_feedback_records();
+  endtask
+
   // Slot 69 runs while the completion ring is stopped, so its record holds
   // the record writer. The only job of slot 70 is then aborted and its record
   // cannot be read, so its lost entry cannot retire. Two further jobs of slot
@@ -2809,6 +2811,8 @@ module tb_sched
     join
     wait_records(20000);
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
   // A flush while the channel table of a long job is read. The flush ends
   // only after the table work, with the unit idle, and no read follows it.
   task automatic scenario_flush_tables();
