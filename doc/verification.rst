@@ -987,6 +987,8 @@ given below.
                             allocated RE of a symbol, and ``stray_beats`` sends a slot start of n
                             beats with no job
    ``flush_slot``           Slot number during which ``CTRL.FLUSH`` is written
+   ``abort_all_jobs``       Descriptors in ring order that ``CTRL.ABORT_ALL`` ends as ``ABORTED``
+                            before any slot start. The others are posted after it
    ``config``               Extra settings copied into ``config.txt``
    =======================  ======================================================================
 
@@ -1021,6 +1023,7 @@ above a job's layer count carry random values.
    ``dl_flush_after_beats``  ``CTRL.FLUSH`` is written once this many antenna beats have left
    ``dl_gap_percent``        Idle cycles inserted before a symbol beat, in percent
    ``dliq_ready_percent``    Cycles with ``m_axis_dliq_tready`` high, in percent
+   ``dl_abort_all_jobs``     Descriptors posted before ``CTRL.ABORT_ALL``, from ``abort_all_jobs``
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
@@ -1064,6 +1067,10 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
    ``llr_stall_paced``       The same load with the downlink at its pace and
                              ``m_axis_llr_tready`` low for 150,000 of every 200,000 cycles
                              (section 4.9)
+   ``dl_abort_all_queue``    32 one-PRB jobs of slot 100 and 32 of slot 101 fill the queue and
+                             are aborted by ``CTRL.ABORT_ALL`` once their weights are computed,
+                             then four jobs of slot 102 of 2 to 8 bits per symbol are posted and
+                             slot 102 is sent
    ========================  ====================================================================
 
 The specification leaves the points below open, and the model takes the reading given.
@@ -1097,6 +1104,10 @@ The specification leaves the points below open, and the model takes the reading 
                                        in any order
    ``CNT_DL_JOBS``                     Not checked, because the specification does not say whether
                                        failed jobs count
+   Descriptors beyond a full queue     Not relied on. The specification does not say whether a
+                                       descriptor is taken into validation while the queue holds 64
+                                       jobs, and ``CTRL.ABORT_ALL`` would end such a job as well, so
+                                       ``dl_abort_all_queue`` posts its third slot after the abort
    ==================================  ==============================================================
 
 The testbench starts ``s_axis_dl`` only once ``DL_RING_HEAD`` has reached the downlink descriptor
@@ -1378,6 +1389,10 @@ Because the reset is synchronous, the ports are checked from the second rising e
 on. While ``rst_n`` is low, ``s_axis_ul_tready``, ``s_axis_dl_tready``, ``apb_pready``,
 ``m_axis_llr_tvalid``, ``m_axis_dliq_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
 ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` must be low in every test.
+Because ``rst_n`` may also fall between two rising edges, the five valid outputs of Interface
+Specification section 2 and ``irq`` are checked 1 ps after every fall of ``rst_n`` and at every
+falling clock edge while it is low. These checks begin once ``rst_n`` has been high, because the
+registers hold random values before the first reset edge.
 
 Three further checks run in every test. Every AR and AW request must be an INCR burst of 64-byte
 beats, at most 16 beats long, with ``AxCACHE`` 4'b0011 and ``AxPROT`` 0. Every APB transfer must
@@ -1562,7 +1577,9 @@ every top-level test.
    Checker                      Rule
    ===========================  ===================================================================
    No transfer in reset         From the second edge of a reset, no input ready and no output
-                                valid, ``irq`` low (concurrent assertions)
+                                valid, ``irq`` low (concurrent assertions). From the fall of
+                                ``rst_n`` on, no output valid and ``irq`` low (immediate
+                                assertions 1 ps after the fall and at every falling clock edge)
    LLR block framing            ``tkeep`` all ones on every beat without ``tlast``, a run of ones
                                 from byte 0 on a ``tlast`` beat, ``tuser`` constant within a
                                 block, symbol below 14, layer below ``NUM_LAYER``, reserved bits
@@ -1692,6 +1709,38 @@ in 2.3 s and ``top_registers`` in 3.2 s.
                                  four IDs with latency 1 to 40 and reordering required,
                                  read and write error ranges, hex loading, APB wait states,
                                  strobes and PSLVERR
+   ``top_dl_flush_open``         Three rounds, each after a reset. A downlink job of 1 to 4  Interface sections
+                                 PRBs without ``last_in_slot`` is taken and no downlink      11.3, 13.1 and 13.2
+                                 slot start follows. ``CTRL.FLUSH`` is written 100 to 400
+                                 cycles later, alone, beside two queued uplink jobs, or
+                                 after ``CTRL.ABORT_TAG`` of the job. ``FlushDone`` must
+                                 come within the bound of section 13.2, ``STATUS`` read
+                                 in the first cycle after it must have ``IDLE`` set and
+                                 ``FLUSH_BUSY`` clear, and the ring must hold exactly the
+                                 ``ABORTED`` records of the jobs. The bound takes T_AXI as
+                                 measured, T_UL as zero, P and S_DL as zero and 4,000
+                                 cycles for T_G and T_I together
+   ``top_dl_abort_all_queue``    Case test of ``dl_abort_all_queue`` (seeds 461 and 462).    Interface sections
+                                 The 64 jobs of two slots are taken, and ``CTRL.ABORT_ALL``  6, 9.3 and 13.1
+                                 is written once no channel table read has come for 5,000
+                                 cycles. The four later jobs are posted at once and must be
+                                 taken within 20,000 cycles of the last ``ABORTED`` record.
+                                 Slot 102 is then compared bit for bit with the model
+   ``top_ul_flush_reads``        Three rounds, each after a reset. An uplink job of 100 to   Interface section
+                                 273 PRBs, granule 4, is taken, and ``CTRL.FLUSH`` is        13.2, registers
+                                 written 136 to 399 cycles after its first channel table     section 10.6
+                                 read. ``STATUS`` read after ``FlushDone`` must have
+                                 ``IDLE`` set. The table then answers SLVERR, and for 3,000
+                                 cycles no read of it may be issued and ``ERR_DETAIL`` must
+                                 not change
+   ``top_reset_between_edges``   ``rst_n`` falls a quarter period after a rising edge while  Interface section 2
+                                 a rejected descriptor's record waits with
+                                 ``m_axi_awready`` low, a descriptor read waits with
+                                 ``m_axi_arready`` low, ``irq`` is high from ``SlotDrop``
+                                 and an LLR block waits with ``m_axis_llr_tready`` low. The
+                                 valid outputs and ``irq`` must be low 1 ps after the fall.
+                                 The registers are then checked at their reset values and
+                                 the engine must stay quiet for 2,000 cycles
    ============================  ==========================================================  =====================
 
 ``top_slot_drop_large`` sends two slots of the large build and runs with ``make test-long`` and

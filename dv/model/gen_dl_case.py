@@ -7,8 +7,9 @@ gen_top_case.py calls build_downlink when a case definition has a
 "downlink" section. The section holds "jobs" (descriptor fields, with
 "alpha" and "layer_power" as real numbers, "gain" for the channel,
 "power_spread_db" for user powers falling evenly in dB over the layers and
-"identical_layers" for users with equal channels), "slots" in stream order
-and optional "config" keys of the testbench.
+"identical_layers" for users with equal channels), "slots" in stream order,
+"abort_all_jobs" for the descriptors that CTRL.ABORT_ALL ends before any slot
+start, and optional "config" keys of the testbench.
 """
 
 import math
@@ -145,7 +146,8 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
                               abort_tag=extra.get("dl_abort_tag"),
                               flush_slot=section.get("flush_slot"),
                               flush_before_slot=section.get("flush_before_slot"),
-                              late_jobs=section.get("late_jobs", 0))
+                              late_jobs=section.get("late_jobs", 0),
+                              abort_all_jobs=section.get("abort_all_jobs"))
     result = dltop.run(settings, memory, descs, beats)
     check_double_precision(result)
 
@@ -160,10 +162,13 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
                                       if desc.tag == extra["dl_abort_tag"])
     elif "flush_slot" in section:
         config["dl_tail_slot"] = section["flush_slot"]
-    elif "flush_before_slot" not in section and error_job is None:
+    elif "flush_before_slot" not in section and "abort_all_jobs" not in section \
+            and error_job is None:
         config["expect_dl_err"] = int(result.dl_errors > 0)
     if section.get("late_jobs"):
         config["dl_desc_late"] = section["late_jobs"]
+    if "abort_all_jobs" in section:
+        config["dl_abort_all_jobs"] = section["abort_all_jobs"]
     return descs, beats, result
 
 

@@ -254,6 +254,7 @@ class Settings:
     flush_slot: int = None
     flush_before_slot: int = None
     late_jobs: int = 0
+    abort_all_jobs: int = None
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -341,7 +342,9 @@ def run(settings, memory, descs, beats, check=True):
     samples here, and the scoreboard accepts a tail of zeros with error in
     that slot. A flush before the slot start flush_before_slot (in stream
     order) finds every held job with its weights in progress. The last
-    late_jobs descriptors are posted after the flush. A job whose channel
+    late_jobs descriptors are posted after the flush. With abort_all_jobs
+    set, CTRL.ABORT_ALL ends the first abort_all_jobs descriptors as ABORTED
+    before any slot start, and the others are posted after it. A job whose channel
     table read fails sends its whole slot as zeros with error. With check set,
     the double-precision errors are collected.
     """
@@ -383,7 +386,15 @@ def run(settings, memory, descs, beats, check=True):
                 end(desc, records.ABORTED, counts)
         admit(descs[early:])
 
-    admit(descs[:early])
+    if settings.abort_all_jobs is None:
+        admit(descs[:early])
+    else:
+        admit(descs[:settings.abort_all_jobs])
+        for slot in list(held):
+            held.remove(slot)
+            for desc in live.pop(slot):
+                end(desc, records.ABORTED, counts=False)
+        admit(descs[settings.abort_all_jobs:early])
     starts = 0
 
     groups = settings.num_ant // 16

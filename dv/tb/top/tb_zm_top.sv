@@ -424,6 +424,7 @@ module tb_zm_top
   `include "tb_zm_top_corner.svh"
   `include "tb_zm_top_share.svh"
   `include "tb_zm_top_paced.svh"
+  `include "tb_zm_top_queue.svh"
 
   initial begin
     string test;
@@ -443,6 +444,10 @@ module tb_zm_top
       "dl_share": test_dl_share();
       "dl_burst_feedback": test_dl_burst_feedback();
       "paced_case": test_paced_case();
+      "dl_flush_open": test_dl_flush_open();
+      "ul_flush_reads": test_ul_flush_reads();
+      "reset_between_edges": test_reset_between_edges();
+      "dl_abort_all_queue": test_dl_abort_all_queue();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 

@@ -64,6 +64,47 @@ module tb_zm_top_checker
   else $error("%m: an output is valid while rst_n is low");
 
   // --------------------------------------------------------------------------
+  // No valid output from the fall of rst_n
+  // --------------------------------------------------------------------------
+  // rst_n may fall between two rising edges, and the outputs must be low from
+  // that moment on. They are checked 1 ps after every fall of rst_n and at
+  // every falling clock edge while it is low. The registers start at random
+  // values before the first reset edge, so the checks begin once rst_n has
+  // been high.
+  logic engine_started;
+  logic outputs_quiet;
+
+  initial engine_started = 1'b0;
+
+  always @(posedge clk) if (rst_n) engine_started <= 1'b1;
+
+  assign outputs_quiet = !m_axis_llr_tvalid && !m_axis_dliq_tvalid && !m_axi_arvalid
+                         && !m_axi_awvalid && !m_axi_wvalid && !irq;
+
+  always @(negedge rst_n) begin
+    #1;
+    if (engine_started && !rst_n) begin
+      outputs_not_valid_at_reset_fall :
+      assert (outputs_quiet)
+      else
+        $error("%m: an output is valid or irq high just after rst_n fell (llr %b dliq %b ar %b aw %b w %b irq %b)",
+               m_axis_llr_tvalid, m_axis_dliq_tvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid,
+               irq);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (engine_started && !rst_n) begin
+      outputs_not_valid_between_edges :
+      assert (outputs_quiet)
+      else
+        $error("%m: an output is valid or irq high while rst_n is low (llr %b dliq %b ar %b aw %b w %b irq %b)",
+               m_axis_llr_tvalid, m_axis_dliq_tvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid,
+               irq);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // LLR block framing
   // --------------------------------------------------------------------------
   llr_user_t user;
