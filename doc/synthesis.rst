@@ -174,8 +174,10 @@ maximum delay. Every unit leaves half of the cycle to the logic on the far side 
 each of its ports. A path from a register of one unit to a register of a neighbour
 therefore fits in the cycle when both units meet the clock with these delays, and no
 unit output needs a register of its own. A neighbour holds its data for at least
-50 ps after the edge. Logic of ``zm_top`` between two units is not part of either
-budget. The values are listed below.
+50 ps after the edge, which every input assumes with a minimum delay of 50 ps. The
+minimum output delay of -50 ps holds every output to the same contract as a hold
+requirement of 50 ps after the edge. Logic of ``zm_top`` between two units is not
+part of either budget. The values are listed below.
 
 =====================  ===========  ==================================================
 Constraint             Value (ps)   Ports
@@ -184,7 +186,7 @@ Clock period           2,034        ``clk``
 Input delay, maximum   1,017        Every input except ``clk``
 Input delay, minimum   50           Every input except ``clk``
 Output delay, maximum  1,017        Every output
-Output delay, minimum  50           Every output
+Output delay, minimum  -50          Every output
 =====================  ===========  ==================================================
 
 5. Timing
