@@ -32,6 +32,8 @@ import gen_top_case  # noqa: E402
 TABLE_ADDR = 0x1000_0000
 NOISE_ADDR = 0x2000_0000
 DB_PER_LOG2 = 10.0 * np.log10(2.0)
+LAYER_MEAN_LIMIT_DB = 0.3
+WORST_LAYER_LIMIT_DB = 1.0
 
 
 def draw(seed, build, snr_db, prb_count, granule, symbols, waveform):
@@ -157,11 +159,30 @@ def main():
         for kind, row in table.items():
             print(f"SNR {snr} dB {kind:8s}: bit-true {np.mean(row['bit_true_db']):7.3f} dB, "
                   f"ideal {np.mean(row['ideal_db']):7.3f} dB, mean difference "
-                  f"{row['mean_difference_db']:+.3f} dB, worst layer "
-                  f"{row['worst_difference_db']:+.3f} dB, worst single draw "
+                  f"{row['mean_difference_db']:+.3f} dB, mean of the worst layer "
+                  f"{row['worst_difference_db']:+.3f} dB, worst layer of a single draw "
                   f"{row['worst_draw_difference_db']:+.3f} dB")
     if args.json:
         pathlib.Path(args.json).write_text(json.dumps(figures, indent=1) + "\n")
+
+    # Accuracy target per layer
+    misses = []
+    for snr, table in figures.items():
+        for kind, row in table.items():
+            if not abs(row["worst_difference_db"]) <= LAYER_MEAN_LIMIT_DB:
+                misses.append(f"SNR {snr} dB {kind}: mean of the worst layer "
+                              f"{row['worst_difference_db']:+.3f} dB beyond "
+                              f"{LAYER_MEAN_LIMIT_DB} dB")
+            if not abs(row["worst_draw_difference_db"]) <= WORST_LAYER_LIMIT_DB:
+                misses.append(f"SNR {snr} dB {kind}: worst layer of a draw "
+                              f"{row['worst_draw_difference_db']:+.3f} dB beyond "
+                              f"{WORST_LAYER_LIMIT_DB} dB")
+    for miss in misses:
+        print(f"MISS {miss}")
+    if misses:
+        return 1
+    print(f"every layer's mean within {LAYER_MEAN_LIMIT_DB} dB and every layer of every draw "
+          f"within {WORST_LAYER_LIMIT_DB} dB at every SNR")
     return 0
 
 
