@@ -821,8 +821,9 @@ largest difference of any layer in any single draw.
    =========  ========  =========  ==========  ==========  ==========  ===========
 
 The reported figures of the DFT-spread run are those of the OFDM run, because both come from the
-same inverses. The bit-true model therefore meets the accuracy target (mean within 0.3 dB, worst
-layer within 1 dB) with a margin, and an RTL that matches it bit for bit has the same figures. The 4-PRB band keeps a run of 100 draws at both SNRs near 8 minutes on two processes,
+same inverses. The bit-true model therefore meets the accuracy target, the mean of every layer
+within 0.3 dB and every layer of every draw within 1 dB, with a margin, and an RTL that matches it
+bit for bit has the same figures. The 4-PRB band keeps a run of 100 draws at both SNRs near 8 minutes on two processes,
 and the full 273-PRB band of section 2.4 was not run with the bit-true model.
 
 4.7 Feedback passes of the bit-true model
@@ -2406,7 +2407,9 @@ build was not run after the change to zm_mf.
 
 ``make measure-sinr`` runs the two commands of section 4.6 (OFDM and DFT-spread, 100 draws on the
 large build at 20 dB and 30 dB, seed 1) and prints the per-layer first-pass SINR of the bit-true
-model against the double-precision model. The run reproduced every figure of the table in section
+model against the double-precision model. It fails when, at either SNR and for the reported or
+the measured SINR, the mean of any layer differs by more than 0.3 dB or any layer of a single draw
+by more than 1 dB. The run reproduced every figure of the table in section
 4.6, so the bit-true model meets the accuracy target, and a second run on the model with the
 feedback gap and the floating ``kappa`` field reproduced them again. The RTL was not simulated in this
 measurement, and no top-level test runs these channels, so the SINR of the RTL itself is not

@@ -289,7 +289,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Loaded single-pass slots at the full input rate, LLR output period | small | 91,756 cycles over 2 slots, against an input period of 91,732, on the RTL of commit 5d486f5 | `top_full_load_small` (`make test-long`) |
 | Last LLR after the slot's last input beat | small | 47,212 and 47,236 cycles, on the RTL of commit 5d486f5 | `top_full_load_small` (`make test-long`) |
 | zm_dft samples per cycle in and out, 200 blocks of large and small sizes alternating | both | 4.000 / 4.000 | `dft_alternate` |
-| First-pass SINR, bit-true model against double precision, 100 channels, mean difference of the worst layer (target 0.3 dB mean, 1 dB worst layer) | large | OFDM -0.006 dB (20 dB), -0.072 dB (30 dB); DFT-s -0.011 dB, -0.130 dB, the same on the model with the feedback gap of this version | `make measure-sinr` |
+| First-pass SINR, bit-true model against double precision, 100 channels of 4 PRBs, mean over the draws of the worst layer and worst layer of a single draw (target 0.3 dB and 1 dB, judged by `make measure-sinr`) | large | OFDM -0.006 and -0.028 dB (20 dB SNR), -0.072 and -0.152 dB (30 dB SNR); DFT-s -0.011 and -0.049 dB, -0.130 and -0.280 dB, measured SINR, target met on commit ddf7310 | `make measure-sinr`, which runs `measure_sinr_top.py --build large --draws 100` for OFDM and DFT-s at seed 1 on the bit-true model |
 | Uncoded BER per pass, bit-true model against the double-precision IB-DFE, Eb/N0 at BER 1e-2 and 1e-3 (target within 0.5 dB at every pass, pass 2 below pass 1) | small | passes 1 to 4 within 0.01 dB, pass 2 5.94 dB and 8.75 dB against pass 1 6.76 dB and 10.20 dB, on the model with the feedback gap of this version | `make measure-iteration` |
 | Exact-mode sum rate against ideal ZF, bit-true model, 200 i.i.d. Rayleigh PRBs, 20 and 30 dB (target within 1%) | large / small | 0.9998 to 1.0002 / 0.9999 to 1.0002 | `make measure-precoder` |
 | zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
