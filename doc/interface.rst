@@ -652,10 +652,11 @@ gives the outcome on ``m_axis_dliq`` by the state of the job when the flush begi
    Queued, or weights being computed           Nothing is sent. No further PRB of the job is
                                                started, and its weights are not used
    Weights complete, slot not started          Nothing is sent. The weights are discarded
-   Slot being precoded                         The slot is completed at one beat per cycle. The
-                                               beats issued from the second cycle of the flush on
-                                               are zeros with ``error`` set, and the earlier beats
-                                               are sent normally
+   Slot being precoded                         The slot is completed at one beat per cycle. Up to
+                                               16 beats, issued before the second cycle of the
+                                               flush, still leave normally after the ``CTRL``
+                                               write, and every later beat of the slot is zero
+                                               with ``error`` set
    ==========================================  ====================================================
 
 ``s_axis_dl`` input that arrives during the flush, slot starts included, is consumed and dropped,

@@ -1511,10 +1511,9 @@ A flush placed by ``dl_flush_after_read`` or ``dl_flush_after_output`` is writte
 then reads ``STATUS`` in the first cycle after that edge and requires ``IDLE`` set and
 ``FLUSH_BUSY`` clear, restores ``INT_ENABLE`` and posts the late downlink descriptors. For a
 flush during precoding it also requires that the flushed slot ends with at most 32 idle cycles
-on ``m_axis_dliq`` (there is no output backpressure in these cases) and that every beat of it
-taken more than 32 cycles after the flush write carries ``error``. The 32 cycles cover the
-start of the flush, the zm_prec pipeline of at most 11 cycles and its output queue of 16
-entries, which a beat issued before the flush still passes.
+on ``m_axis_dliq`` (there is no output backpressure in these cases), that at most 16 of its
+beats taken after the flush write are without ``error``, and that every beat after the first
+with ``error`` carries ``error`` and zero data (Interface Specification, section 13.2).
 
 Every uplink record read by the collector is printed as a ``figures:`` line with its tag, slot,
 status, ``passes_done``, ``residual_count`` and the 16 ``gamma`` fields. The case generator

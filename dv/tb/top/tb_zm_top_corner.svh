@@ -216,10 +216,10 @@ endtask
 // ----------------------------------------------------------------------------
 // Downlink failure and flush
 // ----------------------------------------------------------------------------
-localparam longint DlTableLow        = 64'h2000_0000;
-localparam longint DlTableHigh       = 64'h3000_0000;
-localparam int     DlFlushIssueSlack = 32;
-localparam int     DlFlushGapLimit   = 32;
+localparam longint DlTableLow         = 64'h2000_0000;
+localparam longint DlTableHigh        = 64'h3000_0000;
+localparam int     DlFlushNormalBeats = 16;
+localparam int     DlFlushGapLimit    = 32;
 localparam logic [ApbDataWidth-1:0] StatusFlushBusy = 32'h0000_0008;
 
 longint dl_first_read_cycle = -1;
@@ -231,6 +231,7 @@ longint dl_beats_seen       = 0;
 longint dl_flush_slot_end   = -1;
 longint dl_flush_idle       = 0;
 longint dl_flush_first_tail = -1;
+longint dl_flush_normal     = 0;
 logic   dl_late_posted      = 1'b0;
 
 initial begin
@@ -252,21 +253,28 @@ always @(posedge clk) begin
     dl_error_cycle = cycle;
 end
 
-// The slot being precoded at a flush ends at one beat per cycle, in zeros
-// with error from the second cycle of the flush on. Beats issued before then
-// still pass the zm_prec pipeline (11 cycles at most) and its 16-entry output
-// queue, so the port is checked from DlFlushIssueSlack cycles after the write.
+// The slot being precoded at a flush ends at one beat per cycle. At most
+// DlFlushNormalBeats beats leave normally after the CTRL write, whatever the
+// ready pattern, and every later beat of the slot is zero with error.
 always @(posedge clk) begin
   if (rst_n && dl_flush_cycle >= 0 && setting("dl_flush_after_output") >= 0
       && dl_beats_seen < dl_flush_slot_end && longint'(cycle) > dl_flush_cycle) begin
     if (!m_axis_dliq_tvalid) dl_flush_idle++;
     if (m_axis_dliq_tvalid && m_axis_dliq_tready) begin
-      if ((m_axis_dliq_tuser & DliqError) != '0 && dl_flush_first_tail < 0)
-        dl_flush_first_tail = longint'(cycle) - dl_flush_cycle;
-      if ((m_axis_dliq_tuser & DliqError) == '0
-          && longint'(cycle) > dl_flush_cycle + DlFlushIssueSlack)
-        fail($sformatf("downlink beat %0d without error %0d cycles after the flush",
-                       dl_beats_seen, longint'(cycle) - dl_flush_cycle));
+      if ((m_axis_dliq_tuser & DliqError) != '0) begin
+        if (dl_flush_first_tail < 0) dl_flush_first_tail = longint'(cycle) - dl_flush_cycle;
+        if (m_axis_dliq_tdata != '0)
+          fail($sformatf("downlink beat %0d with error and nonzero data after the flush",
+                         dl_beats_seen));
+      end else begin
+        dl_flush_normal++;
+        if (dl_flush_first_tail >= 0)
+          fail($sformatf("downlink beat %0d without error after an error beat of the flushed slot",
+                         dl_beats_seen));
+        if (dl_flush_normal > DlFlushNormalBeats)
+          fail($sformatf("downlink beat %0d is normal beat %0d after the flush, at most %0d",
+                         dl_beats_seen, dl_flush_normal, DlFlushNormalBeats));
+      end
     end
   end
   if (rst_n && m_axis_dliq_tvalid && m_axis_dliq_tready) dl_beats_seen++;
@@ -327,8 +335,8 @@ task automatic dl_flush_at_output();
   end
   flush_with_edge_access();
   while (collecting && dl_beats_seen < dl_flush_slot_end) @(posedge clk);
-  $display("case: flushed slot ended with %0d idle cycles, first error beat %0d cycles after the flush",
-           dl_flush_idle, dl_flush_first_tail);
+  $display("case: flushed slot ended with %0d idle cycles, %0d normal beats after the flush, first error beat %0d cycles after it",
+           dl_flush_idle, dl_flush_normal, dl_flush_first_tail);
   if (dl_flush_idle > DlFlushGapLimit)
     fail($sformatf("%0d idle cycles in the flushed slot, at most %0d", dl_flush_idle, DlFlushGapLimit));
   if (dl_flush_end_cycle >= 0 && dl_beats_seen >= dl_flush_slot_end && dl_flush_first_tail < 0)
