@@ -2239,7 +2239,9 @@ antenna beats.
 
 The full-rate runs ``top_full_load_large`` and ``top_full_load_small`` (group ``long``) remain.
 They use the definition ``dv/tests/cases/top/full_load.json``, the same slot with one pass and no
-downlink. The two channel tables and noise tables are in memory from the start and are shared by
+downlink. ``top_full_load_ofdm_small`` (group ``long``) runs three slots of the definition
+``full_load_ofdm.json``, one single-pass OFDM job of every layer on 273 PRBs with 256QAM in
+granules of 12. The two channel tables and noise tables are in memory from the start and are shared by
 every slot, and every descriptor is in the queue before the first beat, so the tables and
 descriptors of each slot are ready more than one slot period ahead. The testbench draws
 the antenna samples and exponents at random (``ul_slots.txt``), sends the slots back to back
