@@ -1029,43 +1029,47 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
 
 .. table:: Downlink cases
 
-   ========================  ====================================================================
-   Case                      Content
-   ========================  ====================================================================
-   ``dl_exact``              One slot, one job of every layer over 273 PRBs, exact mode, alpha
-                             0.5, four layer powers, 16QAM
-   ``dl_with_ul``            ``dl_exact`` beside the three single-pass jobs of ``multi_job``, both
-                             outputs checked
-   ``dl_neumann``            Neumann mode with 1 to 4 factors in four jobs, one PRB with two
-                             nearly identical users whose Neumann result falls back
-   ``dl_neumann_spread``     Neumann mode with 1 to 4 factors in four jobs of four users whose
-                             powers fall evenly over 20 dB, ``RESID_BOUND`` 2^-5
-   ``dl_multi_job``          Two slots of six jobs with 1 to ``NUM_LAYER`` layers, different
-                             powers (one zero), gains and modulations, alpha 0
-   ``dl_identical_users``    Two users with identical channels and alpha 0, exact mode and
-                             Neumann mode with 2 factors, the clamped pivots counted
-   ``dl_ahead``              Three downlink slots posted at once while two uplink slots run, so
-                             the third waits for a weight buffer (R9)
-   ``dl_missing_slot``       Jobs of slots 5 to 7, slot 5 never sent and a stray start of slot 4
-                             before slot 6 (R17)
-   ``dl_framing_error``      ``tlast`` on the sixth RE of symbol 1, then a normal slot (R7)
-   ``dl_slot_mismatch``      A slot cut after 7 symbols by the start of the next slot (R7)
-   ``dl_abort``              Abort of one of two jobs after 30,000 antenna beats with the sink
-                             ready 70% of the time, then the next slot
-   ``dl_flush``              Flush after 30,000 antenna beats of a slot of two jobs
-   ``dl_share``              Three loaded uplink slots, each beside a downlink slot of every
-                             layer over 273 PRBs posted one slot ahead (section 4.9)
-   ``dl_grant_share``        A Neumann-mode uplink job on 273 PRBs beside a Neumann-mode
-                             downlink slot over 273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
-   ``dl_burst_feedback``     A two-pass job run twice, with a downlink burst during the second
-                             run's feedback re-inversion (section 4.9)
-   ``dliq_stall_paced``      Three two-pass uplink slots at the air-interface pace beside three
-                             downlink slots, ``m_axis_dliq_tready`` low for 200,000 cycles
-                             (section 4.9)
-   ``llr_stall_paced``       The same load with the downlink at its pace and
-                             ``m_axis_llr_tready`` low for 150,000 of every 200,000 cycles
-                             (section 4.9)
-   ========================  ====================================================================
+   ============================  ====================================================================
+   Case                          Content
+   ============================  ====================================================================
+   ``dl_exact``                  One slot, one job of every layer over 273 PRBs, exact mode, alpha
+                                 0.5, four layer powers, 16QAM
+   ``dl_with_ul``                ``dl_exact`` beside the three single-pass jobs of ``multi_job``, both
+                                 outputs checked
+   ``dl_neumann``                Neumann mode with 1 to 4 factors in four jobs, one PRB with two
+                                 nearly identical users whose Neumann result falls back
+   ``dl_neumann_spread``         Neumann mode with 1 to 4 factors in four jobs of four users whose
+                                 powers fall evenly over 20 dB, ``RESID_BOUND`` 2^-5
+   ``dl_multi_job``              Two slots of six jobs with 1 to ``NUM_LAYER`` layers, different
+                                 powers (one zero), gains and modulations, alpha 0
+   ``dl_identical_users``        Two users with identical channels and alpha 0, exact mode and
+                                 Neumann mode with 2 factors, the clamped pivots counted
+   ``dl_ahead``                  Three downlink slots posted at once while two uplink slots run, so
+                                 the third waits for a weight buffer (R9)
+   ``dl_missing_slot``           Jobs of slots 5 to 7, slot 5 never sent and a stray start of slot 4
+                                 before slot 6 (R17)
+   ``dl_framing_error``          ``tlast`` on the sixth RE of symbol 1, then a normal slot (R7)
+   ``dl_slot_mismatch``          A slot cut after 7 symbols by the start of the next slot (R7)
+   ``dl_abort``                  Abort of one of two jobs after 30,000 antenna beats with the sink
+                                 ready 70% of the time, then the next slot
+   ``dl_flush``                  Flush after 30,000 antenna beats of a slot of two jobs
+   ``dl_share``                  Three loaded uplink slots, each beside a downlink slot of every
+                                 layer over 273 PRBs posted one slot ahead (section 4.9)
+   ``dl_grant_share``            A Neumann-mode uplink job on 273 PRBs beside a Neumann-mode
+                                 downlink slot over 273 PRBs, ``DL_SHARE`` at 3 (section 4.9)
+   ``dl_burst_feedback``         A two-pass job run twice, with a downlink burst during the second
+                                 run's feedback re-inversion (section 4.9)
+   ``dliq_stall_paced``          Three two-pass uplink slots at the air-interface pace beside three
+                                 downlink slots, ``m_axis_dliq_tready`` low for 200,000 cycles
+                                 (section 4.9)
+   ``llr_stall_paced``           The same load with the downlink at its pace and
+                                 ``m_axis_llr_tready`` low for 150,000 of every 200,000 cycles
+                                 (section 4.9)
+   ``dliq_stall_paced_short``    The first two slots of both directions of ``dliq_stall_paced``,
+                                 ``m_axis_dliq_tready`` low for 200,000 cycles (section 4.9)
+   ``llr_stall_paced_short``     The first two slots of both directions of ``llr_stall_paced``,
+                                 ``m_axis_llr_tready`` low twice (section 4.9)
+   ============================  ====================================================================
 
 The specification leaves the points below open, and the model takes the reading given.
 
@@ -1114,37 +1118,43 @@ below. The cases are listed in the following table.
 
 .. table:: Downlink share cases
 
-   =====================  ===========================  ================================================
-   Case                   Test                         Content
-   =====================  ===========================  ================================================
-   ``dl_share``           ``+test=dl_share``           Three uplink slots with the content of
-                                                       ``full_load``, two DFT-spread 256QAM jobs of
-                                                       every layer on 270 and 3 PRBs in granules of
-                                                       4, and three downlink slots of one job of every
-                                                       layer over 273 PRBs in exact mode
-   ``dl_grant_share``     ``+test=case``               One OFDM job of every layer on 273 PRBs in
-                                                       granules of 4, Neumann mode with 4 factors,
-                                                       only symbol 0 active, beside one downlink job
-                                                       of every layer over 273 PRBs in Neumann mode
-                                                       with 4 factors, all posted together,
-                                                       ``DL_SHARE`` 3
-   ``dl_burst_feedback``  ``+test=dl_burst_feedback``  One two-pass OFDM job of every layer on 273
-                                                       PRBs in granules of 4 with symbols 0 and 13
-                                                       active, sent twice, and five downlink jobs in
-                                                       exact mode over two slots of 273 PRBs each
-   ``dliq_stall_paced``   ``+test=paced_case``         Three slots of two two-pass DFT-spread 256QAM
-                                                       jobs of every layer on 270 and 3 PRBs in
-                                                       granules of 4, at the air-interface pace,
-                                                       beside three downlink slots of one job of every
-                                                       layer over 273 PRBs, ``m_axis_dliq_tready`` low
-                                                       from cycle 250,000 of the pace for 200,000
-                                                       cycles
-   ``llr_stall_paced``    ``+test=paced_case``         The same uplink and downlink load, with the
-                                                       downlink symbols at their pace and
-                                                       ``m_axis_llr_tready`` low for 150,000 cycles
-                                                       from cycles 200,000, 400,000, 600,000 and
-                                                       800,000 of the pace
-   =====================  ===========================  ================================================
+   ==========================  ===========================  ================================================
+   Case                        Test                         Content
+   ==========================  ===========================  ================================================
+   ``dl_share``                ``+test=dl_share``           Three uplink slots with the content of
+                                                            ``full_load``, two DFT-spread 256QAM jobs of
+                                                            every layer on 270 and 3 PRBs in granules of
+                                                            4, and three downlink slots of one job of every
+                                                            layer over 273 PRBs in exact mode
+   ``dl_grant_share``          ``+test=case``               One OFDM job of every layer on 273 PRBs in
+                                                            granules of 4, Neumann mode with 4 factors,
+                                                            only symbol 0 active, beside one downlink job
+                                                            of every layer over 273 PRBs in Neumann mode
+                                                            with 4 factors, all posted together,
+                                                            ``DL_SHARE`` 3
+   ``dl_burst_feedback``       ``+test=dl_burst_feedback``  One two-pass OFDM job of every layer on 273
+                                                            PRBs in granules of 4 with symbols 0 and 13
+                                                            active, sent twice, and five downlink jobs in
+                                                            exact mode over two slots of 273 PRBs each
+   ``dliq_stall_paced``        ``+test=paced_case``         Three slots of two two-pass DFT-spread 256QAM
+                                                            jobs of every layer on 270 and 3 PRBs in
+                                                            granules of 4, at the air-interface pace,
+                                                            beside three downlink slots of one job of every
+                                                            layer over 273 PRBs, ``m_axis_dliq_tready`` low
+                                                            from cycle 250,000 of the pace for 200,000
+                                                            cycles
+   ``llr_stall_paced``         ``+test=paced_case``         The same uplink and downlink load, with the
+                                                            downlink symbols at their pace and
+                                                            ``m_axis_llr_tready`` low for 150,000 cycles
+                                                            from cycles 200,000, 400,000, 600,000 and
+                                                            800,000 of the pace
+   ``dliq_stall_paced_short``  ``+test=paced_case``         Two slots of the ``dliq_stall_paced`` load,
+                                                            ``m_axis_dliq_tready`` low from cycle 4,240 of
+                                                            the pace for 200,000 cycles
+   ``llr_stall_paced_short``   ``+test=paced_case``         Two slots of the ``llr_stall_paced`` load,
+                                                            ``m_axis_llr_tready`` low for 150,000 cycles
+                                                            from cycles 200,000 and 400,000 of the pace
+   ==========================  ===========================  ================================================
 
 ``gen_top_case.py`` writes every case but ``dl_burst_feedback``, which ``gen_dl_burst.py`` writes.
 
@@ -1216,9 +1226,13 @@ feedback re-inversion of uplink slot 0 and the first pass of uplink slot 1. It s
 the Interface Specification, section 14, requires that a downlink output stall never stops the
 uplink. ``llr_stall_paced`` holds the LLR output during the final passes of every slot and sets
 ``check_dl_pace``, because an uplink output stall must never stop the downlink. The uplink input
-may stall in that case. Both tests print, for each uplink slot, the cycles of its last antenna
-beat and last LLR block, and for each downlink slot the cycle of its last antenna beat and its
-margin to the next slot period.
+may stall in that case. The short twins hold the first two slots of both directions.
+``dliq_stall_paced_short`` holds the downlink output from cycle 4,240 of the pace, the same point
+of slot period 0, so the hold stops downlink slot 0 while the weights of downlink slot 1 are
+computed, and it covers the first pass of uplink slot 0 but no feedback re-inversion.
+``llr_stall_paced_short`` holds the LLR output twice, in slot periods 0 and 1. Both tests print,
+for each uplink slot, the cycles of its last antenna beat and last LLR block, and for each downlink
+slot the cycle of its last antenna beat and its margin to the next slot period.
 
 In ``dl_grant_share`` both directions request Neumann inversions. A Neumann request can start only
 while the Neumann unit of zm_inv holds no other matrix (Interface Specification, section 14.3), so
@@ -1300,9 +1314,33 @@ were not run. The figures are given in the following table.
                                          In zm_inv no uplink grant while the downlink waited
    ====================================  ===========================================================  ======
 
-``top_dliq_stall_paced_small`` and ``top_llr_stall_paced_small`` run in ``make test``. On a loaded
-machine the first took 123 processor-seconds to generate its case and 540 to simulate, and their
-large twins are in the ``full`` group.
+``top_dliq_stall_paced_small`` and ``top_llr_stall_paced_small`` run in the ``full`` group with
+their large twins, and their short twins ``top_dliq_stall_paced_short_small`` and
+``top_llr_stall_paced_short_small`` run in ``make test``. The four small-build cases ran again on
+the RTL of commit 80bb3f2, side by side on a loaded machine, with the figures below.
+
+.. table:: Paced cases and their short twins
+
+   ====================================  ===========================================================  ======
+   Test                                  Figures                                                      Result
+   ====================================  ===========================================================  ======
+   ``top_dliq_stall_paced_short_small``  No input stall cycle. Last-LLR latencies 164,117 and         Pass
+                                         143,321 cycles. Downlink slot 0 ended 45,979 cycles into
+                                         the next slot period because of the hold, slot 1 10,973
+                                         cycles before it. 545 processor-seconds of simulation
+   ``top_dliq_stall_paced_small``        No input stall cycle. Last-LLR latencies 169,851, 164,144    Pass
+                                         and 143,331 cycles. Downlink slot 1 ended 45,982 cycles
+                                         into the next slot period, slots 0 and 2 10,973 cycles
+                                         before it. 744 processor-seconds of simulation
+   ``top_llr_stall_paced_short_small``   Every downlink slot ended 10,973 cycles before the next      Pass
+                                         slot period. No input stall cycle, last-LLR latencies
+                                         355,367 and 210,999 cycles with the LLR holds. 493
+                                         processor-seconds of simulation
+   ``top_llr_stall_paced_small``         Every downlink slot ended 10,973 cycles before the next      Pass
+                                         slot period. No input stall cycle, last-LLR latencies
+                                         355,367, 509,607 and 365,236 cycles with the LLR holds.
+                                         707 processor-seconds of simulation
+   ====================================  ===========================================================  ======
 
 ``top_dl_share_small`` and ``top_dl_grant_share_small`` run in ``make test``, because each
 simulation took less than 4 processor-minutes (201 and 119 seconds). ``top_dl_burst_feedback_small``
@@ -2241,7 +2279,7 @@ The full-rate runs ``top_full_load_large`` and ``top_full_load_small`` (group ``
 They use the definition ``dv/tests/cases/top/full_load.json``, the same slot with one pass and no
 downlink. ``top_full_load_ofdm_small`` (group ``long``) runs three slots of the definition
 ``full_load_ofdm.json``, one single-pass OFDM job of every layer on 273 PRBs with 256QAM in
-granules of 12. The two channel tables and noise tables are in memory from the start and are shared by
+granules of 12. The channel and noise tables are in memory from the start and are shared by
 every slot, and every descriptor is in the queue before the first beat, so the tables and
 descriptors of each slot are ready more than one slot period ahead. The testbench draws
 the antenna samples and exponents at random (``ul_slots.txt``), sends the slots back to back

@@ -122,12 +122,18 @@ per-landing run. They are listed below.
 | gamma_p of every pass and the inverse residual against the condition number, both inversion modes | `top_two_pass_neumann_small`, and the `_invariants` post checks of the three feedback tests above |
 | Downlink, exact and Neumann mode, 20 dB power spread | `top_dl_exact_small`, `top_dl_neumann_small`, `top_dl_neumann_spread_small` |
 | Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_short_small` |
-| One output held while the other direction keeps its pace | `top_dliq_stall_paced_small`, `top_llr_stall_paced_small` |
+| One output held while the other direction keeps its pace | `top_dliq_stall_paced_short_small`, `top_llr_stall_paced_short_small` |
 
 The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
 the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, and
-`top_dl_grant_share_short_small` is `top_dl_grant_share_small` on 96 PRBs in place of 273. The
-longer cases run in the `full` group.
+`top_dl_grant_share_short_small` is `top_dl_grant_share_small` on 96 PRBs in place of 273.
+`top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` hold the first two slots
+of both directions of `top_dliq_stall_paced_small` and `top_llr_stall_paced_small`, with the same
+pass criteria. The first holds `m_axis_dliq_tready` low from cycle 4,240 of slot period 0 in place
+of slot period 1, so that the hold still falls while the weights of the next downlink slot are
+computed, and the second holds `m_axis_llr_tready` low twice in place of four times. The twins
+took 545 and 493 processor-seconds of simulation against 744 and 707 for the long cases, on the RTL
+of commit 80bb3f2 (`doc/verification.rst`, section 4.9). The longer cases run in the `full` group.
 
 `make test-full` runs the model self-tests and every test of every list. It adds the `full`
 group, which holds the other small-build and large-build top-level cases, and the `long` group,
@@ -314,7 +320,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 |---|---|
 | Feedback passes, open points | Every feedback case of `dv/tb/top/tests.list` passes bit exact on this RTL in both builds and none carries `known` (test section). Before the buffer hand-over, the model was corrected to the zm_sched specification in four places. A failed job reports the figures of the last stats record it received and the Delta of section 8.7 (sections 6.2 and 8.7). The job of a reload error takes its pass-1 figures from the zero data that the testbench memory returns with SLVERR. An abort or flush placed by final-pass blocks comes after the next slot's start has been accepted, so that slot is not dropped and its two-pass job sends its erasures in pass 1 (section 8.5, case key `next_slot_bound`). A spill write error of the first slot fails its job during pass 0, so its erasures belong to pass 1 (sections 5.2, 8.1 and 8.5), and the model refuses a spill write error outside the first slot, where the pass depends on timing. `top_abort_queued_feedback_small` aborts a two-pass job of a third slot that waits in the queue without a buffer, and `top_reset_overlap_small` resets the engine after 56 of the 112 final-pass blocks of a two-pass job while the next slot's two-pass job is in its first pass. Both place their event by an LLR block count, and neither checks by itself that the next slot is in its first pass at that point. zm_sched now hands an entry's buffer to the next slot once the entry's first pass has ended, each slot-store region records its owner entry, and a slot-corrupt event is matched by buffer and slot number (zm_sched specification, section 8.6). The unit tests `sched_handover_overlap`, `sched_spill_set_wait` and `sched_handover_wait` cover review rows R23, R35, R36 and R39 with the task models of the unit testbench. Of the top-level runs that the review gives for those rows, that of R39 is `top_feedback_region_owner_small`, and the throughput run over two-pass slots of R18, R23 and R35 is `top_throughput_large` with its small twin, which ran 8 back-to-back two-pass slots with no slot dropped and every job `OK`. A job aborted during a feedback re-inversion can send its record while its `fb_weight_stats` is still due. The table reader now holds a later job with the same tag in the same buffer until those figures have arrived (zm_sched specification, section 8.3, `sched_late_figures`). Each `symbol_done` is matched to the entry last bound to its buffer, so a heir's arrival on a region that the owner's slot never wrote stays with the heir (section 8.6, `sched_heir_arrival`). The same-cycle and flushed-slot cases of that match are reached by no test (section 10) |
 | Neumann requests limited by one matrix in the Neumann unit | The Neumann products run on the two product engines of the exact path in the slots that exact runs leave free, and each product loads its operands while the run before it is in the engine (zm_inv specification, section 10.7). Exact requests are accepted while the unit works, but the unit holds one matrix at a time, so a Neumann request waits for the one before it. Neumann requests follow each other every 68, 140, 176 and 204 cycles for P = 1 to 4 in the large build (`inv_neumann_rate_p1` to `_p4`), and three exact requests with one Neumann request of P = 4 take 4 x 57.87 cycles instead of 4 x 40 (`inv_mixed_rate`, 4 x 56.94 before exact requests of other clients could pass a waiting Neumann request). A Neumann request is offered to the arbiter only while the Neumann unit is free, so it never holds the grant from a request of another client (Interface Specification, section 14.3). The Neumann result must be ready when its slot in the output format comes, which the assertion `a_series_on_time` checks in every test but which is not proven for every traffic pattern. zm_inv_neumann and zm_inv_nscale each keep their own row-scaling pipeline |
-| Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases of `doc/verification.rst`, section 4.8, other than the three share cases, pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well, on the RTL of this version (test section). The other nine cases have no large-build twin. zm_gram and zm_inv each keep an output queue per direction, reserved before a request is granted, and zm_top connects the uplink queues to zm_dfe and the downlink queues to zm_dlw, which `tb_zm_top_checker` asserts in every top-level test by the client of every beat (Interface Specification, sections 14.2 and 14.3). A request that cannot start, for lack of room in its queue or because the Neumann unit is busy, is not offered to the arbiter. `top_dl_grant_share_small` and its short twin give the downlink Neumann-mode jobs, because with exact-mode downlink requests, which can start while the uplink waits for the Neumann unit, the downlink never waited behind N' - 1 uplink grants and the short case failed its check that the share was reached (no downlink grant by the share in 96). With the Neumann-mode downlink, 94 of 96 and 271 of 273 downlink inversions were granted by the share (`doc/verification.rst`, section 4.9). `top_dliq_stall_paced_small` holds `m_axis_dliq_tready` low for most of a slot while two-pass uplink slots run at the air-interface pace, and `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for long stretches while downlink slots keep their pace (`make test`). Both pass, but the first also passed on the RTL before the output queues, with the hold starting at cycle 120,000 or 250,000, so it has not shown the stall it guards against. Their large twins `top_dliq_stall_paced_large` and `top_llr_stall_paced_large` passed in the `full` group (test section). No top-level case measures how long downlink beats wait. A failed channel read reaches zm_prec on the job's last weight row, before its buffer can start a slot, and a flush ends every downlink job in zm_dlw and zm_prec before `FlushDone` (zm_sched_dl specification, sections 6 and 9, Interface Specification, section 13.2). Both are covered by unit tests (`prec_fail_*`, `prec_flush_*`, `dlw_fail_small`, `dlw_flush_small`, `sched_dl_axi`, `sched_dl_flush`, `sched_dl_flush_held`) and by the top-level cases `top_dl_fail_window_small` (with three more offsets of the slot start in the `full` group), `top_dl_flush_weights_small` and `top_dl_flush_precoding_small`. The failure-window cases pass on the RTL before this change as well, and the ports do not show whether any offset fell inside the few cycles of the old window. The flush bound of section 13.2 has been compared with these cases and `top_dl_flush_small` only, and its T_PRB term uses zm_gram and zm_inv latencies that no test measures. zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. Three share cases load the downlink beside the uplink (`doc/verification.rst`, section 4.9). `top_dl_share_small` runs three loaded uplink slots with a downlink slot of 273 PRBs each, posted one slot ahead, and every downlink slot start was taken 4 cycles after it was offered, against a bound of 5, with both outputs bit exact (`make test`). `top_dl_grant_share_small` keeps zm_inv busy with Neumann-mode uplink requests at `DL_SHARE` 3, and the bound checkers of zm_inv and zm_gram found no grant against the rules, with 204 of 273 downlink inversions and 102 downlink granules granted by the share before the output queues per direction. Both run in `make test`, `top_dl_grant_share_small` in its short twin. `top_dl_burst_feedback_small` posts a burst of five downlink jobs while a two-pass job re-inverts, and the last LLR may come at most 2 NUM_LAYER cycles later for each downlink inversion that zm_inv accepts during the re-inversion, since Interface Specification section 14 suspends the downlink guarantee then. It failed before the zm_inv rework (3,164 cycles later against a bound of 2,928) and passes on the RTL of commit 44531ff (3,865 against 4,144, `make test-full`). Part of that delay arises before the zm_inv input, most likely from the reload reads sharing the AXI read port and its reorder slots with the downlink channel reads. Interface Specification section 14.4 now bounds that share, with at most 8 reorder slots for Gram reloads and 8 kept for downlink channel reads (zm_dma_regs specification, section 3.3), and `top_dl_burst_feedback_small` passed on it in the `full` group (test section) |
+| Downlink verified at the top level in thirteen cases | The eleven small-build downlink cases of `doc/verification.rst`, section 4.8, other than the three share cases, pass bit exact on every `m_axis_dliq` beat and completion record, without `known`. `top_dl_exact_small` and `top_dl_neumann_small` run in `make test` and the other nine in the `full` group. Their large-build twins `top_dl_exact_large` and `top_dl_with_ul_large` passed as well, on the RTL of this version (test section). The other nine cases have no large-build twin. zm_gram and zm_inv each keep an output queue per direction, reserved before a request is granted, and zm_top connects the uplink queues to zm_dfe and the downlink queues to zm_dlw, which `tb_zm_top_checker` asserts in every top-level test by the client of every beat (Interface Specification, sections 14.2 and 14.3). A request that cannot start, for lack of room in its queue or because the Neumann unit is busy, is not offered to the arbiter. `top_dl_grant_share_small` and its short twin give the downlink Neumann-mode jobs, because with exact-mode downlink requests, which can start while the uplink waits for the Neumann unit, the downlink never waited behind N' - 1 uplink grants and the short case failed its check that the share was reached (no downlink grant by the share in 96). With the Neumann-mode downlink, 94 of 96 and 271 of 273 downlink inversions were granted by the share (`doc/verification.rst`, section 4.9). `top_dliq_stall_paced_small` holds `m_axis_dliq_tready` low for most of a slot while two-pass uplink slots run at the air-interface pace, and `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for long stretches while downlink slots keep their pace (`full` group, with short twins in `make test`). Both pass, but the first also passed on the RTL before the output queues, with the hold starting at cycle 120,000 or 250,000, so it has not shown the stall it guards against. Their large twins `top_dliq_stall_paced_large` and `top_llr_stall_paced_large` passed in the `full` group (test section). No top-level case measures how long downlink beats wait. A failed channel read reaches zm_prec on the job's last weight row, before its buffer can start a slot, and a flush ends every downlink job in zm_dlw and zm_prec before `FlushDone` (zm_sched_dl specification, sections 6 and 9, Interface Specification, section 13.2). Both are covered by unit tests (`prec_fail_*`, `prec_flush_*`, `dlw_fail_small`, `dlw_flush_small`, `sched_dl_axi`, `sched_dl_flush`, `sched_dl_flush_held`) and by the top-level cases `top_dl_fail_window_small` (with three more offsets of the slot start in the `full` group), `top_dl_flush_weights_small` and `top_dl_flush_precoding_small`. The failure-window cases pass on the RTL before this change as well, and the ports do not show whether any offset fell inside the few cycles of the old window. The flush bound of section 13.2 has been compared with these cases and `top_dl_flush_small` only, and its T_PRB term uses zm_gram and zm_inv latencies that no test measures. zm_sched_dl is instantiated beside zm_sched in zm_top rather than inside it. Three share cases load the downlink beside the uplink (`doc/verification.rst`, section 4.9). `top_dl_share_small` runs three loaded uplink slots with a downlink slot of 273 PRBs each, posted one slot ahead, and every downlink slot start was taken 4 cycles after it was offered, against a bound of 5, with both outputs bit exact (`make test`). `top_dl_grant_share_small` keeps zm_inv busy with Neumann-mode uplink requests at `DL_SHARE` 3, and the bound checkers of zm_inv and zm_gram found no grant against the rules, with 204 of 273 downlink inversions and 102 downlink granules granted by the share before the output queues per direction. Both run in `make test`, `top_dl_grant_share_small` in its short twin. `top_dl_burst_feedback_small` posts a burst of five downlink jobs while a two-pass job re-inverts, and the last LLR may come at most 2 NUM_LAYER cycles later for each downlink inversion that zm_inv accepts during the re-inversion, since Interface Specification section 14 suspends the downlink guarantee then. It failed before the zm_inv rework (3,164 cycles later against a bound of 2,928) and passes on the RTL of commit 44531ff (3,865 against 4,144, `make test-full`). Part of that delay arises before the zm_inv input, most likely from the reload reads sharing the AXI read port and its reorder slots with the downlink channel reads. Interface Specification section 14.4 now bounds that share, with at most 8 reorder slots for Gram reloads and 8 kept for downlink channel reads (zm_dma_regs specification, section 3.3), and `top_dl_burst_feedback_small` passed on it in the `full` group (test section) |
 | Full-rate single-pass runs, up to 2,576 cycles per slot | The miss depends on the load. With one OFDM job of 273 PRBs on every layer, 256QAM, granule 12 and one pass, three slots back to back at one beat per cycle in the small build give an LLR output period of 94,304 cycles against an input period of 91,728, so the last-LLR latency grows by 2,576 cycles per slot (23,351, 25,925 and 28,497 cycles, `top_full_load_ofdm_small`, `make test-long`, on the RTL of commit f842118). In that run the zm_dfe issue was held for corner-turn rows in 45,228 of 307,828 cycles, and the cause of the miss has not been traced. The two DFT-spread jobs of 270 and 3 PRBs of `top_full_load_small` miss by 24 cycles per slot, as follows. `top_full_load_large` and `top_full_load_small` drive loaded single-pass slots back to back at the full input rate of one beat per cycle, 183,460 cycles per slot in the large build, which is faster than the 245,760-cycle slot period. Before the channel queue of zm_mf was deepened from 8 to 16 words, the LLRs of consecutive slots left 229,320 cycles apart, 5 cycles per RE against 4 input beats, and the last-LLR latency grew by 45,860 cycles per slot (181,665 to 273,385). The small build showed the same ratio (114,660 cycles per slot against an input period of 91,732). The fifth cycle was in zm_mf. A channel word waits in its queue for the sample beats of its group, which the slot store returns after 4 cycles, so 8 credits allowed 8 words in every 10 cycles (`doc/verification.rst`, section 7.1). The channel queue now has 16 words. In the small build the output period then fell to 97,440 cycles against the input period of 91,732, and the last-LLR latency went from 52,498 to 58,206 cycles over 2 slots (`top_full_load_small`). Those 5,708 cycles per slot were demap lane 0 refusing DFT #0 for 408 cycles per job symbol, because a final-pass block was admitted only while a maximum block of 405 words fitted in the lane's 810-word store (`doc/verification.rst`, section 7.1). A lane now admits a block when its own words fit, frees each word as it is read and holds 32 block descriptors (zm_demap specification, section 5). With that, `top_full_load_small` gave an output period of 91,756 cycles and last-LLR latencies of 47,180 and 47,204 cycles, and lane 0 refused DFT #0 in no cycle. The latency still grows by 24 cycles per slot. DFT #0 carries 91,728 beats in a slot of 91,732 cycles, so a loss of 28 cycles per slot on its path gives that growth. The wait of a zm_dft slot stage before a block of smaller radix, which blocks of 3,240 and 36 points meet 28 times per slot, was suspected and removed (`dft_alternate` now measures 4.000 samples per cycle out against 3.991 before). `top_full_load_small` (`make test-long`) then gave the same output period of 91,756 cycles, last-LLR latencies of 47,191 and 47,215 cycles (11 cycles of added zm_dft latency) and the same stage counters, so the wait was not the cause. Idle-cycle counters in a second run place the loss in zm_mf. Its slot-store reads stop for one cycle at the start of each of the 28 job symbols of a slot, and DFT #0 inherits the same 28 idle cycles. zm_mf_fetch takes its next request only once the previous one is no longer active, which was taken for the cause. A trial that accepted the next request in the cycle of the last read passed every mf unit test and `top_multi_job_small`, `top_dfts_12_small` and `top_symbol_mask_small`, but `top_full_load_small` gave the same output period of 91,756 cycles and latencies of 47,191 and 47,215 cycles, so the idle cycle comes before the request port of zm_mf, and the trial was not kept. Counters in zm_sched then showed its sequencer holding the next matched-filter request in 183,273 cycles in which zm_mf was busy, and a run with the same trial showed zm_mf_fetch reading in every cycle from each request to its last read, with no credit wait and the next request already valid at 55 of the 56 job ends, and still the same period. The cause is therefore neither the command pace of the sequencer nor the request intake or credits of zm_mf_fetch, and it is not found. After these attempts the miss stands at 24 cycles per slot in the small build, 91,756 against 91,732 cycles (`top_full_load_small`, on the RTL of commit aef291e). At the air-interface pace the latency does not grow (`top_throughput_small`). The large build has not been measured at the full input rate since the change to zm_mf |
 | SINR accuracy measured on the bit-true model only | `make measure-sinr` measures the bit-true model, to which the RTL is bit exact in the top-level cases that pass. The RTL itself was not simulated over the 100 channels |
 | Iteration gain measured on the bit-true model only | `make measure-iteration` measures the bit-true model of the feedback passes. The RTL runs the same passes bit exact in every top-level feedback case, but the BER sweep was not simulated on the RTL |
