@@ -319,6 +319,13 @@ channels, symbols, noise and antenna gains. The keys of a definition are given b
    ``reload_error``        ``descriptor`` and ``granule`` of the Gram spill record whose reload
                            read returns SLVERR
    ``config``              Extra settings copied into ``config.txt``
+   ``steps``               Timed steps of ``+test=steps`` (section 6.2), in place of the posting
+                           keys. A descriptor's ``batch`` (0 by default) names the ``post`` step
+                           that posts it
+   ``watchdog_margin``     Cycles added to twice the stream beats for the watchdog, 2,000,000 by
+                           default, smaller where a stall is the expected failure
+   ``abort_slot_nums``     Slot numbers whose jobs of ``abort_tag`` the ``abort`` steps reach
+                           while they run, when later jobs use the same tag
    ======================  ========================================================================
 
 The files are listed below. All hexadecimal is lower case without a prefix.
@@ -360,7 +367,7 @@ which is kept full on purpose.
    ``dl_share``            ``DL_SHARE`` (the reset value)
    ``ul_desc_count``       Descriptors in the ring, the value written to ``UL_RING_TAIL``
    ``slots``               Slots in ``ul_stream.txt``
-   ``watchdog_cycles``     Cycle limit of the test, twice the stream beats plus 2,000,000
+   ``watchdog_cycles``     Cycle limit of the test, twice the stream beats plus ``watchdog_margin``
    ``expect_drop_slots``   ``CNT_DROP_SLOTS`` at the end of the test
    ``error_range``         ``LO HI``, byte addresses of the first and last byte that read SLVERR
    ``abort_after_blocks``  ``CTRL.ABORT_TAG`` is written once this many LLR blocks (of any tag)
@@ -1493,6 +1500,8 @@ given.
                                             read of a downlink channel table
    ``dl_flush_after_output``   none         ``CTRL.FLUSH`` written once this many ``m_axis_dliq``
                                             beats have left
+   ``abort_in_steps``          0            1 lets the job of ``abort_tag`` end in erasures after an
+                                            ``abort`` step
    ==========================  ===========  ============================================================
 
 Slot starts are counted from 0 as ``s_axis_ul`` takes them. An abort, flush or reset placed by a
@@ -1548,6 +1557,37 @@ The test waits for every expected antenna beat as it does for blocks and records
 limit counts antenna beats as output. At the end it checks the number of antenna beats, the
 symbol beats taken, ``DL_RING_HEAD`` and ``INT_STATUS.DlErr``. A downlink record is compared word
 by word like an uplink record.
+
+``+test=steps`` runs a case whose descriptors, slots and commands follow ``steps.txt``, one step
+a line, in order. It loads the case as the case test does, holds the antenna stream by slot and
+compares blocks and records in the same way. The steps are listed below. The generator turns a
+batch into the ring count up to the end of that batch and draws a value written ``LO:HI`` from
+the seed. The model takes a batch, and applies an abort, before the first slot that follows its
+step.
+
+.. table:: Steps of a steps case
+
+   ===================  ==========================================================================
+   Step                 Action
+   ===================  ==========================================================================
+   ``post B``           ``UL_RING_TAIL`` written with the descriptors up to batch B
+   ``taken B``          Wait until ``UL_RING_HEAD`` has reached them, read every 4 cycles, at most
+                        100,000 cycles
+   ``slot K``           The beats of stream slot K handed to the antenna source
+   ``drain``            Wait until the source has sent every beat handed to it
+   ``beats K N``        Wait until N beats of slot K have been sent
+   ``start K D``        Wait until D cycles after ``s_axis_ul`` took the start of slot K
+   ``delay N``          Wait N cycles
+   ``abort T``          ``CTRL.ABORT_TAG`` with tag T
+   ``record T N``       Wait until the Nth record of tag T is in the completion ring, at most
+                        400,000 cycles
+   ``before T U``       At the end, the first record of tag T must have been written before the
+                        first LLR block of tag U left
+   ===================  ==========================================================================
+
+A record counts as written in the cycle its first word appears in the ring entry, which the
+test reads every cycle. A tag used again after an abort starts a new run of blocks once the
+aborted job's record is written.
 
 6.3 Checkers
 ------------
@@ -1790,6 +1830,24 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``dl_flush_weights``,                           Small       Flush during weight computation and
    ``dl_flush_precoding``                                      during precoding, access in the first
                                                                cycle after it
+   ``sched_abort_repost``                          Both        Descriptor of a slot whose lone job
+                                                               was aborted, taken 45 cycles before
+                                                               the slot start (sections 4.2 and
+                                                               13.1)
+   ``sched_entries_full``                          Both        Slots cut every 640 cycles, the job
+                                                               of each next slot taken well before
+                                                               its start (sections 4.2 and 13.1)
+   ``sched_lone_ahead_cut``,                       Both        Lone jobs without ``last_in_slot``
+   ``sched_lone_ahead_whole``                                  posted for slots 80, 71 and 72, cut
+                                                               and whole (section 4.2)
+   ``sched_mask_zero_two``,                        Both        Jobs of two and four passes with
+   ``sched_mask_zero_four``                                    ``symbol_mask`` 0 (section 9.5)
+   ``sched_missing_at_start``                      Both        ``SLOT_MISSING`` of an older job at
+                                                               the start of a newer slot, before
+                                                               any block of that slot (section 4.2)
+   ``sched_abort_tag_reuse``                       Both        Abort of a four-pass job after its
+                                                               slot, its tag posted again at its
+                                                               record, at five abort points
    ==============================================  ==========  ====================================
 
 The small-build feedback cases ``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix`` are in

@@ -342,7 +342,7 @@ def build_case(case, build, seed):
         "dl_share": DEFAULTS["dl_share"],
         "ul_desc_count": len(descs),
         "slots": len(case["slots"]),
-        "watchdog_cycles": 2 * len(beats) + 2_000_000,
+        "watchdog_cycles": 2 * len(beats) + case.get("watchdog_margin", 2_000_000),
     }
     if any("cut_before" in slot for slot in case["slots"]):
         config["stream_beats"] = len(beats)
@@ -480,6 +480,8 @@ def post_stage(entry):
 
 def post_settings(case, count, beats, num_ant):
     """Testbench keys of the descriptor batches and the model's fetch points."""
+    if "steps" in case:
+        return step_settings(case)
     stages = [post_stage(entry) for entry in expand(case["descriptors"])]
     ranks = [POST_ORDER[stage] for stage in stages]
     if ranks != sorted(ranks):
@@ -507,6 +509,71 @@ def post_settings(case, count, beats, num_ant):
     return keys
 
 
+# ----------------------------------------------------------------------------
+# Timed steps
+# ----------------------------------------------------------------------------
+STEP_ARGUMENTS = {"post": 1, "taken": 1, "slot": 1, "drain": 0, "beats": 2, "start": 2,
+                  "delay": 1, "abort": 1, "record": 2, "before": 2}
+
+
+def step_value(word, rng):
+    low, _, high = word.partition(":")
+    return int(rng.integers(int(low), int(high) + 1)) if high else int(low)
+
+
+def step_settings(case):
+    """Steps of the testbench and the model's fetch and abort points.
+
+    A post or taken step names a descriptor batch, which the testbench turns
+    into the ring count up to the end of that batch. A value LO:HI is drawn
+    from the seed. The model takes a batch, and applies an abort, before the
+    first slot step that follows it, unless abort_slot_nums names the slots
+    whose jobs the aborts reach while they run.
+    """
+    rng = np.random.default_rng(case.get("step_seed", 0))
+    batches = [entry.get("batch", 0) for entry in expand(case["descriptors"])]
+    if batches != sorted(batches):
+        raise SystemExit("descriptors must be listed in batch order")
+    ends = {batch: sum(1 for value in batches if value <= batch) for batch in batches}
+    lines = []
+    posts = {}
+    abort_tag = None
+    slots_before = 0
+    delays = 0
+    for step in case["steps"]:
+        words = step.split()
+        command = words[0]
+        if command not in STEP_ARGUMENTS or len(words) != STEP_ARGUMENTS[command] + 1:
+            raise SystemExit(f"step '{step}' cannot be parsed")
+        values = [step_value(word, rng) for word in words[1:]]
+        if command in ("post", "taken"):
+            if values[0] not in ends:
+                raise SystemExit(f"step '{step}' names no batch")
+            if command == "post":
+                posts[values[0]] = slots_before
+            values[0] = ends[values[0]]
+        elif command == "slot":
+            slots_before += 1
+        elif command == "abort":
+            if "abort_slot_nums" not in case:
+                case["abort_slot"] = slots_before
+            abort_tag = values[0]
+        elif command in ("delay", "start"):
+            delays += values[-1]
+        lines.append(" ".join([command] + [str(value) for value in values]))
+    if sorted(posts) != sorted(set(batches)):
+        raise SystemExit("every descriptor batch needs one post step")
+    model_posts = []
+    for batch in sorted(posts):
+        before = posts[batch] if posts[batch] < slots_before else None
+        model_posts.append((batches.count(batch), before))
+    keys = {"model_posts": model_posts, "model_steps": lines, "step_delays": delays}
+    if abort_tag is not None:
+        keys["abort_tag"] = abort_tag
+        keys["abort_in_steps"] = 1
+    return keys
+
+
 def expected(config, memory, beats, case, figures=None):
     settings = top.Settings(config["num_ant"], config["num_layer"], config["ul_ring_base"],
                             config["ul_ring_size"], config["ul_desc_count"],
@@ -520,7 +587,8 @@ def expected(config, memory, beats, case, figures=None):
                             spill_write_error=spill_write_range(config),
                             abort_all_slot=case.get("abort_all_slot"),
                             next_slot_bound=bool(case.get("next_slot_bound")),
-                            figures_seen=figures)
+                            figures_seen=figures,
+                            abort_slot_nums=case.get("abort_slot_nums"))
     return top.run(settings, memory, beats)
 
 
@@ -534,6 +602,10 @@ def spill_write_range(config):
 
 def write_case(out, config, memory, beats, result):
     out.mkdir(parents=True, exist_ok=True)
+    steps = config.pop("model_steps", None)
+    if steps is not None:
+        (out / "steps.txt").write_text("".join(line + "\n" for line in steps))
+        config["watchdog_cycles"] += config.pop("step_delays")
     late_memory = config.pop("model_late_memory")
     if late_memory.beats:
         (out / "memory_late.txt").write_text("\n".join(late_memory.lines()) + "\n")
@@ -645,6 +717,7 @@ def main():
     args = parser.parse_args()
 
     case = load_case(args.case)
+    case.setdefault("step_seed", args.seed)
     recorder = NeumannRecorder()
     inv.invert = recorder
     for item in args.set:

@@ -58,6 +58,12 @@ class Settings:
     abort_all_slot: int = None
     next_slot_bound: bool = False
     figures_seen: object = None
+    abort_slot_nums: tuple = None
+
+    def aborts(self, desc):
+        """The abort names this job, and only the jobs of abort_slot_nums when given."""
+        return desc.tag == self.abort_tag and (self.abort_slot_nums is None
+                                               or desc.slot_num in self.abort_slot_nums)
 
     def post_points(self):
         """(descriptor count, index of the slot it is fetched before) in ring order."""
@@ -575,7 +581,7 @@ def run(settings, memory, beats):
 
         # an abort that reaches a job while it is still queued
         if position == settings.abort_slot:
-            for desc in [job for job in queued if job.tag == settings.abort_tag]:
+            for desc in [job for job in queued if settings.aborts(job)]:
                 queued.remove(desc)
                 fail_job(desc, records.ABORTED, error=False)
             intake()
@@ -658,7 +664,7 @@ def run(settings, memory, beats):
                         desc, settings, weights[id(desc)][:4], weights[id(desc)][4], slot,
                         deltas, figures_seen=settings.figures_seen)
                 blocks.extend(job_blocks)
-                if aborted or desc.tag == settings.abort_tag:
+                if aborted or settings.aborts(desc):
                     completions.append(completion(desc, records.ABORTED))
                 else:
                     completions.append(completion(desc, records.OK, statistics,

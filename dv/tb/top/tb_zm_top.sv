@@ -424,6 +424,7 @@ module tb_zm_top
   `include "tb_zm_top_corner.svh"
   `include "tb_zm_top_share.svh"
   `include "tb_zm_top_paced.svh"
+  `include "tb_zm_top_steps.svh"
 
   initial begin
     string test;
@@ -443,6 +444,7 @@ module tb_zm_top
       "dl_share": test_dl_share();
       "dl_burst_feedback": test_dl_burst_feedback();
       "paced_case": test_paced_case();
+      "steps": test_steps();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 

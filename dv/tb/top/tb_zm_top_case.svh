@@ -364,6 +364,7 @@ endfunction
 
 function automatic logic erasure_tail_allowed(input int unsigned tag);
   if (setting("flush_after_blocks") >= 0 || setting("flush_at_slot_start") >= 0) return 1'b1;
+  if (setting("abort_in_steps") > 0) return tag == setting("abort_tag");
   if (setting("abort_after_blocks") < 0 && setting("abort_at_slot_start") < 0) return 1'b0;
   return tag == setting("abort_tag") || setting("abort_tag") == AbortAllTag;
 endfunction
