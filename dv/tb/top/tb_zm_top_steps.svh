@@ -177,8 +177,8 @@ task automatic run_step(input string line, output logic ok);
   longint second;
   int fields;
 
-  // Verilator gives -1 when the line ends before the last value, so missing
-  // values are padded with -1
+  // A line that ends before the last value makes $sscanf return -1 here, so
+  // missing values are padded with -1
   fields = $sscanf({step_words(line), " -1 -1"}, "%s %d %d", command, first, second);
   ok     = 1'b1;
   case (command)
