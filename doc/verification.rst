@@ -1847,7 +1847,8 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
                                                                any block of that slot (section 4.2)
    ``sched_abort_tag_reuse``                       Both        Abort of a four-pass job after its
                                                                slot, its tag posted again at its
-                                                               record, at five abort points
+                                                               record, at five abort points within
+                                                               3,000 cycles of the next slot start
    ==============================================  ==========  ====================================
 
 The small-build feedback cases ``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix`` are in
