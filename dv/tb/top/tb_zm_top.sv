@@ -425,6 +425,7 @@ module tb_zm_top
   `include "tb_zm_top_share.svh"
   `include "tb_zm_top_paced.svh"
   `include "tb_zm_top_queue.svh"
+  `include "tb_zm_top_steps.svh"
 
   initial begin
     string test;
@@ -448,6 +449,7 @@ module tb_zm_top
       "ul_flush_reads": test_ul_flush_reads();
       "reset_between_edges": test_reset_between_edges();
       "dl_abort_all_queue": test_dl_abort_all_queue();
+      "steps": test_steps();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 
