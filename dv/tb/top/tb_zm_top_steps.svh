@@ -116,7 +116,7 @@ endtask
 // ----------------------------------------------------------------------------
 // Step commands
 // ----------------------------------------------------------------------------
-task automatic wait_ring_head(input longint target, output logic ok);
+task automatic wait_step_ring_head(input longint target, output logic ok);
   logic [ApbDataWidth-1:0] head;
   longint unsigned start = cycle;
   do begin
@@ -183,7 +183,7 @@ task automatic run_step(input string line, output logic ok);
   ok     = 1'b1;
   case (command)
     "post":   reg_write(RegUlRingTail, 32'(first));
-    "taken":  wait_ring_head(first, ok);
+    "taken":  wait_step_ring_head(first, ok);
     "slot":   push_step_slot(int'(first), ok);
     "drain":  ul_source.wait_done();
     "beats": begin
