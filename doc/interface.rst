@@ -688,18 +688,38 @@ where the terms are given in the following table.
    Term       Cycles
    =========  ===========================================================================
    T_AXI      From t = 0 to the last R or B beat of the requests issued before the flush
-   T_UL       The uplink part, in which the blocks in flight and the erasures of the
-              aborted jobs leave on ``m_axis_llr`` (section 5.3), and the Gram requests
-              already sent end. The rows of such a request that were not read before
-              t = 0 are taken at up to one per cycle without a memory read
+   T_UL       At most max(F + E + W + S_UL + 32, G_U). F is the cycle in which the last
+              block that was in flight at t = 0 leaves the equalizer, and such blocks
+              finish as in normal operation. E is the sum of 3 P L + 1 over the
+              erasure commands, one for each aborted job and set bit of its
+              ``symbol_mask`` whose final-pass blocks were not in flight at t = 0, with
+              P = ``prb_count`` and L = ``num_layers``. An erasure block of N
+              subcarriers thus takes N/4 cycles for its ceil(N Qm/64) beats, about
+              Qm/16 beats per cycle. W is the number of beats of the final-pass blocks
+              in flight at t = 0 and of the longest erasure block, and S_UL is the
+              number of cycles with ``m_axis_llr_tvalid`` high and
+              ``m_axis_llr_tready`` low. The uplink Gram requests accepted before
+              t = 0, at most two, end within G_U = (g + 2) x ``NUM_LAYER`` x
+              (``NUM_LAYER`` + 1)/2 + NG + 17, where g is the number of their granules
+              not yet started and NG is given in section 14.2. G_U holds while their
+              rows, which are no longer read from memory, are offered in every cycle
    T_DL       max(P + S_DL + 32, 8 T_PRB)
    P          Beats of the slot being precoded that remain at t = 0, at most
               14 x 3,276 x ``NUM_ANT``/16 (183,456 in the large build and 91,728
               in the small one), and zero when no slot is being precoded
    S_DL       Cycles with ``m_axis_dliq_tvalid`` high and ``m_axis_dliq_tready`` low
    T_PRB      ``NUM_ANT`` x ``NUM_LAYER``/4 + 4 ``NUM_ANT`` + T_G + T_I + 64, the time of one
-              PRB through the weight unit, with T_G and T_I the time that zm_gram and zm_inv
-              take for one downlink request including its wait behind uplink requests
+              PRB through the weight unit
+   T_G        At most (N + 2) x ``NUM_LAYER`` x (``NUM_LAYER`` + 1)/2 + NG + 17 with
+              N = max(``DL_SHARE``, 1), from the first cycle in which a downlink Gram
+              request can start (section 14.2) to its last beat in the downlink queue,
+              while the rows of each uplink granule are offered in every cycle
+   T_I        At most 4 N x ``NUM_LAYER`` + 27 x ``NUM_LAYER`` + log2(``NUM_LAYER``) +
+              45, from the first cycle in which an exact downlink inverter request can
+              start (section 14.3) to its last result beat, outside a feedback
+              re-inversion and while each uplink request offers its beats in
+              consecutive cycles. A request in Neumann mode is not bounded by T_I,
+              since it also waits for the Neumann unit and its Neumann products
    R          Completion records, one per ended job of either direction, written one at a
               time while the completion ring has room. Each record takes at most 10 cycles
               from the B handshake of the record before it, or from the end of T_AXI for
