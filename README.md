@@ -36,10 +36,12 @@ direction running (Interface Specification, section 14). The large build meets t
 target: 8 two-pass target slots at the air-interface pace beside a full downlink slot in every
 slot period gave no input stall, a mean LLR output period of 244,094 cycles and last-LLR
 latencies up to 272,756 cycles, and the same load at the full input rate a steady output period
-of 206,169 cycles (`make measure-throughput`). The engine is not complete: the accuracy of a
+of 206,169 cycles (`make measure-throughput`, on the RTL of commit 0479560, before the
+scheduler and flush repairs of this version, and not run again since). The engine is not complete: the accuracy of a
 layer with rho near 1 that shares its channel with a stronger layer, up to 2,576 cycles per slot
-of the single-pass runs at the full input rate, coverage in CI, and the synthesis of several units are
-open (see Known issues).
+of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and two
+faults found by reading the scheduler (a downlink slot left open when its aborted last job is dropped,
+and a spill set held by a slot posted far ahead) are open (see Known issues).
 
 ## Block diagram
 
@@ -104,7 +106,7 @@ packages these use and runs `make ci`.
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
 test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and thirty-one small-build top-level tests chosen so that each feature keeps one case in the
+slot, and thirty-seven small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. They are listed below.
 
 | Feature | Small-build tests in `make test` |
@@ -122,6 +124,9 @@ per-landing run. They are listed below.
 | gamma_p of every pass and the inverse residual against the condition number, both inversion modes | `top_two_pass_neumann_small`, and the `_invariants` post checks of the three feedback tests above |
 | Downlink, exact and Neumann mode, 20 dB power spread | `top_dl_exact_small`, `top_dl_neumann_small`, `top_dl_neumann_spread_small` |
 | Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_short_small` |
+| Slot start while a descriptor of its slot is in validation or waits for a slot entry, a lost slot ended at the newer slot's start | `top_sched_entries_full_small`, `top_sched_missing_at_start_small` |
+| Flush with a downlink job held for its slot, the downlink queue after `ABORT_ALL`, a flush during channel table reads | `top_dl_flush_open_small`, `top_dl_abort_all_queue_small`, `top_ul_flush_reads_small` |
+| Reset falling between clock edges with transfers waiting on every output | `top_reset_between_edges_small` |
 | One output held while the other direction keeps its pace | `top_dliq_stall_paced_short_small`, `top_llr_stall_paced_short_small` |
 
 The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
@@ -338,7 +343,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
 | Expected failures of model self-tests | `test_ill_conditioned_flag[10000.0]` and `test_residual_against_recomputed[1000000.0]` in `dv/model/tests/test_inv.py`, the SINR log-table bound of zm_dfe (3.37 against a stated 3 units of 256 x log2) in `dv/model/tests/test_dfe.py`, and 13 points of `dv/model/tests/test_dfe_rho.py` (10 of the gain and weight sweep, 1 of the `kappa` sweep and the X_pp = 1.0 draw in both modes, see the row on rho near 1) |
 | Mutants M14 and M28 waived as equivalent | Both waivers the table allows are taken. The eqy proof of M28 (`dv/mutants/M28.eqy`) covers the 16-layer build only. It was repeated on the RTL of commit dbc9d44, with the job register `scale0_q`, which is loaded on the mutated line, now left unmatched beside the other job registers, and passed in 29 minutes of wall time with one job (`prove_mutant.py M28 -j 1`) |
-| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, a write the language drops. `dv/mutants/M46.eqy` proves it equivalent on zm_dft_slot with `SLOT` 0. The unit has no build parameter, so the proof holds for both builds, but the other five slot stages, whose tables differ, were not proved. `prove_mutant.py M46 -j 1` passed in 10 minutes 58 seconds of wall time and 9 minutes 42 seconds of processor time, and its waiver rests on that proof and does not count towards the two allowed. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. Interface Specification section 9.5 now gives the order of an uplink and a downlink record ready in the same cycle (the direction that did not write the last record first, the uplink first after reset), and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds, and `make mutants` reads the waiver text and does not run the proofs again. Row M36 left the table, because the row writers per lane of the soft return removed its line. Rows M51 (zm_dfe_soft, killed by `dfe_soft_random_small`), M52 and M53 (zm_inv_resid, killed by `inv_bitexact_neumann_p3`), M54 (zm_prec, killed by `prec_fail_after_start_small`) and M55 (zm_dlw_issue, killed by `dlw_flush_small`) were drawn for the units changed in this version. The script draws lines from the whole file, so none of them falls on a line added in this version |
+| Mutant rows of the new logic | Rows M31 to M40 cover zm_dlw, the feedback feed and fetch and the soft return of zm_dfe, the feedback sequencer, the layer scales and the Gram spill of zm_sched. M37 survived `sched_two_pass` and is killed by `sched_soft_backlog`, written for it. Every row ran in the `.ci/run` of this version (test section). Rows M41 and M42 were drawn for zm_sched_dl and its record merge. M41 is killed by `sched_dl_basic`. Rows M43, M44 and M47 were drawn for the zm_sched sequencer after the buffer hand-over and are killed by `sched_handover_wait` and `sched_handover_overlap`, M45 for the demap lane is killed by `demap_behind_max`, and M46 for the zm_dft slot stage survives `dft_alternate`. M46 lets a delay loop write one element past the end of `group_side_q`, a write the language drops. `dv/mutants/M46.eqy` proves it equivalent on zm_dft_slot with `SLOT` 0. The unit has no build parameter, so the proof holds for both builds, but the other five slot stages, whose tables differ, were not proved. `prove_mutant.py M46 -j 1` passed in 10 minutes 58 seconds of wall time and 9 minutes 42 seconds of processor time, and its waiver rests on that proof and does not count towards the two allowed. Rows M02 and M27 left the table, because the zm_dft slot-stage rework and the hand-over removed their lines. M26, M43, M44 and M47 were re-pointed to their moved lines after the writer match of the zm_sched sequencer and are killed in the `.ci/run` of this version. M42, the reset value of the merge's turn bit, survived `sched_dl_basic`, which runs without the merge. The zm_sched_dl specification gives the order in which its merge takes an uplink and a downlink record offered in the same cycle (the direction that did not write the last record first), while Interface Specification section 9.5 leaves the order of pending records of both directions to the engine, and `sched_dl_merge`, a unit test of the merge written for it, kills M42. Rows M48 and M49 were drawn for the Neumann unit of zm_inv after its products moved to the two engines of the exact path, and M50 for zm_sched. M50 stops the cycle count behind `slot_cycles` and survived `sched_late_figures` until the zm_sched testbench gained a check of every `slot_cycles` load against its own count, which kills it. M48 and M49 survive `inv_bitexact_mixed_rate` and are proved equivalent by eqy on zm_inv_neumann with two layers, so their waivers rest on the proofs and do not count towards the two allowed. M48 sets the default of `factor_last`, which is read only together with `factor_valid`, and `dv/mutants/M48.eqy` leaves both unmatched, so the proof compares their readers. It passed in 6 minutes 28 seconds with one job. M49 sets the reset value of `all_issued_q`, which is read only in the PRODUCT state, entered from FORM with the flag cleared. `dv/mutants/M49.eqy` gives both designs their reset state as initial values and leaves the sequence registers unmatched, so the proof follows both copies from reset. It passed in 3 minutes 49 seconds with one job. Neither proof covers the 8 or 16 layers of the builds, and `make mutants` reads the waiver text and does not run the proofs again. Row M36 left the table, because the row writers per lane of the soft return removed its line. Rows M51 (zm_dfe_soft, killed by `dfe_soft_random_small`), M52 and M53 (zm_inv_resid, killed by `inv_bitexact_neumann_p3`), M54 (zm_prec, killed by `prec_fail_after_start_small`) and M55 (zm_dlw_issue, killed by `dlw_flush_small`) were drawn for the units changed in this version. The script draws lines from the whole file, so none of them falls on a line added in this version |
 | zm_dft rounds its per-block shift half to even | A deliberate exception to the project rounding rule, stated in its specification, to avoid a bias at the zero-frequency output |
 | Feedback gain of a layer with rho near 1 | zm_dfe forms the feedback gain, `kappa` and the demapper weight from the gap (S X S G)_pp of the delivered X and the granule's G, summed with its own exponent (zm_dfe specification, section 8.4), and reports `kappa` as a 16-bit floating field (Interface Specification, completion record). `test_gap_within_its_bound_over_delta` in `dv/model/tests/test_dfe_rho.py` finds the gap within the bound of the Algorithm Specification, section 9, at every point of its sweep, and the X_pp = 1.0 draw of `test_dfe_feedback.py` (seed 26) now gives a finite gain and a non-zero weight. Against the double-precision receiver, `test_dfe_rho.py` (`make test-model`) sweeps Delta_p of one layer from 1 to 2^-12. On random channels every figure stays within 0.3% and `kappa` within 0.1%, and with both layers of a shared channel at the same Delta_p within 10%. On a layer that shares its channel with one layer at Delta = 1, the gain error is 6% to 33% in exact mode (33% at 2^-10), up to 31% for the gain and 32% for the weight in Neumann mode down to 2^-11, and 220% for the gain and 100% for the weight in Neumann mode at 2^-12. This error is (S E S G)_pp, the entry error E of X from zm_inv times a cancellation ratio near 2 G_pp + 1, which zm_dfe does not reduce, and the gain still removes the bias of the X that the engine applies. With a layer 20 dB below the other on one channel, the Gram rounded to 16 bits is not positive definite in some granules, and the weak layer's figures are off by 100% or more at Delta_p = 1 and 2^-1 in exact mode and from 1 to 2^-2 in Neumann mode, where its gain saturates in some granules. The points past the 1 dB allowed to the worst layer are expected failures of that test. `top_three_pass_rho_identical_users_small` is a known failure for the pivot clamp of zm_inv (row on the first-pass pivot). The entry error of zm_inv on shared channels, which starts in its Q16.16 pivots, is not changed, so the accuracy of a layer with rho near 1 that shares its channel stays open |
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
