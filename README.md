@@ -176,31 +176,30 @@ The figures of those simulations, with no exclusion, are listed below per RTL fo
 | top | 5/5 | 100.0 | 7/7 | 100.0 |
 | Total | 7800/8008 | 97.4 | 4695/4914 | 95.5 |
 
-Runs of this version, 2026-12-22. Each `.ci/run` below ran on a clean clone with an empty `HOME`
-and `CI=true`, pinned with `taskset`, so `JOBS` followed the cores it was given. On two cores
-(`taskset -c 0,1`) the clone of commit 2602a14, which has the RTL, tests and mutant table of this
-version, passed in 86 minutes 41 seconds of wall time, beside other work on the other six cores. Its `make test` took 37 processor-minutes of C++ compiles, 6 of verilation, 70 of simulation and 8 of case generation and checks, and the two paced cases `top_dliq_stall_paced_small` and `top_llr_stall_paced_small` alone took 22 of those simulation minutes. `make lint`,
-`make elab` and `make formal` passed, the model self-tests gave 832 passed and 16 expected
-failures, `make test` passed 348 tests with 0 failures and the known failure of
-`top_three_pass_rho_identical_users_small`, and `make mutants` killed 47 of the 52 rows, with M14
-and M28 waived and M46, M48 and M49 proved equivalent. On four cores (`taskset -c 2-5`, beside
-the two-core run and two measurement runs) the clone of commit 0479560, which differs only in the
-generate guard of zm_dma_rd_mgr that the reorder-buffer proof needs, took 46 minutes 15 seconds
-and gave the same results for `make lint`, `make elab`, the model self-tests, `make test` (348
-passed, 0 failed) and `make mutants`, while `make formal` failed on that proof, which the guard
-mends. The limits asked are 30 minutes on the 8-core machine and 100 minutes on two cores. The
-8-core machine was not measured alone. The earlier figure of 24 minutes 1 second on six cores
-was taken before the paced top-level cases and the rho-near-1 cases joined `make test`.
+Runs of this version, 2026-12-23 and 24. `.ci/run` ran on a clean clone of commit 4ef8572, which
+has the RTL, tests and mutant table of this version, with an empty `HOME` and `CI=true`, pinned to
+two cores with `taskset -c 0,1` while the `full` group ran on the other six. When this README was written, 88 minutes into that run, `make lint`, `make elab`, `make formal`
+and `make mutants` had passed (mutants: 47 of 52 rows killed, M14 and M28 waived, M46, M48 and
+M49 proved equivalent), the model self-tests had given 832 passed and 16 expected failures, and
+`make test` had passed 239 simulations with 0 failures and the known failure of
+`top_three_pass_rho_identical_users_small`, with some unit tests still to run, so the run had not
+ended and its wall time on two cores is not known. It is above the 86 minutes 41 seconds of the
+version before and may be above the 100 minutes asked. The limits
+asked are 30 minutes on the 8-core machine and 100 minutes on two cores. The 8-core machine was not
+measured alone. Before it, on the same RTL, `make lint` passed, the model self-tests gave 832 passed
+and 16 expected failures, every `sched_*` and `dma_*` unit test passed (89), and the 15 mutant rows
+of zm_sched, zm_sched_dl and zm_dma_regs were killed.
 
-`make test-full` was run in parts on the RTL of this version. `make test` ran in the two-core
-`.ci/run` above, and the `full` group ran as `run_tests.py --group full -j 4` on commit a999458,
-whose RTL and tests are those of commit 2602a14, in 80 minutes of wall time on four cores: 118
-tests passed and 0 failed, among them every large-build twin of the group, and the known-issue
-tests `top_three_pass_rho_identical_users_large`, `top_abort_backpressure_large` and
-`top_abort_backpressure_d16_small` failed as listed. Of the `long` group, `top_throughput_large`
-and `top_capacity_large` (commit 0479560) and `top_throughput_small` and `top_capacity_small`
-(commit ccca2e2) ran and passed (Measured results). `top_full_load_*`, `ingest_full_*` and
-`top_slot_drop_large` were not run on this version.
+`make test-full` was run in parts on the RTL of commit 4ef8572. `make test` ran in the two-core
+`.ci/run` above, and the `full` group ran as `run_tests.py --group full -j 6` on six cores. When this README was written it had passed 131 tests with 0 failures, among them the large-build
+twins of every new scheduling, downlink queue, flush and reset case except the ones named below, and
+the known-issue tests `top_sched_mask_zero_*`, `top_sched_abort_tag_reuse_*`,
+`top_ul_flush_reads_large`, `top_three_pass_rho_identical_users_large`, `top_abort_backpressure_large`
+and `top_abort_backpressure_d16_small` had failed as listed. The rest of the group had not ended.
+Of the `long` group, only `top_full_load_ofdm_small` ran on this version (commit f842118, before the
+repairs of zm_sched, zm_sched_dl and zm_dma_regs). `top_throughput_*` and `top_capacity_*` last ran
+on commits 0479560 and ccca2e2 (Measured results), and `top_full_load_*` other than the OFDM case,
+`ingest_full_*` and `top_slot_drop_large` were not run on this version.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -337,7 +336,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Synthesis on this version: zm_ingest misses the port budget, zm_dfe and zm_inv unfinished, seven units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only four of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_dft, zm_mf, zm_dlw, zm_prec, zm_sched, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. On commit f26c282, 88 of the 282 simulations of `make test` ran with coverage, without the large-build model and without the unit tests of ten units, and gave 97.4% of lines (7800 of 8008) and 95.5% of branch points (4695 of 4914) with no exclusion, and two cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4), the share of zm_wrr_arb, the region credits and owners of zm_sched (`zm_sched_regions`, two buffers of two symbols) and its LLR stream stage (`zm_sched_llr`, four jobs and 2-bit tags) without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the zm_sched region owners at full size and the assumptions their proof makes of the sequencer and zm_ingest (asserted in simulation only), and the LLR block accounting of a zm_sched job (its block count across passes and aborts), whose counts stay in the job table of zm_sched.sv. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 86 minutes 41 seconds on two cores against a limit of 100 (test section), with `make formal` and the paced top-level cases in it, which leaves about 26 processor-minutes on two cores. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone, and the four-core run of this version took 46 minutes 15 seconds beside other work |
+| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 86 minutes 41 seconds on two cores on the version before, against a limit of 100, and the two-core run of this version had not ended after 88 minutes (test section), so the two-core limit may be missed. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone, and the four-core run of this version took 46 minutes 15 seconds beside other work |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
@@ -357,7 +356,10 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Flush bound terms derived, not measured | T_UL, T_G and T_I of Interface Specification section 13.2 were derived by reading the RTL and are checked by no test. T_UL depends on F, the cycle in which the last block in flight leaves the equalizer, which cannot be computed from the ports, and a downlink inverter request in Neumann mode is not bounded by T_I. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` takes T_UL as zero and 4,000 cycles for T_G and T_I together |
 | Flush of unissued reads | During a flush zm_dma_rd_mgr answers every granted burst locally with zero data and `error` set, and the flush ends only when every such beat has been taken, so a client that stops taking read data during a flush would hold the flush open (zm_sched cannot, zm_dlw and the Gram reload were not checked). The `dma_rd.order` proof ties `block` low, so the local answers are checked by simulation (`dma_flush_reads`) and the `rd_local_not_issued` assertion only. A real AXI error on a descriptor read that returns during a flush no longer halts its ring, the descriptor is read again after the flush |
 | Late Delta record of a failed job | Found by reading zm_sched, not simulated. Delta records are matched by tag, and a failed job's record frees its tag, so a pass-0 Delta record of that job that arrives late could be taken by a new job with the same tag whose last symbol matches |
+| Flush of a long channel table in the large build | `top_ul_flush_reads_large` fails (known). The reads of a flushed job are now answered inside zm_dma_regs, but its Gram requests still drain through zm_gram at the array rate, 136 cycles per granule in the large build, so the flush took 47,628 and 95,699 cycles in two rounds and had not ended 100,000 cycles into the third, on a table of up to 273 PRBs (up to about 111,000 cycles). The term G_U of the flush bound allows this, the test's bound takes T_UL as zero, and it is not shown that the third round ends. The small build passes (`top_ul_flush_reads_small`, 36 cycles per granule) |
+| Record figures of a multi-pass job with a zero `symbol_mask` | `top_sched_mask_zero_two_*` and `top_sched_mask_zero_four_*` fail (known) on three record fields only. The job now ends `OK` with `passes_done` equal to `passes` and the later slots run, but its record gives `delta`, `gamma` and `sinr_log2` zero, where the model gives the first-pass figures. The zm_sched specification takes the figures from `weight_stats` when it has arrived and zero otherwise, and does not say whether a job without symbols gets one |
+| `top_sched_abort_tag_reuse_small` and `_large` fail (known) | The step model expects zero figures and `passes_done` 0 for the aborted four-pass job, but the abort reaches the job in a feedback pass, after which the engine reports the passes that had ended and their figures (zm_sched specification, section 8.7). The fault it was written for is shown by `sched_abort_index_reuse` in the unit testbench, and no `a_entry_commands` assertion fired in either build |
 | Retired downlink jobs, untested paths | zm_sched_dl counts the reports still owed by recorded downlink jobs per tag (zm_sched_dl specification, section 9). A tag reused while a retired job with that tag still owes a report, and a full count of three, are reached by no test |
 | Multi-pass jobs with a zero `symbol_mask` | Such a job takes pass 0 as its final pass and reports `passes_done` equal to `passes` (Interface Specification section 11.1). The reference model gives it the first-pass figures, and the Delta field 65,535, from the same rule, not from figures of its own |
-| Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count, whose fault `sched_abort_index_reuse` shows in the unit testbench |
+| Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count |
 | Uplink latency under LLR backpressure | `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for 150,000 of every 200,000 cycles, and the last LLR of its slot 1 left 509,607 cycles after that slot's last input, past the 491,520 of the target, which is stated without output backpressure. The case checks the downlink pace, not the uplink latency. `check_throughput.py --terms full` judges the output period only, so `top_full_load_ofdm_small` passes while its latency grows by 2,576 cycles per slot |
