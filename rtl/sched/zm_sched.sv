@@ -930,6 +930,48 @@ module zm_sched
                       job_last_symbol[delta_job] == delta.data.symbol &&
                       LayerCntWidth'(delta.data.layer) < job_layers[delta_job];
 
+  // Delta records owed by each live job, num_layers for every non-final
+  // command sent. The job's record waits until it owes none, because a
+  // failed job's erasure blocks of a later pass can leave lane 1 before its
+  // earlier records leave lane 0, and a later job with the freed tag would
+  // take them.
+  logic [NumJob-1:0][BlockWidth-1:0] job_delta_owed;
+  logic [NumJob-1:0]                 job_owes_delta;
+  logic [NumJob-1:0]                 job_live;
+  logic                              delta_owed_found;
+  logic                              eq_owes;
+  logic                              fb_owes;
+
+  assign eq_owes = eq_cmd.valid && eq_cmd.ready && !eq_cmd.data.final_pass;
+  assign fb_owes = fb_cmd.valid && fb_cmd.ready && !fb_cmd.data.final_pass;
+
+  always_comb begin
+    delta_owed_found = 1'b0;
+    for (int j = 0; j < NumJob; j++) begin
+      job_live[j]       = job_valid[j] && !job_recorded[j];
+      job_owes_delta[j] = job_delta_owed[j] != '0;
+      if (job_live[j] && job_owes_delta[j] && job_tag[j] == delta.data.tag) begin
+        delta_owed_found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_delta_owed <= '0;
+    end else begin
+      for (int j = 0; j < NumJob; j++) begin
+        job_delta_owed[j] <= job_delta_owed[j] +
+            (eq_owes && job_live[j] && job_tag[j] == eq_cmd.data.tag ?
+             BlockWidth'(eq_cmd.data.num_layers) : '0) +
+            (fb_owes && job_live[j] && job_tag[j] == fb_cmd.data.tag ?
+             BlockWidth'(fb_cmd.data.num_layers) : '0) -
+            BlockWidth'(delta.valid && delta.ready && job_live[j] && job_owes_delta[j] &&
+                        job_tag[j] == delta.data.tag);
+      end
+    end
+  end
+
   zm_sched_delta u_delta (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -1011,7 +1053,7 @@ module zm_sched
     done_job   = '0;
     for (int j = NumJob - 1; j >= 0; j--) begin
       if (job_valid[j] && !job_recorded[j] && job_final_done[j] &&
-          job_sent[j] == job_expected[j]) begin
+          job_sent[j] == job_expected[j] && !job_owes_delta[j]) begin
         done_found = 1'b1;
         done_job   = JobWidth'(j);
       end

@@ -59,7 +59,10 @@ module zm_sched_checker
     input logic                                                   soft_fire,
     input logic         [            NumJob-1:0][ EntryWidth-1:0] job_entry,
     input logic         [          JobWidth-1:0]                  soft_job,
-    input logic         [        EntryWidth-1:0]                  soft_entry
+    input logic         [        EntryWidth-1:0]                  soft_entry,
+    input logic                                                   delta_fire,
+    input logic                                                   delta_owed_found,
+    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_delta_owed
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -185,6 +188,19 @@ module zm_sched_checker
   else
     $error("zm_sched: soft_done of entry %0d names job %0d of another entry", soft_entry, soft_job);
 
+  // Every Delta record belongs to a live job that still owes one, and no
+  // job owes more than one pass of its blocks
+  a_delta_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) delta_fire |-> delta_owed_found)
+  else $error("zm_sched: Delta record that no live job owes");
+
+  for (genvar j = 0; j < NumJob; j++) begin : g_job
+    a_delta_owed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(job_delta_owed[j]) <= NumSymbol * MaxLayer)
+    else $error("zm_sched: job %0d owes %0d Delta records", j, job_delta_owed[j]);
+  end
+
   // Slot order
   logic [SlotNumWidth-1:0] accept_age;
 
@@ -259,5 +275,8 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .soft_fire        (soft_fire),
     .job_entry        (job_entry),
     .soft_job         (soft_job),
-    .soft_entry       (soft_done.data.pass == 2'd0 ? seq_soft_seen_entry : fb_soft_entry)
+    .soft_entry       (soft_done.data.pass == 2'd0 ? seq_soft_seen_entry : fb_soft_entry),
+    .delta_fire       (delta.valid && delta.ready),
+    .delta_owed_found (delta_owed_found),
+    .job_delta_owed   (job_delta_owed)
 );
