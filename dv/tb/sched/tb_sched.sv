@@ -220,6 +220,7 @@ module tb_sched
   } expect_t;
 
   expect_t     expected [int];
+  int unsigned tag_instance [int];
   int unsigned expected_prb_start [int];
   int unsigned records  [int];
   int unsigned record_cycle [int];
@@ -233,6 +234,7 @@ module tb_sched
   int unsigned job_done_events;
   int unsigned record_count;
   int unsigned record_tags [$];
+  cpl_rec_t    record_data [int];
 
   // --------------------------------------------------------------------------
   // Descriptor source
@@ -283,6 +285,7 @@ module tb_sched
     job.passes_done = outcome == ST_OK ? int'(passes) : passes == 1 ? 0 : -1;
     if (expect_it) expected[tag] = job;
     expected_prb_start[tag] = prb_start;
+    tag_instance[tag] = tag_instance.exists(tag) ? tag_instance[tag] + 1 : 1;
   endfunction
 
   function automatic void add_empty(input int unsigned tag, input int unsigned slot,
@@ -552,6 +555,9 @@ module tb_sched
     end
   end
 
+  // First-pass figures as sent, by tag
+  weight_stats_t stats_sent[int];
+
   initial begin
     gram_done.valid    = 1'b0;
     gram_done.last     = 1'b1;
@@ -560,7 +566,10 @@ module tb_sched
     forever begin
       @(posedge clk);
       if (gram_done.valid && gram_done.ready) gram_done.valid <= 1'b0;
-      if (weight_stats.valid && weight_stats.ready) weight_stats.valid <= 1'b0;
+      if (weight_stats.valid && weight_stats.ready) begin
+        weight_stats.valid <= 1'b0;
+        stats_sent[weight_stats.data.tag] = weight_stats.data;
+      end
       if ((!gram_done.valid || gram_done.ready) && store_queue.size() != 0 && chance(30)) begin
         gram_done.valid <= 1'b1;
         gram_done.data  <= store_queue.pop_front();
@@ -738,6 +747,21 @@ module tb_sched
   llr_beat_t   llr_queue[$];
   bit          llr_last_queue[$];
   zm_demap_pkg::delta_rec_t delta_queue[$];
+  int unsigned              delta_instance[$];
+
+  // Delta records of tag delta_hold_tag in pass delta_hold_pass wait until
+  // delta_release is set or delta_hold_cycles have passed. Each record keeps
+  // the instance of its job's tag, so that one taken by a later job with the
+  // same tag is seen.
+  int                       delta_hold_tag = -1;
+  int                       delta_hold_pass = 0;
+  int unsigned              delta_hold_cycles = 4000;
+  int unsigned              delta_hold_start;
+  bit                       delta_release = 1'b0;
+  int unsigned              delta_release_cycle = 0;
+  zm_demap_pkg::delta_rec_t delta_held[$];
+  int unsigned              delta_held_instance[$];
+  int unsigned              delta_sent_instance;
   bit          soft_sent[int];
   bit          fb_stats_sent[int];
   int unsigned fb_done_pending;
@@ -862,17 +886,25 @@ module tb_sched
           end
         end
       end else begin
+        // zm_demap sends a Delta record for every non-final block, erasures
+        // included
+        automatic bit last = int'(command.symbol) == last_symbol_of(job.mask) &&
+                             !command.erasure;
         soft_queue[lane].push_back(command);
-        if (!command.erasure) begin
-          automatic bit last = int'(command.symbol) == last_symbol_of(job.mask);
-          for (int l = 0; l < int'(command.num_layers); l++) begin
-            automatic zm_demap_pkg::delta_rec_t record;
-            record.tag    = command.tag;
-            record.symbol = command.symbol;
-            record.layer  = 4'(l);
-            record.pass   = command.pass;
-            record.delta  = delta_value(command.tag, l, command.pass, last);
+        for (int l = 0; l < int'(command.num_layers); l++) begin
+          automatic zm_demap_pkg::delta_rec_t record;
+          record.tag    = command.tag;
+          record.symbol = command.symbol;
+          record.layer  = 4'(l);
+          record.pass   = command.pass;
+          record.delta  = delta_value(command.tag, l, command.pass, last);
+          if (int'(command.tag) == delta_hold_tag && int'(command.pass) == delta_hold_pass) begin
+            if (delta_held.size() == 0) delta_hold_start = cycle;
+            delta_held.push_back(record);
+            delta_held_instance.push_back(tag_instance[command.tag]);
+          end else begin
             delta_queue.push_back(record);
+            delta_instance.push_back(tag_instance[command.tag]);
           end
         end
       end
@@ -1110,10 +1142,24 @@ module tb_sched
     delta.data   = '0;
     forever begin
       @(posedge clk);
+      if (rst_n && delta.valid && delta.ready && dut.delta_take &&
+          delta_sent_instance != tag_instance[delta.data.tag]) begin
+        fail($sformatf("Delta record of an earlier job with tag %0d taken by a later one",
+                       delta.data.tag));
+      end
       if (delta.valid && delta.ready) delta.valid <= 1'b0;
+      if (delta_held.size() != 0 &&
+          (delta_release || cycle >= delta_hold_start + delta_hold_cycles)) begin
+        delta_release_cycle = cycle;
+        while (delta_held.size() != 0) begin
+          delta_queue.push_back(delta_held.pop_front());
+          delta_instance.push_back(delta_held_instance.pop_front());
+        end
+      end
       if ((!delta.valid || delta.ready) && delta_queue.size() != 0 && chance(60)) begin
         delta.valid <= 1'b1;
         delta.data  <= delta_queue.pop_front();
+        delta_sent_instance = delta_instance.pop_front();
       end
       if (!rst_n) delta.valid <= 1'b0;
     end
@@ -1415,6 +1461,7 @@ module tb_sched
         automatic int tag = rec.tag;
         record_count++;
         record_tags.push_back(tag);
+        record_data[tag] = rec;
         record_cycle[tag] = cycle;
         if (extra_rejects.exists(tag) && rec.status == extra_rejects[tag]) begin
           extra_rejects.delete(tag);
@@ -2064,6 +2111,9 @@ module tb_sched
     soft_queue[0].delete();
     soft_queue[1].delete();
     delta_queue.delete();
+    delta_instance.delete();
+    delta_held.delete();
+    delta_held_instance.delete();
     fb_jobs.delete();
     soft_sent.delete();
     fb_stats_sent.delete();
@@ -2688,6 +2738,36 @@ module tb_sched
     run_slots(170, 4);
     for (int tag = 180; tag <= 182; tag++) begin
       if (fb_records.exists(pass_key(tag, 0, 1))) fail($sformatf("tag %0d feedback record", tag));
+      check_first_pass_record(tag);
+    end
+  endtask
+
+  // The record of a job whose final pass is pass 0 carries the
+  // weight_stats beat sent for it and Delta_p = 1 on each of its layers
+  task automatic check_first_pass_record(input int unsigned tag);
+    if (!stats_sent.exists(tag)) begin
+      fail($sformatf("tag %0d has no weight_stats", tag));
+    end else if (!record_data.exists(tag)) begin
+      fail($sformatf("tag %0d has no record", tag));
+    end else begin
+      automatic weight_stats_t stats = stats_sent[tag];
+      automatic cpl_rec_t      rec = record_data[tag];
+      if (rec.singular_count != stats.singular_count ||
+          rec.residual_count != stats.residual_count ||
+          rec.fallback_count != stats.fallback_count) begin
+        fail($sformatf("tag %0d counts differ from its weight_stats", tag));
+      end
+      for (int l = 0; l < MaxLayer; l++) begin
+        automatic logic [15:0] field = l < int'(expected[tag].layers) ? 16'hffff : 16'h0000;
+        if (rec.kappa[16*l+:16] != stats.kappa[l] || rec.gamma[16*l+:16] != stats.gamma[l] ||
+            rec.sinr_log2[16*l+:16] != stats.sinr_log2[l]) begin
+          fail($sformatf("tag %0d layer %0d figures differ from its weight_stats", tag, l));
+        end
+        if (rec.delta[16*l+:16] != field) begin
+          fail($sformatf("tag %0d layer %0d delta %h, expected %h", tag, l, rec.delta[16*l+:16],
+                         field));
+        end
+      end
     end
   endtask
 
@@ -2880,6 +2960,46 @@ module tb_sched
     reset_engine();
   endtask
 
+  // A two-pass job aborted once its first-pass commands are sent, while the
+  // Delta records of those commands are held back. Its pass-1 erasures can
+  // leave before them, and a job that reuses its tag must not take them.
+  task automatic scenario_late_delta();
+    automatic int unsigned first_record;
+    automatic int unsigned waited = 0;
+    delta_hold_tag    = 190;
+    delta_hold_pass   = 0;
+    delta_hold_cycles = 4000;
+    add_job(190, 212, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(212);
+      begin
+        wait_commands(190, 0, 14);
+        abort_one(190);
+      end
+    join
+    wait_record(190, 100000);
+    first_record   = record_cycle[190];
+    delta_hold_tag = -1;
+    forget_tag(190);
+    spill_set.delete(190);
+    add_job(190, 213, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    while (!(dut.accept_valid && dut.accept.rec.tag == 8'd190) && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    delta_release = 1'b1;
+    repeat (3000) @(posedge clk);
+    send_slot(213);
+    wait_records();
+    check_feedback_records();
+    delta_release = 1'b0;
+    $display("tag 190 Delta records released at %0d, its first record at %0d",
+             delta_release_cycle, first_record);
+    if (first_record <= delta_release_cycle) fail("tag 190 record before its Delta records");
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -2966,6 +3086,7 @@ module tb_sched
       "lost_first": scenario_lost_first();
       "flush_tables": scenario_flush_tables();
       "reset_llr_first": scenario_reset_llr_first();
+      "late_delta": scenario_late_delta();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
