@@ -552,12 +552,13 @@ record is reloaded unchanged, so a feedback pass uses exactly the Gram of the fi
 
 An uplink job is fetched from the ring, validated and queued. Its channel and noise tables are read
 and its Grams and first-pass inverses are computed as soon as the inverter is free, which for the
-throughput figure means during the previous slot. When its slot arrives, the first pass runs
-symbol by symbol across all jobs of the slot in queue order. A job with more passes then runs its
-feedback passes while the next slot takes its first pass. A job with a zero ``symbol_mask`` sends
-no LLR and runs no feedback pass, and its record gives ``passes_done`` equal to ``passes``. LLRs
-leave during the final pass, and the completion record is written after the job's last block has
-left.
+throughput figure means during the previous slot. When its slot arrives, the first pass runs symbol
+by symbol across all jobs of the slot in queue order. A job with more passes then runs its feedback
+passes while the next slot takes its first pass. A job with a zero ``symbol_mask`` sends no LLR and
+runs no feedback pass, and its record gives ``passes_done`` equal to ``passes``. Every other field
+of its record is that of a single-pass job with the same descriptor, with the figures of its first
+pass and 65,535 in the ``delta`` field of each of its layers. LLRs leave during the final pass, and
+the completion record is written after the job's last block has left.
 
 11.2 Slot store credits
 -----------------------

@@ -540,6 +540,15 @@ when the record is taken, in 18 pipeline stages of which zm_rsqrt is 14, and
 a record counts towards the start of the next pass once its word is written.
 A feedback record reads the 16 words of its job, one per cycle.
 
+zm_demap sends one record for every non-final block, erasures included, so
+each job counts the records it is owed, ``num_layers`` for every command with
+``final_pass`` clear that it sends on ``eq_cmd`` or ``fb_cmd``, less one for
+every record with its tag. Records of the first pass come from lane 0 and
+erasures of a failed job's next pass from lane 1, and the erasures can leave
+first. The record of a job is therefore written only once it is owed no Delta
+record, so its tag stays held (section 3.1) until its last Delta record has
+arrived and a later job with that tag never takes one of them.
+
 8.3 Re-inversion and Gram reload
 --------------------------------
 
@@ -708,9 +717,10 @@ no job of the entry has table work outstanding.
 8.7 Completion
 --------------
 
-A job completes when the pass that is its final pass has been sequenced and all
-its blocks have left. ``passes_done`` is P for ``OK``, and for a failed job the
-number of its non-final passes that had ended before it failed, so a failed
+A job completes when the pass that is its final pass has been sequenced, all
+its blocks have left and it is owed no Delta record (section 8.2).
+``passes_done`` is P for ``OK``, and for a failed job the number of its
+non-final passes that had ended before it failed, so a failed
 single-pass job reports 0 as section 6.2 states. The counts, ``kappa``,
 ``gamma`` and ``sinr_log2`` come from the stats record of the final pass, with
 ``singular_count``, ``residual_count`` and ``fallback_count`` summed over all
@@ -721,7 +731,10 @@ because the first pass uses Delta_p = 1. This is fix(Delta_p, 16) of the zm_dfe
 specification, section 3, with the limit 65,535 in place of 32,767. Layers at
 or above the job's layer count hold zero. A failed job reports the Delta of the
 last pass for which it sent a ``fb_weight_job`` record, or the first-pass value
-of section 6.2 when it sent none.
+of section 6.2 when it sent none. A job with a zero ``symbol_mask`` takes pass 0
+as its final pass (section 8.1), so its record carries the figures of its
+first-pass ``weight_stats`` and the Delta field 65,535 on each of its layers,
+as a single-pass job with the same descriptor does.
 
 8.8 Abort, flush and reset
 --------------------------
@@ -747,8 +760,8 @@ demapper model that turns every final command into its blocks. For the
 feedback passes a zm_dfe model answers ``fb_weight_job`` with
 ``fb_weight_stats`` and every command with its done record, every non-final
 command with a ``soft_done`` of its lane after a random delay, and a Delta
-record per layer and symbol, and it answers a ``fb_weight_job`` record of
-pass 1 only after all the job's reloaded granules have arrived. The zm_gram
+record per layer of every non-final command, erasures included, and it
+answers a ``fb_weight_job`` record of pass 1 only after all the job's reloaded granules have arrived. The zm_gram
 model sends the NG beats of every granule with random entries on
 ``gram_spill``. A spill memory takes the writes and reads with random
 readiness and latency, checks every written record against the record
@@ -769,7 +782,8 @@ from the Interface Specification. The bound checker asserts that a region is
 never released twice without a ``symbol_done`` between, never while a reader
 is outstanding and never before the last pass of its entry has passed its
 symbol, that a buffer is never owned by two entries, that each job gets at
-most one record, that every ``fb_weight_job`` is answered by one
+most one record, that every Delta record is owed by a job that has not sent
+its record, that every ``fb_weight_job`` is answered by one
 ``fb_weight_stats`` before the job's next record, that every ``soft_done``
 has a command and names a job that still holds its index in the entry that
 pushed the command, that every ``symbol_done`` names the owner or heir of its
@@ -790,12 +804,14 @@ without bound on small sizes, as the Verification Plan, section 9, states.
 
 The tests are listed in ``dv/tb/sched/tests.list`` and are run with
 ``python3 dv/scripts/run_tests.py -k sched_``. They use the small build except
-the eight whose names begin with ``sched_large_``, which run in the large build.
-All sixty-four pass with the default seed on this version. The first forty-one also passed with seeds
+the nine whose names begin with ``sched_large_``, which run in the large build.
+All sixty-six pass with the default seed on this version. The first forty-one also passed with seeds
 3 and 17 before the tag map was moved to intake, and no other seed has been
 run since. ``sched_heir_arrival`` and ``sched_late_figures`` fail on the
 previous version of the unit, whose region owners took any ``symbol_done``
-and whose table reader did not wait for late figures.
+and whose table reader did not wait for late figures. ``sched_late_delta``
+fails on the version before the owed Delta records were counted, where a job
+with the reused tag took a held record of the aborted job.
 
 .. table:: Tests
 
@@ -936,8 +952,9 @@ and whose table reader did not wait for late figures.
                              165 runs in buffer 0, and no slot is dropped
    sched_mask_zero_passes    Jobs with ``symbol_mask`` 0 and two, three and four passes beside a
                              one-pass and a two-pass job with data, then three slots. The mask-0
-                             jobs end ``OK`` with ``passes_done`` = ``passes``, the first-pass
-                             figures and no feedback record
+                             jobs end ``OK`` with ``passes_done`` = ``passes``, the figures of the
+                             ``weight_stats`` beat sent for them, ``delta`` 65,535 on their layers
+                             and no feedback record
    sched_abort_index_reuse   A three-pass job aborted in its first pass while the soft rows of its
                              first-pass commands are held back past its record. A job with its tag
                              enters the queue before they return, and they are counted to the
@@ -960,6 +977,11 @@ and whose table reader did not wait for late figures.
    sched_large_lost_entry    As sched_bind_lost_entry in the large build
    sched_large_entry_room    As sched_bind_entry_room in the large build
    sched_large_lost_first    As sched_lost_first in the large build
+   sched_late_delta          A two-pass job aborted once its 14 first-pass commands are sent, while
+                             their Delta records are held for 4,000 cycles. Its pass-1 erasures
+                             leave first, its record follows the held records, and a later job
+                             with its tag takes none of them and runs ``OK``
+   sched_large_late_delta    As sched_late_delta in the large build
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
@@ -985,5 +1007,5 @@ turn, so a granule takes 9 + NG cycles at least, and the spill record
 register holds NE entries as flops in both directions.
 The unit has not been synthesized, so its timing at 491.52 MHz is not known.
 The wide per-job searches (done and free job, weights ready, Delta records
-ready, further passes per entry and the tag hold of the table reader) are single-level priority encoders and OR
+ready, Delta records owed, further passes per entry and the tag hold of the table reader) are single-level priority encoders and OR
 reductions over 96 flops that may need a pipeline stage.
