@@ -356,7 +356,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Flush bound terms derived, not measured | T_UL, T_G and T_I of Interface Specification section 13.2 were derived by reading the RTL and are checked by no test. T_UL depends on F, the cycle in which the last block in flight leaves the equalizer, which cannot be computed from the ports, and a downlink inverter request in Neumann mode is not bounded by T_I. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` takes T_UL as zero and 4,000 cycles for T_G and T_I together |
 | Flush of unissued reads | During a flush zm_dma_rd_mgr answers every granted burst locally with zero data and `error` set, and the flush ends only when every such beat has been taken, so a client that stops taking read data during a flush would hold the flush open (zm_sched cannot, zm_dlw and the Gram reload were not checked). The `dma_rd.order` proof ties `block` low, so the local answers are checked by simulation (`dma_flush_reads`) and the `rd_local_not_issued` assertion only. A real AXI error on a descriptor read that returns during a flush no longer halts its ring, the descriptor is read again after the flush |
 | Flush of a long channel table in the large build | `top_ul_flush_reads_large` fails (known). The reads of a flushed job are now answered inside zm_dma_regs, but its Gram requests still drain through zm_gram at the array rate, 136 cycles per granule in the large build, so the flush took 47,628 and 95,699 cycles in two rounds and had not ended 100,000 cycles into the third, on a table of up to 273 PRBs (up to about 111,000 cycles). The term G_U of the flush bound allows this, the test's bound takes T_UL as zero, and it is not shown that the third round ends. The small build passes (`top_ul_flush_reads_small`, 36 cycles per granule) |
-| Figures of a failed job whose tables were never read | `top_sched_mask_zero_two_small` fails (known) on three fields of one record, that of tag 43, a one-pass job of slot 92, which the start of slot 93 cuts inside symbol 0. The engine gives its `delta`, `gamma` and `sinr_log2` zero, and the model its first-pass figures. Both buffers are still held by slots 90 and 91 when slot 92 turns corrupt, so the job fails before its tables are read, and the zm_sched specification (section 4) reads no tables of a failed job, so no `weight_stats` arrives for it. The model gives every job of a corrupt slot its first-pass figures. The multi-pass job with a zero `symbol_mask` (tag 40) matches the model in every word of its record. A control run of the same case with `passes` 1 for tag 40 also gave tag 43 zero figures, and passed only because the records of failed jobs are compared only in cases with feedback passes. `top_sched_mask_zero_four_small` and the large-build twins carry the same slots and keep their `known` flag with this reason, but were not run on this version |
+| Figures of a failed job whose tables were never read | `top_sched_mask_zero_two_small` and `top_sched_mask_zero_four_small` fail (known) on three fields of one record, that of tag 43, a one-pass job of slot 92, which the start of slot 93 cuts inside symbol 0. The engine gives its `delta`, `gamma` and `sinr_log2` zero, and the model its first-pass figures. Both buffers are still held by slots 90 and 91 when slot 92 turns corrupt, so the job fails before its tables are read, and the zm_sched specification (section 4) reads no tables of a failed job, so no `weight_stats` arrives for it. The model gives every job of a corrupt slot its first-pass figures. The multi-pass job with a zero `symbol_mask` (tag 40) matches the model in every word of its record. A control run of the same case with `passes` 1 for tag 40 also gave tag 43 zero figures, and passed only because the records of failed jobs are compared only in cases with feedback passes. The large-build twins carry the same slots and keep their `known` flag with this reason, but were not run on this version |
 | `top_sched_abort_tag_reuse_small` and `_large` fail (known) | The step model expects zero figures and `passes_done` 0 for the aborted four-pass job, but the abort reaches the job in a feedback pass, after which the engine reports the passes that had ended and their figures (zm_sched specification, section 8.7). The fault it was written for is shown by `sched_abort_index_reuse` in the unit testbench, and no `a_entry_commands` assertion fired in either build |
 | Retired downlink jobs, untested paths | zm_sched_dl counts the reports still owed by recorded downlink jobs per tag (zm_sched_dl specification, section 9). A tag reused while a retired job with that tag still owes a report, and a full count of three, are reached by no test |
 | Multi-pass jobs with a zero `symbol_mask` | Such a job takes pass 0 as its final pass and reports `passes_done` equal to `passes` (Interface Specification section 11.1). The reference model gives it the first-pass figures, and the Delta field 65,535, from the same rule, not from figures of its own |
