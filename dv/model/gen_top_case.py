@@ -540,6 +540,7 @@ def step_settings(case):
     abort_tag = None
     slots_before = 0
     delays = 0
+    abort_after_posts = None
     for step in case["steps"]:
         words = step.split()
         command = words[0]
@@ -557,6 +558,7 @@ def step_settings(case):
         elif command == "abort":
             if "abort_slot_nums" not in case:
                 case["abort_slot"] = slots_before
+                abort_after_posts = len(posts)
             abort_tag = values[0]
         elif command in ("delay", "start"):
             delays += values[-1]
@@ -571,6 +573,8 @@ def step_settings(case):
     if abort_tag is not None:
         keys["abort_tag"] = abort_tag
         keys["abort_in_steps"] = 1
+    if abort_after_posts is not None:
+        keys["model_abort_after_posts"] = abort_after_posts
     return keys
 
 
@@ -588,7 +592,8 @@ def expected(config, memory, beats, case, figures=None):
                             abort_all_slot=case.get("abort_all_slot"),
                             next_slot_bound=bool(case.get("next_slot_bound")),
                             figures_seen=figures,
-                            abort_slot_nums=case.get("abort_slot_nums"))
+                            abort_slot_nums=case.get("abort_slot_nums"),
+                            abort_after_posts=config.pop("model_abort_after_posts", None))
     return top.run(settings, memory, beats)
 
 
@@ -607,6 +612,11 @@ def write_case(out, config, memory, beats, result):
         (out / "steps.txt").write_text("".join(line + "\n" for line in steps))
         config["watchdog_cycles"] += config.pop("step_delays")
     late_memory = config.pop("model_late_memory")
+    if result.alternatives:
+        config["cpl_alternatives"] = len(result.alternatives)
+        (out / "expect_cpl_alt.txt").write_text("".join(
+            f"{final} " + " ".join(f"{word:08x}" for word in record.words()) + "\n"
+            for final, record in result.alternatives))
     if late_memory.beats:
         (out / "memory_late.txt").write_text("\n".join(late_memory.lines()) + "\n")
     lines = [f"{key} {value}" for key, value in config.items()]

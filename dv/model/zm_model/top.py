@@ -59,6 +59,7 @@ class Settings:
     next_slot_bound: bool = False
     figures_seen: object = None
     abort_slot_nums: tuple = None
+    abort_after_posts: int = None
 
     def aborts(self, desc):
         """The abort names this job, and only the jobs of abort_slot_nums when given."""
@@ -81,6 +82,7 @@ class Result:
     completions: list
     dropped_slots: int = 0
     input_errors: int = 0
+    alternatives: list = dataclasses.field(default_factory=list)
 
 
 # ----------------------------------------------------------------------------
@@ -401,6 +403,33 @@ def completion(desc, status, statistics=None, num_layer=16, delta=None, passes_d
     return record
 
 
+def aborted_records(desc, settings, weights, requests, slot):
+    """Records that a job aborted while it runs may give, with the final pass of each.
+
+    An abort during pass j before the final pass moves the job's erasures to
+    pass j + 1, and one that falls between passes j and j + 1 takes pass j + 1
+    as its final pass. Both give the figures of pass j, the Delta with which
+    pass j was equalized and the passes that had ended before the abort. An
+    abort during the final pass keeps that pass and its figures.
+    """
+    last = desc.passes - 1
+    candidates = []
+    for pass_number in range(desc.passes):
+        _, statistics, _ = multi_pass(desc, settings, weights, requests, slot, DeltaLanes(),
+                                      stop_pass=pass_number + 1)
+        used = None
+        if pass_number:
+            _, _, used = multi_pass(desc, settings, weights, requests, slot, DeltaLanes(),
+                                    stop_pass=pass_number)
+        final = min(pass_number + 1, last)
+        ended = [pass_number] if pass_number == last else [pass_number, pass_number + 1]
+        for passes_done in ended:
+            record = completion(desc, records.ABORTED, statistics, settings.num_layer, used,
+                                passes_done)
+            candidates.append((final, record))
+    return candidates
+
+
 # ----------------------------------------------------------------------------
 # Gram spill
 # ----------------------------------------------------------------------------
@@ -542,9 +571,26 @@ def run(settings, memory, beats):
         posts.append((first, first + count, before))
         first += count
 
+    # an abort that reaches a job while it is still queued, after the batches
+    # posted ahead of it at the same stream position
+    abort_done = []
+
+    def abort_queued():
+        if abort_done:
+            return
+        abort_done.append(True)
+        intake()
+        for desc in [job for job in queued if settings.aborts(job)]:
+            queued.remove(desc)
+            fail_job(desc, records.ABORTED, error=False)
+        intake()
+
     def post_due(position):
-        for low, high, before in posts:
+        for batch, (low, high, before) in enumerate(posts):
             if before is not None and before == position:
+                if position == settings.abort_slot and settings.abort_after_posts is not None \
+                        and batch >= settings.abort_after_posts:
+                    abort_queued()
                 waiting.extend(range(low, high))
         intake()
 
@@ -579,12 +625,8 @@ def run(settings, memory, beats):
             previous = slot.slot_num
             continue
 
-        # an abort that reaches a job while it is still queued
         if position == settings.abort_slot:
-            for desc in [job for job in queued if settings.aborts(job)]:
-                queued.remove(desc)
-                fail_job(desc, records.ABORTED, error=False)
-            intake()
+            abort_queued()
         number = slot.slot_num
         follower = follows(number, previous)
         previous = number
@@ -664,7 +706,12 @@ def run(settings, memory, beats):
                         desc, settings, weights[id(desc)][:4], weights[id(desc)][4], slot,
                         deltas, figures_seen=settings.figures_seen)
                 blocks.extend(job_blocks)
-                if aborted or settings.aborts(desc):
+                if settings.aborts(desc) and settings.abort_slot_nums is not None:
+                    candidates = aborted_records(desc, settings, weights[id(desc)][:4],
+                                                 weights[id(desc)][4], slot)
+                    result.alternatives.extend(candidates)
+                    completions.append(candidates[0][1])
+                elif aborted or settings.aborts(desc):
                     completions.append(completion(desc, records.ABORTED))
                 else:
                     completions.append(completion(desc, records.OK, statistics,

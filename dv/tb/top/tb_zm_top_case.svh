@@ -625,6 +625,10 @@ function automatic void check_record(input record_t record);
   // those of failed jobs where the case says so
   if (word0[31:24] != 8'h00 && setting("check_failed_words") <= 0) return;
   if (!job_layers.exists(record_key(word0)) && !dl_job_tags.exists(record_key(word0))) return;
+  if (alternative_given(word0)) begin
+    check_alternative(record);
+    return;
+  end
   for (int w = 1; w < CplWords; w++) begin
     logic [31:0] expected = record_word(expected_records[index], w);
     if (record_word(record, w) != expected) begin

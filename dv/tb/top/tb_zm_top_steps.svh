@@ -211,6 +211,125 @@ task automatic run_step(input string line, output logic ok);
 endtask
 
 // ----------------------------------------------------------------------------
+// Records of a job aborted while it runs
+// ----------------------------------------------------------------------------
+// The pass in which the abort lands is not seen at the ports, but the pass of
+// the job's blocks is. Each alternative names the final pass it belongs to,
+// and a record must equal one alternative of the pass its last block carried.
+typedef struct {
+  int      final_pass;
+  record_t record;
+} alternative_t;
+
+alternative_t alternatives     [$];
+int           step_block_pass  [int];
+
+initial settings["cpl_alternatives"] = 0;
+
+always @(posedge clk) begin
+  if (rst_n && m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tlast) begin
+    llr_user_t user;
+    user = llr_user_t'(m_axis_llr_tuser);
+    step_block_pass[int'(user.tag)] = int'(user.pass);
+  end
+end
+
+task automatic load_alternatives(input string path, output logic ok);
+  int file;
+  string line;
+  string rest;
+  alternative_t alternative;
+  int offset;
+
+  ok   = 1'b1;
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s", path));
+    ok = 1'b0;
+    return;
+  end
+  while ($fgets(line, file) != 0) begin
+    if (line.len() <= 1) continue;
+    if ($sscanf(line, "%d", alternative.final_pass) != 1) begin
+      fail($sformatf("%s line %0d cannot be parsed", path, alternatives.size() + 1));
+      ok = 1'b0;
+      break;
+    end
+    offset = 0;
+    while (offset < line.len() && line[offset] != " ") offset++;
+    for (int w = 0; w < CplWords; w++) begin
+      logic [31:0] word;
+      while (offset < line.len() && line[offset] == " ") offset++;
+      rest = line.substr(offset, line.len() - 1);
+      if ($sscanf(rest, "%h", word) != 1) begin
+        fail($sformatf("%s line %0d: word %0d cannot be parsed", path, alternatives.size() + 1,
+                       w));
+        ok = 1'b0;
+        break;
+      end
+      alternative.record[32*w+:32] = word;
+      while (offset < line.len() && line[offset] != " " && line[offset] != "\n") offset++;
+    end
+    if (!ok) break;
+    alternatives.push_back(alternative);
+  end
+  $fclose(file);
+  if (ok && alternatives.size() != setting("cpl_alternatives")) begin
+    fail($sformatf("%s holds %0d alternatives, expected %0d", path, alternatives.size(),
+                   setting("cpl_alternatives")));
+    ok = 1'b0;
+  end
+endtask
+
+function automatic logic alternative_given(input logic [31:0] word0);
+  foreach (alternatives[i]) if (record_word(alternatives[i].record, 0) == word0) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic void check_alternative(input record_t record);
+  logic [31:0] word0 = record_word(record, 0);
+  int tag = int'(word0[15:8]);
+  int final_pass;
+  int candidate = -1;
+
+  if (!step_block_pass.exists(tag)) begin
+    fail($sformatf("tag %0d slot %0d: record of an aborted job without LLR blocks", tag,
+                   word0[23:16]));
+    return;
+  end
+  final_pass = step_block_pass[tag];
+  foreach (alternatives[i]) begin
+    if (record_word(alternatives[i].record, 0) != word0 || alternatives[i].final_pass != final_pass)
+      continue;
+    if (candidate < 0) candidate = i;
+    if (alternatives[i].record == record) begin
+      $display("steps: tag %0d slot %0d aborted with final pass %0d, passes_done %0d", tag,
+               word0[23:16], final_pass, record_word(record, 2) & 32'h7);
+      return;
+    end
+  end
+  if (candidate < 0) begin
+    fail($sformatf("tag %0d slot %0d: final pass %0d has no expected record", tag, word0[23:16],
+                   final_pass));
+    return;
+  end
+  for (int w = 1; w < CplWords; w++) begin
+    logic [31:0] expected = record_word(alternatives[candidate].record, w);
+    if (record_word(record, w) != expected)
+      fail($sformatf(
+           "tag %0d slot %0d, final pass %0d: completion word %0d (%s) is 0x%08h, expected 0x%08h",
+           tag,
+           word0[23:16],
+           final_pass,
+           w,
+           word_name(w),
+           record_word(record, w),
+           expected
+           ));
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
 // steps: a case whose descriptors, stream and commands follow steps.txt
 // ----------------------------------------------------------------------------
 task automatic test_steps();
@@ -233,6 +352,10 @@ task automatic test_steps();
   loaded &= ok;
   load_steps({folder, "/steps.txt"}, ok);
   loaded &= ok;
+  if (setting("cpl_alternatives") > 0) begin
+    load_alternatives({folder, "/expect_cpl_alt.txt"}, ok);
+    loaded &= ok;
+  end
   if (!loaded) return;
   read_descriptors();
   max_cycles = longint'(setting("watchdog_cycles"));
