@@ -9,7 +9,8 @@ gen_top_case.py calls build_downlink when a case definition has a
 "power_spread_db" for user powers falling evenly in dB over the layers and
 "identical_layers" for users with equal channels), "slots" in stream order,
 "abort_all_jobs" for the descriptors that CTRL.ABORT_ALL ends before any slot
-start, and optional "config" keys of the testbench.
+start, "abort_queued_tags" for the jobs that CTRL.ABORT_TAG ends while they are
+queued, and optional "config" keys of the testbench.
 """
 
 import math
@@ -147,7 +148,8 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
                               flush_slot=section.get("flush_slot"),
                               flush_before_slot=section.get("flush_before_slot"),
                               late_jobs=section.get("late_jobs", 0),
-                              abort_all_jobs=section.get("abort_all_jobs"))
+                              abort_all_jobs=section.get("abort_all_jobs"),
+                              abort_queued=tuple(section.get("abort_queued_tags", [])))
     result = dltop.run(settings, memory, descs, beats)
     check_double_precision(result)
 
@@ -163,7 +165,7 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
     elif "flush_slot" in section:
         config["dl_tail_slot"] = section["flush_slot"]
     elif "flush_before_slot" not in section and "abort_all_jobs" not in section \
-            and error_job is None:
+            and "abort_queued_tags" not in section and error_job is None:
         config["expect_dl_err"] = int(result.dl_errors > 0)
     if section.get("late_jobs"):
         config["dl_desc_late"] = section["late_jobs"]

@@ -206,6 +206,21 @@ def test_abort_and_flush_outcomes():
     assert statuses(result) == {10: records.ABORTED, 11: records.ABORTED, 12: records.ABORTED}
 
 
+def test_queued_abort_fails_its_whole_slot():
+    memory, descs, rng = make_jobs(TWO_JOBS)
+    _, first = slot_of(rng, descs, 3)
+    _, second = slot_of(rng, descs, 4)
+    settings = dltop.Settings(NUM_ANT, NUM_LAYER, abort_queued=(11,))
+    result = dltop.run(settings, memory, descs, first + second, check=False)
+    assert statuses(result) == {10: records.INPUT_ERROR, 11: records.ABORTED, 12: records.OK}
+    assert result.completions[0].tag == 11
+    assert result.completions[0].singular_count == 0
+    assert all(beat.user & dltop.DLIQ_ERROR and beat.data == 0
+               for beat in result.beats[:SLOT_BEATS])
+    assert error_start(result.beats[SLOT_BEATS:]) is None
+    assert result.dl_errors == 0
+
+
 # ----------------------------------------------------------------------------
 # Double precision
 # ----------------------------------------------------------------------------

@@ -255,6 +255,7 @@ class Settings:
     flush_before_slot: int = None
     late_jobs: int = 0
     abort_all_jobs: int = None
+    abort_queued: tuple = ()
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -344,9 +345,12 @@ def run(settings, memory, descs, beats, check=True):
     order) finds every held job with its weights in progress. The last
     late_jobs descriptors are posted after the flush. With abort_all_jobs
     set, CTRL.ABORT_ALL ends the first abort_all_jobs descriptors as ABORTED
-    before any slot start, and the others are posted after it. A job whose channel
-    table read fails sends its whole slot as zeros with error. With check set,
-    the double-precision errors are collected.
+    before any slot start, and the others are posted after it. The jobs named
+    by abort_queued are aborted by tag while queued, before their weights
+    begin, so each ends as ABORTED with zero counts and its whole slot is sent
+    as zeros with error. A job whose channel table read fails sends its whole
+    slot as zeros with error. With check set, the double-precision errors are
+    collected.
     """
     result = Result([], [])
     live = {}
@@ -395,6 +399,17 @@ def run(settings, memory, descs, beats, check=True):
             for desc in live.pop(slot):
                 end(desc, records.ABORTED, counts=False)
         admit(descs[settings.abort_all_jobs:early])
+
+    # jobs aborted by tag while queued, Interface Specification section 13.1
+    aborted_slots = {}
+    for slot in list(held):
+        for desc in [desc for desc in live[slot] if desc.tag in settings.abort_queued]:
+            live[slot] = [other for other in live[slot] if other is not desc]
+            end(desc, records.ABORTED, counts=False)
+            aborted_slots.setdefault(slot, []).append(desc)
+        if not live[slot]:
+            held.remove(slot)
+            live.pop(slot)
     starts = 0
 
     groups = settings.num_ant // 16
@@ -429,7 +444,8 @@ def run(settings, memory, descs, beats, check=True):
         # accepted slot, its REs in ascending subcarrier order per symbol
         held.remove(number)
         slot_descs = live.pop(number)
-        owner = allocation(slot_descs)
+        # the host still sends the REs of an aborted job
+        owner = allocation(slot_descs + aborted_slots.get(number, []))
         allocated = np.flatnonzero(owner >= 0)
         lanes = np.zeros((NUM_SYMBOL, NUM_SUBCARRIER, LANES, 2), dtype=np.int64)
         error_from = None
@@ -455,7 +471,7 @@ def run(settings, memory, descs, beats, check=True):
         if error_from is not None:
             result.dl_errors += 1
         failure = any(id(desc) in failed for desc in slot_descs)
-        if failure:
+        if failure or number in aborted_slots:
             error_from = 0
 
         jobs = [(desc, tables[id(desc)][0]) for desc in slot_descs]
@@ -467,7 +483,8 @@ def run(settings, memory, descs, beats, check=True):
         result.beats += output_beats(number, out, error_from, settings.num_ant)
         result.slots_sent.append(number)
 
-        aborted = any(desc.tag == settings.abort_tag for desc in slot_descs)
+        aborted = any(desc.tag == settings.abort_tag for desc in slot_descs) \
+            or number in aborted_slots
         flush = number == settings.flush_slot
         for desc in slot_descs:
             if flush or desc.tag == settings.abort_tag:
