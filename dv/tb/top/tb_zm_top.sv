@@ -426,6 +426,7 @@ module tb_zm_top
   `include "tb_zm_top_paced.svh"
   `include "tb_zm_top_queue.svh"
   `include "tb_zm_top_steps.svh"
+  `include "tb_zm_top_dlclose.svh"
 
   initial begin
     string test;
@@ -450,6 +451,7 @@ module tb_zm_top
       "reset_between_edges": test_reset_between_edges();
       "dl_abort_all_queue": test_dl_abort_all_queue();
       "steps": test_steps();
+      "dl_abort_last_open": test_dl_abort_last_open();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 
