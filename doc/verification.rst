@@ -997,6 +997,9 @@ given below.
    ``flush_slot``           Slot number during which ``CTRL.FLUSH`` is written
    ``abort_all_jobs``       Descriptors in ring order that ``CTRL.ABORT_ALL`` ends as ``ABORTED``
                             before any slot start. The others are posted after it
+   ``abort_queued_tags``    Tags of the jobs that ``CTRL.ABORT_TAG`` ends while they are queued,
+                            before their weights begin. Every beat of such a job's slot is zero
+                            with ``error``
    ``config``               Extra settings copied into ``config.txt``
    =======================  ======================================================================
 
@@ -1032,10 +1035,15 @@ above a job's layer count carry random values.
    ``dl_gap_percent``        Idle cycles inserted before a symbol beat, in percent
    ``dliq_ready_percent``    Cycles with ``m_axis_dliq_tready`` high, in percent
    ``dl_abort_all_jobs``     Descriptors posted before ``CTRL.ABORT_ALL``, from ``abort_all_jobs``
+   ``dl_queued_jobs``        Descriptors posted before the ``CTRL.ABORT_TAG`` write of
+                             ``dl_abort_last_open``
+   ``dl_queued_tag``         Tag of that abort
+   ``dl_queued_delay``       Cycles from the first downlink channel table read to that abort
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
-``dl_with_ul`` and ``dl_neumann_spread`` have large-build twins. The last five are the share cases of section 4.9.
+``dl_with_ul``, ``dl_neumann_spread``, ``dl_abort_last_open``, ``dl_flush_open_next`` and
+``dl_flush_open_next_three`` have large-build twins. The last five are the share cases of section 4.9.
 
 .. table:: Downlink cases
 
@@ -1083,6 +1091,16 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
                                  are aborted by ``CTRL.ABORT_ALL`` once their weights are computed,
                                  then four jobs of slot 102 of 2 to 8 bits per symbol are posted and
                                  slot 102 is sent
+   ``dl_abort_last_open``        Six jobs of slot 30, the first of 8 PRBs, are taken, and the last
+                                 one, with ``last_in_slot``, is aborted by tag before its weights
+                                 begin. Two jobs each of slots 31 and 32 are then posted, and the
+                                 three slots are sent
+   ``dl_abort_last_open_two``    The same with two jobs in slot 30
+   ``dl_flush_open_next``        Two jobs of slot 40 without ``last_in_slot`` are taken, and a flush
+                                 cuts the slot while the first computes its weights. Two jobs of
+                                 slot 41 are posted after the flush, and slot 41 is sent
+   ``dl_flush_open_next_three``  The same flush, then one to two jobs each of slots 41 to 43 posted
+                                 and sent, so that slot 43 waits for a free weight buffer
    ============================  ====================================================================
 
 The specification leaves the points below open, and the model takes the reading given.
@@ -1105,7 +1123,9 @@ The specification leaves the points below open, and the model takes the reading 
    Abort and flush                     An aborted job ends as ``ABORTED`` and the other jobs of its
                                        slot as ``INPUT_ERROR``. A flush ends every downlink job as
                                        ``ABORTED``. A flush with further downlink slots held is not
-                                       tested
+                                       tested. A job aborted while queued, before its weights begin,
+                                       ends at once with zero counts, and every beat of its slot is
+                                       zero with ``error``
    Older slots at a slot start         A slot start ends every held job of an older slot as
                                        ``SLOT_MISSING`` before it is accepted or discarded
    Alpha                               In the units of the squared channel value h 2^chan_exp, as
@@ -1804,6 +1824,19 @@ in 2.3 s and ``top_registers`` in 3.2 s.
                                  cycles. The four later jobs are posted at once and must be
                                  taken within 20,000 cycles of the last ``ABORTED`` record.
                                  Slot 102 is then compared bit for bit with the model
+   ``top_dl_abort_last_open``    Case test of ``dl_abort_last_open`` (seeds 471 and 481),    Interface sections
+                                 again with the abort 600 cycles after the first channel     6, 11.3 and 13.1
+                                 read (seed 472), and of ``dl_abort_last_open_two`` with
+                                 the abort at that read (seed 473). The jobs of slot 30
+                                 are posted alone, and the job with ``last_in_slot`` is
+                                 aborted 100 cycles after the first channel table read,
+                                 once ``DL_RING_HEAD`` has passed it. Its ``ABORTED``
+                                 record must come within 20,000 cycles, and the later jobs
+                                 are then posted. Slot 30 must be zeros with ``error``, the
+                                 other jobs of slot 30 end as ``INPUT_ERROR``, slots 31
+                                 and 32 are compared bit for bit with the model, and
+                                 ``DlErr``, cleared when the first beat of slot 31 has
+                                 left, must stay clear
    ``top_ul_flush_reads``        Three rounds, each after a reset. An uplink job of 100 to   Interface section
                                  273 PRBs, granule 4, is taken, and ``CTRL.FLUSH`` is        13.2, registers
                                  written 136 to 399 cycles after its first channel table     section 10.6
@@ -1917,6 +1950,10 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
    ``dl_flush_weights``,                           Small       Flush during weight computation and
    ``dl_flush_precoding``                                      during precoding, access in the first
                                                                cycle after it
+   ``dl_flush_open_next``,                         Both        Flush 0, 200 and 4,000 cycles after
+   ``dl_flush_open_next_three``                                the first channel read of an open
+                                                               downlink slot, then newer slots
+                                                               (sections 11.3 and 13.2)
    ``sched_abort_repost``                          Both        Descriptor of a slot whose lone job
                                                                was aborted, taken 45 cycles before
                                                                the slot start (sections 4.2 and
