@@ -349,7 +349,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision. The same clamp occurs in the feedback passes: in `top_three_pass_rho_identical_users_small`, with the weak user 20 dB below the other and a condition number near 100, zm_inv clamps a pivot of the weak layer in pass 1, those granules fail the residual invariant of `check_invariants.py`, and the gain and weight of both layers miss the 1 dB that `check_feedback_bound.py` allows against the double-precision receiver. That test is marked known |
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
 | Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 630 lines of logic) are past the 600 lines of logic at which a module is split |
-| Downlink slot left open by a dropped last job | Found by reading zm_sched_dl, not reproduced by a test. An aborted downlink job that carries `last_in_slot` is dropped at the queue head, and when earlier jobs of its slot have already gone to zm_dlw, nothing closes that slot in zm_dlw. The weight buffer of zm_prec then stays in loading, and the jobs of the next slot would be loaded into it. Also read and not run: a flush does not reset the last-job flag of zm_dlw, so the first job after a flush that cuts an open slot is not taken as the first job of a slot and skips the free-buffer check. Both would corrupt downlink weights and are open |
+| Downlink slot left open by a dropped last job | Found by reading zm_sched_dl. An aborted downlink job that carries `last_in_slot` is dropped at the queue head, and when earlier jobs of its slot have already gone to zm_dlw, nothing closes that slot in zm_dlw. The weight buffer of zm_prec then stays in loading, and the jobs of the next slot would be loaded into it. Also read and not run: a flush does not reset the last-job flag of zm_dlw, so the first job after a flush that cuts an open slot is not taken as the first job of a slot and skips the free-buffer check. Both would corrupt downlink weights and are open. The first is shown by `top_dl_abort_last_open_small` and `top_dl_abort_last_open_late_small` (known, `full` group), which abort the last of six jobs of slot 30 by tag 100 and 600 cycles after the first channel read, before its weights begin. Its `ABORTED` record comes at once, but slot 30 then leaves as normal samples without `error`, where Interface Specification section 13.1 gives zeros with `error`, the two jobs of slot 31 end as `INPUT_ERROR` and slot 32 is never sent. With two jobs in slot 30 (`top_dl_abort_last_open_two_small`) the case passes, so the fault needs the aborted job to wait behind jobs that the weight unit cannot yet take. The second was not shown at the ports. `top_dl_flush_open_next_*` flush an open slot 0, 200 and 4,000 cycles after its first channel read and then run one or three newer slots, and pass bit exact. After a flush both weight buffers are free, so a skipped free-buffer check of the first job finds a free buffer anyway. `top_dl_abort_last_open_large` and the large `top_dl_flush_open_next_*` twins were not run |
 | Spill set held by a far slot | Found by reading zm_sched, not simulated. Multi-pass jobs of a slot x+d posted ahead of slots x+1 and x+2 take spill set 0 with their buffer, and a multi-pass job of slot x+3 is given set 0 again. Its table read then waits for set 0, which slot x+d holds until it arrives, while slot x+3 holds the sequencer and a buffer, so neither can go on. This would stop the uplink |
 | Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started (zm_sched specification, section 5.2). A LOST entry that appears after the sequencer has started a BOUND entry, which happens when every job of a queued slot is aborted while the running slot's stream is stalled, still sends its erasures and record after that slot's first pass |
 | Overlap check against aborted jobs | `REJ_OVERLAP` leaves out the jobs of LOST entries but still compares a new descriptor with aborted jobs inside a QUEUED entry, although Interface Specification section 4.2 no longer counts an aborted job as queued |
