@@ -554,8 +554,11 @@ of the PRBs already started are completed as follows.
   record is offered, every job left in the table gets its done record, oldest
   first, with ``error`` and the counts that it has reached.
 
-The channel read of a PRB that was offered before the flush stays offered,
-and no PRB is started until it has been taken. The late rows of that read
+A flush also ends the slot that zm_dlw was loading, because zm_prec closes
+its load, so the first job taken after the flush is the first job of a slot
+and waits for a free buffer (section 6.2). The channel read of a PRB that was
+offered before the flush stays offered, and no PRB is started until it has
+been taken. The late rows of that read
 then come before the rows of any later read. The unit holds no job when its
 last done record has been taken, and the flush takes at most the time of the
 PRBs in flight, eight at most, through zm_gram, zm_inv and the unit.
@@ -606,7 +609,7 @@ The unit testbench (``dv/tb/dlw``) places zm_dlw with zm_gram and zm_inv in
 the loop, with ``gram_out`` and ``result`` offered to zm_dlw alone. A channel
 memory answers ``chan_req`` with random latency and gaps, and a weight sink
 stands in for zm_prec with random back-pressure and a ``free_buffers``
-counter. The generator ``dlw_gen.py`` draws the channels and job records, and
+counter, which a flush returns to two. The generator ``dlw_gen.py`` draws the channels and job records, and
 the checker ``dlw_check.py`` reads the dumps. The dump formats are given
 below, with payloads as packed structs in hexadecimal, most significant digit
 first.
@@ -679,6 +682,10 @@ dlw_flush_small            32/8   Flush in the middle of a job of 24 PRBs while 
                                   memory holds back its answers: no PRB started during the
                                   flush, the zero rows, the late rows dropped, one done record
                                   per job, then a job after the flush checked as usual
+dlw_flush_open_small       32/8   As dlw_flush_small with the flushed job lacking
+dlw_flush_open_large       64/16  ``last_in_slot``, and ``free_buffers`` zero for 400 cycles after
+                                  the flush: the next job reads no channel row before a buffer
+                                  is free
 =========================  =====  ==============================================================
 
 9.3 Measured figures

@@ -73,6 +73,7 @@ module zm_dlw
       .job_in          (job_in),
       .abort_valid     (abort_valid),
       .abort_tag       (abort_tag),
+      .flush           (flush),
       .count_valid     (count_valid),
       .count_job       (count_job),
       .count_singular  (count_singular),

@@ -15,6 +15,7 @@ module zm_dlw_jobs
 
     input logic                abort_valid,
     input logic [TagWidth-1:0] abort_tag,
+    input logic                flush,
 
     // Counts of one inversion
     input logic                     count_valid,
@@ -87,7 +88,12 @@ module zm_dlw_jobs
       if (accept) begin
         tail_q            <= tail_q + JobSlotWidth'(1);
         job_valid[tail_q] <= 1'b1;
-        after_last_q      <= incoming.last_in_slot;
+      end
+      // zm_prec closes its load in a flush, so the first job after it opens a slot
+      if (flush) begin
+        after_last_q <= 1'b1;
+      end else if (accept) begin
+        after_last_q <= incoming.last_in_slot;
       end
       if (release_job) begin
         head_q            <= head_q + JobSlotWidth'(1);

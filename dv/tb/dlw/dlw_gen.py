@@ -71,13 +71,13 @@ def main():
     # Each slot is a list of jobs: (layers, prbs, mode, factors, alpha, powers, twins)
     slots = []
 
-    def job(layers, prbs, mode=0, factors=1, alpha=None, powers=None, twins=False):
+    def job(layers, prbs, mode=0, factors=1, alpha=None, powers=None, twins=False, open_slot=False):
         if alpha is None:
             alpha = layers * 0.01
         if powers is None:
             powers = rng.uniform(0.25, 2.0, layers)
         return dict(layers=layers, prbs=prbs, mode=mode, factors=factors, alpha=alpha,
-                    powers=list(powers), twins=twins)
+                    powers=list(powers), twins=twins, open_slot=open_slot)
 
     case = args.case
     if case in ("random", "reset", "backpressure"):
@@ -117,6 +117,10 @@ def main():
         # a long job caught by the flush, and a job offered after it
         slots = [[job(max_layers, 24)], [job(max_layers, 2)]]
         config.update(job_gap=0, hold=100)
+    elif case == "flush_open":
+        # the flush cuts a slot whose last job has not come, and the job after it opens a slot
+        slots = [[job(max_layers, 24, open_slot=True)], [job(max_layers, 2)]]
+        config.update(job_gap=0, hold=100, free_wait=400)
     elif case == "rate":
         slots = [[job(max_layers, 40)]]
         config.update(job_gap=0, req_stall=0, data_gap=0, out_stall=0, done_stall=0,
@@ -152,7 +156,8 @@ def main():
             powers = [min(65535, int(round(p * 2**14))) for p in spec["powers"]]
             powers += [int(rng.integers(0, 65536))] * (16 - len(powers))
             record = dict(tag=tag, slot_num=10 + slot_number,
-                          last_in_slot=int(index == len(slot) - 1), aborted=0,
+                          last_in_slot=int(index == len(slot) - 1 and not spec["open_slot"]),
+                          aborted=0,
                           inv_mode=spec["mode"], neumann_factors=spec["factors"],
                           prb_start=prb, prb_count=spec["prbs"], num_layers=layers,
                           alpha_exp=alpha_exp, alpha_mant=alpha_mant, chan_exp=CHAN_EXP,
@@ -166,8 +171,9 @@ def main():
     if case == "reset":
         config["reset_at"] = 2500 if ant == 64 else 1200
         config["expect_done"] = len(jobs) - config["restart_job"]
-    if case == "flush":
-        config.update(flush_at=700 if ant == 32 else 2500, flush_min=50, hold_job=1)
+    if case in ("flush", "flush_open"):
+        # the flush falls while a channel read is outstanding, so that late rows are dropped
+        config.update(flush_at=700 if ant == 32 else 2300, flush_min=50, hold_job=1)
     if case == "random":
         config["abort_at"] = 40
         config["abort_tag"] = jobs[0]["tag"]

@@ -38,6 +38,7 @@ module tb_dlw
   int unsigned               flush_at;
   int unsigned               flush_min;
   int unsigned               hold_job;
+  int unsigned               free_wait;
   logic        [       15:0] pivot_min;
   dlw_job_t                  job_mem         [MaxJobs];
   logic        [RowBits-1:0] row_mem         [MaxRows];
@@ -72,6 +73,7 @@ module tb_dlw
     flush_at        = get("flush_at", 0);
     flush_min       = get("flush_min", 0);
     hold_job        = get("hold_job", 0);
+    free_wait       = get("free_wait", 0);
     pivot_min       = 16'(get("pivot_min", 4));
     $readmemh("jobs.hex", job_mem);
     $readmemh("rows.hex", row_mem);
@@ -400,8 +402,10 @@ module tb_dlw
   int unsigned held;
   logic        slot_open;
   int unsigned releases  [$];
+  int unsigned free_from;
 
-  assign free_buffers = 2'(2 - held);
+  // After a flush the buffers may stay taken for free_wait cycles, as when zm_prec holds them
+  assign free_buffers = (free_wait != 0 && flush_over && cycle < free_from) ? 2'd0 : 2'(2 - held);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -428,6 +432,12 @@ module tb_dlw
       if (releases.size() > 0 && releases[0] <= cycle) begin
         void'(releases.pop_front());
         next_held = next_held - 1;
+      end
+      // zm_prec releases every held buffer and closes its load in a flush
+      if (flush) begin
+        slot_open <= 1'b0;
+        next_held = 0;
+        releases.delete();
       end
       held <= next_held;
     end
@@ -523,6 +533,7 @@ module tb_dlw
     if (!rst_n) begin
       flush        <= 1'b0;
       flush_over   <= 1'b0;
+      free_from    <= 0;
       chan_offer_q <= 1'b0;
       late_rows    <= 0;
     end else begin
@@ -535,11 +546,17 @@ module tb_dlw
           && !weight_out.valid && !done_out.valid) begin
         flush      <= 1'b0;
         flush_over <= 1'b1;
+        free_from  <= cycle + free_wait;
         $fwrite(event_file, "E %0d\n", cycle);
       end
       // A new channel read during the flush is an error
       if (flush && chan_req.valid && !chan_offer_q) begin
         $display("tb_dlw: channel read offered during the flush at cycle %0d", cycle);
+        errors++;
+      end
+      // The first job after a flush opens a slot, so it waits for a free buffer
+      if (flush_over && free_buffers == 2'd0 && chan_req.valid && !chan_offer_q) begin
+        $display("tb_dlw: channel read offered with no free buffer at cycle %0d", cycle);
         errors++;
       end
       if (flush_over && chan_data.valid && chan_data.ready && hold_job != 0
