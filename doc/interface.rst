@@ -637,9 +637,10 @@ passes is dropped, every block not yet sent is sent as an erasure behind the job
 block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
 reader has drained. An abort of a tag that matches no job has no effect.
 
-An aborted downlink job completes as ``ABORTED`` at once. Its weights, when their computation has
-begun, are still computed into a weight buffer, and the rest of its slot is sent as zeros with
-``error`` set (section 6).
+An aborted downlink job completes as ``ABORTED`` at once. Its weights are still computed into a
+weight buffer when their computation has begun, or when it is the last job of a slot whose earlier
+jobs have gone to the weight unit, and the rest of its slot is sent as zeros with ``error`` set
+(section 6).
 
 13.2 Flush
 ----------

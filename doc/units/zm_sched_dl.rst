@@ -84,7 +84,8 @@ and the first one that fails gives the status.
 
 A job is live from its acceptance until its completion record is handed to
 the record port. The tail slot is the slot of the newest accepted job, from its
-acceptance until a slot start of that number or a newer one is decided. The
+acceptance until a slot start of that number or a newer one is decided or a
+flush begins. No slot is the tail slot during a flush. The
 newest started slot is the newest number of all slot starts that zm_prec has
 decided.
 
@@ -129,10 +130,12 @@ first of the following cases.
 * A descriptor of another slot is accepted.
 * ``head_start`` is high and ``query_slot`` is the tail slot or a newer slot.
 
-The job in the holding register is pushed into the queue when its slot closes,
-when the next job is accepted or when it is aborted, with ``last_in_slot`` set
-when its slot has closed. An aborted job is then dropped at the queue head
-(section 9). The queue therefore holds the jobs in acceptance order, which is
+The job in the holding register is pushed into the queue when its slot closes
+or when the next job is accepted, with ``last_in_slot`` set when its slot has
+closed. An aborted job is pushed at once when it is the only job accepted for
+its slot or a flush is in progress, and is then dropped at the queue head
+(section 9). Behind other jobs of its slot it waits for the slot to close,
+because it may have to carry the flag to zm_dlw. The queue therefore holds the jobs in acceptance order, which is
 slot order, with the flag on exactly the last job of each slot, as zm_dlw
 requires (zm_dlw specification, section 2.2).
 
@@ -263,7 +266,11 @@ abort.
 An aborted job that has not been offered to zm_dlw is dropped from the queue
 without being sent. A job that is being offered when it is aborted is sent,
 because a stream does not withdraw an offer, and is aborted by tag once it is
-in zm_dlw. A job in zm_dlw or zm_prec runs to the end of its slot there as
+in zm_dlw. An aborted job with ``last_in_slot`` is sent as well when the job
+that zm_dlw took last lacked the flag and no flush has begun since. zm_dlw and
+zm_prec then close the slot, whose weight buffer would otherwise stay in
+LOADING and take the jobs of the next slot. The job is aborted by tag in
+zm_dlw, its weights are computed, and its slot fails. A job in zm_dlw or zm_prec runs to the end of its slot there as
 the zm_dlw and zm_prec specifications describe, and its slot leaves as zeros
 with ``error`` set.
 
@@ -390,15 +397,28 @@ sched_dl_abort_loaded   64 jobs of slots 40 and 41 loaded and aborted with ``ABO
                         records, the job in validation recorded ``ABORTED``, the other three
                         jobs of slot 42 taken and sent before any event arrives, then slot 42
                         started, its jobs ``OK`` and ``dl_idle`` high
+sched_dl_abort_last     The last job of a slot aborted in the queue after the first job has
+                        gone: it is sent with ``last_in_slot`` ahead of the next slot's job,
+                        aborted by tag, the first job ends ``INPUT_ERROR``
+sched_dl_abort_held_    The newest job of a slot, behind one that has gone, aborted in the
+last                    holding register: it stays there until a job of the next slot closes
+                        its slot, and is then sent with ``last_in_slot``
+sched_dl_flush_tail     A flush of a closed slot, then a descriptor of the same slot accepted
+                        and run
+sched_dl_tag_owed       A retired job owing its done record and event, its tag given to a job
+                        of the next slot: the late reports go to the counts, the new job ends
+                        ``OK``
+sched_dl_owed_full      Four aborted jobs with one tag loaded in turn: three fill the event
+                        count, the fourth stays in the table until the first event arrives
 ======================  =========================================================================
 
 12.3 Coverage limits
 --------------------
 
 The tests drive the unit with models, so the connection to the real zm_dlw,
-zm_prec and zm_dma_regs is exercised only by the top-level cases, and no
-top-level downlink case exists yet. The uplink top-level cases listed in the
-README run with the downlink connected and idle. No test resets the unit
-mid-traffic or offers two records to the merge in one cycle. No test gives a
-tag to a new job while a retired job with that tag still owes a report, or
-fills the counts of a tag.
+zm_prec and zm_dma_regs is exercised only by the top-level cases. No test
+resets the unit mid-traffic or offers two records to the merge in one cycle.
+The zm_prec model fails a slot with an aborted job only once it has loaded
+that job, and it does not keep a slot start waiting for a loading buffer, so
+an aborted job held until its slot start closes its slot is run only at the
+top level.

@@ -236,7 +236,9 @@ module zm_sched_dl
   // --------------------------------------------------------------------------
   // The last job of a slot is known only when the slot closes, so the newest
   // job waits here until a later job, its own flag or its slot start. An
-  // aborted job leaves at once and is dropped at the queue head.
+  // aborted job leaves at once when it is the only job of its slot or in a
+  // flush, and is dropped at the queue head. Behind other jobs of its slot it
+  // waits for the slot to close, because it may have to carry the flag.
   logic                      hold_valid;
   logic                      hold_closed;
   dlw_job_t                  hold_job;
@@ -253,7 +255,8 @@ module zm_sched_dl
   logic                      head_drop;
   dlw_job_t                  new_job;
 
-  assign hold_aborted = hold_valid && entry_aborted[hold_entry];
+  assign hold_aborted = hold_valid && entry_aborted[hold_entry] &&
+                        (tail_count == CountWidth'(1) || flush_active);
   assign hold_push = hold_valid && queue_in_ready &&
                      (hold_closed || head_closes_tail || accept || hold_aborted);
   assign hold_room = !hold_valid || queue_in_ready;
@@ -325,17 +328,33 @@ module zm_sched_dl
 
   // An aborted job that has not been offered to zm_dlw is dropped here. One
   // aborted while it is offered is sent and aborted by tag once it is there.
+  // An aborted last job is sent as well when earlier jobs of its slot have
+  // gone, so that zm_dlw and zm_prec close the slot, which then fails.
   logic offered;
+  logic dlw_slot_open;
+  logic head_closes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) offered <= 1'b0;
     else offered <= job_out.valid && !job_out.ready;
   end
 
-  assign head_drop       = queue_out_valid && !offered && entry_aborted[head_entry];
-  assign job_out.valid   = queue_out_valid && (offered || !entry_aborted[head_entry]);
-  assign job_out.data    = head_job;
-  assign job_out.last    = head_job.last_in_slot;
+  // A flush closes the open slot in zm_dlw and zm_prec
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dlw_slot_open <= 1'b0;
+    end else if (flush_req) begin
+      dlw_slot_open <= 1'b0;
+    end else if (job_out.valid && job_out.ready) begin
+      dlw_slot_open <= !head_job.last_in_slot;
+    end
+  end
+
+  assign head_closes = head_job.last_in_slot && dlw_slot_open;
+  assign head_drop = queue_out_valid && !offered && entry_aborted[head_entry] && !head_closes;
+  assign job_out.valid = queue_out_valid && (offered || !entry_aborted[head_entry] || head_closes);
+  assign job_out.data = head_job;
+  assign job_out.last = head_job.last_in_slot;
   assign queue_out_ready = head_drop || job_out.ready;
 
   // --------------------------------------------------------------------------
@@ -710,6 +729,10 @@ module zm_sched_dl
     if (!rst_n) begin
       tail_valid  <= 1'b0;
       tail_slot   <= '0;
+      tail_closed <= 1'b0;
+      tail_count  <= '0;
+    end else if (flush_rise || flush_active) begin
+      tail_valid  <= 1'b0;
       tail_closed <= 1'b0;
       tail_count  <= '0;
     end else if (accept) begin

@@ -139,25 +139,34 @@ module tb_sched_dl
   // --------------------------------------------------------------------------
   // Weight unit model: takes jobs, loads their records, sends done records
   // --------------------------------------------------------------------------
-  bit       dlw_stall;
-  dlw_job_t dlw_jobs     [$];
-  dlw_job_t taken_jobs   [$];
-  bit       error_tags   [int];
-  int       aborted_tags [int];
-  dlw_job_t loaded_jobs  [$];
+  bit          dlw_stall;
+  int unsigned done_delay;
+  dlw_job_t    dlw_jobs       [$];
+  int unsigned dlw_take_cycles[$];
+  dlw_job_t    taken_jobs     [$];
+  bit          error_tags     [int];
+  int          aborted_tags   [int];
+  dlw_job_t    loaded_jobs    [$];
 
   assign job_out.ready = rst_n && !dlw_stall;
 
+  // A job is aborted in the model by an abort passed on after it was taken, and
+  // its aborted field holds the mark
   always @(posedge clk) begin
     if (rst_n && job_out.valid && job_out.ready) begin
       dlw_jobs.push_back(job_out.data);
+      dlw_take_cycles.push_back(cycle);
       taken_jobs.push_back(job_out.data);
     end
-    if (rst_n && abort_out_valid) aborted_tags[int'(abort_out_tag)] = cycle;
+    if (rst_n && abort_out_valid) begin
+      aborted_tags[int'(abort_out_tag)] = cycle;
+      foreach (loaded_jobs[i]) if (loaded_jobs[i].tag == abort_out_tag) loaded_jobs[i].aborted = 1'b1;
+    end
   end
 
   initial begin
-    dlw_job_t job;
+    dlw_job_t    job;
+    int unsigned taken;
     weight_job_taken = 1'b0;
     weight_job_tag   = '0;
     dlw_done.valid   = 1'b0;
@@ -166,7 +175,8 @@ module tb_sched_dl
     forever begin
       @(posedge clk);
       if (dlw_jobs.size() != 0 && !dlw_stall) begin
-        job = dlw_jobs.pop_front();
+        job   = dlw_jobs.pop_front();
+        taken = dlw_take_cycles.pop_front();
         repeat (3) @(posedge clk);
         // The precoder drops the job records of a flush, so they are not loaded
         if (!flush_req) begin
@@ -174,11 +184,12 @@ module tb_sched_dl
           weight_job_tag   <= job.tag;
           @(posedge clk);
           weight_job_taken <= 1'b0;
+          job.aborted = aborted_tags.exists(int'(job.tag)) && aborted_tags[int'(job.tag)] >= taken;
           loaded_jobs.push_back(job);
         end else begin
           @(posedge clk);
         end
-        repeat (2) @(posedge clk);
+        repeat (done_delay) @(posedge clk);
         dlw_done.valid               <= 1'b1;
         dlw_done.data.tag            <= job.tag;
         dlw_done.data.slot_num       <= job.slot_num;
@@ -231,8 +242,8 @@ module tb_sched_dl
   // A slot start waits while jobs of it or of an older slot are still to be
   // loaded, then the loaded jobs of older slots end as SLOT_MISSING and those
   // of the slot itself as OK, or ABORTED when they were aborted. A job with a
-  // failed channel read ends as AXI_ERROR and the other jobs of its slot as
-  // INPUT_ERROR.
+  // failed channel read ends as AXI_ERROR, and the other jobs of a slot with
+  // such a job or an aborted one as INPUT_ERROR.
   task automatic start_slot(int slot, output bit loaded_all);
     dlw_job_t kept[$];
     bit       slot_failed;
@@ -249,7 +260,8 @@ module tb_sched_dl
     loaded_all  = 1'b1;
     slot_failed = 1'b0;
     foreach (loaded_jobs[i]) begin
-      if (loaded_jobs[i].slot_num == 8'(slot) && error_tags.exists(int'(loaded_jobs[i].tag))) begin
+      if (loaded_jobs[i].slot_num == 8'(slot) &&
+          (error_tags.exists(int'(loaded_jobs[i].tag)) || loaded_jobs[i].aborted)) begin
         slot_failed = 1'b1;
       end
     end
@@ -263,7 +275,7 @@ module tb_sched_dl
         event_queue.push_back('{
             tag: loaded_jobs[i].tag,
             slot_num: loaded_jobs[i].slot_num,
-            status: aborted_tags.exists(int'(loaded_jobs[i].tag)) ? ST_ABORTED :
+            status: loaded_jobs[i].aborted ? ST_ABORTED :
                     loaded_jobs[i].slot_num != 8'(slot) ? ST_SLOT_MISSING :
                     error_tags.exists(int'(loaded_jobs[i].tag)) ? ST_AXI_ERROR :
                     slot_failed ? ST_INPUT_ERROR : ST_OK
@@ -334,6 +346,22 @@ module tb_sched_dl
       fail($sformatf("job %0d fields differ from its descriptor", tag));
     end
     taken_jobs.delete(found);
+  endtask
+
+  // The jobs taken so far, in the order given, with their last_in_slot flags
+  task automatic expect_sequence(int tags[$], bit lasts[$]);
+    if (taken_jobs.size() != tags.size()) begin
+      fail($sformatf("%0d jobs reached the weight unit, expected %0d", taken_jobs.size(),
+                     tags.size()));
+    end
+    foreach (tags[i]) begin
+      if (i < taken_jobs.size() &&
+          (taken_jobs[i].tag != 8'(tags[i]) || taken_jobs[i].last_in_slot != lasts[i])) begin
+        fail($sformatf("job %0d taken is tag %0d last %0b, expected tag %0d last %0b", i,
+                       taken_jobs[i].tag, taken_jobs[i].last_in_slot, tags[i], lasts[i]));
+      end
+    end
+    taken_jobs.delete();
   endtask
 
   task automatic expect_no_job(int tag);
@@ -618,10 +646,143 @@ module tb_sched_dl
     if (!dl_idle) fail("not idle after slot 42");
   endtask
 
+  // The last job of slot 80 is aborted in the queue after the first job has
+  // gone to the weight unit. It is sent to close the slot, which fails.
+  task automatic scenario_abort_last();
+    bit loaded;
+    set_stall(1'b1);
+    post(80, 80, 0, 4, 1'b0);
+    post(81, 80, 4, 4, 1'b1);
+    post(82, 81, 0, 4, 1'b1);
+    settle(20);
+    pulse_abort(81, 1'b0);
+    expect_record(81, ST_ABORTED, 20);
+    set_stall(1'b0);
+    settle();
+    expect_sequence('{80, 81, 82}, '{1'b0, 1'b1, 1'b1});
+    start_slot(80, loaded);
+    if (!loaded) fail("slot 80 started before its weights were loaded");
+    expect_record(80, ST_INPUT_ERROR);
+    start_slot(81, loaded);
+    expect_record(82, ST_OK);
+    settle();
+    if (records.size() != 0) fail("a second record was written for the aborted job 81");
+    if (!dl_idle) fail("not idle after slot 81");
+  endtask
+
+  // The newest job of slot 84, behind one that has gone, is aborted in the
+  // holding register. It waits there until a job of slot 85 closes slot 84.
+  task automatic scenario_abort_held_last();
+    bit loaded;
+    post(84, 84, 0, 4, 1'b0);
+    post(85, 84, 4, 4, 1'b0);
+    settle();
+    expect_sequence('{84}, '{1'b0});
+    pulse_abort(85, 1'b0);
+    expect_record(85, ST_ABORTED, 20);
+    settle();
+    if (taken_jobs.size() != 0) fail("the aborted job 85 left before its slot closed");
+    post(86, 85, 0, 4, 1'b1);
+    settle();
+    expect_sequence('{85, 86}, '{1'b1, 1'b1});
+    start_slot(84, loaded);
+    if (!loaded) fail("slot 84 started before its weights were loaded");
+    expect_record(84, ST_INPUT_ERROR);
+    start_slot(85, loaded);
+    expect_record(86, ST_OK);
+    settle();
+    if (!dl_idle) fail("not idle after slot 85");
+  endtask
+
+  // A flush ends the closed tail slot 90, and a job of slot 90 posted after
+  // the flush starts that slot again
+  task automatic scenario_flush_tail();
+    bit loaded;
+    post(90, 90, 0, 4, 1'b1);
+    settle();
+    expect_sequence('{90}, '{1'b1});
+    @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b1;
+    @(negedge clk);
+    ul_flush_done = 1'b0;
+    for (int t = 0; t < 400 && !flush_done; t++) @(posedge clk);
+    if (!flush_done) fail("flush did not complete");
+    @(negedge clk);
+    flush_req = 1'b0;
+    expect_record(90, ST_ABORTED);
+    post(91, 90, 4, 4, 1'b1);
+    settle();
+    expect_sequence('{91}, '{1'b1});
+    start_slot(90, loaded);
+    if (!loaded) fail("slot 90 started before its weights were loaded");
+    expect_record(91, ST_OK);
+    settle();
+    if (!dl_idle) fail("not idle after slot 90");
+  endtask
+
+  // Job 100 of slot 50 is aborted after zm_prec loaded it and is retired
+  // owing its done record and event. Tag 100 is then given to a job of slot
+  // 51, and the late reports of the first job must not reach the second.
+  task automatic scenario_tag_owed();
+    bit loaded;
+    done_delay = 60;
+    post(100, 50, 0, 4, 1'b1);
+    for (int t = 0; t < 200 && loaded_jobs.size() == 0; t++) @(posedge clk);
+    if (loaded_jobs.size() != 1) fail("job 100 was not loaded");
+    pulse_abort(100, 1'b0);
+    expect_record(100, ST_ABORTED, 20);
+    settle(10);
+    if (u_dut.entry_valid != '0) fail("the aborted job 100 was not retired");
+    if (u_dut.u_owed.done_owed[100] != 2'd1 || u_dut.u_owed.event_owed[100] != 2'd1) begin
+      fail("the retired job 100 does not owe its done record and event");
+    end
+    post(100, 51, 0, 4, 1'b1);
+    settle(20);
+    expect_sequence('{100, 100}, '{1'b1, 1'b1});
+    for (int t = 0; t < 400 && loaded_jobs.size() < 2; t++) @(posedge clk);
+    if (loaded_jobs.size() != 2) fail("the second job 100 was not loaded");
+    start_slot(50, loaded);
+    if (!loaded) fail("slot 50 started before its weights were loaded");
+    start_slot(51, loaded);
+    if (!loaded) fail("slot 51 started before its weights were loaded");
+    expect_record(100, ST_OK, 400);
+    settle();
+    if (!dl_idle) fail("not idle after slot 51");
+  endtask
+
+  // Four jobs with tag 110, each aborted once zm_prec has loaded it. Three
+  // fill the event count of the tag, and the fourth stays in the table until
+  // the first event lowers the count.
+  task automatic scenario_owed_full();
+    bit loaded;
+    for (int j = 0; j < 4; j++) begin
+      post(110, 60 + j, 0, 4, 1'b1);
+      for (int t = 0; t < 200 && loaded_jobs.size() <= j; t++) @(posedge clk);
+      settle(10);
+      pulse_abort(110, 1'b0);
+      expect_record(110, ST_ABORTED, 20);
+      settle(10);
+    end
+    expect_sequence('{110, 110, 110, 110}, '{1'b1, 1'b1, 1'b1, 1'b1});
+    if (u_dut.u_owed.event_owed[110] != 2'd3) fail("the event count of tag 110 is not full");
+    if ($countones(u_dut.entry_valid) != 1) fail("the fourth job 110 left the table");
+    start_slot(60, loaded);
+    settle(10);
+    if (u_dut.u_owed.event_owed[110] != 2'd3) fail("the fourth job 110 was not retired");
+    if (u_dut.entry_valid != '0) fail("the fourth job 110 is still in the table");
+    for (int j = 1; j < 4; j++) start_slot(60 + j, loaded);
+    settle();
+    if (u_dut.u_owed.event_owed[110] != 2'd0) fail("tag 110 still owes events");
+    if (!dl_idle) fail("not idle after slot 63");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     rst_n           = 1'b0;
     dlw_stall       = 1'b0;
+    done_delay      = 2;
     head_start      = 1'b0;
     query_slot      = '0;
     slot_seen       = 1'b0;
@@ -643,6 +804,11 @@ module tb_sched_dl
       "flush_held": scenario_flush_held();
       "held_abort": scenario_held_abort();
       "abort_loaded": scenario_abort_loaded();
+      "abort_last": scenario_abort_last();
+      "abort_held_last": scenario_abort_held_last();
+      "flush_tail": scenario_flush_tail();
+      "tag_owed": scenario_tag_owed();
+      "owed_full": scenario_owed_full();
       default:   fail({"unknown test ", test_name});
     endcase
     settle();
