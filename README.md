@@ -39,9 +39,9 @@ latencies up to 272,756 cycles, and the same load at the full input rate a stead
 of 206,169 cycles (`make measure-throughput`, on the RTL of commit 0479560, before the
 scheduler and flush repairs of this version, and not run again since). The engine is not complete: the accuracy of a
 layer with rho near 1 that shares its channel with a stronger layer, up to 2,576 cycles per slot
-of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and two
-faults found by reading the scheduler (a downlink slot left open when its aborted last job is dropped,
-and a spill set held by a slot posted far ahead) are open (see Known issues).
+of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and a
+fault found by reading the scheduler (a spill set held by a slot posted far ahead) are open (see
+Known issues).
 
 ## Block diagram
 
@@ -348,8 +348,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
 | First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision. The same clamp occurs in the feedback passes: in `top_three_pass_rho_identical_users_small`, with the weak user 20 dB below the other and a condition number near 100, zm_inv clamps a pivot of the weak layer in pass 1, those granules fail the residual invariant of `check_invariants.py`, and the gain and weight of both layers miss the 1 dB that `check_feedback_bound.py` allows against the double-precision receiver. That test is marked known |
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
-| Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 630 lines of logic) are past the 600 lines of logic at which a module is split |
-| Downlink slot left open by a dropped last job | Found by reading zm_sched_dl, not reproduced by a test. An aborted downlink job that carries `last_in_slot` is dropped at the queue head, and when earlier jobs of its slot have already gone to zm_dlw, nothing closes that slot in zm_dlw. The weight buffer of zm_prec then stays in loading, and the jobs of the next slot would be loaded into it. Also read and not run: a flush does not reset the last-job flag of zm_dlw, so the first job after a flush that cuts an open slot is not taken as the first job of a slot and skips the free-buffer check. Both would corrupt downlink weights and are open |
+| Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 650 lines of logic) are past the 600 lines of logic at which a module is split |
 | Spill set held by a far slot | Found by reading zm_sched, not simulated. Multi-pass jobs of a slot x+d posted ahead of slots x+1 and x+2 take spill set 0 with their buffer, and a multi-pass job of slot x+3 is given set 0 again. Its table read then waits for set 0, which slot x+d holds until it arrives, while slot x+3 holds the sequencer and a buffer, so neither can go on. This would stop the uplink |
 | Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started (zm_sched specification, section 5.2). A LOST entry that appears after the sequencer has started a BOUND entry, which happens when every job of a queued slot is aborted while the running slot's stream is stalled, still sends its erasures and record after that slot's first pass |
 | Overlap check against aborted jobs | `REJ_OVERLAP` leaves out the jobs of LOST entries but still compares a new descriptor with aborted jobs inside a QUEUED entry, although Interface Specification section 4.2 no longer counts an aborted job as queued |
@@ -359,7 +358,6 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Flush of a long channel table in the large build | `top_ul_flush_reads_large` fails (known). The reads of a flushed job are now answered inside zm_dma_regs, but its Gram requests still drain through zm_gram at the array rate, 136 cycles per granule in the large build, so the flush took 47,628 and 95,699 cycles in two rounds and had not ended 100,000 cycles into the third, on a table of up to 273 PRBs (up to about 111,000 cycles). The term G_U of the flush bound allows this, the test's bound takes T_UL as zero, and it is not shown that the third round ends. The small build passes (`top_ul_flush_reads_small`, 36 cycles per granule) |
 | Record figures of a multi-pass job with a zero `symbol_mask` | `top_sched_mask_zero_two_*` and `top_sched_mask_zero_four_*` fail (known) on three record fields only. The job now ends `OK` with `passes_done` equal to `passes` and the later slots run, but its record gives `delta`, `gamma` and `sinr_log2` zero, where the model gives the first-pass figures. The zm_sched specification takes the figures from `weight_stats` when it has arrived and zero otherwise, and does not say whether a job without symbols gets one |
 | `top_sched_abort_tag_reuse_small` and `_large` fail (known) | The step model expects zero figures and `passes_done` 0 for the aborted four-pass job, but the abort reaches the job in a feedback pass, after which the engine reports the passes that had ended and their figures (zm_sched specification, section 8.7). The fault it was written for is shown by `sched_abort_index_reuse` in the unit testbench, and no `a_entry_commands` assertion fired in either build |
-| Retired downlink jobs, untested paths | zm_sched_dl counts the reports still owed by recorded downlink jobs per tag (zm_sched_dl specification, section 9). A tag reused while a retired job with that tag still owes a report, and a full count of three, are reached by no test |
 | Multi-pass jobs with a zero `symbol_mask` | Such a job takes pass 0 as its final pass and reports `passes_done` equal to `passes` (Interface Specification section 11.1). The reference model gives it the first-pass figures, and the Delta field 65,535, from the same rule, not from figures of its own |
 | Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count |
 | Uplink latency under LLR backpressure | `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for 150,000 of every 200,000 cycles, and the last LLR of its slot 1 left 509,607 cycles after that slot's last input, past the 491,520 of the target, which is stated without output backpressure. The case checks the downlink pace, not the uplink latency. `check_throughput.py --terms full` judges the output period only, so `top_full_load_ofdm_small` passes while its latency grows by 2,576 cycles per slot |
