@@ -27,7 +27,10 @@ zm_prec is not zero (zm_dlw specification, section 6.2). zm_sched_dl does not
 duplicate it.
 
 ``zm_sched_dl_merge`` joins the records of zm_sched and zm_sched_dl on the
-one record port of zm_dma_regs (section 8.3).
+one record port of zm_dma_regs (section 8.3). ``zm_sched_dl_match`` finds the
+table entry of each done record, event and job record taken by zm_prec
+(section 8.1), and ``zm_sched_dl_owed`` keeps the reports owed by retired
+jobs (section 9).
 
 2. Ports
 ========

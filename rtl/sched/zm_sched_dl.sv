@@ -360,9 +360,6 @@ module zm_sched_dl
   // --------------------------------------------------------------------------
   // Results of zm_dlw and zm_prec
   // --------------------------------------------------------------------------
-  // A job recorded early by an abort still owes its done record and event,
-  // and its entry is matched first, because it was sent before any live job
-  // with the same tag
   logic                  done_found;
   logic [DlJobWidth-1:0] done_entry;
   logic                  event_found;
@@ -370,48 +367,26 @@ module zm_sched_dl
   logic                  load_found;
   logic [DlJobWidth-1:0] load_entry;
 
-  always_comb begin
-    done_found  = 1'b0;
-    done_entry  = '0;
-    event_found = 1'b0;
-    event_entry = '0;
-    load_found  = 1'b0;
-    load_entry  = '0;
-    for (int e = NumDlJob - 1; e >= 0; e--) begin
-      if (entry_valid[e] && entry_sent[e] && !entry_done[e] && !entry_recorded[e] &&
-          entry_tag[e] == dlw_done.data.tag) begin
-        done_found = 1'b1;
-        done_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_loaded[e] && !entry_event[e] && !entry_recorded[e] &&
-          entry_tag[e] == prec_event.data.tag) begin
-        event_found = 1'b1;
-        event_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_sent[e] && !entry_loaded[e] && !entry_recorded[e] &&
-          entry_tag[e] == weight_job_tag) begin
-        load_found = 1'b1;
-        load_entry = DlJobWidth'(e);
-      end
-    end
-    for (int e = NumDlJob - 1; e >= 0; e--) begin
-      if (entry_valid[e] && entry_sent[e] && !entry_done[e] && entry_recorded[e] &&
-          entry_tag[e] == dlw_done.data.tag) begin
-        done_found = 1'b1;
-        done_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_loaded[e] && !entry_event[e] && entry_recorded[e] &&
-          entry_tag[e] == prec_event.data.tag) begin
-        event_found = 1'b1;
-        event_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_sent[e] && !entry_loaded[e] && entry_recorded[e] &&
-          entry_tag[e] == weight_job_tag) begin
-        load_found = 1'b1;
-        load_entry = DlJobWidth'(e);
-      end
-    end
-  end
+  zm_sched_dl_match #(
+      .NUM_DL_JOB(NumDlJob)
+  ) u_match (
+      .entry_valid   (entry_valid),
+      .entry_sent    (entry_sent),
+      .entry_loaded  (entry_loaded),
+      .entry_done    (entry_done),
+      .entry_event   (entry_event),
+      .entry_recorded(entry_recorded),
+      .entry_tag     (entry_tag),
+      .done_tag      (dlw_done.data.tag),
+      .event_tag     (prec_event.data.tag),
+      .load_tag      (weight_job_tag),
+      .done_found    (done_found),
+      .done_entry    (done_entry),
+      .event_found   (event_found),
+      .event_entry   (event_entry),
+      .load_found    (load_found),
+      .load_entry    (load_entry)
+  );
 
   assign dlw_done.ready   = rst_n;
   assign prec_event.ready = rst_n;
