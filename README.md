@@ -348,7 +348,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
 | First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision. The same clamp occurs in the feedback passes: in `top_three_pass_rho_identical_users_small`, with the weak user 20 dB below the other and a condition number near 100, zm_inv clamps a pivot of the weak layer in pass 1, those granules fail the residual invariant of `check_invariants.py`, and the gain and weight of both layers miss the 1 dB that `check_feedback_bound.py` allows against the double-precision receiver. That test is marked known |
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
-| Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 650 lines of logic) are past the 600 lines of logic at which a module is split |
+| Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 630 lines of logic, after the report matching moved into zm_sched_dl_match) are past the 600 lines of logic at which a module is split |
 | Spill set held by a far slot | Found by reading zm_sched, not simulated. Multi-pass jobs of a slot x+d posted ahead of slots x+1 and x+2 take spill set 0 with their buffer, and a multi-pass job of slot x+3 is given set 0 again. Its table read then waits for set 0, which slot x+d holds until it arrives, while slot x+3 holds the sequencer and a buffer, so neither can go on. This would stop the uplink |
 | Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started (zm_sched specification, section 5.2). A LOST entry that appears after the sequencer has started a BOUND entry, which happens when every job of a queued slot is aborted while the running slot's stream is stalled, still sends its erasures and record after that slot's first pass |
 | Overlap check against aborted jobs | `REJ_OVERLAP` leaves out the jobs of LOST entries but still compares a new descriptor with aborted jobs inside a QUEUED entry, although Interface Specification section 4.2 no longer counts an aborted job as queued |
