@@ -236,7 +236,9 @@ module zm_sched_dl
   // --------------------------------------------------------------------------
   // The last job of a slot is known only when the slot closes, so the newest
   // job waits here until a later job, its own flag or its slot start. An
-  // aborted job leaves at once and is dropped at the queue head.
+  // aborted job leaves at once when it is the only job of its slot or in a
+  // flush, and is dropped at the queue head. Behind other jobs of its slot it
+  // waits for the slot to close, because it may have to carry the flag.
   logic                      hold_valid;
   logic                      hold_closed;
   dlw_job_t                  hold_job;
@@ -253,7 +255,8 @@ module zm_sched_dl
   logic                      head_drop;
   dlw_job_t                  new_job;
 
-  assign hold_aborted = hold_valid && entry_aborted[hold_entry];
+  assign hold_aborted = hold_valid && entry_aborted[hold_entry] &&
+                        (tail_count == CountWidth'(1) || flush_active);
   assign hold_push = hold_valid && queue_in_ready &&
                      (hold_closed || head_closes_tail || accept || hold_aborted);
   assign hold_room = !hold_valid || queue_in_ready;
@@ -325,25 +328,38 @@ module zm_sched_dl
 
   // An aborted job that has not been offered to zm_dlw is dropped here. One
   // aborted while it is offered is sent and aborted by tag once it is there.
+  // An aborted last job is sent as well when earlier jobs of its slot have
+  // gone, so that zm_dlw and zm_prec close the slot, which then fails.
   logic offered;
+  logic dlw_slot_open;
+  logic head_closes;
 
   always_ff @(posedge clk) begin
     if (!rst_n) offered <= 1'b0;
     else offered <= job_out.valid && !job_out.ready;
   end
 
-  assign head_drop       = queue_out_valid && !offered && entry_aborted[head_entry];
-  assign job_out.valid   = queue_out_valid && (offered || !entry_aborted[head_entry]);
-  assign job_out.data    = head_job;
-  assign job_out.last    = head_job.last_in_slot;
+  // A flush closes the open slot in zm_dlw and zm_prec
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dlw_slot_open <= 1'b0;
+    end else if (flush_req) begin
+      dlw_slot_open <= 1'b0;
+    end else if (job_out.valid && job_out.ready) begin
+      dlw_slot_open <= !head_job.last_in_slot;
+    end
+  end
+
+  assign head_closes = head_job.last_in_slot && dlw_slot_open;
+  assign head_drop = queue_out_valid && !offered && entry_aborted[head_entry] && !head_closes;
+  assign job_out.valid = queue_out_valid && (offered || !entry_aborted[head_entry] || head_closes);
+  assign job_out.data = head_job;
+  assign job_out.last = head_job.last_in_slot;
   assign queue_out_ready = head_drop || job_out.ready;
 
   // --------------------------------------------------------------------------
   // Results of zm_dlw and zm_prec
   // --------------------------------------------------------------------------
-  // A job recorded early by an abort still owes its done record and event,
-  // and its entry is matched first, because it was sent before any live job
-  // with the same tag
   logic                  done_found;
   logic [DlJobWidth-1:0] done_entry;
   logic                  event_found;
@@ -351,48 +367,26 @@ module zm_sched_dl
   logic                  load_found;
   logic [DlJobWidth-1:0] load_entry;
 
-  always_comb begin
-    done_found  = 1'b0;
-    done_entry  = '0;
-    event_found = 1'b0;
-    event_entry = '0;
-    load_found  = 1'b0;
-    load_entry  = '0;
-    for (int e = NumDlJob - 1; e >= 0; e--) begin
-      if (entry_valid[e] && entry_sent[e] && !entry_done[e] && !entry_recorded[e] &&
-          entry_tag[e] == dlw_done.data.tag) begin
-        done_found = 1'b1;
-        done_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_loaded[e] && !entry_event[e] && !entry_recorded[e] &&
-          entry_tag[e] == prec_event.data.tag) begin
-        event_found = 1'b1;
-        event_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_sent[e] && !entry_loaded[e] && !entry_recorded[e] &&
-          entry_tag[e] == weight_job_tag) begin
-        load_found = 1'b1;
-        load_entry = DlJobWidth'(e);
-      end
-    end
-    for (int e = NumDlJob - 1; e >= 0; e--) begin
-      if (entry_valid[e] && entry_sent[e] && !entry_done[e] && entry_recorded[e] &&
-          entry_tag[e] == dlw_done.data.tag) begin
-        done_found = 1'b1;
-        done_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_loaded[e] && !entry_event[e] && entry_recorded[e] &&
-          entry_tag[e] == prec_event.data.tag) begin
-        event_found = 1'b1;
-        event_entry = DlJobWidth'(e);
-      end
-      if (entry_valid[e] && entry_sent[e] && !entry_loaded[e] && entry_recorded[e] &&
-          entry_tag[e] == weight_job_tag) begin
-        load_found = 1'b1;
-        load_entry = DlJobWidth'(e);
-      end
-    end
-  end
+  zm_sched_dl_match #(
+      .NUM_DL_JOB(NumDlJob)
+  ) u_match (
+      .entry_valid   (entry_valid),
+      .entry_sent    (entry_sent),
+      .entry_loaded  (entry_loaded),
+      .entry_done    (entry_done),
+      .entry_event   (entry_event),
+      .entry_recorded(entry_recorded),
+      .entry_tag     (entry_tag),
+      .done_tag      (dlw_done.data.tag),
+      .event_tag     (prec_event.data.tag),
+      .load_tag      (weight_job_tag),
+      .done_found    (done_found),
+      .done_entry    (done_entry),
+      .event_found   (event_found),
+      .event_entry   (event_entry),
+      .load_found    (load_found),
+      .load_entry    (load_entry)
+  );
 
   assign dlw_done.ready   = rst_n;
   assign prec_event.ready = rst_n;
@@ -710,6 +704,10 @@ module zm_sched_dl
     if (!rst_n) begin
       tail_valid  <= 1'b0;
       tail_slot   <= '0;
+      tail_closed <= 1'b0;
+      tail_count  <= '0;
+    end else if (flush_rise || flush_active) begin
+      tail_valid  <= 1'b0;
       tail_closed <= 1'b0;
       tail_count  <= '0;
     end else if (accept) begin
