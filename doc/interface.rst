@@ -517,10 +517,11 @@ and the variance is ``m x 2^(e - 15)`` in the units of the squared sample value 
 The first-pass Gram of every uplink
 granule of a job with two or more passes and a nonzero ``symbol_mask`` is written to the spill
 region at ``SPILL_BASE`` and reloaded by the feedback passes. The region holds three slot sets of
-512 KiB, and slot set k starts at ``SPILL_BASE + k x 2^19``. Every queued slot takes a set when its
-Grams are computed, which is before its slot start at full load, and consecutive slots take sets 0,
-1, 2, 0 and so on. The Grams of such a job are computed only once the previous owner of its slot's
-set has no feedback pass left, so a reload never reads a Gram of a later slot. The record of the
+512 KiB, and slot set k starts at ``SPILL_BASE + k x 2^19``. A slot with such a job takes a set when
+the Grams of its first such job are computed, which is before its slot start at full load. It takes
+the lowest-numbered set that no other slot holds and keeps it until its feedback passes have ended,
+so a reload never reads a Gram of another slot. While all three sets are held, the Grams wait until
+one is freed. A slot without such a job takes no set. The record of the
 granule that starts at subcarrier 4u is 9 beats at offset 576 x u within the set, laid out as
 below. The software must not use this region for anything else.
 

@@ -588,14 +588,19 @@ beats of any other job are taken and dropped. A response with the error flag
 fails the job with ``AXI_ERROR``, and that job is never reloaded. The sequencer
 counts the outstanding responses of each entry.
 
-Every entry takes a spill set when it takes a table buffer (section 8.6), sets
-0, 1 and 2 in turn, so the sets follow the entry order even when a multi-pass
-descriptor of an entry arrives after its buffer. The set is free again once its
-entry has no feedback pass left, which is when its feedback passes have sent
-their last commands or its entry has become LOST or retired. The Gram request
-of such a job is sent only when its entry holds a set and the previous owner of
-that set has freed it, so zm_gram never waits for ``spill_out`` and the
-downlink Grams are never held behind it.
+An entry takes a spill set when the table reader takes its first job with
+P >= 2 and a nonzero ``symbol_mask`` that has not failed. It takes the lowest
+set that no entry holds, and the set is free again once the entry has no
+feedback pass left, which is when its feedback passes have sent their last
+commands, its first pass has ended without a feedback pass, or it has become
+LOST or retired. While every set is held, the reader holds such a job. The
+waiting entry owns a table buffer, and at most one other entry owns the other
+one (section 3.3), so at least two of the three holders have handed their
+buffers on after their first passes. They free their sets at the end of their
+feedback passes, which wait for no newer entry, so a set held by a slot that
+has not arrived never holds up the slots sent before it. The Gram request of
+such a job is sent only once its entry holds a set, so zm_gram never waits for
+``spill_out`` and the downlink Grams are never held behind it.
 
 The spill and reload are built in ``zm_sched_spill`` as described below.
 
@@ -960,6 +965,10 @@ and whose table reader did not wait for late figures.
    sched_large_lost_entry    As sched_bind_lost_entry in the large build
    sched_large_entry_room    As sched_bind_entry_room in the large build
    sched_large_lost_first    As sched_lost_first in the large build
+   sched_spill_far_slot      Two-pass jobs of slot 205 posted ahead of two-pass slots 201 to 203,
+                             slots sent in number order. Slot 205 takes set 0 and buffer 0, slot
+                             203 takes another set, and every job runs ``OK`` with no drop
+   sched_large_spill_far     As sched_spill_far_slot in the large build
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both

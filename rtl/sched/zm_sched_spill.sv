@@ -58,6 +58,7 @@ module zm_sched_spill
   localparam int unsigned RecordBeatWidth = $clog2(RecordBeats);
   localparam int unsigned GramBeatWidth = zm_gram_pkg::BeatIdxWidth;
   localparam int unsigned NumSet = 3;
+  localparam int unsigned SetWidth = $clog2(NumSet);
   localparam int unsigned OutstandingWidth = 8;
   localparam int unsigned RspDepth = 32;
   localparam int unsigned TrackDepth = 4;
@@ -88,47 +89,49 @@ module zm_sched_spill
   // --------------------------------------------------------------------------
   // Spill sets
   // --------------------------------------------------------------------------
-  logic [NumEntry-1:0][1:0] entry_set;
-  logic [         1:0]      next_set;
+  // An entry takes the lowest set that no entry holds. A set held by a slot
+  // that has not arrived is passed over, which keeps a later slot from
+  // waiting for it while that later slot holds the sequencer.
+  logic [NumEntry-1:0][SetWidth-1:0] entry_set;
+  logic [NumEntry-1:0]               set_held;
+  logic [  NumSet-1:0]               set_used;
+  logic                              set_found;
+  logic [SetWidth-1:0]               set_next;
+  logic                              set_take;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_set <= '0;
-    end else if (set_take_valid) begin
-      next_set <= next_set == 2'(NumSet - 1) ? '0 : next_set + 1'b1;
+  always_comb begin
+    set_used = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      if (set_held[e]) set_used[entry_set[e]] = 1'b1;
     end
+    set_found = 1'b0;
+    set_next  = '0;
+    for (int k = NumSet - 1; k >= 0; k--) begin
+      if (!set_used[k]) begin
+        set_found = 1'b1;
+        set_next  = SetWidth'(k);
+      end
+    end
+    for (int e = 0; e < NumEntry; e++) set_blocked[e] = !set_held[e] && !set_found;
   end
 
-  always_ff @(posedge clk) begin
-    if (set_take_valid) entry_set[set_take_entry] <= next_set;
-  end
+  assign set_take = set_take_valid && !set_held[set_take_entry] && set_found;
 
-  // An entry holds its set until it has no feedback pass left, and a newer
-  // entry that takes the same set meanwhile is blocked until then
-  logic [NumEntry-1:0] set_held;
-
+  // A set freed in the cycle of its take is freed, because the entry's jobs
+  // fail in that cycle and their Grams are not spilled
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      set_held    <= '0;
-      set_blocked <= '0;
+      set_held <= '0;
     end else begin
+      if (set_take) set_held[set_take_entry] <= 1'b1;
       for (int e = 0; e < NumEntry; e++) begin
         if (set_free[e]) set_held[e] <= 1'b0;
-        for (int f = 0; f < NumEntry; f++) begin
-          if (set_free[f] && set_held[f] && entry_set[f] == entry_set[e]) set_blocked[e] <= 1'b0;
-        end
-      end
-      if (set_take_valid) begin
-        set_held[set_take_entry]    <= 1'b1;
-        set_blocked[set_take_entry] <= 1'b0;
-        for (int f = 0; f < NumEntry; f++) begin
-          if (set_held[f] && !set_free[f] && entry_set[f] == next_set &&
-              EntryWidth'(f) != set_take_entry) begin
-            set_blocked[set_take_entry] <= 1'b1;
-          end
-        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (set_take) entry_set[set_take_entry] <= set_next;
   end
 
   // --------------------------------------------------------------------------

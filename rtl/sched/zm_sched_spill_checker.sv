@@ -8,6 +8,10 @@ module zm_sched_spill_checker
 (
     input logic                       clk,
     input logic                       rst_n,
+    input logic [  NumEntry-1:0]      set_held,
+    input logic [  NumEntry-1:0][1:0] entry_set,
+    input logic                       set_take,
+    input logic [EntryWidth-1:0]      set_take_entry,
     input logic                       rsp_fire,
     input logic                       rsp_valid,
     input logic [  NumEntry-1:0][7:0] outstanding,
@@ -20,6 +24,24 @@ module zm_sched_spill_checker
     input logic                       gram_valid,
     input logic                       read_full
 );
+
+  // Spill sets
+  for (genvar e = 0; e < NumEntry; e++) begin : g_set
+    a_set_range :
+    assert property (@(posedge clk) disable iff (!rst_n) set_held[e] |-> entry_set[e] != 2'd3)
+    else $error("zm_sched_spill: entry %0d holds set %0d", e, entry_set[e]);
+
+    for (genvar f = e + 1; f < NumEntry; f++) begin : g_other
+      a_set_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(set_held[e] && set_held[f] && entry_set[e] == entry_set[f]))
+      else $error("zm_sched_spill: entries %0d and %0d hold set %0d", e, f, entry_set[e]);
+    end
+  end
+
+  a_set_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n) set_take |-> !set_held[set_take_entry])
+  else $error("zm_sched_spill: entry %0d takes a second set", set_take_entry);
 
   // Responses
   a_response_owed :
@@ -54,6 +76,10 @@ endmodule
 bind zm_sched_spill zm_sched_spill_checker u_zm_sched_spill_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .set_held      (set_held),
+    .entry_set     (entry_set),
+    .set_take      (set_take),
+    .set_take_entry(set_take_entry),
     .rsp_fire      (spill_wr_rsp.valid && spill_wr_rsp.ready),
     .rsp_valid     (rsp_valid),
     .outstanding   (outstanding),

@@ -2880,6 +2880,42 @@ module tb_sched
     reset_engine();
   endtask
 
+  // Two-pass jobs of slot 205 are posted ahead of two-pass slots 201, 202
+  // and 203, so slot 205 takes buffer 0 and a spill set long before it
+  // runs. Slot 203 is read after slots 201 and 202 have taken the other
+  // two sets, and it must not wait for the set of slot 205, which is sent
+  // after it.
+  task automatic scenario_spill_far_slot();
+    fb_done_percent = 1;
+    add_job(240, 205, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+    add_job(241, 205, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_OK, 1'b1, 1);
+    for (int n = 0; n < 3; n++) begin
+      add_job(242 + 2 * n, 201 + n, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK, 1'b1, 2);
+      add_job(243 + 2 * n, 201 + n, 2, 3, 1, 14'h1fff, 1'b1, ST_OK, ST_OK, 1'b1, 2);
+    end
+    repeat (3000) @(posedge clk);
+    fork
+      begin
+        send_slot(201);
+        send_slot(202);
+        send_slot(203);
+        send_slot(205);
+      end
+    join_none
+    wait_records(150000);
+    check_feedback_records();
+    check_reloads();
+    $display("spill sets: slot 205 %0d, slots 201 to 203 %0d %0d %0d, set wait cycles %0d",
+             spill_set[240], spill_set[242], spill_set[244], spill_set[246], set_wait_cycles);
+    for (int n = 0; n < 3; n++) begin
+      if (spill_set.exists(242 + 2 * n) && spill_set.exists(240) &&
+          spill_set[242+2*n] == spill_set[240]) begin
+        fail($sformatf("slot %0d spilled into the set of slot 205", 201 + n));
+      end
+    end
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -2966,6 +3002,7 @@ module tb_sched
       "lost_first": scenario_lost_first();
       "flush_tables": scenario_flush_tables();
       "reset_llr_first": scenario_reset_llr_first();
+      "spill_far_slot": scenario_spill_far_slot();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
