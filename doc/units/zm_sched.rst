@@ -149,8 +149,8 @@ per cycle. The checks and their order are given below.
    Status                 Fails when
    =====================  ===============================================================
    ``REJ_DUPLICATE``      A queued or running job of any slot has the same tag
-   ``REJ_OVERLAP``        A job of the same slot whose entry is not LOST has a PRB range
-                          that meets it
+   ``REJ_OVERLAP``        A job of the same slot has a PRB range that meets it, other than
+                          a job of a LOST entry or a failed job of a QUEUED entry
    ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
    ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
    ``REJ_SLOT_DONE``      The slot number equals the newest slot number or is older, the
@@ -968,7 +968,12 @@ and whose table reader did not wait for late figures.
    sched_spill_far_slot      Two-pass jobs of slot 205 posted ahead of two-pass slots 201 to 203,
                              slots sent in number order. Slot 205 takes set 0 and buffer 0, slot
                              203 takes another set, and every job runs ``OK`` with no drop
+   sched_overlap_aborted     A job on the PRBs of an aborted job of a queued slot is accepted, one
+                             on the PRBs of a live job is rejected as ``REJ_OVERLAP``, and a job
+                             on the PRBs of a job aborted in the intake, checked against it one
+                             cycle after it entered the queue, is accepted
    sched_large_spill_far     As sched_spill_far_slot in the large build
+   sched_large_overlap       As sched_overlap_aborted in the large build
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both

@@ -177,7 +177,7 @@ module zm_sched
   logic                                                             deciding;
   logic         [SlotNumWidth-1:0]                                  deciding_slot;
   logic                                                             deciding_wait;
-  logic         [      NumJob-1:0]                                  job_lost;
+  logic         [      NumJob-1:0]                                  job_unqueued;
   logic                                                             free_found;
   logic         [    JobWidth-1:0]                                  free_job;
 
@@ -192,8 +192,13 @@ module zm_sched
     end
   end
 
+  // A job of a lost entry, or a failed job of a queued one, no longer counts
+  // as queued
   always_comb begin
-    for (int j = 0; j < NumJob; j++) job_lost[j] = entry_state[job_entry[j]] == ENTRY_LOST;
+    for (int j = 0; j < NumJob; j++) begin
+      job_unqueued[j] = entry_state[job_entry[j]] == ENTRY_LOST ||
+                        (entry_state[job_entry[j]] == ENTRY_QUEUED && job_status[j] != ST_OK);
+    end
   end
 
   zm_sched_intake u_intake (
@@ -203,7 +208,7 @@ module zm_sched
       .job_valid       (job_valid),
       .job_live        (job_valid & ~job_recorded),
       .job_empty       (job_empty),
-      .job_lost        (job_lost),
+      .job_unqueued    (job_unqueued),
       .job_tag         (job_tag),
       .job_slot        (job_slot),
       .job_prb_first   (job_prb_first),
@@ -222,6 +227,7 @@ module zm_sched
       .abort_tag_valid (abort_tag_valid),
       .abort_tag       (abort_tag),
       .accept_valid    (accept_valid),
+      .accept_job      (free_job),
       .accept          (accept),
       .accept_aborted  (accept_aborted),
       .accept_new_entry(accept_new_entry),

@@ -15,7 +15,7 @@ module zm_sched_intake
     input logic         [      NumJob-1:0]                   job_valid,
     input logic         [      NumJob-1:0]                   job_live,
     input logic         [      NumJob-1:0]                   job_empty,
-    input logic         [      NumJob-1:0]                   job_lost,
+    input logic         [      NumJob-1:0]                   job_unqueued,
     input logic         [      NumJob-1:0][    TagWidth-1:0] job_tag,
     input logic         [      NumJob-1:0][SlotNumWidth-1:0] job_slot,
     input logic         [      NumJob-1:0][    PrbWidth-1:0] job_prb_first,
@@ -36,6 +36,7 @@ module zm_sched_intake
 
     // Decision
     output logic                     accept_valid,
+    input  logic    [  JobWidth-1:0] accept_job,
     output intake_t                  accept,
     output logic                     accept_aborted,
     output logic                     accept_new_entry,
@@ -69,6 +70,7 @@ module zm_sched_intake
   logic                                      b_done;
 
   logic                                      bypass_valid;
+  logic                   [    JobWidth-1:0] bypass_job;
   logic                   [    TagWidth-1:0] bypass_tag;
   logic                   [SlotNumWidth-1:0] bypass_slot;
   logic                                      bypass_empty;
@@ -154,6 +156,7 @@ module zm_sched_intake
       b_prb_last       <= a_prb_last;
       b_duplicate      <= a_duplicate;
       b_overlap        <= a_overlap;
+      bypass_job       <= accept_job;
       bypass_tag       <= accept.rec.tag;
       bypass_slot      <= accept.rec.slot_num;
       bypass_empty     <= accept.rec.empty;
@@ -259,8 +262,8 @@ module zm_sched_intake
 
   assign same_slot = bypass_valid && bypass_slot == b_desc.slot_num;
   assign duplicate = |(b_duplicate & job_live) || (bypass_valid && bypass_tag == b_desc.tag);
-  assign overlap     = |(b_overlap & job_valid & ~job_lost) ||
-      (same_slot && !bypass_empty && !b_empty &&
+  assign overlap     = |(b_overlap & job_valid & ~job_unqueued) ||
+      (same_slot && !job_unqueued[bypass_job] && !bypass_empty && !b_empty &&
        {1'b0, bypass_prb_first} <= b_prb_last && {1'b0, b_desc.prb_start} <= bypass_prb_last);
   assign second_last = entry_found && entry_last[entry_index];
   assign too_many = entry_found && entry_count[entry_index] == PosWidth'(MaxJobPerSlot);

@@ -2916,6 +2916,43 @@ module tb_sched
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
   endtask
 
+  // Job 250 of slot 210 is aborted while the slot is queued. Job 252 on its
+  // PRBs enters the queue, while job 253 on the PRBs of the live job 251 is
+  // rejected. Job 254 is aborted in the intake and enters the queue one
+  // cycle ahead of job 255 on the same PRBs, which then enters as well.
+  bit bypass_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_intake.b_valid && dut.u_intake.b_desc.tag == 8'd255 &&
+        dut.u_intake.same_slot && dut.u_intake.bypass_tag == 8'd254) begin
+      bypass_seen <= 1'b1;
+    end
+  end
+
+  task automatic scenario_overlap_aborted();
+    add_job(250, 210, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
+    add_job(251, 210, 4, 1, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    while (desc_queue.size() != 0 || dut.u_intake.busy) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_one(250);
+    repeat (20) @(posedge clk);
+    add_job(252, 210, 1, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(253, 210, 4, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_OVERLAP);
+    while (desc_queue.size() != 0 || dut.u_intake.busy) @(posedge clk);
+    repeat (20) @(posedge clk);
+    desc_gap = 100;
+    add_job(254, 210, 8, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_ABORTED);
+    add_job(255, 210, 8, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    do @(posedge clk); while (!(ul_desc.valid && dut.u_intake.load_desc.tag == 8'd254));
+    abort_one(254);
+    while (desc_queue.size() != 0 || dut.u_intake.busy) @(posedge clk);
+    if (!bypass_seen) fail("tag 255 not checked against tag 254 in the intake bypass");
+    repeat (2000) @(posedge clk);
+    send_slot(210);
+    wait_records(50000);
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -3003,6 +3040,7 @@ module tb_sched
       "flush_tables": scenario_flush_tables();
       "reset_llr_first": scenario_reset_llr_first();
       "spill_far_slot": scenario_spill_far_slot();
+      "overlap_aborted": scenario_overlap_aborted();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
