@@ -332,6 +332,12 @@ raise no event here.
 The sequencer takes the oldest LOST entry that is not yet sequenced, and
 otherwise the oldest such BOUND entry. A LOST entry thus goes ahead of an
 older BOUND entry, whose first pass may wait a whole slot for its symbols.
+An entry that becomes LOST after the sequencer has taken a BOUND entry is
+taken once that entry's first pass has ended, so its erasures and records
+follow that pass. When a slot start made the entry LOST, the stream has
+already delivered the running slot. When every job of the entry failed or was
+aborted, the records wait for the rest of the running slot's stream, or for a
+flush, which ends the wait for ``symbol_done``.
 For a BOUND entry it first waits until every job of the entry that
 has not failed has its ``gram_done`` and ``weight_stats``. It then goes
 through symbols 0 to 13. Before symbol s of a BOUND entry whose slot is not

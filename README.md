@@ -39,9 +39,9 @@ latencies up to 272,756 cycles, and the same load at the full input rate a stead
 of 206,169 cycles (`make measure-throughput`, on the RTL of commit 0479560, before the
 scheduler and flush repairs of this version, and not run again since). The engine is not complete: the accuracy of a
 layer with rho near 1 that shares its channel with a stronger layer, up to 2,576 cycles per slot
-of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and two
-faults found by reading the scheduler (a downlink slot left open when its aborted last job is dropped,
-and a spill set held by a slot posted far ahead) are open (see Known issues).
+of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and a
+fault found by reading the scheduler (a downlink slot left open when its aborted last job is dropped)
+is open (see Known issues).
 
 ## Block diagram
 
@@ -350,9 +350,8 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
 | Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 630 lines of logic) are past the 600 lines of logic at which a module is split |
 | Downlink slot left open by a dropped last job | Found by reading zm_sched_dl, not reproduced by a test. An aborted downlink job that carries `last_in_slot` is dropped at the queue head, and when earlier jobs of its slot have already gone to zm_dlw, nothing closes that slot in zm_dlw. The weight buffer of zm_prec then stays in loading, and the jobs of the next slot would be loaded into it. Also read and not run: a flush does not reset the last-job flag of zm_dlw, so the first job after a flush that cuts an open slot is not taken as the first job of a slot and skips the free-buffer check. Both would corrupt downlink weights and are open |
-| Spill set held by a far slot | Found by reading zm_sched, not simulated. Multi-pass jobs of a slot x+d posted ahead of slots x+1 and x+2 take spill set 0 with their buffer, and a multi-pass job of slot x+3 is given set 0 again. Its table read then waits for set 0, which slot x+d holds until it arrives, while slot x+3 holds the sequencer and a buffer, so neither can go on. This would stop the uplink |
-| Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started (zm_sched specification, section 5.2). A LOST entry that appears after the sequencer has started a BOUND entry, which happens when every job of a queued slot is aborted while the running slot's stream is stalled, still sends its erasures and record after that slot's first pass |
-| Overlap check against aborted jobs | `REJ_OVERLAP` leaves out the jobs of LOST entries but still compares a new descriptor with aborted jobs inside a QUEUED entry, although Interface Specification section 4.2 no longer counts an aborted job as queued |
+| Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started, but an entry that becomes LOST after the sequencer has started a BOUND entry sends its erasures and records only after that slot's first pass (zm_sched specification, section 5.2). This breaks no order of LLR blocks or records of the Interface Specification. When every job of a queued slot is aborted while the running slot's stream is stalled, their records wait until that stream resumes or a flush begins |
+| Spill sets of the top-level model | The top-level model (`dv/model/zm_model/top.py`) and `gen_top_case.py` give the spill sets to accepted slots in turn, 0, 1, 2 and again 0, while zm_sched gives a slot with a multi-pass job the lowest free set when the table reader takes its first such job (Interface Specification, section 9.7). Both give set 0 to the first slot, which is the only slot of `top_spill_write_error_*` and `top_reload_error_*`, the cases whose outcome depends on the set. A case that places a spill or reload error in a later slot behind a single-pass slot would be given the wrong address |
 | Flush bound terms derived, not measured | T_UL, T_G and T_I of Interface Specification section 13.2 were derived by reading the RTL and are checked by no test. T_UL depends on F, the cycle in which the last block in flight leaves the equalizer, which cannot be computed from the ports, and a downlink inverter request in Neumann mode is not bounded by T_I. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` takes T_UL as zero and 4,000 cycles for T_G and T_I together |
 | Flush of unissued reads | During a flush zm_dma_rd_mgr answers every granted burst locally with zero data and `error` set, and the flush ends only when every such beat has been taken, so a client that stops taking read data during a flush would hold the flush open (zm_sched cannot, zm_dlw and the Gram reload were not checked). The `dma_rd.order` proof ties `block` low, so the local answers are checked by simulation (`dma_flush_reads`) and the `rd_local_not_issued` assertion only. A real AXI error on a descriptor read that returns during a flush no longer halts its ring, the descriptor is read again after the flush |
 | Late Delta record of a failed job | Found by reading zm_sched, not simulated. Delta records are matched by tag, and a failed job's record frees its tag, so a pass-0 Delta record of that job that arrives late could be taken by a new job with the same tag whose last symbol matches |
