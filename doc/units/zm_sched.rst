@@ -149,8 +149,8 @@ per cycle. The checks and their order are given below.
    Status                 Fails when
    =====================  ===============================================================
    ``REJ_DUPLICATE``      A queued or running job of any slot has the same tag
-   ``REJ_OVERLAP``        A job of the same slot whose entry is not LOST has a PRB range
-                          that meets it
+   ``REJ_OVERLAP``        A job of the same slot has a PRB range that meets it, other than
+                          a job of a LOST entry or a failed job of a QUEUED entry
    ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
    ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
    ``REJ_SLOT_DONE``      The slot number equals the newest slot number or is older, the
@@ -332,6 +332,12 @@ raise no event here.
 The sequencer takes the oldest LOST entry that is not yet sequenced, and
 otherwise the oldest such BOUND entry. A LOST entry thus goes ahead of an
 older BOUND entry, whose first pass may wait a whole slot for its symbols.
+An entry that becomes LOST after the sequencer has taken a BOUND entry is
+taken once that entry's first pass has ended, so its erasures and records
+follow that pass. When a slot start made the entry LOST, the stream has
+already delivered the running slot. When every job of the entry failed or was
+aborted, the records wait for the rest of the running slot's stream, or for a
+flush, which ends the wait for ``symbol_done``.
 For a BOUND entry it first waits until every job of the entry that
 has not failed has its ``gram_done`` and ``weight_stats``. It then goes
 through symbols 0 to 13. Before symbol s of a BOUND entry whose slot is not
@@ -597,14 +603,19 @@ beats of any other job are taken and dropped. A response with the error flag
 fails the job with ``AXI_ERROR``, and that job is never reloaded. The sequencer
 counts the outstanding responses of each entry.
 
-Every entry takes a spill set when it takes a table buffer (section 8.6), sets
-0, 1 and 2 in turn, so the sets follow the entry order even when a multi-pass
-descriptor of an entry arrives after its buffer. The set is free again once its
-entry has no feedback pass left, which is when its feedback passes have sent
-their last commands or its entry has become LOST or retired. The Gram request
-of such a job is sent only when its entry holds a set and the previous owner of
-that set has freed it, so zm_gram never waits for ``spill_out`` and the
-downlink Grams are never held behind it.
+An entry takes a spill set when the table reader takes its first job with
+P >= 2 and a nonzero ``symbol_mask`` that has not failed. It takes the lowest
+set that no entry holds, and the set is free again once the entry has no
+feedback pass left, which is when its feedback passes have sent their last
+commands, its first pass has ended without a feedback pass, or it has become
+LOST or retired. While every set is held, the reader holds such a job. The
+waiting entry owns a table buffer, and at most one other entry owns the other
+one (section 3.3), so at least two of the three holders have handed their
+buffers on after their first passes. They free their sets at the end of their
+feedback passes, which wait for no newer entry, so a set held by a slot that
+has not arrived never holds up the slots sent before it. The Gram request of
+such a job is sent only once its entry holds a set, so zm_gram never waits for
+``spill_out`` and the downlink Grams are never held behind it.
 
 The spill and reload are built in ``zm_sched_spill`` as described below.
 
@@ -982,6 +993,15 @@ with the reused tag took a held record of the aborted job.
                              leave first, its record follows the held records, and a later job
                              with its tag takes none of them and runs ``OK``
    sched_large_late_delta    As sched_late_delta in the large build
+   sched_spill_far_slot      Two-pass jobs of slot 205 posted ahead of two-pass slots 201 to 203,
+                             slots sent in number order. Slot 205 takes set 0 and buffer 0, slot
+                             203 takes another set, and every job runs ``OK`` with no drop
+   sched_overlap_aborted     A job on the PRBs of an aborted job of a queued slot is accepted, one
+                             on the PRBs of a live job is rejected as ``REJ_OVERLAP``, and a job
+                             on the PRBs of a job aborted in the intake, checked against it one
+                             cycle after it entered the queue, is accepted
+   sched_large_spill_far     As sched_spill_far_slot in the large build
+   sched_large_overlap       As sched_overlap_aborted in the large build
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
