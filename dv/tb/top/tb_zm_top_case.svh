@@ -592,6 +592,15 @@ function automatic void check_gamma(input record_t record);
   end
 endfunction
 
+// Failed job whose first-pass weights were not complete: passes_done as the
+// model gives it, every count and figure zero
+function automatic logic failed_without_weights(input record_t record, input record_t expected);
+  if (record_word(record, 1) != 32'h0) return 1'b0;
+  if (record_word(record, 2) != (record_word(expected, 2) & 32'h0000_ffff)) return 1'b0;
+  for (int w = 3; w < CplWords; w++) if (record_word(record, w) != 32'h0) return 1'b0;
+  return 1'b1;
+endfunction
+
 // Records held back by a full completion ring
 logic        cpl_released = 1'b0;
 int unsigned records_before_release;
@@ -627,6 +636,11 @@ function automatic void check_record(input record_t record);
   if (!job_layers.exists(record_key(word0)) && !dl_job_tags.exists(record_key(word0))) return;
   if (alternative_given(word0)) begin
     check_alternative(record);
+    return;
+  end
+  if (word0[31:24] != 8'h00 && failed_without_weights(record, expected_records[index])) begin
+    $display("tag %0d slot %0d: failed before its first-pass weights, figures zero", word0[15:8],
+             word0[23:16]);
     return;
   end
   for (int w = 1; w < CplWords; w++) begin
