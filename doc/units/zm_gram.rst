@@ -80,7 +80,8 @@ Port            Direction  Type                   Use
 ``spill_out``   source     ``gram_beat_t``        Copy of uplink Gram beats to the spill writer
 ``dl_out``      source     ``gram_beat_t``        Downlink Gram beats, ``last`` on the final beat
 ``chan_store``  requester  ``zm_mem_if``          Channel store writes of C
-``store_done``  source     ``gram_done_t``        One beat per uplink job after its last C write
+``store_done``  source     ``gram_done_t``        One beat per complete uplink job after its last
+                                                  C write
 ==============  =========  =====================  =================================================
 
 Parameters ``NUM_ANT`` and ``NUM_LAYER`` select the build. Only 64/16 and
@@ -111,8 +112,10 @@ Field              Bits    Meaning
 3.2 Table rows
 --------------
 
-The row streams carry ``zm_pkg::rd_data_t``. Only ``data`` and ``error`` are
-used, and ``last`` is ignored. For every accepted uplink job, ``ul_rows`` first
+The row streams carry ``zm_pkg::rd_data_t``. ``dl_rows`` uses only ``data``
+and ``error``. On ``ul_rows`` a beat with ``last`` set before the final row of
+its job ends the request early (section 5.5), and ``last`` on the final row
+has no effect. For every accepted uplink job, ``ul_rows`` first
 carries NUM_ANT/16 noise beats (variance of antenna a in bits 32(a mod 16)+23
 to 32(a mod 16) of beat a/16, as ``ufloat_t``), then the channel rows of every
 granule in order, antenna 0 first. ``dl_rows`` carries only channel rows. A
@@ -369,6 +372,25 @@ flags of both weight tables. The request and row streams are not ready while ``r
 A request can be accepted in the first cycle after reset. Nothing of a job in
 progress at reset is sent afterwards.
 
+5.5 Ended requests
+------------------
+
+An uplink request ends early when ``last`` comes on its last noise beat or on
+the last row of a granule before its final one. A ``last`` on any other beat
+before the final row is not allowed, which ``zm_gram_checker`` asserts. The
+next uplink request can be accepted in the cycle that takes the ``last``
+beat.
+
+The granules whose rows were taken are computed as usual. Every later granule
+of the request is granted like a granule with rows but takes no row, and it is
+sent as a zero matrix of NG beats with ``tag.error`` set, without array work,
+so that the inverter feed still receives every granule of the job. Its beats
+wait until every uplink matrix that the array has taken has entered the
+output queue, and a beat from the read-out goes first in any cycle, so the
+order of the uplink matrices is kept. With room in the output queue a granule
+without rows takes NG + 1 cycles. The job writes no store word for these
+granules and sends no ``store_done`` beat.
+
 6. Special cases
 ================
 
@@ -413,7 +435,8 @@ each port that must carry it and in request order per client, beats in order
 with ``last`` on the final one, one exponent per matrix, the largest diagonal
 of each non-zero matrix in [16384, 32767], zero diagonal imaginary parts, zero
 entries above ``num_layers``, the expected ``tag.error``, every store word of
-every uplink granule exactly once, and ``store_done`` beats in job order with
+every uplink granule with rows exactly once, and ``store_done`` beats of the
+complete jobs in job order with
 exp_C equal to the value of section 3.4. The testbench records every grant
 with the requests offered in its cycle. In the share tests the check requires
 that only offered requests are granted, that the first-pass context is granted
@@ -457,6 +480,15 @@ gram_hold_dl_large       64/16    Three uplink and three downlink jobs of six gr
                                   ``dl_out`` held for 40 granule times, at least six uplink
                                   matrices required while it is held
 gram_hold_ul_small       32/8     As above with ``ul_out`` held and downlink matrices required
+gram_cancel_large        64/16    Uplink requests ended after 4 of 9 granules, after the noise
+                                  beats of 2 granules and after 1 of 3 granules, a complete one
+                                  between them, two downlink jobs. Every granule without rows a
+                                  zero matrix with ``tag.error`` on both uplink ports, no store
+                                  word or ``store_done`` beat of an ended job
+gram_cancel_small        32/8     As above
+gram_cancel_perf_large   64/16    One uplink job of 120 granules ended after its noise beats, no
+                                  gaps or back-pressure
+gram_cancel_perf_small   32/8     As above
 =======================  =======  ==============================================================
 
 The double-precision check alone cannot detect a rounding change that stays

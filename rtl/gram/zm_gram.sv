@@ -41,9 +41,10 @@ module zm_gram #(
   localparam int unsigned QueueRowWidth = NUM_LAYER * CplxWidth;
   localparam int unsigned NoiseBeatWidth = (NoiseBeats > 1) ? $clog2(NoiseBeats) : 1;
 
-  typedef enum logic {
-    LOAD_IDLE = 1'b0,
-    LOAD_ROWS = 1'b1
+  typedef enum logic [1:0] {
+    LOAD_IDLE = 2'd0,
+    LOAD_ROWS = 2'd1,
+    LOAD_SKIP = 2'd2
   } load_state_e;
 
   typedef struct packed {
@@ -80,6 +81,8 @@ module zm_gram #(
   logic      [             1:0] ul_job_valid;
   logic      [GranuleWidth-1:0] ul_granule    [2];
   logic      [GranuleWidth-1:0] ul_left       [2];
+  logic      [GranuleWidth-1:0] ul_skip       [2];
+  logic                         ul_rowless;
   logic                         alloc_entry;
   logic                         issue_entry;
   gram_req_t                    dl_job;
@@ -90,13 +93,15 @@ module zm_gram #(
 
   logic                         take_active;
   logic                         take_last_row;
+  logic                         take_cancel;
 
   assign request[Ul] = ul_req.data;
   assign request[Dl] = dl_req.data;
 
   // An uplink job needs a free entry, and the stream may hold no beat of an
   // earlier job except the last row taken in the same cycle
-  assign ul_req.ready = rst_n && !ul_job_valid[alloc_entry] && (!take_active || take_last_row);
+  assign ul_req.ready = rst_n && !ul_job_valid[alloc_entry] &&
+                        (!take_active || take_last_row || take_cancel);
   assign dl_req.ready = rst_n && (!dl_job_valid || ctx_release[Dl]);
   assign req_accept[Ul] = ul_req.valid && ul_req.ready;
   assign req_accept[Dl] = dl_req.valid && dl_req.ready;
@@ -108,11 +113,12 @@ module zm_gram #(
   logic                           client;
   logic        [ AntIdxWidth-1:0] antenna;
   logic                           row_issue;
+  logic                           skip_end;
   logic                           granule_end;
   logic        [GranuleWidth-1:0] granules_left;
 
   assign granules_left = (client == 1'(Dl)) ? dl_left : ul_left[issue_entry];
-  assign granule_end   = row_issue && antenna == AntIdxWidth'(NUM_ANT - 1);
+  assign granule_end   = (row_issue && antenna == AntIdxWidth'(NUM_ANT - 1)) || skip_end;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -157,6 +163,26 @@ module zm_gram #(
       ul_granule[issue_entry] <= ul_granule[issue_entry] + ul_step;
       ul_left[issue_entry]    <= ul_left[issue_entry] - 1'b1;
     end
+  end
+
+  // Granules of an ended request, which have no rows
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < 2; t++) begin
+      if (!rst_n) begin
+        ul_skip[t] <= '0;
+      end else if (req_accept[Ul] && alloc_entry == 1'(t)) begin
+        ul_skip[t] <= '0;
+      end else if (take_cancel && take_entry == 1'(t)) begin
+        ul_skip[t] <= take_noise ? take_left : take_left - 1'b1;
+      end else if (skip_end && issue_entry == 1'(t)) begin
+        ul_skip[t] <= ul_skip[t] - 1'b1;
+      end
+    end
+  end
+
+  assign ul_rowless = ul_skip[issue_entry] != '0 && ul_left[issue_entry] == ul_skip[issue_entry];
+
+  always_ff @(posedge clk) begin
     if (req_accept[Dl]) begin
       dl_job     <= request[Dl];
       dl_granule <= request[Dl].first_granule;
@@ -185,6 +211,9 @@ module zm_gram #(
   assign row_take = take_active && !take_noise && ul_rows.valid && row_room;
   assign take_last_row = row_take && take_antenna == AntIdxWidth'(NUM_ANT - 1)
                       && take_left == GranuleWidth'(1);
+
+  // A last beat before the last row ends the request early
+  assign take_cancel = (noise_take || row_take) && ul_rows.last && !take_last_row;
   assign ul_rows.ready = rst_n && (noise_take || row_take);
 
   always_ff @(posedge clk) begin
@@ -192,7 +221,7 @@ module zm_gram #(
       take_active <= 1'b0;
     end else if (req_accept[Ul]) begin
       take_active <= 1'b1;
-    end else if (take_last_row) begin
+    end else if (take_last_row || take_cancel) begin
       take_active <= 1'b0;
     end
   end
@@ -299,10 +328,13 @@ module zm_gram #(
   logic       advance;
   logic       ul_pending;
   logic [1:0] out_room;
+  logic       ul_offered;
+
+  assign ul_offered      = take_active && take_entry == issue_entry && ul_rows.valid;
 
   // An uplink job requests as soon as its noise beats or rows are offered.
   // Only a client whose output queue has room for a whole matrix is offered.
-  assign ul_pending      = row_valid || (take_active && take_entry == issue_entry && ul_rows.valid);
+  assign ul_pending      = row_valid || ul_offered || ul_rowless;
   assign arb_request[Ul] = ctx_valid[Ul] && ul_pending && out_room[Ul];
   assign arb_request[Dl] = ctx_valid[Dl] && dl_rows.valid && out_room[Dl];
   assign advance         = (state == LOAD_IDLE) && (arb_grant != '0);
@@ -344,7 +376,8 @@ module zm_gram #(
     end
   end
 
-  assign rows_valid = (client == 1'(Dl)) ? dl_rows.valid : row_valid && weights_done[issue_entry];
+  assign rows_valid = (client == 1'(Dl)) ? dl_rows.valid :
+                      row_valid && weights_done[issue_entry] && !ul_rowless;
   assign exp_max = table_exp_max[issue_entry];
 
   assign slot_ok = antenna[2:0] != 3'd0 || slot_free[fill_slot];
@@ -366,11 +399,14 @@ module zm_gram #(
           if (advance) begin
             client  <= arb_grant[Dl];
             antenna <= '0;
-            state   <= LOAD_ROWS;
+            state   <= (arb_grant[Ul] && ul_rowless) ? LOAD_SKIP : LOAD_ROWS;
           end
         end
         LOAD_ROWS: begin
-          if (row_issue) begin
+          // A granule granted on noise beats alone may lose its rows to a cancel
+          if (client == 1'(Ul) && ul_rowless) begin
+            state <= LOAD_SKIP;
+          end else if (row_issue) begin
             antenna <= antenna + 1'b1;
             if (antenna[2:0] == 3'd7) begin
               fill_slot <= (fill_slot == SlotIdxWidth'(NumSlot - 1)) ? '0 : fill_slot + 1'b1;
@@ -378,6 +414,11 @@ module zm_gram #(
             if (granule_end) begin
               state <= LOAD_IDLE;
             end
+          end
+        end
+        LOAD_SKIP: begin
+          if (skip_end) begin
+            state <= LOAD_IDLE;
           end
         end
         default: state <= LOAD_IDLE;
@@ -629,6 +670,64 @@ module zm_gram #(
   );
 
   // --------------------------------------------------------------------------
+  // Granules without rows
+  // --------------------------------------------------------------------------
+  // Each granule of an ended request is sent as a zero matrix with error set,
+  // without array work, so that the inverter feed still takes every granule.
+  // Its beats wait until every uplink matrix of the array has been read out.
+  localparam int unsigned MatrixBeats = NUM_LAYER * (NUM_LAYER + 1) / 2 / (NUM_ANT / AntPerGroup);
+  localparam int unsigned FlightWidth = 3;
+
+  logic       [ FlightWidth-1:0] ul_flight;
+  logic                          flight_start;
+  logic                          flight_end;
+  logic       [BeatIdxWidth-1:0] skip_beat;
+  logic                          skip_valid;
+  logic                          skip_fire;
+  gram_beat_t                    skip_data;
+  logic                          queue_valid;
+  logic                          queue_ready;
+  logic                          queue_last;
+  gram_beat_t                    queue_beat;
+
+  assign flight_start = row_issue && client == 1'(Ul) && antenna == '0;
+  assign flight_end   = beat_valid && beat_ready && beat_last && beat.tag.client != CLIENT_DOWNLINK;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ul_flight <= '0;
+    end else begin
+      ul_flight <= ul_flight + FlightWidth'(flight_start) - FlightWidth'(flight_end);
+    end
+  end
+
+  assign skip_valid = state == LOAD_SKIP && ul_flight == '0 && !beat_valid;
+  assign skip_fire  = skip_valid && queue_ready;
+  assign skip_end   = skip_fire && skip_beat == BeatIdxWidth'(MatrixBeats - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skip_beat <= '0;
+    end else if (skip_end) begin
+      skip_beat <= '0;
+    end else if (skip_fire) begin
+      skip_beat <= skip_beat + 1'b1;
+    end
+  end
+
+  always_comb begin
+    skip_data           = '0;
+    skip_data.tag       = claim_tag;
+    skip_data.tag.error = 1'b1;
+    skip_data.beat      = skip_beat;
+  end
+
+  assign queue_valid = beat_valid || skip_valid;
+  assign queue_last  = beat_valid ? beat_last : skip_beat == BeatIdxWidth'(MatrixBeats - 1);
+  assign queue_beat  = beat_valid ? beat : skip_data;
+  assign beat_ready  = queue_ready;
+
+  // --------------------------------------------------------------------------
   // Output queues per direction
   // --------------------------------------------------------------------------
   zm_gram_outq #(
@@ -639,10 +738,10 @@ module zm_gram #(
       .rst_n    (rst_n),
       .reserve  (advance ? arb_grant : 2'b00),
       .room     (out_room),
-      .in_valid (beat_valid),
-      .in_ready (beat_ready),
-      .in_last  (beat_last),
-      .in_beat  (beat),
+      .in_valid (queue_valid),
+      .in_ready (queue_ready),
+      .in_last  (queue_last),
+      .in_beat  (queue_beat),
       .ul_out   (ul_out),
       .spill_out(spill_out),
       .dl_out   (dl_out)

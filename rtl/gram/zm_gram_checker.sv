@@ -33,7 +33,14 @@ module zm_gram_checker (
     input logic          noise_push,
     input logic          noise_room,
     input logic          queue_push,
-    input logic          queue_room
+    input logic          queue_room,
+    input logic          cancel,
+    input logic          cancel_noise,
+    input logic          noise_end,
+    input logic          granule_end,
+    input logic          flight_start,
+    input logic          flight_end,
+    input logic [   2:0] flight_count
 );
 
   // --------------------------------------------------------------------------
@@ -93,6 +100,20 @@ module zm_gram_checker (
                    && !(dl_accept && dl_empty_job))
   else $error("zm_gram: job with no granules accepted");
 
+  // --------------------------------------------------------------------------
+  // Ended requests
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> (cancel_noise ? noise_end : granule_end))
+  else $error("zm_gram: request ended inside a granule or the noise beats");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   flight_end && !flight_start |-> flight_count != '0)
+  else $error("zm_gram: uplink matrix read out that the array never took");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   flight_start && !flight_end |-> flight_count != '1)
+  else $error("zm_gram: uplink matrix count in the array overflows");
+
 endmodule
 
 bind zm_gram zm_gram_checker u_zm_gram_checker (
@@ -111,7 +132,7 @@ bind zm_gram zm_gram_checker u_zm_gram_checker (
     .store_req      (chan_store.req),
     .store_gnt      (chan_store.gnt),
     .row_issue      (row_issue),
-    .state          (state),
+    .state          (state == LOAD_ROWS),
     .readout_push   (u_readout.stage2_valid),
     .readout_room   (u_readout.fifo_in_ready),
     .store_push     (u_store.push),
@@ -126,5 +147,12 @@ bind zm_gram zm_gram_checker u_zm_gram_checker (
     .noise_push     (noise_take),
     .noise_room     (u_noise_queue.in_ready),
     .queue_push     (row_take),
-    .queue_room     (u_row_queue.in_ready)
+    .queue_room     (u_row_queue.in_ready),
+    .cancel         (take_cancel),
+    .cancel_noise   (take_noise),
+    .noise_end      (take_beat == NoiseBeatWidth'(NoiseBeats - 1)),
+    .granule_end    (take_antenna == AntIdxWidth'(NUM_ANT - 1)),
+    .flight_start   (flight_start),
+    .flight_end     (flight_end),
+    .flight_count   (ul_flight)
 );

@@ -69,6 +69,7 @@ class Checker:
         self.worst = 0.0
         self.bit_checked = 0
         self.store_bit_checked = 0
+        self.rowless_checked = 0
         self.reset_cycle = None
         self.perf = None
         self.grants = []
@@ -123,7 +124,7 @@ class Checker:
                     continue
                 model = self.job_model(client, index, job)
                 for k in range(job["num_granules"]):
-                    error = bool(job["noise_error"]) or (
+                    error = bool(job["noise_error"]) or k >= job["given"] or (
                         job["error_row"] is not None and job["error_row"][0] == k)
                     key = (CLIENT_FIRSTPASS if client == "ul" else CLIENT_DOWNLINK,
                            job["tag"], job["slot_granules"][k])
@@ -285,6 +286,19 @@ class Checker:
         if not np.any(h) and np.any(g):
             self.fail(f"{key}: zero channel gives a non-zero matrix")
 
+    def check_rowless(self, key, beats, job):
+        """A granule of an ended request is a zero matrix with error set."""
+        if [b[0] for b in beats] != list(range(self.groups)):
+            self.fail(f"{key}: beat indices {[b[0] for b in beats]}")
+        if beats[0][3] != job["buffer"] or beats[0][4] != job["num_layers"]:
+            self.fail(f"{key}: buffer or num_layers field wrong")
+        if not all(b[5] for b in beats):
+            self.fail(f"{key}: granule without rows has no error flag")
+        if any(any(e != 0 for e in b[6][:-1]) or any(b[6][-1]) for b in beats):
+            self.fail(f"{key}: granule without rows is not a zero matrix")
+        if key[0] == 0:
+            self.rowless_checked += 1
+
     def check_grams(self):
         wanted = self.expected()
         matrices, order = self.read_gram()
@@ -298,6 +312,10 @@ class Checker:
             if len(found) != 1:
                 self.fail(f"matrix {key} sent {len(found)} times")
             for beats in found:
+                _, _, job, _, k_granule, _ = wanted[(client, tag, granule)]
+                if k_granule >= job["given"]:
+                    self.check_rowless(key, beats, job)
+                    continue
                 self.check_matrix(key, beats, wanted[(client, tag, granule)])
                 self.check_bit_true(key, beats, wanted[(client, tag, granule)])
         for (client, tag, granule) in wanted:
@@ -333,7 +351,7 @@ class Checker:
                 continue
             model = self.job_model("ul", index, job)
             scale = 2.0 ** (model["exp_c"] - 15)
-            for k in range(job["num_granules"]):
+            for k in range(job["given"]):
                 base = (job["buffer"] * 819 + job["slot_granules"][k]) * words_per_granule
                 for j in range(words_per_granule):
                     addr = base + j
@@ -389,7 +407,7 @@ class Checker:
                     done.append((raw & 0xFF, (raw >> 8) & 1, signed(raw >> 9, 8)))
         want = []
         for index, job in enumerate(self.meta["jobs"]["ul"]):
-            if index >= self.meta["restart"]:
+            if index >= self.meta["restart"] and job["given"] == job["num_granules"]:
                 want.append((job["tag"], job["buffer"], self.job_model("ul", index, job)["exp_c"]))
         if done != want:
             self.fail(f"completion beats {done}, expected {want}")
@@ -447,6 +465,9 @@ class Checker:
 
     def check_perf(self):
         target = len(self.entries) // self.per_beat * self.ant // 8
+        # A figure above one is the target of the case itself
+        if self.meta["perf"] > 1:
+            target = self.meta["perf"]
         if self.perf is None:
             self.fail("no throughput figure in events.txt")
             return
@@ -468,6 +489,7 @@ def main():
         checker.check_hold(order)
     if checker.meta["perf"]:
         checker.check_perf()
+    print(f"check_gram: {checker.rowless_checked} granules without rows sent as zero matrices")
     print(f"check_gram: largest Gram error {checker.worst:.3f} of its bound")
     print(f"check_gram: {checker.bit_checked} matrices and {checker.store_bit_checked} store words "
           "compared with the bit-true model")

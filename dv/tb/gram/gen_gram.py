@@ -35,16 +35,16 @@ def pack_request(job):
     return f"{value:012x}"
 
 
-def pack_row(row, error):
-    value = error
+def pack_row(row, error, last=0):
+    value = (last << 1) | error
     for layer in reversed(range(16)):
         re, im = int(row[layer].real), int(row[layer].imag)
         value = (value << 32) | ((im & 0xFFFF) << 16) | (re & 0xFFFF)
     return f"{value:0129x}"
 
 
-def pack_noise(mant, exp, first, error):
-    value = error
+def pack_noise(mant, exp, first, error, last=0):
+    value = (last << 1) | error
     for word in reversed(range(16)):
         value = (value << 32) | ((int(exp[first + word]) & 0xFF) << 16) | int(mant[first + word])
     return f"{value:0129x}"
@@ -89,7 +89,7 @@ class Generator:
         return mant, exp
 
     def add_ul(self, layers, granule_size, prbs, kind="random", error_row=None, noise_error=False,
-               buffer=None):
+               buffer=None, given=None):
         granules = prbs * 12 // granule_size
         if buffer is None:
             buffer = len(self.jobs["ul"]) % 2
@@ -104,6 +104,7 @@ class Generator:
             "chan_exp": int(self.rng.integers(-3, 6)), "granule_size": granule_size,
             "h": self.channel(granules, layers, kind), "mant": mant, "exp": exp,
             "error_row": error_row, "noise_error": noise_error,
+            "given": granules if given is None else given,
         }
         self.tags["ul"] += 1
         self.jobs["ul"].append(job)
@@ -116,6 +117,7 @@ class Generator:
             "num_granules": prbs,
             "num_layers": layers, "chan_exp": int(self.rng.integers(-3, 6)), "granule_size": 12,
             "h": self.channel(prbs, layers, kind), "error_row": error_row, "noise_error": False,
+            "given": prbs,
         }
         self.tags["dl"] += 1
         self.jobs["dl"].append(job)
@@ -128,14 +130,18 @@ class Generator:
             for job in self.jobs[client]:
                 starts.append((len(requests), len(rows)))
                 requests.append(pack_request(job))
+                # A request ended early has last on its final beat
+                cut = job["given"] < job["num_granules"]
                 if client == "ul":
                     for beat in range(ant // 16):
+                        last = int(cut and job["given"] == 0 and beat == ant // 16 - 1)
                         rows.append(pack_noise(job["mant"], job["exp"], 16 * beat,
-                                               int(job["noise_error"] and beat == 0)))
-                for granule in range(job["num_granules"]):
+                                               int(job["noise_error"] and beat == 0), last))
+                for granule in range(job["given"]):
                     for antenna in range(ant):
                         error = int(job["error_row"] == (granule, antenna))
-                        rows.append(pack_row(job["h"][granule, antenna], error))
+                        last = int(cut and granule == job["given"] - 1 and antenna == ant - 1)
+                        rows.append(pack_row(job["h"][granule, antenna], error, last))
             for name, lines in ((f"{client}_req.hex", requests), (f"{client}_rows.hex", rows)):
                 with open(name, "w") as handle:
                     handle.write("\n".join(lines) + ("\n" if lines else ""))
@@ -150,7 +156,7 @@ class Generator:
                 config[f"{client}_restart_req"], config[f"{client}_restart_row"] = \
                     counts[client][2][restart]
         config["matrices"] = sum(j["num_granules"] for c in active for j in active[c])
-        config["done"] = len(active["ul"])
+        config["done"] = sum(1 for j in active["ul"] if j["given"] == j["num_granules"])
         with open("tb_config.txt", "w") as handle:
             for key, value in config.items():
                 handle.write(f"{key} {value}\n")
@@ -232,6 +238,20 @@ def main():
         settings[f"{options.hold}_hold_cycles"] = window
         options.hold_meta = {"client": options.hold, "from": 100, "cycles": window}
         options.share_check = options.share
+    elif options.case == "cancel":
+        # Requests ended after some granules and after the noise beats alone
+        gen.add_ul(top, 4, 3, given=4)
+        gen.add_ul(top, 12, 2, given=0)
+        gen.add_ul(top, 4, 2)
+        gen.add_ul(min(8, top), 12, 3, given=1)
+        gen.add_dl(top, 3)
+        gen.add_dl(min(8, top), 2)
+    elif options.case == "cancel_perf":
+        # Granules without rows leave at one matrix per NG + 1 cycles
+        gen.add_ul(top, 4, 40, given=0)
+        settings.update(req_gap=0, row_gap=0, gram_stall=0, spill_stall=0, store_stall=0,
+                        done_stall=0)
+        options.perf = top * (top + 1) // 2 // (options.ant // 8) + 1
     elif options.case == "perf":
         gen.add_ul(top, 4, 40)
         settings.update(req_gap=0, row_gap=0, gram_stall=0, spill_stall=0, store_stall=0,

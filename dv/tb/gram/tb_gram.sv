@@ -12,7 +12,7 @@ module tb_gram
 
   localparam int unsigned MaxReq = 256;
   localparam int unsigned MaxRows = 1 << 17;
-  localparam int unsigned RowBits = AxiDataWidth + 1;
+  localparam int unsigned RowBits = AxiDataWidth + 2;
 
   logic                                clk;
   logic                                rst_n;
@@ -284,7 +284,7 @@ module tb_gram
     dl_rows.data  = dl_beat;
   end
 
-  assign ul_rows.last = 1'b0;
+  assign ul_rows.last = ul_row_mem[ul_row_index%MaxRows][AxiDataWidth+1];
   assign dl_rows.last = 1'b0;
 
   // --------------------------------------------------------------------------
