@@ -260,10 +260,16 @@ The noise read is ``NUM_ANT``/16 beats at ``noise_addr``. The channel table is
 256 beats and a final shorter one, at most one every second cycle because
 the address advances in two steps (low 32 bits, then the carry). zm_dma_regs
 cuts them into bursts.
-Once a Gram request has been sent, all its reads are sent, even for a job that
-is aborted meanwhile, because zm_gram waits for every row of a request. During
-a flush zm_dma_regs answers these reads without a memory read, with zero rows
-and ``error`` set (zm_dma_regs specification, section 7).
+No channel read of a job is sent from the cycle after it has failed or been
+aborted, except a read already on offer, which stays on offer until it is
+taken. The rows of the reads sent are passed on, and the last of them, or the
+last noise beat when no channel read was sent, carries ``last``, which ends the
+Gram request early (zm_gram specification, section 5.5). Every read is a
+multiple of ``NUM_ANT`` beats, so these rows end on a granule. The reader then
+announces no further job until the rows of the cut job have been passed on.
+During a flush zm_dma_regs answers the reads that it has not yet issued without
+a memory read, with zero rows and ``error`` set (zm_dma_regs specification,
+section 7).
 
 The row stream to zm_gram takes the jobs in the same order, first the noise
 beats from ``noise_data`` and then the channel beats from ``chan_data``. The
@@ -436,7 +442,8 @@ record is held until it is taken, ahead of any rejection that ends later.
 every queued job, with ``ABORTED``, unless the job has already failed or has
 ended. A job has ended when all its blocks have left, or, with no blocks, when
 its entry is sequenced. An aborted job goes on as in section 5.2, so its
-blocks already in flight finish and the rest follow as erasures. A QUEUED
+blocks already in flight finish and the rest follow as erasures, and its
+channel reads stop as section 4 states. A QUEUED
 entry whose jobs have all failed becomes LOST, unless a slot start of its
 number is being decided or answered, so a later slot start of that number
 finds no QUEUED entry and is dropped.
@@ -828,6 +835,12 @@ and whose table reader did not wait for late figures.
    sched_flush_tables        Flush 136 to 399 cycles after the first channel read of a 100-PRB
                              job, ``flush_done`` with the unit idle and every table beat
                              delivered, no table read in the 3,000 cycles after it
+   sched_abort_reads         Abort by tag 4 to 63 cycles after the first channel read of a
+                             273-PRB job, granule 4 and then granule 12, no channel read once
+                             the read on offer has been taken, rows cut on a granule with
+                             ``last``, a job after them runs as usual
+   sched_flush_reads         As above with a flush in place of the abort, ``flush_done`` with
+                             the unit idle
    sched_reset_llr_first     ``rst_n`` falling between two edges while an LLR beat is offered,
                              ``llr_out.valid`` low at the first edge that samples the reset
    sched_queue_full          128 descriptors of four slots, ring intake stopped at 98, every

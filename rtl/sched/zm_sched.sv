@@ -325,6 +325,7 @@ module zm_sched
       .rec_write     (accept_valid),
       .rec_write_job (free_job),
       .rec_write_data(accept.rec),
+      .job_failed    (job_failed),
       .noise_req     (noise_req),
       .noise_data    (noise_data),
       .chan_req      (chan_req),

@@ -24,6 +24,9 @@ module zm_sched_tables
     input logic     [JobWidth-1:0] rec_write_job,
     input job_rec_t                rec_write_data,
 
+    // Jobs that have failed or been aborted
+    input logic [NumJob-1:0] job_failed,
+
     zm_stream_if.source noise_req,
     zm_stream_if.sink   noise_data,
     zm_stream_if.source chan_req,
@@ -66,6 +69,12 @@ module zm_sched_tables
   logic                        gram_sent;
   logic                        noise_sent;
   logic     [             8:0] request_beats;
+  logic                        read_cut;
+  logic                        read_held;
+  logic                        read_offer;
+  logic                        noise_end;
+  logic                        cut_valid;
+  logic     [BeatCntWidth-1:0] cut_beats;
 
   logic                        start_valid;
   logic                        fwd_push;
@@ -75,6 +84,8 @@ module zm_sched_tables
   logic                        fwd_pop;
   logic     [    JobWidth-1:0] fwd_job;
   logic     [BeatCntWidth-1:0] fwd_beats;
+  logic     [             2:0] fwd_count;
+  logic     [BeatCntWidth-1:0] head_beats;
   logic                        noise_phase;
   logic     [BeatCntWidth-1:0] beat_count;
   logic                        error_seen;
@@ -131,7 +142,9 @@ module zm_sched_tables
           end
         end
         ST_CHAN: begin
-          if (chan_req.valid && chan_req.ready && remaining <= BeatCntWidth'(ReadBeats) &&
+          if (read_cut) begin
+            state <= ST_IDLE;
+          end else if (chan_req.valid && chan_req.ready && remaining <= BeatCntWidth'(ReadBeats) &&
               remaining == BeatCntWidth'(request_beats)) begin
             state <= ST_IDLE;
           end
@@ -180,6 +193,37 @@ module zm_sched_tables
   assign request_beats = remaining >= BeatCntWidth'(ReadBeats) ? 9'(ReadBeats) : remaining[8:0];
 
   // --------------------------------------------------------------------------
+  // Reads of a failed job
+  // --------------------------------------------------------------------------
+  // The channel reads of a job that fails are cut after the read on offer has
+  // been taken. Reads are whole multiples of NUM_ANT beats, so the rows sent
+  // end on a granule, and the last of them, or the last noise beat when no
+  // channel read was sent, carries last and ends the Gram request early.
+  assign read_cut = state == ST_CHAN && job_failed[job_q] && !chan_req.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_held <= 1'b0;
+    end else begin
+      read_held <= chan_req.valid && !chan_req.ready;
+    end
+  end
+
+  assign read_offer = !job_failed[job_q] || read_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_valid <= 1'b0;
+      cut_beats <= '0;
+    end else if (read_cut) begin
+      cut_valid <= 1'b1;
+      cut_beats <= chan_beats - remaining;
+    end else if (cut_valid && fwd_pop && fwd_count == 3'd1) begin
+      cut_valid <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Request payloads
   // --------------------------------------------------------------------------
   always_comb begin
@@ -196,7 +240,7 @@ module zm_sched_tables
     weight_job.data.neumann_factors = rec.neumann_factors;
   end
 
-  assign weight_job.valid            = state == ST_ANNOUNCE && fwd_room;
+  assign weight_job.valid            = state == ST_ANNOUNCE && fwd_room && !cut_valid;
   assign weight_job.last             = 1'b1;
 
   assign gram_req.valid              = state == ST_GRAM && !gram_sent;
@@ -215,7 +259,7 @@ module zm_sched_tables
   assign noise_req.data.beats        = 8'(NoiseBeats);
   assign noise_req.data.tag          = rec.tag;
 
-  assign chan_req.valid              = state == ST_CHAN && !address_wait;
+  assign chan_req.valid              = state == ST_CHAN && !address_wait && read_offer;
   assign chan_req.last               = 1'b1;
   assign chan_req.data.addr          = chan_addr;
   assign chan_req.data.beats         = request_beats[7:0];
@@ -239,14 +283,18 @@ module zm_sched_tables
       .out_valid(fwd_valid),
       .out_ready(fwd_pop),
       .out_data (fwd_data),
-      .count    ()
+      .count    (fwd_count)
   );
 
   assign {fwd_job, fwd_beats} = fwd_data;
 
+  // A cut job is the newest one queued, and no job is queued behind it
+  assign head_beats = (cut_valid && fwd_count == 3'd1) ? cut_beats : fwd_beats;
+
   assign gram_rows.valid = fwd_valid && (noise_phase ? noise_data.valid : chan_data.valid);
   assign gram_rows.data = noise_phase ? noise_data.data : chan_data.data;
-  assign gram_rows.last = !noise_phase && beat_count == fwd_beats - 1'b1;
+  assign noise_end = beat_count == BeatCntWidth'(NoiseBeats - 1);
+  assign gram_rows.last = noise_phase ? noise_end && head_beats == '0 : beat_count == head_beats - 1'b1;
   assign noise_data.ready = rst_n && fwd_valid && noise_phase && gram_rows.ready;
   assign chan_data.ready = rst_n && fwd_valid && !noise_phase && gram_rows.ready;
 
@@ -261,13 +309,17 @@ module zm_sched_tables
       error_seen  <= 1'b0;
     end else if (row_fire) begin
       if (noise_phase) begin
-        if (beat_count == BeatCntWidth'(NoiseBeats - 1)) begin
+        if (gram_rows.last) begin
+          beat_count <= '0;
+          error_seen <= 1'b0;
+        end else if (beat_count == BeatCntWidth'(NoiseBeats - 1)) begin
           noise_phase <= 1'b0;
           beat_count  <= '0;
+          error_seen  <= error_seen || row_error;
         end else begin
           beat_count <= beat_count + 1'b1;
+          error_seen <= error_seen || row_error;
         end
-        error_seen <= error_seen || row_error;
       end else if (gram_rows.last) begin
         noise_phase <= 1'b1;
         beat_count  <= '0;

@@ -395,6 +395,7 @@ module tb_sched
   weight_stats_t          stats_queue[$];
   zm_gram_pkg::gram_done_t store_queue[$];
   int unsigned            row_count;
+  int unsigned            cut_rows[int];
 
   function automatic int unsigned job_rows(input zm_gram_pkg::gram_req_t request);
     return NoiseBeats + int'(request.num_granules) * NUM_ANT;
@@ -521,7 +522,14 @@ module tb_sched
             fail($sformatf("tag %0d row %0d carries the wrong table data", tag, row_count));
           end
           row_count++;
-          if (row_count == job_rows(request)) begin
+          // The rows of a failed job may end early, after the noise beats or
+          // a whole granule, with last on the final row
+          if (gram_rows.data.data == {8{addr}} && gram_rows.last != (row_count == job_rows(request))
+              && !(row_count >= NoiseBeats && (row_count - NoiseBeats) % NUM_ANT == 0)) begin
+            fail($sformatf("tag %0d last on row %0d of %0d", tag, row_count, job_rows(request)));
+          end
+          if (gram_rows.last && row_count != job_rows(request)) cut_rows[tag] = row_count;
+          if (row_count == job_rows(request) || gram_rows.last) begin
             automatic zm_gram_pkg::gram_done_t done;
             automatic weight_stats_t stats;
             void'(gram_jobs.pop_front());
@@ -2966,6 +2974,8 @@ module tb_sched
       "lost_first": scenario_lost_first();
       "flush_tables": scenario_flush_tables();
       "reset_llr_first": scenario_reset_llr_first();
+      "abort_reads": scenario_abort_reads();
+      "flush_reads": scenario_flush_reads();
       default:  fail({"unknown test ", test_name});
     endcase
     if (job_done_events != record_count) begin
@@ -2983,6 +2993,82 @@ module tb_sched
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;
   end
+
+  // Channel reads of a long table after an abort or flush at a random point
+  int unsigned cut_reads_late;
+
+  task automatic cut_reads(input int unsigned tag, input bit by_flush);
+    automatic int unsigned waited = 0;
+    automatic int unsigned stop_cycle;
+    automatic int unsigned full_rows;
+    add_job(tag, 76, 0, 273, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    full_rows = NoiseBeats + (tag % 2 == 0 ? 3 : 1) * 273 * NUM_ANT;
+    while (!(chan_req.valid && chan_req.ready) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no channel table read");
+    // The reads of the whole table are sent in about 300 cycles here
+    repeat (4 + $urandom % 60) @(posedge clk);
+    if (by_flush) begin
+      flush_req <= 1'b1;
+    end else begin
+      abort_tag       <= 8'(tag);
+      abort_tag_valid <= 1'b1;
+    end
+    @(posedge clk);
+    abort_tag_valid <= 1'b0;
+    stop_cycle     = cycle;
+    cut_reads_late = 0;
+    fork
+      begin
+        automatic bit quiet = 1'b0;
+        repeat (3000) begin
+          @(posedge clk);
+          // The status of the job changes in the cycle after the abort, and a
+          // read then on offer is still taken
+          if (chan_req.valid && chan_req.ready && quiet) cut_reads_late++;
+          if (cycle > stop_cycle + 1 && !chan_req.valid) quiet = 1'b1;
+        end
+      end
+      if (by_flush) begin
+        waited = 0;
+        while (!flush_done && waited < 200000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!flush_done) fail("no flush done");
+        if (!sched_idle) fail("not idle at flush done");
+        flush_req <= 1'b0;
+      end
+    join
+    if (cut_reads_late != 0) fail($sformatf("%0d channel reads after the abort", cut_reads_late));
+    wait_records();
+    if (!cut_rows.exists(tag)) begin
+      fail($sformatf("the rows of tag %0d were not cut, %0d rows in full", tag, full_rows));
+    end else begin
+      $display("tag %0d: rows cut after %0d of %0d", tag, cut_rows[tag], full_rows);
+    end
+  endtask
+
+  task automatic scenario_abort_reads();
+    cut_reads(86, 1'b0);
+    cut_reads(87, 1'b0);
+    // A job after the cut one runs as usual
+    add_job(88, 77, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(77);
+    wait_records();
+  endtask
+
+  task automatic scenario_flush_reads();
+    cut_reads(90, 1'b1);
+    add_job(91, 78, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    repeat (2000) @(posedge clk);
+    send_slot(78);
+    wait_records();
+    if (!sched_idle) fail("not idle after the last record");
+  endtask
 
   initial begin
     #600000;
