@@ -99,7 +99,7 @@ module zm_gram #(
   assign request[Dl] = dl_req.data;
 
   // An uplink job needs a free entry, and the stream may hold no beat of an
-  // earlier job except the last row taken in the same cycle
+  // earlier job except its last beat taken in the same cycle
   assign ul_req.ready = rst_n && !ul_job_valid[alloc_entry] &&
                         (!take_active || take_last_row || take_cancel);
   assign dl_req.ready = rst_n && (!dl_job_valid || ctx_release[Dl]);
@@ -163,26 +163,6 @@ module zm_gram #(
       ul_granule[issue_entry] <= ul_granule[issue_entry] + ul_step;
       ul_left[issue_entry]    <= ul_left[issue_entry] - 1'b1;
     end
-  end
-
-  // Granules of an ended request, which have no rows
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < 2; t++) begin
-      if (!rst_n) begin
-        ul_skip[t] <= '0;
-      end else if (req_accept[Ul] && alloc_entry == 1'(t)) begin
-        ul_skip[t] <= '0;
-      end else if (take_cancel && take_entry == 1'(t)) begin
-        ul_skip[t] <= take_noise ? take_left : take_left - 1'b1;
-      end else if (skip_end && issue_entry == 1'(t)) begin
-        ul_skip[t] <= ul_skip[t] - 1'b1;
-      end
-    end
-  end
-
-  assign ul_rowless = ul_skip[issue_entry] != '0 && ul_left[issue_entry] == ul_skip[issue_entry];
-
-  always_ff @(posedge clk) begin
     if (req_accept[Dl]) begin
       dl_job     <= request[Dl];
       dl_granule <= request[Dl].first_granule;
@@ -251,6 +231,23 @@ module zm_gram #(
       end
     end
   end
+
+  // Granules of an ended request, which have no rows
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < 2; t++) begin
+      if (!rst_n) begin
+        ul_skip[t] <= '0;
+      end else if (req_accept[Ul] && alloc_entry == 1'(t)) begin
+        ul_skip[t] <= '0;
+      end else if (take_cancel && take_entry == 1'(t)) begin
+        ul_skip[t] <= take_noise ? take_left : take_left - 1'b1;
+      end else if (skip_end && issue_entry == 1'(t)) begin
+        ul_skip[t] <= ul_skip[t] - 1'b1;
+      end
+    end
+  end
+
+  assign ul_rowless = ul_skip[issue_entry] != '0 && ul_left[issue_entry] == ul_skip[issue_entry];
 
   rd_data_t ul_rows_data;
   rd_data_t dl_rows_data;
