@@ -688,21 +688,29 @@ where the terms are given in the following table.
    Term       Cycles
    =========  ===========================================================================
    T_AXI      From t = 0 to the last R or B beat of the requests issued before the flush
-   T_UL       At most max(F + E + W + S_UL + 32, G_U). F is the cycle in which the last
-              block that was in flight at t = 0 leaves the equalizer, and such blocks
-              finish as in normal operation. E is the sum of 3 P L + 1 over the
-              erasure commands, one for each aborted job and set bit of its
-              ``symbol_mask`` whose final-pass blocks were not in flight at t = 0, with
-              P = ``prb_count`` and L = ``num_layers``. An erasure block of N
-              subcarriers thus takes N/4 cycles for its ceil(N Qm/64) beats, about
-              Qm/16 beats per cycle. W is the number of beats of the final-pass blocks
-              in flight at t = 0 and of the longest erasure block, and S_UL is the
-              number of cycles with ``m_axis_llr_tvalid`` high and
-              ``m_axis_llr_tready`` low. The uplink Gram requests accepted before
-              t = 0, at most two, end within G_U = (g + 2) x ``NUM_LAYER`` x
-              (``NUM_LAYER`` + 1)/2 + NG + 17, where g is the number of their granules
-              not yet started and NG is given in section 14.2. G_U holds while their
-              rows, which are no longer read from memory, are offered in every cycle
+   T_UL       At most max(F + E + W + S_UL + 32, G_U). The final-pass blocks in flight at
+              t = 0 are those of the symbols received in full on ``s_axis_ul`` before t = 0
+              that have not left on ``m_axis_llr``, and they finish as in normal operation.
+              F is the sum of N + L N/4 over their commands, one per job and symbol, with
+              N = 12 P subcarriers, P = ``prb_count`` and L = ``num_layers``, plus 7,400
+              when one of them is DFT-spread. E is the sum of 3 P L + 1 over the erasure
+              commands, one for each aborted job and set bit of its ``symbol_mask`` whose
+              final-pass blocks were not in flight at t = 0. An erasure block of N
+              subcarriers thus takes N/4 cycles for its ceil(N Qm/64) beats, about Qm/16
+              beats per cycle. W is the number of beats of the final-pass blocks in flight
+              at t = 0 and of the longest erasure block, and S_UL is the number of cycles
+              with ``m_axis_llr_tvalid`` high and ``m_axis_llr_tready`` low.
+              The uplink Gram requests accepted before t = 0, at most two, end within
+              G_U = (r + 2) x NE + s x (NG + ``NUM_LAYER``) + NG + 17 + T_I, with
+              NE = ``NUM_LAYER`` x (``NUM_LAYER`` + 1)/2 and NG given in section 14.2. Once
+              a job is aborted, only the channel reads already requested of zm_dma_regs or
+              on offer to it are issued. r counts their granules that have not entered the
+              Gram array, at most ceil((2 x 256 + 24 x 16 + 32)/``NUM_ANT``) + 1 (16 in the
+              large build and 30 in the small one), which pass the array at NE cycles
+              each. s counts the later granules, each of which is sent to zm_inv without
+              array work in NG + ``NUM_LAYER`` cycles. G_U holds while zm_inv takes each
+              request at once. A job with ``inv_mode`` Neumann is not bounded by G_U,
+              since its granules wait for the Neumann unit
    T_DL       max(P + S_DL + 32, 8 T_PRB)
    P          Beats of the slot being precoded that remain at t = 0, at most
               14 x 3,276 x ``NUM_ANT``/16 (183,456 in the large build and 91,728
