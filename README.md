@@ -353,10 +353,9 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Spill set held by a far slot | Found by reading zm_sched, not simulated. Multi-pass jobs of a slot x+d posted ahead of slots x+1 and x+2 take spill set 0 with their buffer, and a multi-pass job of slot x+3 is given set 0 again. Its table read then waits for set 0, which slot x+d holds until it arrives, while slot x+3 holds the sequencer and a buffer, so neither can go on. This would stop the uplink |
 | Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started (zm_sched specification, section 5.2). A LOST entry that appears after the sequencer has started a BOUND entry, which happens when every job of a queued slot is aborted while the running slot's stream is stalled, still sends its erasures and record after that slot's first pass |
 | Overlap check against aborted jobs | `REJ_OVERLAP` leaves out the jobs of LOST entries but still compares a new descriptor with aborted jobs inside a QUEUED entry, although Interface Specification section 4.2 no longer counts an aborted job as queued |
-| Flush bound terms derived, not measured | The terms of Interface Specification section 13.2 were derived by reading the RTL. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` and `_large` takes T_UL as zero and 4,000 cycles for T_G and T_I together, so F, E and G_U of T_UL are checked by no test at the top level. The rate of the granules without rows in G_U, NG + 1 cycles at zm_gram, is measured by `gram_cancel_perf_large` and `_small` (18.00 and 10.00 cycles per granule). An uplink job or a downlink request in Neumann mode has no bound |
+| Flush bound terms derived, not measured | The terms of Interface Specification section 13.2 were derived by reading the RTL. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` and `_large` takes T_UL as zero and 4,000 cycles for T_G and T_I together, so F, E and G_U of T_UL are not checked at the top level. In `top_ul_flush_reads_large` the flushes of tables of 345, 699 and 735 granules ended after 13,329, 24,938 and 26,184 cycles, below G_U of 14,200, 25,800 and 27,000 cycles with r taken at its bound of 16 and `DL_SHARE` 1. The rate of the granules without rows in G_U, NG + 1 cycles at zm_gram, is measured by `gram_cancel_perf_large` and `_small` (18.00 and 10.00 cycles per granule). An uplink job or a downlink request in Neumann mode has no bound |
 | Flush of unissued reads | During a flush zm_dma_rd_mgr answers every granted burst locally with zero data and `error` set, and the flush ends only when every such beat has been taken, so a client that stops taking read data during a flush would hold the flush open (zm_sched cannot, zm_dlw and the Gram reload were not checked). The `dma_rd.order` proof ties `block` low, so the local answers are checked by simulation (`dma_flush_reads`) and the `rd_local_not_issued` assertion only. A real AXI error on a descriptor read that returns during a flush no longer halts its ring, the descriptor is read again after the flush |
 | Late Delta record of a failed job | Found by reading zm_sched, not simulated. Delta records are matched by tag, and a failed job's record frees its tag, so a pass-0 Delta record of that job that arrives late could be taken by a new job with the same tag whose last symbol matches |
-| Flush of a long channel table in the large build | The channel reads of an aborted or flushed uplink job now stop, and the later granules of its Gram request leave zm_gram as zero matrices with `error` set without array work, so such a flush drains at the zm_dfe feed rate of NG + L cycles per granule (33 in the large build) instead of 136. `top_ul_flush_reads_large` was not run on this RTL and keeps its `known` flag. The small build passes (`top_ul_flush_reads_small`) |
 | Record figures of a multi-pass job with a zero `symbol_mask` | `top_sched_mask_zero_two_*` and `top_sched_mask_zero_four_*` fail (known) on three record fields only. The job now ends `OK` with `passes_done` equal to `passes` and the later slots run, but its record gives `delta`, `gamma` and `sinr_log2` zero, where the model gives the first-pass figures. The zm_sched specification takes the figures from `weight_stats` when it has arrived and zero otherwise, and does not say whether a job without symbols gets one |
 | `top_sched_abort_tag_reuse_small` and `_large` fail (known) | The step model expects zero figures and `passes_done` 0 for the aborted four-pass job, but the abort reaches the job in a feedback pass, after which the engine reports the passes that had ended and their figures (zm_sched specification, section 8.7). The fault it was written for is shown by `sched_abort_index_reuse` in the unit testbench, and no `a_entry_commands` assertion fired in either build |
 | Retired downlink jobs, untested paths | zm_sched_dl counts the reports still owed by recorded downlink jobs per tag (zm_sched_dl specification, section 9). A tag reused while a retired job with that tag still owes a report, and a full count of three, are reached by no test |
