@@ -33,8 +33,8 @@ listed below.
    Target              Tests
    ==================  ==================================================================
    ``make test``       Model self-tests and every test without a group. These are the
-                       unit tests, one small-build top-level test per feature and
-                       ``top_multi_job_large``. ``make ci`` runs this target
+                       unit tests and one small-build top-level test per feature.
+                       ``make ci`` runs this target
    ``make test-full``  Model self-tests and every test of every group
    ``make test-long``  The ``long`` group alone, the full-size zm_ingest tests and the
                        full-load and throughput runs of section 7.1
@@ -42,9 +42,8 @@ listed below.
                        again with coverage, and the coverage check of section 8.2
    ==================  ==================================================================
 
-The ``full`` group holds every large-build top-level test of section 6.4 except
-``top_multi_job_large``, which stays in ``make test`` because it carries a loaded slot with
-several jobs through the large build. It also holds the small-build top-level cases that
+The ``full`` group holds every large-build top-level test of section 6.4, because the large
+top-level model takes about 22 processor-minutes to build. It also holds the small-build top-level cases that
 ``make ci`` cannot run within its time. ``make test`` keeps at least one small-build test for each
 feature, which the README lists, and where the full case is long it runs a shorter twin
 (``back_to_back_short``, ``dl_share_short``, ``dl_grant_share_short``) and keeps the full case in
@@ -1728,7 +1727,7 @@ every top-level test.
 
 The tests below are in ``dv/tb/top/tests.list`` and run with seed 1 from random initial state.
 A test name that ends in ``_small`` uses the small build, and any other name the large build.
-The large-build tests other than ``top_multi_job_large`` belong to the ``full`` group (section 1).
+The large-build tests belong to the ``full`` group (section 1).
 On a machine loaded by other jobs, the small build took 14 minutes to compile with two processes
 and the large build 29 minutes with one. The small build simulates about 2,600 cycles per CPU
 second, against about 270 with ``-O0``, and the large build about 840. One slot therefore takes

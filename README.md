@@ -105,9 +105,11 @@ packages these use and runs `make ci`.
 
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
-test, one large-build top-level case, `top_multi_job_large`, which carries a loaded multi-job
-slot, and thirty-seven small-build top-level tests chosen so that each feature keeps one case in the
-per-landing run. They are listed below.
+test and thirty-seven small-build top-level tests chosen so that each feature keeps one case in the
+per-landing run. The large-build top-level cases, `top_multi_job_large` among them, are in the
+`full` group, because the large top-level model alone takes about 22 processor-minutes to build,
+which the two-core limit of `.ci/run` does not leave. The large build is linted and elaborated in
+every run, and every unit has large-build tests in `make test`. The tests are listed below.
 
 | Feature | Small-build tests in `make test` |
 |---|---|
