@@ -466,11 +466,12 @@ are written in an order of the engine's choosing. Its fields are listed below.
    36-47   \-      reserved              Zero
    ======  ======  ====================  ==========================================================
 
-An uplink job that does not end ``OK`` reports the counts and figures of the passes whose weights
-were complete when it failed. A job that fails before its first-pass weights are complete reports
-zero in ``singular_count``, ``residual_count``, ``fallback_count``, ``delta``, ``kappa``, ``gamma``
-and ``sinr_log2``. Which of the two applies depends on the progress of its table work, which is
-not seen at the ports.
+An uplink job that does not end ``OK`` reports the counts and figures of its last pass whose
+weights were complete before its record, in which the granules of a channel table whose reads
+were stopped by the failure count as singular. A job whose first-pass weights were not complete
+reports zero in ``singular_count``, ``residual_count``, ``fallback_count``, ``delta``, ``kappa``,
+``gamma`` and ``sinr_log2``. Which of the two applies depends on the progress of its table work,
+which is not seen at the ports.
 
 Each ``kappa`` field holds kappa as a 16-bit floating value with an exponent E in bits 15 to 11
 and a mantissa M in bits 10 to 0, so kappa = (2048 + M) 2^(E - 11). It spans 1.0 to 2^32 - 2^20
