@@ -468,7 +468,7 @@ are written in an order of the engine's choosing. Its fields are listed below.
 
 An uplink job that does not end ``OK`` reports the counts and figures of its last pass whose
 weights were complete before its record, in which the granules of a channel table whose reads
-were stopped by the failure count as singular. A job whose first-pass weights were not complete
+were stopped by the failure are inverted as zero Gram matrices. A job whose first-pass weights were not complete
 reports zero in ``singular_count``, ``residual_count``, ``fallback_count``, ``delta``, ``kappa``,
 ``gamma`` and ``sinr_log2``. Which of the two applies depends on the progress of its table work,
 which is not seen at the ports.
