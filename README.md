@@ -355,8 +355,13 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Spill sets of the top-level model | The top-level model (`dv/model/zm_model/top.py`) and `gen_top_case.py` give the spill sets to accepted slots in turn, 0, 1, 2 and again 0, while zm_sched gives a slot with a multi-pass job the lowest free set when the table reader takes its first such job (Interface Specification, section 9.7). Both give set 0 to the first slot, which is the only slot of `top_spill_write_error_*` and `top_reload_error_*`, the cases whose outcome depends on the set. A case that places a spill or reload error in a later slot behind a single-pass slot would be given the wrong address |
 | Flush bound terms derived, not measured | The terms of Interface Specification section 13.2 were derived by reading the RTL. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` and `_large` takes T_UL as zero and 4,000 cycles for T_G and T_I together, so F, E and G_U of T_UL are not checked at the top level. In `top_ul_flush_reads_large` the flushes of tables of 345, 699 and 735 granules ended after 13,329, 24,938 and 26,184 cycles, below G_U of 14,200, 25,800 and 27,000 cycles with r taken at its bound of 16 and `DL_SHARE` 1. The rate of the granules without rows in G_U, NG + 1 cycles at zm_gram, is measured by `gram_cancel_perf_large` and `_small` (18.00 and 10.00 cycles per granule). An uplink job or a downlink request in Neumann mode has no bound |
 | Flush of unissued reads | During a flush zm_dma_rd_mgr answers every granted burst locally with zero data and `error` set, and the flush ends only when every such beat has been taken, so a client that stops taking read data during a flush would hold the flush open (zm_sched cannot, zm_dlw and the Gram reload were not checked). The `dma_rd.order` proof ties `block` low, so the local answers are checked by simulation (`dma_flush_reads`) and the `rd_local_not_issued` assertion only. A real AXI error on a descriptor read that returns during a flush no longer halts its ring, the descriptor is read again after the flush |
-| Figures of a failed job whose tables were never read | `top_sched_mask_zero_two_small` and `top_sched_mask_zero_four_small` fail (known) on three fields of one record, that of tag 43, a one-pass job of slot 92, which the start of slot 93 cuts inside symbol 0. The engine gives its `delta`, `gamma` and `sinr_log2` zero, and the model its first-pass figures. Both buffers are still held by slots 90 and 91 when slot 92 turns corrupt, so the job fails before its tables are read, and the zm_sched specification (section 4) reads no tables of a failed job, so no `weight_stats` arrives for it. The model gives every job of a corrupt slot its first-pass figures. The multi-pass job with a zero `symbol_mask` (tag 40) matches the model in every word of its record. A control run of the same case with `passes` 1 for tag 40 also gave tag 43 zero figures, and passed only because the records of failed jobs are compared only in cases with feedback passes. The large-build twins carry the same slots and keep their `known` flag with this reason, but were not run on this version |
-| `top_sched_abort_tag_reuse_small` and `_large` fail (known) | The step model expects zero figures and `passes_done` 0 for the aborted four-pass job, but the abort reaches the job in a feedback pass, after which the engine reports the passes that had ended and their figures (zm_sched specification, section 8.7). The fault it was written for is shown by `sched_abort_index_reuse` in the unit testbench, and no `a_entry_commands` assertion fired in either build |
+| Figures of a failed uplink job | Interface Specification section 9.5 gives a job that does not end `OK` the counts and figures of its last pass whose weights were complete before its record, or zero when its first-pass weights were not, and which of the two applies is not seen at the ports. The top-level record check (`check_record` in `dv/tb/top/tb_zm_top_case.svh`) therefore accepts for a failed job either the model's figures or a record with the model's `passes_done` and every count and figure zero. In `top_sched_mask_zero_two_*` and `_four_*`, tag 43, a one-pass job of slot 92 that the start of slot 93 cuts inside symbol 0 while both buffers are held by slots 90 and 91, fails before its tables are read and reports zero figures, where the model gives its first-pass figures. The records of failed jobs are compared only in the cases that set `check_failed_words`. Since a failure now stops the channel reads of a job, the granules left unread are inverted as zero Gram matrices, and the counts of such a job's record include them. No case compares those counts |
+| Pass of an aborted multi-pass job | The pass in which an abort reaches a running job is not seen at the ports, so the step model of `top_sched_abort_tag_reuse_*` lists a record for each pass the abort may reach (zm_sched specification, sections 8.5 and 8.7), with `passes_done`, the figures of that pass and the Delta it was equalized with, and the testbench takes the final pass from the `pass` field of the job's LLR blocks and accepts a record of that pass. For an abort between two passes it accepts either `passes_done`. The Interface Specification does not say when a pass has ended relative to the start of the next |
 | Multi-pass jobs with a zero `symbol_mask` | Such a job takes pass 0 as its final pass and reports `passes_done` equal to `passes` (Interface Specification section 11.1). The reference model gives it the first-pass figures, and the Delta field 65,535, from the same rule, not from figures of its own |
-| Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count |
+| Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count. `top_dl_abort_last_open_two_small`, which aborts the last of two downlink jobs at its first channel read, passed on the RTL before the slot-close repair, and `top_dl_flush_open_next_*`, which cut an open downlink slot with a flush, passed before the repair of the last-job flag of zm_dlw as well, because after a flush both weight buffers are free. That repair is shown by `dlw_flush_open_small` and `_large` in the zm_dlw testbench |
 | Uplink latency under LLR backpressure | `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for 150,000 of every 200,000 cycles, and the last LLR of its slot 1 left 509,607 cycles after that slot's last input, past the 491,520 of the target, which is stated without output backpressure. The case checks the downlink pace, not the uplink latency. `check_throughput.py --terms full` judges the output period only, so `top_full_load_ofdm_small` passes while its latency grows by 2,576 cycles per slot |
+| Downlink job aborted before it reaches zm_dlw | Found by reading zm_sched_dl, not run. A downlink job that is not the last job of its slot and is aborted before it has gone to zm_dlw is dropped, so its slot runs with its other jobs, while Interface Specification section 12 sends the rest of a slot with an aborted downlink job as zeros with `error`. What the slot's REs on `s_axis_dl` then meet is not known. The specification also does not say whether a downlink abort sets the `DlErr` status |
+| Cost of an aborted last downlink job | An aborted downlink job that carries `last_in_slot`, behind jobs of its slot that have gone to zm_dlw, is sent to zm_dlw to close the slot and has all its weights computed, up to 273 PRBs of channel reads, Gram and inverter time, and `STATUS.IDLE` stays 0 while an aborted held job waits for its slot to close (zm_sched_dl specification, sections 4 and 9) |
+| Intake checks against aborted jobs | `REJ_OVERLAP` leaves out failed and aborted jobs (zm_sched specification, section 3.1), but `REJ_LAST` and `REJ_JOB_COUNT` still count the aborted jobs of a queued slot, which Interface Specification section 4.2 no longer counts as queued |
+| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares a tag and adds two layer counts for each of the 64 job entries in one stage, and zm_sched has not been synthesized since |
+| zm_dlw done record in a flush | The zm_dlw specification, section 6.6, says the jobs drained by a flush get done records with `error`, while zm_dlw sends the job's own error flag and `dlw_check.py` requires it to be zero. The document or the design is to be corrected |
