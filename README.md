@@ -40,8 +40,8 @@ of 206,169 cycles (`make measure-throughput`, on the RTL of commit 0479560, befo
 scheduler and flush repairs of this version, and not run again since). The engine is not complete: the accuracy of a
 layer with rho near 1 that shares its channel with a stronger layer, up to 2,576 cycles per slot
 of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and a
-fault found by reading the scheduler (a spill set held by a slot posted far ahead) are open (see
-Known issues).
+downlink job aborted before it reaches the weight unit, whose slot is not sent as zeros, are open
+(see Known issues).
 
 ## Block diagram
 
@@ -350,7 +350,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Soft-return hold checked against the largest command | zm_dfe specification, section 8.6, bounds the wait of a soft beat by the rows of the largest command of its lane that still holds ring words. `dfe_soft_hold_small` and `dfe_soft_hold_lane_small` check the wait against the largest command of the whole test (2,625 and 2,529 cycles against 3,264 and 3,204), not against the tighter bound per command |
 | First-pass pivot of two users on identical channels | A probe of the bit-true model with 8 layers on 32 antennas, layers 0 and 1 on identical channels, clamped a pivot of the first pass at `PIVOT_MIN` 16'h0010. The result is flagged singular and ill-conditioned as the zm_inv specification states, and X_pp of those layers comes out as 0.25 where double precision gives 0.5, because M = G + I keeps its identity only at the scale of G's shared exponent. The top-level cases `top_identical_users_small` and `top_two_pass_identical_users_invariants_small` are bit exact against the model and within the residual rule, and no test compares their SINR with double precision. The same clamp occurs in the feedback passes: in `top_three_pass_rho_identical_users_small`, with the weak user 20 dB below the other and a condition number near 100, zm_inv clamps a pivot of the weak layer in pass 1, those granules fail the residual invariant of `check_invariants.py`, and the gain and weight of both layers miss the 1 dB that `check_feedback_bound.py` allows against the double-precision receiver. That test is marked known |
 | `sched_handover_wait` reaches its wait with few seeds | The scenario of `sched_handover_wait` requires slot 102 to wait for its first region while slot 100 runs its feedback pass. With the seed of `make test` it does, but with seeds 2, 3, 4, 6 and 7 (`run_tests.py --seed`) slot 100 released that region before slot 102 arrived and the test fails its own scenario check, not a check of the design. A checker that drew random numbers from the testbench's sequence showed this first |
-| Modules past the split rule | zm_sched.sv (about 1,450 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 630 lines of logic, after the report matching moved into zm_sched_dl_match) are past the 600 lines of logic at which a module is split |
+| Modules past the split rule | zm_sched.sv (about 1,500 lines), zm_dfe_weights.sv (about 1,050 lines) and zm_sched_dl.sv (about 630 lines of logic, after the report matching moved into zm_sched_dl_match) are past the 600 lines of logic at which a module is split |
 | Lost slot behind a started slot | The sequencer takes a LOST entry ahead of every BOUND entry that has not started, but an entry that becomes LOST after the sequencer has started a BOUND entry sends its erasures and records only after that slot's first pass (zm_sched specification, section 5.2). This breaks no order of LLR blocks or records of the Interface Specification. When every job of a queued slot is aborted while the running slot's stream is stalled, their records wait until that stream resumes or a flush begins |
 | Spill sets of the top-level model | The top-level model (`dv/model/zm_model/top.py`) and `gen_top_case.py` give the spill sets to accepted slots in turn, 0, 1, 2 and again 0, while zm_sched gives a slot with a multi-pass job the lowest free set when the table reader takes its first such job (Interface Specification, section 9.7). Both give set 0 to the first slot, which is the only slot of `top_spill_write_error_*` and `top_reload_error_*`, the cases whose outcome depends on the set. A case that places a spill or reload error in a later slot behind a single-pass slot would be given the wrong address |
 | Flush bound terms derived, not measured | The terms of Interface Specification section 13.2 were derived by reading the RTL. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` and `_large` takes T_UL as zero and 4,000 cycles for T_G and T_I together, so F, E and G_U of T_UL are not checked at the top level. In `top_ul_flush_reads_large` the flushes of tables of 345, 699 and 735 granules ended after 13,329, 24,938 and 26,184 cycles, below G_U of 14,200, 25,800 and 27,000 cycles with r taken at its bound of 16 and `DL_SHARE` 1. The rate of the granules without rows in G_U, NG + 1 cycles at zm_gram, is measured by `gram_cancel_perf_large` and `_small` (18.00 and 10.00 cycles per granule). An uplink job or a downlink request in Neumann mode has no bound |
