@@ -178,30 +178,31 @@ The figures of those simulations, with no exclusion, are listed below per RTL fo
 | top | 5/5 | 100.0 | 7/7 | 100.0 |
 | Total | 7800/8008 | 97.4 | 4695/4914 | 95.5 |
 
-Runs of this version, 2026-12-23 and 24. `.ci/run` ran on a clean clone of commit 4ef8572, which
-has the RTL, tests and mutant table of this version, with an empty `HOME` and `CI=true`, pinned to
-two cores with `taskset -c 0,1` while the `full` group ran on the other six. When this README was written, 88 minutes into that run, `make lint`, `make elab`, `make formal`
-and `make mutants` had passed (mutants: 47 of 52 rows killed, M14 and M28 waived, M46, M48 and
-M49 proved equivalent), the model self-tests had given 832 passed and 16 expected failures, and
-`make test` had passed 239 simulations with 0 failures and the known failure of
-`top_three_pass_rho_identical_users_small`, with some unit tests still to run, so the run had not
-ended and its wall time on two cores is not known. It is above the 86 minutes 41 seconds of the
-version before and may be above the 100 minutes asked. The limits
-asked are 30 minutes on the 8-core machine and 100 minutes on two cores. The 8-core machine was not
-measured alone. Before it, on the same RTL, `make lint` passed, the model self-tests gave 832 passed
-and 16 expected failures, every `sched_*` and `dma_*` unit test passed (89), and the 15 mutant rows
-of zm_sched, zm_sched_dl and zm_dma_regs were killed.
+Runs of this version, 2026-12-24. `.ci/run` ran on a clean clone of commit 92ac44a, which has the
+RTL, tests and mutant table of this version (later commits change documents and the `known` flags
+of `full`-group tests only), with an empty `HOME` and `CI=true`, pinned to two cores with
+`taskset -c 0,1` while other runs used the other six. It passed in 91 minutes 8 seconds of wall
+time against the 100 minutes asked for two cores: `make lint`, `make elab` and `make formal`
+passed, `make mutants` killed 47 of 52 rows with M14 and M28 waived and M46, M48 and M49 proved
+equivalent, the model self-tests gave 833 passed and 16 expected failures, and `make test` passed
+394 simulations with 0 failures and the known failure of `top_three_pass_rho_identical_users_small`.
+The simulations of `make test` took 133 processor-minutes, of which the small top-level model took
+19 to build and 58 to simulate. The version before, with `top_multi_job_large` still in
+`make test`, took 92 minutes 43 seconds on two cores in the same conditions. The 8-core machine was
+not measured alone. Before it, on the same RTL, `make lint` passed and the tests of `make test`
+passed on six cores (394 passed, 0 failed).
 
-`make test-full` was run in parts on the RTL of commit 4ef8572. `make test` ran in the two-core
-`.ci/run` above, and the `full` group ran as `run_tests.py --group full -j 6` on six cores. When this README was written it had passed 131 tests with 0 failures, among them the large-build
-twins of every new scheduling, downlink queue, flush and reset case except the ones named below, and
-the known-issue tests `top_sched_mask_zero_*`, `top_sched_abort_tag_reuse_*`,
-`top_ul_flush_reads_large`, `top_three_pass_rho_identical_users_large`, `top_abort_backpressure_large`
-and `top_abort_backpressure_d16_small` had failed as listed. The rest of the group had not ended.
-Of the `long` group, only `top_full_load_ofdm_small` ran on this version (commit f842118, before the
-repairs of zm_sched, zm_sched_dl and zm_dma_regs). `top_throughput_*` and `top_capacity_*` last ran
-on commits 0479560 and ccca2e2 (Measured results), and `top_full_load_*` other than the OFDM case,
-`ingest_full_*` and `top_slot_drop_large` were not run on this version.
+`make test-full` was run in parts on the RTL of commit 92ac44a. `make test` ran as above, and the
+`full` group ran as `run_tests.py --group full -j 6` on six cores beside the two-core `.ci/run`.
+When this README was written it had passed FULLCOUNT tests with 0 unexpected failures, among them
+every new case of this version in the small build, `top_sched_overlap_aborted_large`,
+`top_dl_abort_last_open_large`, `top_dl_flush_open_next_large`, `top_dl_flush_open_next_three_large`,
+`top_ul_flush_reads_large` and `top_multi_job_large`, and the known-issue test
+`top_abort_backpressure_large` had failed as listed. FULLREST
+`top_sched_mask_zero_two_small` and `_four_small` passed in a separate run. The `long` group was not
+run on this version. `top_throughput_*` and `top_capacity_*` last ran on commits 0479560 and
+ccca2e2 (Measured results), `top_full_load_ofdm_small` on commit f842118, and `top_full_load_*`
+other than the OFDM case, `ingest_full_*` and `top_slot_drop_large` were not run on this version.
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -338,7 +339,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Synthesis on this version: zm_ingest misses the port budget, zm_dfe and zm_inv unfinished, seven units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only four of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_dft, zm_mf, zm_dlw, zm_prec, zm_sched, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. On commit f26c282, 88 of the 282 simulations of `make test` ran with coverage, without the large-build model and without the unit tests of ten units, and gave 97.4% of lines (7800 of 8008) and 95.5% of branch points (4695 of 4914) with no exclusion, and two cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4), the share of zm_wrr_arb, the region credits and owners of zm_sched (`zm_sched_regions`, two buffers of two symbols) and its LLR stream stage (`zm_sched_llr`, four jobs and 2-bit tags) without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the zm_sched region owners at full size and the assumptions their proof makes of the sequencer and zm_ingest (asserted in simulation only), and the LLR block accounting of a zm_sched job (its block count across passes and aborts), whose counts stay in the job table of zm_sched.sv. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
-| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 86 minutes 41 seconds on two cores on the version before, against a limit of 100, and the two-core run of this version had not ended after 88 minutes (test section), so the two-core limit may be missed. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone, and the four-core run of this version took 46 minutes 15 seconds beside other work |
+| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 91 minutes 8 seconds on two cores on this version (test section), 9 minutes inside the limit of 100, although the large-build top-level cases now run only in the `full` group. The new tests of this version used the time that their move saved. The small-build paced twins `top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` take 17 of the 58 processor-minutes of top-level simulation and are the next to move if the margin shrinks. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone |
 | `top_slot_drop_large` not run (known) | This long-group test of `make test-long` and `make test-full` was not run since zm_ingest was placed at the top level. Its small-build twin `top_slot_drop_small` runs in `make ci` and passes |
 | zm_inv accuracy | The entry-error bounds of its specification were measured with the bit-true model on one matrix family; the ill-conditioned flag is guaranteed only from a condition number of 3 x 10^4 |
 | Neumann bound measured, not derived | The Neumann entry-error bound of 2 `RESID_BOUND` in the zm_inv specification, section 11, was measured with the bit-true model on four users with power spreads up to 30 dB (`dv/model/tests/test_inv.py`), not derived. With the row-scaled residual more PRBs fall back at 4 antennas per layer, and the bit-true fallback share of the Verification Plan, section 7.3, was measured again by `make measure-precoder`. The residual's row scaling and rounding floor carry no concurrent assertion of their own |
