@@ -194,11 +194,13 @@ passed on six cores (394 passed, 0 failed).
 
 `make test-full` was run in parts on the RTL of commit 92ac44a. `make test` ran as above, and the
 `full` group ran as `run_tests.py --group full -j 6` on six cores beside the two-core `.ci/run`.
-When this README was written it had passed FULLCOUNT tests with 0 unexpected failures, among them
+When this README was written it had passed 60 tests with 0 unexpected failures, among them
 every new case of this version in the small build, `top_sched_overlap_aborted_large`,
 `top_dl_abort_last_open_large`, `top_dl_flush_open_next_large`, `top_dl_flush_open_next_three_large`,
-`top_ul_flush_reads_large` and `top_multi_job_large`, and the known-issue test
-`top_abort_backpressure_large` had failed as listed. FULLREST
+`top_ul_flush_reads_large`, `top_sched_far_spill_large`, `top_sched_mask_zero_two_large`,
+`_four_large` and `top_multi_job_large`, and the known-issue tests `top_abort_backpressure_large`,
+`top_three_pass_rho_identical_users_large` and `top_sched_abort_tag_reuse_large` had failed as
+listed. The rest of the group, mostly large-build cases, had not ended.
 `top_sched_mask_zero_two_small` and `_four_small` passed in a separate run. The `long` group was not
 run on this version. `top_throughput_*` and `top_capacity_*` last ran on commits 0479560 and
 ccca2e2 (Measured results), `top_full_load_ofdm_small` on commit f842118, and `top_full_load_*`
@@ -357,7 +359,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Flush bound terms derived, not measured | The terms of Interface Specification section 13.2 were derived by reading the RTL. The flush-end check of `top_dl_flush_open_small` and `top_ul_flush_reads_small` and `_large` takes T_UL as zero and 4,000 cycles for T_G and T_I together, so F, E and G_U of T_UL are not checked at the top level. In `top_ul_flush_reads_large` the flushes of tables of 345, 699 and 735 granules ended after 13,329, 24,938 and 26,184 cycles, below G_U of 14,200, 25,800 and 27,000 cycles with r taken at its bound of 16 and `DL_SHARE` 1. The rate of the granules without rows in G_U, NG + 1 cycles at zm_gram, is measured by `gram_cancel_perf_large` and `_small` (18.00 and 10.00 cycles per granule). An uplink job or a downlink request in Neumann mode has no bound |
 | Flush of unissued reads | During a flush zm_dma_rd_mgr answers every granted burst locally with zero data and `error` set, and the flush ends only when every such beat has been taken, so a client that stops taking read data during a flush would hold the flush open (zm_sched cannot, zm_dlw and the Gram reload were not checked). The `dma_rd.order` proof ties `block` low, so the local answers are checked by simulation (`dma_flush_reads`) and the `rd_local_not_issued` assertion only. A real AXI error on a descriptor read that returns during a flush no longer halts its ring, the descriptor is read again after the flush |
 | Figures of a failed uplink job | Interface Specification section 9.5 gives a job that does not end `OK` the counts and figures of its last pass whose weights were complete before its record, or zero when its first-pass weights were not, and which of the two applies is not seen at the ports. The top-level record check (`check_record` in `dv/tb/top/tb_zm_top_case.svh`) therefore accepts for a failed job either the model's figures or a record with the model's `passes_done` and every count and figure zero. In `top_sched_mask_zero_two_*` and `_four_*`, tag 43, a one-pass job of slot 92 that the start of slot 93 cuts inside symbol 0 while both buffers are held by slots 90 and 91, fails before its tables are read and reports zero figures, where the model gives its first-pass figures. The records of failed jobs are compared only in the cases that set `check_failed_words`. Since a failure now stops the channel reads of a job, the granules left unread are inverted as zero Gram matrices, and the counts of such a job's record include them. No case compares those counts |
-| Pass of an aborted multi-pass job | The pass in which an abort reaches a running job is not seen at the ports, so the step model of `top_sched_abort_tag_reuse_*` lists a record for each pass the abort may reach (zm_sched specification, sections 8.5 and 8.7), with `passes_done`, the figures of that pass and the Delta it was equalized with, and the testbench takes the final pass from the `pass` field of the job's LLR blocks and accepts a record of that pass. For an abort between two passes it accepts either `passes_done`. The Interface Specification does not say when a pass has ended relative to the start of the next |
+| Pass of an aborted multi-pass job | The pass in which an abort reaches a running job is not seen at the ports, so the step model of `top_sched_abort_tag_reuse_*` lists a record for each pass the abort may reach (zm_sched specification, sections 8.5 and 8.7), with `passes_done`, the figures of that pass and the Delta it was equalized with, and the testbench takes the final pass from the `pass` field of the job's LLR blocks and accepts a record of that pass. For an abort between two passes it accepts either `passes_done`. The Interface Specification does not say when a pass has ended relative to the start of the next. `top_sched_abort_tag_reuse_small` passes. `top_sched_abort_tag_reuse_large` fails (known): the record of tag 60, aborted in its final pass 2, gives `kappa` of layers 0 and 1 zero where the step model gives the figures of pass 2, and the cause has not been analysed |
 | Multi-pass jobs with a zero `symbol_mask` | Such a job takes pass 0 as its final pass and reports `passes_done` equal to `passes` (Interface Specification section 11.1). The reference model gives it the first-pass figures, and the Delta field 65,535, from the same rule, not from figures of its own |
 | Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count. `top_dl_abort_last_open_two_small`, which aborts the last of two downlink jobs at its first channel read, passed on the RTL before the slot-close repair, and `top_dl_flush_open_next_*`, which cut an open downlink slot with a flush, passed before the repair of the last-job flag of zm_dlw as well, because after a flush both weight buffers are free. That repair is shown by `dlw_flush_open_small` and `_large` in the zm_dlw testbench |
 | Uplink latency under LLR backpressure | `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for 150,000 of every 200,000 cycles, and the last LLR of its slot 1 left 509,607 cycles after that slot's last input, past the 491,520 of the target, which is stated without output backpressure. The case checks the downlink pace, not the uplink latency. `check_throughput.py --terms full` judges the output period only, so `top_full_load_ofdm_small` passes while its latency grows by 2,576 cycles per slot |
