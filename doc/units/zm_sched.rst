@@ -338,12 +338,6 @@ raise no event here.
 The sequencer takes the oldest LOST entry that is not yet sequenced, and
 otherwise the oldest such BOUND entry. A LOST entry thus goes ahead of an
 older BOUND entry, whose first pass may wait a whole slot for its symbols.
-An entry that becomes LOST after the sequencer has taken a BOUND entry is
-taken once that entry's first pass has ended, so its erasures and records
-follow that pass. When a slot start made the entry LOST, the stream has
-already delivered the running slot. When every job of the entry failed or was
-aborted, the records wait for the rest of the running slot's stream, or for a
-flush, which ends the wait for ``symbol_done``.
 For a BOUND entry it first waits until every job of the entry that
 has not failed has its ``gram_done`` and ``weight_stats``. It then goes
 through symbols 0 to 13. Before symbol s of a BOUND entry whose slot is not
@@ -368,6 +362,20 @@ its entry is pushed, and the head entry sends its ``eq_cmd`` when it is an
 erasure or its ``mf_done`` has arrived. When the job has failed by then, the
 command is sent as an erasure. Every ``eq_cmd`` has pass 0 and ``final_pass``
 set. A LOST entry never waits, so its jobs' erasures follow at once.
+
+An entry that becomes LOST while the sequencer runs a BOUND entry is taken
+in the next cycle in which that BOUND entry waits for its weights or stands
+before a symbol, whether or not the symbol is ready. The BOUND entry is held
+there while the LOST entry sends every erasure of its jobs, and then resumes
+at the same point, checking the owner and ``symbol_done`` of its region
+again. Its commands of the earlier symbols are already in the command queue,
+so the blocks of every job keep their order, and blocks of the two entries
+interleave only at block boundaries. One BOUND entry is held at a time, and
+a LOST entry that appears during the erasures of another is taken at the
+next symbol of the resumed entry. The erasures and records of a LOST entry
+therefore never wait for the stream of another slot, and a pause of the
+running slot's stream delays them by at most the time that entry takes to
+finish the symbol it has started.
 
 5.3 Region release
 ------------------

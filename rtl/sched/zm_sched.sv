@@ -772,6 +772,7 @@ module zm_sched
       .entry_valid        (seq_found),
       .entry_index        (seq_entry),
       .entry_bound        (entry_state[seq_entry] == ENTRY_BOUND),
+      .entry_lost         (lost_found),
       .entry_buffer       (entry_buffer[seq_entry]),
       .entry_count        (entry_count[seq_entry]),
       .entry_list         (entry_list[seq_entry]),

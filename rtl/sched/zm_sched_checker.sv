@@ -62,7 +62,11 @@ module zm_sched_checker
     input logic         [        EntryWidth-1:0]                  soft_entry,
     input logic                                                   delta_fire,
     input logic                                                   delta_owed_found,
-    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_delta_owed
+    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_delta_owed,
+    input logic         [          NumEntry-1:0]                  entry_started,
+    input logic         [        EntryWidth-1:0]                  seq_current,
+    input logic                                                   seq_held_valid,
+    input logic         [        EntryWidth-1:0]                  seq_held_entry
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -201,6 +205,21 @@ module zm_sched_checker
     else $error("zm_sched: job %0d owes %0d Delta records", j, job_delta_owed[j]);
   end
 
+  // Held first pass
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_held_valid |-> entry_state[seq_held_entry] == ENTRY_BOUND &&
+                         entry_started[seq_held_entry])
+  else
+    $error(
+        "zm_sched: held first pass of entry %0d that is not a started bound entry", seq_held_entry
+    );
+
+  a_held_for_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_held_valid |-> entry_state[seq_current] == ENTRY_LOST && seq_current != seq_held_entry)
+  else $error("zm_sched: entry %0d sequenced while a first pass is held", seq_current);
+
   // Slot order
   logic [SlotNumWidth-1:0] accept_age;
 
@@ -278,5 +297,9 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .soft_entry       (soft_done.data.pass == 2'd0 ? seq_soft_seen_entry : fb_soft_entry),
     .delta_fire       (delta.valid && delta.ready),
     .delta_owed_found (delta_owed_found),
-    .job_delta_owed   (job_delta_owed)
+    .job_delta_owed   (job_delta_owed),
+    .entry_started    (entry_started),
+    .seq_current      (seq_current),
+    .seq_held_valid   (u_seq.held_valid),
+    .seq_held_entry   (u_seq.held_entry)
 );

@@ -13,6 +13,7 @@ module zm_sched_seq
     input  logic                                   entry_valid,
     input  logic [   EntryWidth-1:0]               entry_index,
     input  logic                                   entry_bound,
+    input  logic                                   entry_lost,
     input  logic                                   entry_buffer,
     input  logic [     PosWidth-1:0]               entry_count,
     input  logic [MaxJobPerSlot-1:0][JobWidth-1:0] entry_list,
@@ -99,6 +100,17 @@ module zm_sched_seq
   logic        [  RegionWidth-1:0]                  symbol_region;
 
   logic                                             symbol_ready;
+  logic                                             take;
+  logic                                             hold_open;
+  logic                                             resume;
+
+  logic                                             held_valid;
+  logic                                             held_weights;
+  logic        [   EntryWidth-1:0]                  held_entry;
+  logic                                             held_buffer;
+  logic        [     PosWidth-1:0]                  held_count;
+  logic        [MaxJobPerSlot-1:0][   JobWidth-1:0] held_list;
+  logic        [  SymbolWidth-1:0]                  held_symbol;
 
   job_rec_t                                         rec;
   logic        [  JobRecWidth-1:0]                  rec_bits;
@@ -151,21 +163,27 @@ module zm_sched_seq
   // --------------------------------------------------------------------------
   // Symbol by symbol over the entry's jobs
   // --------------------------------------------------------------------------
-  assign entry_ready = rst_n && state == ST_IDLE;
+  // A bound entry waiting for its weights or at a symbol boundary is held
+  // while a lost entry sends its erasures, and resumes at that symbol. Its
+  // own commands of the earlier symbols are already queued, so the blocks
+  // of every job keep their order.
+  assign hold_open = !held_valid && bound_q && (state == ST_WEIGHTS || state == ST_SYMBOL);
+  assign entry_ready = rst_n && (state == ST_IDLE || (hold_open && entry_lost));
+  assign take = entry_valid && entry_ready;
   // A job that has failed in a non-final pass sends no further command
   assign active = rec.symbol_mask[symbol] && !skip_q;
   assign push = state == ST_DECIDE && active && push_room && (!use_mf || mf_req.ready);
   assign entry_done    = state == ST_STEP && position == count_q &&
                          symbol == SymbolWidth'(NumSymbol - 1);
+  assign resume = entry_done && held_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
+    end else if (take) begin
+      state <= entry_bound ? ST_WEIGHTS : ST_SYMBOL;
     end else begin
       case (state)
-        ST_IDLE: begin
-          if (entry_valid) state <= entry_bound ? ST_WEIGHTS : ST_SYMBOL;
-        end
         ST_WEIGHTS: begin
           if (weights_ready) state <= ST_SYMBOL;
         end
@@ -174,6 +192,7 @@ module zm_sched_seq
         end
         ST_STEP: begin
           if (position != count_q) state <= ST_DECIDE;
+          else if (resume) state <= held_weights ? ST_WEIGHTS : ST_SYMBOL;
           else if (entry_done) state <= ST_IDLE;
           else state <= ST_SYMBOL;
         end
@@ -186,7 +205,28 @@ module zm_sched_seq
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && entry_valid) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (take && state != ST_IDLE) begin
+      held_valid <= 1'b1;
+    end else if (resume) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && state != ST_IDLE) begin
+      held_weights <= state == ST_WEIGHTS;
+      held_entry   <= current_entry;
+      held_buffer  <= buffer_q;
+      held_count   <= count_q;
+      held_list    <= list_q;
+      held_symbol  <= symbol;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
       current_entry <= entry_index;
       bound_q       <= entry_bound;
       buffer_q      <= entry_buffer;
@@ -202,6 +242,14 @@ module zm_sched_seq
         final_q <= job_final[list_q[position[PosWidth-2:0]]];
         skip_q  <= job_failed[list_q[position[PosWidth-2:0]]] &&
                    !job_final[list_q[position[PosWidth-2:0]]];
+      end else if (resume) begin
+        current_entry <= held_entry;
+        bound_q       <= 1'b1;
+        buffer_q      <= held_buffer;
+        count_q       <= held_count;
+        list_q        <= held_list;
+        position      <= '0;
+        symbol        <= held_symbol;
       end else begin
         position <= '0;
         symbol   <= symbol + 1'b1;

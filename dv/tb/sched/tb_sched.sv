@@ -630,6 +630,11 @@ module tb_sched
     end
   end
 
+  // A stream pause of pause_cycles inside symbol pause_symbol of every slot
+  int          pause_symbol = -1;
+  int unsigned pause_cycles = 0;
+  bit          paused = 1'b0;
+
   // Sends one slot start and, when accepted, its 14 symbols; corrupt_after
   // marks the slot corrupt after that many symbols and corrupt_wait cycles,
   // and the abort flags raise ABORT_ALL with the slot start or in the cycle
@@ -683,6 +688,11 @@ module tb_sched
       end
       released[r] = 1'b0;
       repeat (symbol_cycles) @(posedge clk);
+      if (s == pause_symbol) begin
+        paused = 1'b1;
+        repeat (pause_cycles) @(posedge clk);
+        paused = 1'b0;
+      end
       written[r] = 1'b1;
       written_slot[r] = slot;
       symbol_cycle[slot*NumSymbol+s] = cycle;
@@ -2892,13 +2902,53 @@ module tb_sched
       send_slot(50, 0, 40, 1'b0, 1'b0, 20000);
       begin
         while (!answer_cycle.exists(50)) @(posedge clk);
-        if (dut.seq_ready) fail("sequencer idle when slot 50 was bound");
+        if (dut.u_seq.state == 3'd0) fail("sequencer idle when slot 50 was bound");
         wait_record(236, 3000);
         if (records.exists(235)) fail("slot 50 recorded before the job of slot 49");
       end
     join
     wait_records(20000);
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
+  // Slot 90 pauses inside symbol 5 for 40,000 cycles while the sequencer
+  // runs it. The queued jobs of slots 91 (two passes) and 92 are aborted
+  // 1,000 cycles into the pause, and their erasures and records leave
+  // before the stream resumes. Slot 91 is then dropped.
+  task automatic scenario_abort_paused();
+    add_job(120, 90, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(121, 91, 0, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_ABORTED, 1'b1, 2);
+    add_job(122, 92, 0, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    expected[121].passes_done = 0;
+    pause_symbol = 5;
+    pause_cycles = 40000;
+    repeat (3000) @(posedge clk);
+    fork
+      send_slot(90);
+      begin
+        while (!paused) @(posedge clk);
+        repeat (1000) @(posedge clk);
+        if (dut.entry_slot[dut.seq_current] != 8'd90 || dut.u_seq.state == 3'd0) begin
+          fail("sequencer not on slot 90 in the pause");
+        end
+        abort_one(121);
+        repeat (10) @(posedge clk);
+        abort_one(122);
+        wait_record(121, 10000);
+        wait_record(122, 10000);
+        if (!paused) fail("aborted jobs recorded only after the stream resumed");
+        if (records.exists(120)) fail("slot 90 recorded before its stream resumed");
+        if (records.exists(121) && records.exists(122)) begin
+          $display("tags 121 and 122 recorded at %0d and %0d, in the pause", record_cycle[121],
+                   record_cycle[122]);
+        end
+      end
+    join
+    pause_symbol = -1;
+    wait_records(20000);
+    send_slot(91);
+    repeat (200) @(posedge clk);
+    if (drops != 1) fail($sformatf("%0d dropped slots, expected 1", drops));
   endtask
 
   // A flush while the channel table of a long job is read. The flush ends
@@ -3165,6 +3215,7 @@ module tb_sched
       "bind_entry_room": scenario_bind_entry_room();
       "bind_room_newer": scenario_bind_room_newer();
       "lost_first": scenario_lost_first();
+      "abort_paused": scenario_abort_paused();
       "flush_tables": scenario_flush_tables();
       "reset_llr_first": scenario_reset_llr_first();
       "late_delta": scenario_late_delta();
