@@ -271,7 +271,8 @@ downlink slot loses only that slot.
 A ``tlast`` that does not match the number of allocated REs, or a slot start inside a slot, is a
 downlink framing error. The input is then discarded up to the next slot start, the rest of the
 slot is sent on ``m_axis_dliq`` as zeros with ``error`` set, and the ``DlErr`` interrupt status bit
-is set. The same happens for the remaining symbols of a slot whose downlink job is aborted.
+is set. The same happens, without ``DlErr``, for the remaining symbols of a slot whose downlink
+job is aborted.
 
 7. Downlink antenna stream
 ==========================
@@ -405,7 +406,8 @@ checked against the downlink jobs only, so an uplink and a downlink job may hold
 and one slot after the other (section 11.3), so a downlink slot that is followed in the ring by a
 descriptor of another slot is closed. A descriptor of the newest queued downlink slot after it has
 closed is rejected with ``REJ_LAST``, and a descriptor of an older slot, or of a slot not newer
-than the newest downlink slot start, with ``REJ_SLOT_DONE``. The downlink queue holds 64 jobs,
+than the newest downlink slot start, with ``REJ_SLOT_DONE``. ``REJ_LAST`` and ``REJ_JOB_COUNT``
+apply only to a descriptor of the newest queued downlink slot. The downlink queue holds 64 jobs,
 two slots of 32, from the descriptor until the completion record is handed to the completion ring.
 
 9.4 Downlink job descriptor

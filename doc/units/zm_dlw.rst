@@ -552,7 +552,7 @@ of the PRBs already started are completed as follows.
   offered before the flush stays offered until it is taken.
 * Once no PRB is in flight, the output queue is empty and no beat or done
   record is offered, every job left in the table gets its done record, oldest
-  first, with ``error`` and the counts that it has reached.
+  first, with the ``error`` flag and the counts that the job has reached.
 
 A flush also ends the slot that zm_dlw was loading, because zm_prec closes
 its load, so the first job taken after the flush is the first job of a slot
