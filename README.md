@@ -363,8 +363,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Multi-pass jobs with a zero `symbol_mask` | Such a job takes pass 0 as its final pass and reports `passes_done` equal to `passes` (Interface Specification section 11.1). The reference model gives it the first-pass figures, and the Delta field 65,535, from the same rule, not from figures of its own |
 | Top-level cases that have not shown their fault | `top_sched_entries_full_small` passed on the RTL before the slot-binding repair, so it has not shown the fault it was written for, which `sched_bind_entry_room` and `sched_large_entry_room` show in the unit testbench. `top_sched_abort_tag_reuse_small` and `_large` were not run on the RTL before the repair of the first-pass command count. `top_dl_abort_last_open_two_small`, which aborts the last of two downlink jobs at its first channel read, passed on the RTL before the slot-close repair, and `top_dl_flush_open_next_*`, which cut an open downlink slot with a flush, passed before the repair of the last-job flag of zm_dlw as well, because after a flush both weight buffers are free. That repair is shown by `dlw_flush_open_small` and `_large` in the zm_dlw testbench |
 | Uplink latency under LLR backpressure | `top_llr_stall_paced_small` holds `m_axis_llr_tready` low for 150,000 of every 200,000 cycles, and the last LLR of its slot 1 left 509,607 cycles after that slot's last input, past the 491,520 of the target, which is stated without output backpressure. The case checks the downlink pace, not the uplink latency. `check_throughput.py --terms full` judges the output period only, so `top_full_load_ofdm_small` passes while its latency grows by 2,576 cycles per slot |
-| Downlink job aborted before it reaches zm_dlw | Found by reading zm_sched_dl, not run. A downlink job that is not the last job of its slot and is aborted before it has gone to zm_dlw is dropped, so its slot runs with its other jobs, while Interface Specification section 12 sends the rest of a slot with an aborted downlink job as zeros with `error`. What the slot's REs on `s_axis_dl` then meet is not known. The specification also does not say whether a downlink abort sets the `DlErr` status |
+| Downlink job aborted before it reaches zm_dlw | No case of the test lists runs a downlink job that is not the last of its slot and is aborted before it has gone to zm_dlw. Reading zm_sched_dl suggested that such a job is dropped and its slot runs with its other jobs, but a small-build run outside the test lists, four jobs of one slot with the second or third aborted by tag before the slot start, sent every beat of the slot as zeros with `error` and ended the job `ABORTED`, with `DlErr` clear, as Interface Specification section 6 gives. The other jobs of such a slot end `INPUT_ERROR` by the zm_prec specification, sections 3 and 5.3, which the Interface Specification does not state |
 | Cost of an aborted last downlink job | An aborted downlink job that carries `last_in_slot`, behind jobs of its slot that have gone to zm_dlw, is sent to zm_dlw to close the slot and has all its weights computed, up to 273 PRBs of channel reads, Gram and inverter time, and `STATUS.IDLE` stays 0 while an aborted held job waits for its slot to close (zm_sched_dl specification, sections 4 and 9) |
 | Intake checks against aborted jobs | `REJ_OVERLAP` leaves out failed and aborted jobs (zm_sched specification, section 3.1), but `REJ_LAST` and `REJ_JOB_COUNT` still count the aborted jobs of a queued slot, which Interface Specification section 4.2 no longer counts as queued |
-| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares a tag and adds two layer counts for each of the 64 job entries in one stage, and zm_sched has not been synthesized since |
-| zm_dlw done record in a flush | The zm_dlw specification, section 6.6, says the jobs drained by a flush get done records with `error`, while zm_dlw sends the job's own error flag and `dlw_check.py` requires it to be zero. The document or the design is to be corrected |
+| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares the tag of an arriving Delta record with each of the 64 job entries and subtracts in the same cycle. `make synth UNIT=zm_sched BUILD=large` on the RTL of commit 8bef768 gave 319,002 cells and 43,499.7 µm² of logic, +376.9 ps on paths inside the unit, and -448.5 ps from the `delta_data` input, with its half-cycle port budget, to `job_delta_owed`, so zm_sched misses the clock on that path. Registering the Delta record before the update would remove it |
