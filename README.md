@@ -39,9 +39,8 @@ latencies up to 272,756 cycles, and the same load at the full input rate a stead
 of 206,169 cycles (`make measure-throughput`, on the RTL of commit 0479560, before the
 scheduler and flush repairs of this version, and not run again since). The engine is not complete: the accuracy of a
 layer with rho near 1 that shares its channel with a stronger layer, up to 2,576 cycles per slot
-of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units, and a
-downlink job aborted before it reaches the weight unit, whose slot is not sent as zeros, are open
-(see Known issues).
+of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units and a timing miss of zm_sched
+are open (see Known issues).
 
 ## Block diagram
 
