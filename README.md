@@ -365,4 +365,4 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Downlink job aborted before it reaches zm_dlw | No case of the test lists runs a downlink job that is not the last of its slot and is aborted before it has gone to zm_dlw. Reading zm_sched_dl suggested that such a job is dropped and its slot runs with its other jobs, but a small-build run outside the test lists, four jobs of one slot with the second or third aborted by tag before the slot start, sent every beat of the slot as zeros with `error` and ended the job `ABORTED`, with `DlErr` clear, as Interface Specification section 6 gives. The other jobs of such a slot end `INPUT_ERROR` by the zm_prec specification, sections 3 and 5.3, which the Interface Specification does not state |
 | Cost of an aborted last downlink job | An aborted downlink job that carries `last_in_slot`, behind jobs of its slot that have gone to zm_dlw, is sent to zm_dlw to close the slot and has all its weights computed, up to 273 PRBs of channel reads, Gram and inverter time, and `STATUS.IDLE` stays 0 while an aborted held job waits for its slot to close (zm_sched_dl specification, sections 4 and 9) |
 | Intake checks against aborted jobs | `REJ_OVERLAP` leaves out failed and aborted jobs (zm_sched specification, section 3.1), but `REJ_LAST` and `REJ_JOB_COUNT` still count the aborted jobs of a queued slot, which Interface Specification section 4.2 no longer counts as queued |
-| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares the tag of an arriving Delta record with each of the 64 job entries and subtracts in the same cycle. `make synth UNIT=zm_sched BUILD=large` on the RTL of commit 8bef768 gave 319,002 cells and 43,499.7 µm² of logic, +376.9 ps on paths inside the unit, and -448.5 ps from the `delta_data` input, with its half-cycle port budget, to `job_delta_owed`, so zm_sched misses the clock on that path. Registering the Delta record before the update would remove it |
+| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares the tag of an arriving Delta record with each of the 96 job entries and subtracts in the same cycle. `make synth UNIT=zm_sched BUILD=large` on the RTL of commit 8bef768 gave 319,002 cells and 43,499.7 µm² of logic, +376.9 ps on paths inside the unit, and -448.5 ps from the `delta_data` input, with its half-cycle port budget, to `job_delta_owed`, so zm_sched misses the clock on that path. Registering the Delta record before the update would remove it. Paths from the `gram_spill_data` tag to the spill unit miss by up to 411.0 ps, `entry_state` to `ul_desc_ready` by 161.7 ps, and five paths straight from an input to an output (among them `gram_spill_data` to `gram_spill_ready` and `llr_out_ready` to `llr_in_ready`) by 52.1 to 161.4 ps, which no depth can meet with half a cycle on each side. `make synth UNIT=zm_sched_dl BUILD=large` (8bef768, through a flat-port shell not yet in the repository) gave +872.8 ps inside and -713.2 ps from `query_slot` through the 64 entry compares to `query_queued`, and up to -265.6 ps from the abort inputs to `abort_out_tag` |
