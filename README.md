@@ -39,8 +39,8 @@ latencies up to 272,756 cycles, and the same load at the full input rate a stead
 of 206,169 cycles (`make measure-throughput`, on the RTL of commit 0479560, before the
 scheduler and flush repairs of this version, and not run again since). The engine is not complete: the accuracy of a
 layer with rho near 1 that shares its channel with a stronger layer, up to 2,576 cycles per slot
-of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units and a timing miss of zm_sched
-are open (see Known issues).
+of the single-pass runs at the full input rate, coverage in CI, the synthesis of several units and
+the port timing of zm_sched are open (see Known issues).
 
 ## Block diagram
 
@@ -337,7 +337,7 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Residual flag reached by one case | The `_invariants` post checks hold gamma_p within 2^-10 of 1 in every pass and the residual rule of the zm_inv specification on every two-pass case of the small build, and the flag side of the residual rule (condition number from 3 x 10^4) is reached only by `top_two_pass_identical_users_invariants_small`. gamma_p of the non-final passes is not reported by the engine, so for those passes the check takes the bit-true model's value |
 | Record order across a completion ring halt | A record is offered to the completion ring only while the ring has room, and a pending rejection goes first (Interface Specification section 9.5, `sched_record_order`, `top_record_order_small`). A ring with an invalid `SIZE` refuses the offered record and halts, and that record stays offered until it is taken after the resume, ahead of any rejection that ended meanwhile (`sched_refused_offer`) |
 | Slot start inside a slot, tested cases | Interface Specification section 4.4 ends the cut slot with a framing error and takes the beat that carries the early start as the first beat of the new slot, and zm_ingest and the reference model follow it. `top_slot_start_inside_small` cuts a slot inside group 1 of symbol 3 and `top_slot_start_inside_boundary_small` where group 1 of symbol 9 would begin, each followed by a slot with its own job, and both pass. In both runs every block of the symbols before the cut left normal, so the erasure tail that the comparison allows for them was not exercised. No top-level case sends a `tlast` error on the beat that carries the early start, or an early start that repeats an accepted slot number |
-| Synthesis on this version: zm_ingest misses the port budget, zm_dfe and zm_inv unfinished, seven units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only four of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_dft, zm_mf, zm_dlw, zm_prec, zm_sched, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
+| Synthesis on this version: zm_ingest, zm_sched and zm_sched_dl miss the port budget, zm_dfe and zm_inv unfinished, six units not run | `make synth` synthesizes the repeated blocks of a unit once and the unit with them as black boxes, and every unit port now leaves half of the cycle to the neighbour, so paths between units are covered when both sides meet it (`doc/synthesis.rst`, sections 4 and 6). zm_demap meets the clock with 413.1 ps to spare on commit 4e47615, after the read address of its lane stores was registered and its lane inputs were given a two-beat buffer. zm_ingest meets the clock on every path inside it (+172.6 ps, commit 52c8694) after the write data of its antenna and soft-symbol banks was given one register per region, but its combinational read grants miss the port budget by up to 486.6 ps. A registered grant would change the zm_ingest interface (zm_ingest specification, section 5.2) and has not been made. Its flattened run stopped at the 9 GB guard, so its RAM wrappers are leaf blocks. The 256 array products of zm_dfe are now zm_cmul leaves, bit exact, but its unit run did not finish by the deadline. zm_inv is synthesized by seven leaf blocks and a remainder, and only four of the leaf runs finished, so zm_inv still has no cell count, area or slack. zm_sched and zm_sched_dl meet the clock inside (+376.9 and +872.8 ps) and miss the port budget on the RTL of commit 8bef768 (`make synth UNIT=zm_sched BUILD=large`, `make synth UNIT=zm_sched_dl BUILD=large`, the latter through a flat-port shell not yet in the repository). zm_sched misses by 448.5 ps on the owed-Delta update (its own row), by up to 411.0 ps from the `gram_spill_data` tag to the spill unit, by 161.7 ps from `entry_state` to `ul_desc_ready`, and by 52.1 to 161.4 ps on five paths straight from an input to an output (among them `gram_spill_data` to `gram_spill_ready` and `llr_out_ready` to `llr_in_ready`), which no depth can meet with half a cycle on each side. zm_sched_dl misses by 713.2 ps from `query_slot` through the 64 entry compares to `query_queued`, and by up to 265.6 ps from the abort inputs to `abort_out_tag`. zm_dft, zm_mf, zm_dlw, zm_prec, zm_gram and zm_dma_regs were not run on this version, and their last figures were taken with a quarter-cycle port budget. zm_top has no synthesis configuration with the units as black boxes, so the logic of zm_top between the units is not timed. No hold or fast-corner timing was run, and `make pnr` does not exist (`doc/synthesis.rst`) |
 | Coverage not measured in full, formal proofs partial | `make coverage` exists (`doc/verification.rst`, section 8), but no run has reached its end, and its check has not passed. On commit f26c282, 88 of the 282 simulations of `make test` ran with coverage, without the large-build model and without the unit tests of ten units, and gave 97.4% of lines (7800 of 8008) and 95.5% of branch points (4695 of 4914) with no exclusion, and two cover bins not hit (section 8.3). The per-unit figures are in that section. `make formal` proves zm_fifo in flops (depths 1, 3 and 4), the share of zm_wrr_arb, the region credits and owners of zm_sched (`zm_sched_regions`, two buffers of two symbols) and its LLR stream stage (`zm_sched_llr`, four jobs and 2-bit tags) without bound, and checks the reorder buffer of zm_dma_rd_mgr at two clients and two slots for 18 cycles from reset only (`doc/verification.rst`, section 9). Not proven are zm_fifo with RAM storage, the reorder buffer beyond 18 cycles or at full size, its read latency bound (left undecided by abc pdr after 10 minutes), the zm_sched region owners at full size and the assumptions their proof makes of the sequencer and zm_ingest (asserted in simulation only), and the LLR block accounting of a zm_sched job (its block count across passes and aborts), whose counts stay in the job table of zm_sched.sv. With `share` lowered while the last requester waits, the `zm_wrr_arb_checker` property of fewer than N' grants to others fails, although the arbiter then grants that requester at once, and the specification of the shared blocks does not say whether `share` may change then |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop that passes through module ports is found only where it is also in the small build |
 | CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 91 minutes 8 seconds on two cores on this version (test section), 9 minutes inside the limit of 100, although the large-build top-level cases now run only in the `full` group. The new tests of this version used the time that their move saved. The small-build paced twins `top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` take 17 of the 58 processor-minutes of top-level simulation and are the next to move if the margin shrinks. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone |
@@ -365,4 +365,4 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | Downlink job aborted before it reaches zm_dlw | No case of the test lists runs a downlink job that is not the last of its slot and is aborted before it has gone to zm_dlw. Reading zm_sched_dl suggested that such a job is dropped and its slot runs with its other jobs, but a small-build run outside the test lists, four jobs of one slot with the second or third aborted by tag before the slot start, sent every beat of the slot as zeros with `error` and ended the job `ABORTED`, with `DlErr` clear, as Interface Specification section 6 gives. The other jobs of such a slot end `INPUT_ERROR` by the zm_prec specification, sections 3 and 5.3, which the Interface Specification does not state |
 | Cost of an aborted last downlink job | An aborted downlink job that carries `last_in_slot`, behind jobs of its slot that have gone to zm_dlw, is sent to zm_dlw to close the slot and has all its weights computed, up to 273 PRBs of channel reads, Gram and inverter time, and `STATUS.IDLE` stays 0 while an aborted held job waits for its slot to close (zm_sched_dl specification, sections 4 and 9) |
 | Intake checks against aborted jobs | `REJ_OVERLAP` leaves out failed and aborted jobs (zm_sched specification, section 3.1), but `REJ_LAST` and `REJ_JOB_COUNT` still count the aborted jobs of a queued slot, which Interface Specification section 4.2 no longer counts as queued |
-| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares the tag of an arriving Delta record with each of the 96 job entries and subtracts in the same cycle. `make synth UNIT=zm_sched BUILD=large` on the RTL of commit 8bef768 gave 319,002 cells and 43,499.7 µm² of logic, +376.9 ps on paths inside the unit, and -448.5 ps from the `delta_data` input, with its half-cycle port budget, to `job_delta_owed`, so zm_sched misses the clock on that path. Registering the Delta record before the update would remove it. Paths from the `gram_spill_data` tag to the spill unit miss by up to 411.0 ps, `entry_state` to `ul_desc_ready` by 161.7 ps, and five paths straight from an input to an output (among them `gram_spill_data` to `gram_spill_ready` and `llr_out_ready` to `llr_in_ready`) by 52.1 to 161.4 ps, which no depth can meet with half a cycle on each side. `make synth UNIT=zm_sched_dl BUILD=large` (8bef768, through a flat-port shell not yet in the repository) gave +872.8 ps inside and -713.2 ps from `query_slot` through the 64 entry compares to `query_queued`, and up to -265.6 ps from the abort inputs to `abort_out_tag` |
+| Owed Delta records, timing | Each live uplink job counts the Delta records it is owed, and its record waits for zero (zm_sched specification, section 8.2). The update compares the tag of an arriving Delta record with each of the 96 job entries and subtracts in the same cycle. `make synth UNIT=zm_sched BUILD=large` on the RTL of commit 8bef768 gave 319,002 cells and 43,499.7 µm² of logic, +376.9 ps on paths inside the unit, and -448.5 ps from the `delta_data` input, with its half-cycle port budget, to `job_delta_owed`, so zm_sched misses the clock on that path. Registering the Delta record before the update would remove it. |
