@@ -154,9 +154,12 @@ accepted, which frees room for it. When only queued jobs of the same slot or of 
 which happens only when descriptors are posted out of slot-number order, the slot start is decided
 without that descriptor, and the descriptor is rejected with ``REJ_SLOT_DONE``.
 
-A queued job that is aborted or fails before its slot arrives no longer counts as queued. When
-every job of a slot has ended in that way, the jobs complete without waiting for the slot, and the
-slot start that follows finds no queued job and is dropped. A descriptor for that slot that
+A queued job that is aborted or fails before its slot arrives no longer counts as queued. Its
+``last_in_slot`` flag then no longer closes the slot (``REJ_LAST``, section 9.3), but the job still
+counts towards the 32 jobs of its slot (``REJ_JOB_COUNT``), because it keeps its place in the slot
+while other jobs of the slot are queued and sends its blocks as erasures when the slot arrives.
+When every job of a slot has ended in that way, the jobs complete without waiting for the slot, and
+the slot start that follows finds no queued job and is dropped. A descriptor for that slot that
 arrives before its slot start is accepted as usual.
 
 4.3 Backpressure

@@ -151,8 +151,9 @@ per cycle. The checks and their order are given below.
    ``REJ_DUPLICATE``      A queued or running job of any slot has the same tag
    ``REJ_OVERLAP``        A job of the same slot has a PRB range that meets it, other than
                           a job of a LOST entry or a failed job of a QUEUED entry
-   ``REJ_LAST``           A queued job of the same slot has ``last_in_slot`` set
-   ``REJ_JOB_COUNT``      The slot already has 32 queued jobs
+   ``REJ_LAST``           A job of the same slot has ``last_in_slot`` set, other than a
+                          failed job of a QUEUED entry
+   ``REJ_JOB_COUNT``      The slot entry already holds 32 jobs, failed ones included
    ``REJ_SLOT_DONE``      The slot number equals the newest slot number or is older, the
                           slot entry of that number is already bound, or its slot start
                           was decided without it (section 5.1)
@@ -168,6 +169,16 @@ job of that slot, and the decision waits until it has entered the queue or
 been rejected. Meanwhile the other descriptors taken before the slot start are
 not held. A LOST entry takes no further job, so a descriptor of its number
 that is newer than the newest slot number opens a new entry.
+
+An entry keeps the index of its latest job with ``last_in_slot``, and the
+last check reads the status of that job, so an aborted or failed last job of
+a QUEUED entry lets a later descriptor of the slot in. That job keeps its
+index while its entry is QUEUED, since its record waits for the slot. A job
+that enters an entry whose jobs have all been read clears the entry's read
+flag, so the table reader comes back for it. A failed job keeps its position
+in the entry's job list, because the sequencer still sends its erasures when
+the slot arrives, so the count check counts the positions taken and a failure
+does not lower it.
 
 A job holds its tag from the cycle it enters the queue until its completion
 record has been handed to the completion path. A job aborted during a

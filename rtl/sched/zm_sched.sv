@@ -136,6 +136,8 @@ module zm_sched
   logic         [    NumEntry-1:0][     PosWidth-1:0]               entry_count;
   logic         [    NumEntry-1:0][MaxJobPerSlot-1:0][JobWidth-1:0] entry_list;
   logic         [    NumEntry-1:0]                                  entry_last;
+  logic         [    NumEntry-1:0][     JobWidth-1:0]               entry_last_job;
+  logic         [    NumEntry-1:0]                                  entry_last_queued;
   logic         [    NumEntry-1:0]                                  entry_owns;
   logic         [    NumEntry-1:0]                                  entry_buffer;
   logic         [    NumEntry-1:0]                                  entry_started;
@@ -201,6 +203,16 @@ module zm_sched
     end
   end
 
+  // A failed last_in_slot job of a QUEUED entry no longer closes its slot.
+  // The last such job of an entry stays valid while the entry is QUEUED, so
+  // its index still names it.
+  always_comb begin
+    for (int e = 0; e < NumEntry; e++) begin
+      entry_last_queued[e] = entry_last[e] &&
+                             !(entry_state[e] == ENTRY_QUEUED && job_failed[entry_last_job[e]]);
+    end
+  end
+
   zm_sched_intake u_intake (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -216,7 +228,7 @@ module zm_sched
       .entry_state     (entry_state),
       .entry_slot      (entry_slot),
       .entry_count     (entry_count),
-      .entry_last      (entry_last),
+      .entry_last      (entry_last_queued),
       .entry_tail      (entry_tail),
       .job_room        (free_found),
       .newest_valid    (newest_valid),
@@ -1390,6 +1402,7 @@ module zm_sched
 
       if (accept_valid) begin
         entry_count[insert_entry] <= entry_count[insert_entry] + 1'b1;
+        entry_read[insert_entry]  <= 1'b0;
         if (accept.last_in_slot) entry_last[insert_entry] <= 1'b1;
         if (accept_new_entry) begin
           entry_state[entry_tail]     <= ENTRY_QUEUED;
@@ -1432,6 +1445,7 @@ module zm_sched
   always_ff @(posedge clk) begin
     if (accept_valid) begin
       entry_list[insert_entry][insert_position] <= free_job;
+      if (accept.last_in_slot) entry_last_job[insert_entry] <= free_job;
       if (accept_new_entry) entry_slot[entry_tail] <= accept.rec.slot_num;
     end
     if (owner_found && !(&owned)) entry_buffer[owner_entry] <= free_buffer;

@@ -62,7 +62,9 @@ module zm_sched_checker
     input logic         [        EntryWidth-1:0]                  soft_entry,
     input logic                                                   delta_fire,
     input logic                                                   delta_owed_found,
-    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_delta_owed
+    input logic         [            NumJob-1:0][ BlockWidth-1:0] job_delta_owed,
+    input logic         [          NumEntry-1:0]                  entry_last,
+    input logic         [          NumEntry-1:0][   JobWidth-1:0] entry_last_job
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -201,6 +203,16 @@ module zm_sched_checker
     else $error("zm_sched: job %0d owes %0d Delta records", j, job_delta_owed[j]);
   end
 
+  // The last_in_slot job of a QUEUED entry keeps its index until the entry
+  // is bound or lost, so the intake may look up its status by index
+  for (genvar e = 0; e < NumEntry; e++) begin : g_last
+    a_last_job_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_state[e] == ENTRY_QUEUED && entry_last[e] |->
+            job_valid[entry_last_job[e]] && job_entry[entry_last_job[e]] == EntryWidth'(e))
+    else $error("zm_sched: last_in_slot job of entry %0d left while the entry is queued", e);
+  end
+
   // Slot order
   logic [SlotNumWidth-1:0] accept_age;
 
@@ -278,5 +290,7 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .soft_entry       (soft_done.data.pass == 2'd0 ? seq_soft_seen_entry : fb_soft_entry),
     .delta_fire       (delta.valid && delta.ready),
     .delta_owed_found (delta_owed_found),
-    .job_delta_owed   (job_delta_owed)
+    .job_delta_owed   (job_delta_owed),
+    .entry_last       (entry_last),
+    .entry_last_job   (entry_last_job)
 );

@@ -3081,6 +3081,79 @@ module tb_sched
     if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
   endtask
 
+  // A failed last_in_slot job of a queued slot no longer closes it. Job 201
+  // of slot 220 is aborted once queued and job 205 of slot 221 fails its
+  // table read, so jobs 202 and 206 with last_in_slot enter and close their
+  // slots again. Job 208 of slot 222 is aborted in the intake and job 209
+  // enters after it. Slot 223 has 32 jobs, one of them aborted, and one more
+  // is rejected because a failed job keeps its place in the slot.
+  function automatic bit job_failed_by_tag(input int unsigned tag, input status_e status);
+    for (int j = 0; j < NumJob; j++) begin
+      if (dut.job_valid[j] && dut.job_tag[j] == 8'(tag) && dut.job_status[j] == status) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_intake();
+    while (desc_queue.size() != 0 || dut.u_intake.busy) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic scenario_last_aborted();
+    int unsigned waited;
+
+    // Abort of a queued last job
+    add_job(200, 220, 0, 2, 2, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(201, 220, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    wait_intake();
+    abort_one(201);
+    repeat (20) @(posedge clk);
+    add_job(202, 220, 4, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    add_job(203, 220, 6, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_REJ_LAST);
+    wait_intake();
+
+    // Table read error of a queued last job
+    error_page = chan_base + 64'(205) * 64'h10000;
+    add_job(204, 221, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(205, 221, 2, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_AXI_ERROR);
+    wait_intake();
+    waited = 0;
+    while (!job_failed_by_tag(205, ST_AXI_ERROR) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 20000) fail("table read of job 205 did not fail");
+    add_job(206, 221, 4, 2, 2, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    wait_intake();
+
+    // Abort of a last job in the intake
+    desc_gap = 100;
+    add_job(207, 222, 0, 2, 1, 14'h3fff, 1'b0, ST_OK, ST_OK);
+    add_job(208, 222, 2, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_ABORTED);
+    add_job(209, 222, 4, 2, 1, 14'h3fff, 1'b1, ST_OK, ST_OK);
+    do @(posedge clk); while (!(ul_desc.valid && dut.u_intake.load_desc.tag == 8'd208));
+    abort_one(208);
+    wait_intake();
+    desc_gap = 30;
+
+    // Job count with an aborted job
+    for (int j = 0; j < 32; j++) add_job(100 + j, 223, 2 * j, 2, 1, 14'h0003, 1'b0, ST_OK,
+                                         j == 10 ? ST_ABORTED : ST_OK);
+    wait_intake();
+    abort_one(110);
+    repeat (20) @(posedge clk);
+    add_job(140, 223, 100, 1, 1, 14'h3fff, 1'b1, ST_OK, ST_REJ_JOB_COUNT);
+    wait_intake();
+
+    repeat (3000) @(posedge clk);
+    send_slot(220);
+    send_slot(221);
+    send_slot(222);
+    send_slot(223);
+    wait_records(100000);
+    if (drops != 0) fail($sformatf("%0d dropped slots, expected none", drops));
+  endtask
+
   initial begin
     rst_n             = 1'b0;
     cycle             = 0;
@@ -3170,6 +3243,7 @@ module tb_sched
       "late_delta": scenario_late_delta();
       "spill_far_slot": scenario_spill_far_slot();
       "overlap_aborted": scenario_overlap_aborted();
+      "last_aborted": scenario_last_aborted();
       "abort_reads": scenario_abort_reads();
       "flush_reads": scenario_flush_reads();
       default:  fail({"unknown test ", test_name});

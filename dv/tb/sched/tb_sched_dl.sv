@@ -778,6 +778,30 @@ module tb_sched_dl
     if (!dl_idle) fail("not idle after slot 63");
   endtask
 
+  // Slot 20 holds 32 jobs and is closed by a descriptor of slot 21. Two more
+  // of slot 20 are rejected as late, not for the job count or the last job,
+  // because those checks see only the newest queued slot.
+  task automatic scenario_older_full();
+    bit loaded;
+    for (int j = 0; j < MaxJobPerSlot; j++) post(100 + j, 20, j, 1, 1'b0);
+    post(150, 21, 0, 4, 1'b0);
+    post(141, 20, 100, 1, 1'b0);
+    post(142, 20, 110, 1, 1'b1);
+    settle(300);
+    expect_record(141, ST_REJ_SLOT_DONE);
+    expect_record(142, ST_REJ_SLOT_DONE);
+    start_slot(20, loaded);
+    if (!loaded) fail("slot 20 started before its weights were loaded");
+    for (int j = 0; j < MaxJobPerSlot; j++) begin
+      expect_job(100 + j, j == MaxJobPerSlot - 1);
+      expect_record(100 + j, ST_OK, 400);
+    end
+    start_slot(21, loaded);
+    if (!loaded) fail("slot 21 started before its weights were loaded");
+    expect_job(150, 1'b1);
+    expect_record(150, ST_OK);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     rst_n           = 1'b0;
@@ -809,6 +833,7 @@ module tb_sched_dl
       "flush_tail": scenario_flush_tail();
       "tag_owed": scenario_tag_owed();
       "owed_full": scenario_owed_full();
+      "older_full": scenario_older_full();
       default:   fail({"unknown test ", test_name});
     endcase
     settle();
