@@ -66,7 +66,9 @@ module zm_sched_checker
     input logic         [          NumEntry-1:0]                  entry_started,
     input logic         [        EntryWidth-1:0]                  seq_current,
     input logic                                                   seq_held_valid,
-    input logic         [        EntryWidth-1:0]                  seq_held_entry
+    input logic         [        EntryWidth-1:0]                  seq_held_entry,
+    input logic         [          NumEntry-1:0]                  entry_last,
+    input logic         [          NumEntry-1:0][   JobWidth-1:0] entry_last_job
 );
 
   logic [NumSlotBuf-1:0][EntryWidth:0] owners;
@@ -220,6 +222,16 @@ module zm_sched_checker
       seq_held_valid |-> entry_state[seq_current] == ENTRY_LOST && seq_current != seq_held_entry)
   else $error("zm_sched: entry %0d sequenced while a first pass is held", seq_current);
 
+  // The last_in_slot job of a QUEUED entry keeps its index until the entry
+  // is bound or lost, so the intake may look up its status by index
+  for (genvar e = 0; e < NumEntry; e++) begin : g_last
+    a_last_job_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_state[e] == ENTRY_QUEUED && entry_last[e] |->
+            job_valid[entry_last_job[e]] && job_entry[entry_last_job[e]] == EntryWidth'(e))
+    else $error("zm_sched: last_in_slot job of entry %0d left while the entry is queued", e);
+  end
+
   // Slot order
   logic [SlotNumWidth-1:0] accept_age;
 
@@ -301,5 +313,7 @@ bind zm_sched zm_sched_checker u_zm_sched_checker (
     .entry_started    (entry_started),
     .seq_current      (seq_current),
     .seq_held_valid   (u_seq.held_valid),
-    .seq_held_entry   (u_seq.held_entry)
+    .seq_held_entry   (u_seq.held_entry),
+    .entry_last       (entry_last),
+    .entry_last_job   (entry_last_job)
 );
