@@ -172,13 +172,14 @@ that is newer than the newest slot number opens a new entry.
 
 An entry keeps the index of its latest job with ``last_in_slot``, and the
 last check reads the status of that job, so an aborted or failed last job of
-a QUEUED entry lets a later descriptor of the slot in. That job keeps its
-index while its entry is QUEUED, since its record waits for the slot. A job
-that enters an entry whose jobs have all been read clears the entry's read
-flag, so the table reader comes back for it. A failed job keeps its position
-in the entry's job list, because the sequencer still sends its erasures when
-the slot arrives, so the count check counts the positions taken and a failure
-does not lower it.
+a QUEUED entry lets a later descriptor of the slot in. A failed job of a
+QUEUED entry keeps its index and its position in the job list, because the
+sequencer sends its erasures in queue order when the slot arrives. The count
+check therefore counts it. When every job of a QUEUED entry has failed, the
+entry becomes LOST (section 7) and its erasures and records leave without
+waiting for any slot (section 5.2). A job that enters an entry whose jobs
+have all been read clears the entry's read flag, so the table reader comes
+back for it.
 
 A job holds its tag from the cycle it enters the queue until its completion
 record has been handed to the completion path. A job aborted during a
@@ -374,19 +375,17 @@ erasure or its ``mf_done`` has arrived. When the job has failed by then, the
 command is sent as an erasure. Every ``eq_cmd`` has pass 0 and ``final_pass``
 set. A LOST entry never waits, so its jobs' erasures follow at once.
 
-An entry that becomes LOST while the sequencer runs a BOUND entry is taken
-in the next cycle in which that BOUND entry waits for its weights or stands
-before a symbol, whether or not the symbol is ready. The BOUND entry is held
-there while the LOST entry sends every erasure of its jobs, and then resumes
-at the same point, checking the owner and ``symbol_done`` of its region
-again. Its commands of the earlier symbols are already in the command queue,
-so the blocks of every job keep their order, and blocks of the two entries
-interleave only at block boundaries. One BOUND entry is held at a time, and
-a LOST entry that appears during the erasures of another is taken at the
-next symbol of the resumed entry. The erasures and records of a LOST entry
-therefore never wait for the stream of another slot, and a pause of the
-running slot's stream delays them by at most the time that entry takes to
-finish the symbol it has started.
+A LOST entry is also taken while a BOUND entry is in its first pass, in the
+first cycle in which that entry waits for its weights or stands before a
+symbol, ready or not. The BOUND entry is held at that point while the LOST
+entry sends its erasures, and then resumes there and checks the owner and
+``symbol_done`` of its region again. Its commands of the earlier symbols are
+already queued, so the blocks of each job stay in order and the two entries
+interleave only at block boundaries. One BOUND entry is held at a time, and a
+LOST entry that appears meanwhile is taken in the same way once the first has
+finished. A pause in the stream of the running slot therefore delays the
+erasures and records of a LOST entry by no more than the rest of the symbol
+that was started.
 
 5.3 Region release
 ------------------
@@ -1034,6 +1033,17 @@ with the reused tag took a held record of the aborted job.
                              cycle after it entered the queue, is accepted
    sched_large_spill_far     As sched_spill_far_slot in the large build
    sched_large_overlap       As sched_overlap_aborted in the large build
+   sched_abort_paused        The stream of slot 90 stops for 40,000 cycles inside symbol 5. Both jobs
+                             of queued slot 91 are aborted 1,000 cycles into the pause and their
+                             records leave before it ends, the record of slot 90 follows the pause, and
+                             slot 91 is then dropped
+   sched_last_aborted        A ``last_in_slot`` job of a queued slot that is aborted, fails its table
+                             read or is aborted in the intake no longer closes the slot, so a later job
+                             is accepted, and a further one is rejected as ``REJ_LAST`` behind a live
+                             last job. A slot of 32 jobs, one of them aborted, rejects one more as
+                             ``REJ_JOB_COUNT``
+   sched_large_abort_paused  As sched_abort_paused in the large build
+   sched_large_last_aborted  As sched_last_aborted in the large build
    ========================  ==========================================================================
 
 Verilator ``-Wall`` and slang report no warning for the whole design in both
