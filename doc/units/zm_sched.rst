@@ -383,9 +383,9 @@ entry sends its erasures, and then resumes there and checks the owner and
 already queued, so the blocks of each job stay in order and the two entries
 interleave only at block boundaries. One BOUND entry is held at a time, and a
 LOST entry that appears meanwhile is taken in the same way once the first has
-finished. A pause in the stream of the running slot therefore delays the
-erasures and records of a LOST entry by no more than the rest of the symbol
-that was started.
+finished. The erasures and records of a LOST entry therefore never wait for
+the stream of another slot, only for the end of a symbol the sequencer has
+started, whose input has already arrived.
 
 5.3 Region release
 ------------------
