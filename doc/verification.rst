@@ -1655,6 +1655,13 @@ step.
                         400,000 cycles
    ``before T U``       At the end, the first record of tag T must have been written before the
                         first LLR block of tag U left
+   ``hold K N``         The first N beats of slot K handed to the source, then wait until they
+                        are sent, so that ``s_axis_ul_tvalid`` stays low from there on
+   ``paused T C``       Every expected LLR block of tag T and its first record must be seen
+                        within C cycles of the ``abort`` step, while the held slot waits. The
+                        check fails without ending the steps
+   ``resume K P``       The rest of held slot K handed to the source P cycles after its pause
+                        began
    ===================  ==========================================================================
 
 A record counts as written in the cycle its first word appears in the ring entry, which the
@@ -1972,6 +1979,11 @@ in ``dv/tb/top/tests.list`` with their reason, and the README lists them.
                                                                slot, its tag posted again at its
                                                                record, at five abort points within
                                                                3,000 cycles of the next slot start
+   ``abort_queued_paused``,                        Both        Abort of the lone one-pass or
+   ``abort_queued_paused_late``,                               two-pass job of slot 61 at 500 to
+   ``abort_queued_paused_two_pass``,                           1,000 or 2,500 to 3,000 cycles into a
+   ``abort_queued_paused_two_pass_late``                       40,000-cycle pause of slot 60
+                                                               (sections 4.2, 5.3 and 13.1)
    ==============================================  ==========  ====================================
 
 The small-build feedback cases ``two_pass_ofdm_64qam``, ``three_pass`` and ``pass_mix`` are in
@@ -1979,6 +1991,14 @@ the default group, and the other feedback cases that pass are in the group ``ful
 does not pass, or has not been run on the present RTL, is listed with ``known`` set to the cause
 found and is in the group ``full``, as are the large-build twins. The README gives the state of
 each case.
+
+The ``abort_queued_paused`` cases send slot 60 at one beat per cycle and hold its stream after
+7,000 to 61,000 of its 91,728 beats (14,000 to 122,000 of 183,456 in the large cases
+``abort_queued_paused_large`` and ``abort_queued_paused_two_pass_large``), and the job of slot 61
+is aborted during the hold. The Interface Specification gives no time limit for the record of an
+aborted queued job, so the ``paused`` step allows 10,000 cycles from the abort, which is far above
+the erasure and record terms of the flush bound (section 13.2) for these jobs and well inside the
+pause of 40,000 cycles. The rest of slot 60 then follows and is compared with the model as usual.
 
 6.5 Tests not yet built
 -----------------------
@@ -2038,8 +2058,8 @@ test of zm_sched does.
             slot waits in the ring and is taken once the queue frees
    4.2      Queue full at 96 jobs                                       Not covered
    4.2      Buffers handed to queued slots in descriptor order          ``top_buffers_taken``
-   4.2      A slot whose queued jobs have all been aborted completes    ``top_abort_empties_slot``
-            them without waiting, and its slot start is dropped
+   4.2      A slot whose queued jobs have all been aborted completes    ``top_abort_empties_slot``,
+            them without waiting, and its slot start is dropped         ``top_abort_queued_paused``
    4.2      A descriptor of such a slot posted before its slot start    Not covered
             is accepted
    4.3      ``s_axis_ul_tready`` low while the next region is held      Not covered as a check,

@@ -513,7 +513,22 @@ def post_settings(case, count, beats, num_ant):
 # Timed steps
 # ----------------------------------------------------------------------------
 STEP_ARGUMENTS = {"post": 1, "taken": 1, "slot": 1, "drain": 0, "beats": 2, "start": 2,
-                  "delay": 1, "abort": 1, "record": 2, "before": 2}
+                  "delay": 1, "abort": 1, "record": 2, "before": 2, "hold": 2, "resume": 2,
+                  "paused": 2}
+PAUSE_STEPS = ("hold", "resume", "paused")
+
+
+def pause_step(command, values):
+    """Slots started and cycles waited by a step of a paused stream.
+
+    A hold sends the first beats of a slot, so the model counts it as that
+    slot's step, and a resume waits out the pause.
+    """
+    if command == "hold":
+        return 1, 0
+    if command == "resume":
+        return 0, values[1]
+    return 0, 0
 
 
 def step_value(word, rng):
@@ -562,6 +577,10 @@ def step_settings(case):
             abort_tag = values[0]
         elif command in ("delay", "start"):
             delays += values[-1]
+        elif command in PAUSE_STEPS:
+            started, waited = pause_step(command, values)
+            slots_before += started
+            delays += waited
         lines.append(" ".join([command] + [str(value) for value in values]))
     if sorted(posts) != sorted(set(batches)):
         raise SystemExit("every descriptor batch needs one post step")

@@ -454,6 +454,17 @@ def test_ring_and_queued_abort_cases():
         records.OK, records.OK, records.OK]
 
 
+@pytest.mark.parametrize("name", ["abort_queued_paused", "abort_queued_paused_two_pass"])
+def test_abort_of_a_queued_job_while_its_slot_is_not_on_the_stream(name):
+    config, result, jobs = run_case(name)
+    assert config["abort_in_steps"] == 1 and config["abort_tag"] == 21
+    assert statuses(result) == {20: records.OK, 21: records.ABORTED}
+    aborted = [block for block in result.blocks if block.tag == 21]
+    assert aborted and all(block.erasure and not block.error and not any(block.data)
+                           for block in aborted)
+    check_block_set(result, [job.desc for job in jobs.values()])
+
+
 # ----------------------------------------------------------------------------
 # Slot start inside a slot
 # ----------------------------------------------------------------------------

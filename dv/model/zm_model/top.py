@@ -741,6 +741,10 @@ def run(settings, memory, beats):
     if settings.flush_slot is not None and not flushed:
         raise ValueError("the flush falls in no accepted slot")
 
+    # an abort placed behind the start of the last slot reaches the queue at the end
+    if settings.abort_slot == len(slots):
+        abort_queued()
+
     # descriptors posted after the last slot
     held = len(queued)
     post_due(len(slots))

@@ -426,6 +426,7 @@ module tb_zm_top
   `include "tb_zm_top_paced.svh"
   `include "tb_zm_top_queue.svh"
   `include "tb_zm_top_steps.svh"
+  `include "tb_zm_top_pause.svh"
   `include "tb_zm_top_dlclose.svh"
 
   initial begin

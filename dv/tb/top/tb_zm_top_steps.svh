@@ -198,6 +198,9 @@ task automatic run_step(input string line, output logic ok);
     "abort":  reg_write(RegCtrl, CtrlEnable | CtrlAbortTag | (32'(first) << 8));
     "record": wait_step_record(int'(first), int'(second), ok);
     "before": ;
+    "hold":   hold_step_slot(int'(first), second, ok);
+    "resume": resume_step_slot(int'(first), second, ok);
+    "paused": check_paused_abort(int'(first), second);
     default: begin
       fail($sformatf("steps: unknown step %s", line));
       ok = 1'b0;
