@@ -580,9 +580,11 @@ def run(settings, memory, beats):
             return
         abort_done.append(True)
         intake()
+        # The tables of a queued job may be read before its slot arrives, so the
+        # record carries its first-pass figures, or zero when they were not ready.
         for desc in [job for job in queued if settings.aborts(job)]:
             queued.remove(desc)
-            fail_job(desc, records.ABORTED, error=False)
+            fail_job(desc, records.ABORTED, error=False, statistics=figures_of(desc))
         intake()
 
     def post_due(position):

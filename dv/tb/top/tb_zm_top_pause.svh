@@ -7,13 +7,6 @@
 // ----------------------------------------------------------------------------
 longint unsigned pause_held_beats  [int];
 longint          pause_start_cycle = -1;
-longint          pause_abort_cycle = -1;
-
-always @(posedge clk) begin
-  if (step_watch && pause_abort_cycle < 0 && apb_psel && apb_penable && apb_pready && apb_pwrite
-      && apb_paddr == RegCtrl && (apb_pwdata & CtrlAbortTag) != 0)
-    pause_abort_cycle = longint'(cycle);
-end
 
 function automatic int unsigned pause_expected_blocks(input int tag);
   int unsigned count = 0;
@@ -76,11 +69,11 @@ task automatic check_paused_abort(input int tag, input longint bound);
   int unsigned expected = pause_expected_blocks(tag);
   longint      limit;
 
-  if (pause_abort_cycle < 0 || pause_start_cycle < 0) begin
+  if (step_abort_cycle < 0 || pause_start_cycle < 0) begin
     fail($sformatf("steps: no abort during a pause before the check of tag %0d", tag));
     return;
   end
-  limit = pause_abort_cycle + bound;
+  limit = step_abort_cycle + bound;
   while ((pause_blocks_seen(tag) < expected || step_records(tag) == 0)
          && longint'(cycle) < limit)
     @(posedge clk);
@@ -92,19 +85,19 @@ task automatic check_paused_abort(input int tag, input longint bound);
          expected,
          tag,
          bound,
-         pause_abort_cycle
+         step_abort_cycle
          ));
   else
     $display("steps: %0d LLR blocks of tag %0d, the last %0d cycles after the abort", expected,
-             tag, step_block_cycle[tag][expected-1] - pause_abort_cycle);
+             tag, step_block_cycle[tag][expected-1] - step_abort_cycle);
   if (step_records(tag) == 0)
     fail($sformatf(
          "steps: no record of aborted tag %0d within %0d cycles of the abort at cycle %0d, stream paused",
          tag,
          bound,
-         pause_abort_cycle
+         step_abort_cycle
          ));
   else
     $display("steps: record of tag %0d %0d cycles after the abort", tag,
-             step_record_cycle[tag][0] - pause_abort_cycle);
+             step_record_cycle[tag][0] - step_abort_cycle);
 endtask

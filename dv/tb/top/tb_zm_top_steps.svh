@@ -26,6 +26,7 @@ longint unsigned step_record_scan = 0;
 longint          step_record_cycle    [int][$];
 longint          step_block_cycle     [int][$];
 logic            step_watch = 1'b0;
+longint          step_abort_cycle = -1;
 
 initial settings["abort_in_steps"] = 0;
 
@@ -195,7 +196,10 @@ task automatic run_step(input string line, output logic ok);
       if (!ok) fail($sformatf("steps: slot start %0d not taken", first));
     end
     "delay":  repeat (first) @(posedge clk);
-    "abort":  reg_write(RegCtrl, CtrlEnable | CtrlAbortTag | (32'(first) << 8));
+    "abort": begin
+      reg_write(RegCtrl, CtrlEnable | CtrlAbortTag | (32'(first) << 8));
+      step_abort_cycle = longint'(cycle);
+    end
     "record": wait_step_record(int'(first), int'(second), ok);
     "before": ;
     "hold":   hold_step_slot(int'(first), second, ok);
