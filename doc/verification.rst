@@ -644,10 +644,16 @@ Where the specifications leave a point open, the model takes the reading below.
                                    arrived. The model gives them for a job that fails by a framing
                                    error, a spill write error or a reload error after its tables
                                    were read without error, because its figures arrive before its
-                                   last block leaves. It writes zero into words 1 to 47 of the
-                                   other failed records and of empty-slot records, except
+                                   last block leaves. It gives them also for a job aborted while
+                                   queued, because its tables can be read into a free buffer
+                                   before its slot arrives. It writes zero into words 1 to 47 of
+                                   the other failed records and of empty-slot records, except
                                    ``passes_done``, which counts the passes before the failing one.
-                                   No case that compares failed records holds such a record
+                                   No case that compares failed records holds such a record.
+                                   Interface Specification section 9.5 leaves the first-pass
+                                   figures to the progress of the table work, so the testbench
+                                   also takes a failed record whose words 1 to 47 are zero apart
+                                   from ``passes_done``
    Data of a failed reload read    The beats of a reload read answered with SLVERR carry zero data,
                                    as the testbench memory returns them, and are unpacked as any
                                    other record. The pass-1 stats record of the failed job thus
