@@ -580,9 +580,11 @@ def run(settings, memory, beats):
             return
         abort_done.append(True)
         intake()
+        # The tables of a queued job may be read before its slot arrives, so the
+        # record carries its first-pass figures, or zero when they were not ready.
         for desc in [job for job in queued if settings.aborts(job)]:
             queued.remove(desc)
-            fail_job(desc, records.ABORTED, error=False)
+            fail_job(desc, records.ABORTED, error=False, statistics=figures_of(desc))
         intake()
 
     def post_due(position):
@@ -740,6 +742,10 @@ def run(settings, memory, beats):
         intake()
     if settings.flush_slot is not None and not flushed:
         raise ValueError("the flush falls in no accepted slot")
+
+    # an abort placed behind the start of the last slot reaches the queue at the end
+    if settings.abort_slot == len(slots):
+        abort_queued()
 
     # descriptors posted after the last slot
     held = len(queued)
