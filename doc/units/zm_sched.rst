@@ -749,7 +749,11 @@ because the first pass uses Delta_p = 1. This is fix(Delta_p, 16) of the zm_dfe
 specification, section 3, with the limit 65,535 in place of 32,767. Layers at
 or above the job's layer count hold zero. A failed job reports the Delta of the
 last pass for which it sent a ``fb_weight_job`` record, or the first-pass value
-of section 6.2 when it sent none. A job with a zero ``symbol_mask`` takes pass 0
+of section 6.2 when it sent none. Its counts and figures are those of the stats
+records that had arrived before its record was written, so a job aborted during
+a re-inversion whose record leaves before that pass's ``fb_weight_stats``
+(section 8.3) reports the figures of the pass before with the Delta of the
+aborted pass. A job with a zero ``symbol_mask`` takes pass 0
 as its final pass (section 8.1), so its record carries the figures of its
 first-pass ``weight_stats`` and the Delta field 65,535 on each of its layers,
 as a single-pass job with the same descriptor does.

@@ -261,6 +261,32 @@ def test_abort_of_a_queued_job_during_a_feedback_pass():
         check_block_set(result, jobs[index].desc, 1)
 
 
+def test_abort_during_a_re_inversion_may_report_the_pass_before():
+    case = gen_top_case.load_case("sched_abort_tag_reuse")
+    case["descriptors"] = [entry for entry in case["descriptors"] if entry["batch"] == 0]
+    case["slots"] = case["slots"][:2]
+    case["steps"] = case["steps"][:case["steps"].index("record 60 1") + 1]
+    case["abort_slot_nums"] = [120]
+    config, memory, beats, _ = gen_top_case.build_case(case, "small", 408)
+    result = gen_top_case.expected(config, memory, beats, case)
+    alternatives = [(final, record) for final, record in result.alternatives
+                    if record.tag == 60]
+
+    # figures of pass 0, Delta of pass 1, erasures in pass 2
+    first = next(record for final, record in alternatives
+                 if final == 1 and record.passes_done == 0)
+    second = next(record for final, record in alternatives
+                  if final == 2 and record.passes_done == 1 and record.kappa != first.kappa)
+    assert second.delta != first.delta
+    assert any(final == 2 and record.passes_done == 1 and record.kappa == first.kappa and
+               record.gamma == first.gamma and record.delta == second.delta
+               for final, record in alternatives)
+
+    # every record names one final pass once
+    keys = [(final, tuple(record.words())) for final, record in alternatives]
+    assert len(keys) == len(set(keys))
+
+
 # ----------------------------------------------------------------------------
 # Reset in overlapping passes
 # ----------------------------------------------------------------------------

@@ -411,22 +411,46 @@ def aborted_records(desc, settings, weights, requests, slot):
     as its final pass. Both give the figures of pass j, the Delta with which
     pass j was equalized and the passes that had ended before the abort. An
     abort during the final pass keeps that pass and its figures.
+
+    An abort during the re-inversion of pass j >= 1 can also let the record
+    leave before the fb_weight_stats of pass j arrives (zm_sched Specification,
+    section 8.3). Such a record carries the figures of pass j - 1, the last
+    pass whose weights were complete, with the Delta of pass j, whose
+    fb_weight_job was sent. An abort in pass j ahead of that fb_weight_job
+    gives the figures and Delta of pass j - 1 with the final pass of pass j.
     """
     last = desc.passes - 1
+
+    # figures of pass k - 1 and the Delta of the job record of pass k
+    runs = {}
+
+    def run(stop):
+        if stop not in runs:
+            _, statistics, used = multi_pass(desc, settings, weights, requests, slot,
+                                             DeltaLanes(), stop_pass=stop)
+            runs[stop] = (statistics, used)
+        return runs[stop]
+
     candidates = []
+
+    def add(final, statistics, used, passes_done):
+        record = completion(desc, records.ABORTED, statistics, settings.num_layer, used,
+                            passes_done)
+        if all(final != other or record.words() != kept.words() for other, kept in candidates):
+            candidates.append((final, record))
+
     for pass_number in range(desc.passes):
-        _, statistics, _ = multi_pass(desc, settings, weights, requests, slot, DeltaLanes(),
-                                      stop_pass=pass_number + 1)
-        used = None
-        if pass_number:
-            _, _, used = multi_pass(desc, settings, weights, requests, slot, DeltaLanes(),
-                                    stop_pass=pass_number)
+        statistics, _ = run(pass_number + 1)
+        used = run(pass_number)[1] if pass_number else None
         final = min(pass_number + 1, last)
         ended = [pass_number] if pass_number == last else [pass_number, pass_number + 1]
         for passes_done in ended:
-            record = completion(desc, records.ABORTED, statistics, settings.num_layer, used,
-                                passes_done)
-            candidates.append((final, record))
+            add(final, statistics, used, passes_done)
+    for pass_number in range(1, desc.passes):
+        final = min(pass_number + 1, last)
+        statistics, used = run(pass_number)
+        add(final, statistics, used, pass_number)
+        add(final, statistics, run(pass_number - 1)[1] if pass_number > 1 else None, pass_number)
     return candidates
 
 
