@@ -214,7 +214,7 @@ The sideband is defined below and is constant within a block.
    7:0      ``tag``          Job tag from the descriptor
    11:8     ``symbol``       Symbol index 0 to 13
    15:12    ``layer``        Layer index within the job
-   17:16    ``pass``         Pass that produced the block, 0 for the first pass
+   17:16    ``pass``         Pass that produced the block, 0 for the first pass (section 13.1)
    18       ``erasure``      All LLRs of the block are zero and carry no information
    19       ``error``        The job failed (AXI error, input error, slot missing)
    23:20    reserved         Zero
@@ -646,6 +646,17 @@ passes is dropped, every block not yet sent is sent as an erasure behind the job
 block, and the job completes as ``ABORTED``. Its slot-store rows are released only after its last
 reader has drained. An abort of a tag that matches no job has no effect.
 
+Every block of an aborted uplink job carries the same ``pass``, that of the pass which became its
+final pass. When final-pass blocks of the job have already left, the erasures follow in their pass.
+A job aborted while it is still queued sends its erasures in pass 0. A job with two or more passes
+that is aborted after its slot start has been accepted and before the last beat of its slot has
+been accepted sends its erasures in pass 0 when the abort reaches it before the engine begins the
+first pass of its slot, and in pass 1 otherwise. That first pass begins after the slot start, once
+the first pass of the previous slot has been sequenced, and this point is not seen at the ports.
+Either pass is therefore correct for such a job, and its record has ``passes_done`` 0 in both
+cases. The same holds for an abort written in the few cycles before the slot start is accepted,
+where the port timing does not show whether the job was still queued when the abort reached it.
+
 An aborted downlink job completes as ``ABORTED`` at once. Its weights are still computed into a
 weight buffer when their computation has begun, or when it is the last job of a slot whose earlier
 jobs have gone to the weight unit, and the rest of its slot is sent as zeros with ``error`` set
@@ -795,6 +806,9 @@ rules for the Gram unit, the inverter and the AXI read port in full.
    ``ABORT_ALL`` or ``ABORT_TAG`` in the cycles      The slot is accepted and consumed, and its
    between a slot start and its binding              aborted jobs complete as ``ABORTED`` with every
                                                      block an erasure
+   ``ABORT_ALL`` or ``ABORT_TAG`` while the slot of  The erasures of every job of two or more passes
+   the job is received                               carry pass 0 or pass 1, all the same, and its
+                                                     record has ``passes_done`` 0 (section 13.1)
    Every job of a slot aborted or failed before      The jobs complete without waiting for the slot,
    its slot start                                    and the slot start is dropped (section 4.2)
    Downlink slot start offered before, with or       The slot start waits for the weights or the

@@ -659,6 +659,18 @@ erasures in the next pass of its entry. Its LLR blocks thus keep their order,
 and no final block of it has left before the failure. A region counts no reader
 for an erasure command, so a failed job holds no region.
 
+Pass 0 of an entry begins when the sequencer takes it (section 8.1), which for
+a BOUND entry is after its binding and after the first pass of the previous
+entry has been sequenced. The previous first pass can be held by the command
+queue and the LLR stream for a long time, so an abort that follows the slot
+start can reach a job with P >= 2 either before its pass 0 begins or during
+it. The job then sends its erasures in pass 0 with ``final_pass`` set, or in
+pass 1 with the pass 0 commands already queued sent as erasures with
+``final_pass`` clear. Both give ``passes_done`` 0 (section 8.7), and pass 0
+cannot end before the ``symbol_done`` of symbol 13, so any abort that comes
+before the last beat of the slot ends in one of these two ways. The outcome is
+not seen at the ports, and the interface specification allows both.
+
 8.6 Buffer hand-over
 --------------------
 

@@ -365,7 +365,7 @@ def build_case(case, build, seed):
         config["expect_err_detail"] = ERR_SLVERR | ERR_SOURCE_WRITE << 2 | ERR_WRITE
         config["expect_err_addr"] = low & 0xFFFF_FFFF
     feedback(config, case, descs, num_layer)
-    check_next_slot_bound(case, descs, num_layer)
+    check_next_slot_bound(case, descs, num_layer, num_ant)
     if "cpl_error_entry" in case:
         low = CPL_RING_BASE + case["cpl_error_entry"] * CPL_BYTES
         config["write_error_low"] = low
@@ -419,13 +419,15 @@ def feedback(config, case, descs, num_layer):
         config["check_failed_words"] = 1
 
 
-def check_next_slot_bound(case, descs, num_layer):
+def check_next_slot_bound(case, descs, num_layer, num_ant):
     """The premise of next_slot_bound, an abort placed by final-pass blocks.
 
     The first final-pass block of a slot whose jobs all have two or more
     passes leaves only after the slot's first pass, which ends with its last
     symbol, so the start of the slot behind it on the stream has been
-    accepted by then.
+    accepted by then. An abort placed by cycle after that slot start must
+    come before the slot's last beat can have been taken, so that it reaches
+    the slot's jobs before their first pass has ended.
     """
     if not case.get("next_slot_bound"):
         return
@@ -433,7 +435,9 @@ def check_next_slot_bound(case, descs, num_layer):
     timed = ("abort_after_blocks", "flush_after_blocks")
     placed = case.get("config", {}).get("abort_at_slot_start")
     if placed is not None and position is not None and placed == position + 1:
-        # the testbench places the abort after that slot start itself
+        slot_beats = NUM_SYMBOL * (num_ant // 16) * NUM_SUBCARRIER
+        if case["config"].get("abort_delay", 0) >= slot_beats:
+            raise SystemExit(f"next_slot_bound needs an abort_delay below {slot_beats} cycles")
         return
     if position is None or not any(key in case.get("config", {}) for key in timed):
         raise SystemExit("next_slot_bound needs a flush or abort of all placed by block count")
@@ -617,6 +621,11 @@ def write_case(out, config, memory, beats, result):
         (out / "expect_cpl_alt.txt").write_text("".join(
             f"{final} " + " ".join(f"{word:08x}" for word in record.words()) + "\n"
             for final, record in result.alternatives))
+    if result.pass_alternatives:
+        config["pass_alternatives"] = len(result.pass_alternatives)
+        (out / "expect_pass_alt.txt").write_text("".join(
+            f"{tag} {pass_number} {passes_done}\n"
+            for tag, pass_number, passes_done in result.pass_alternatives))
     if late_memory.beats:
         (out / "memory_late.txt").write_text("\n".join(late_memory.lines()) + "\n")
     lines = [f"{key} {value}" for key, value in config.items()]

@@ -246,6 +246,22 @@ def test_abort_all_and_flush_in_a_feedback_pass(name):
     started = blocks_of(result, first + 2)
     assert started and all(b.erasure and not b.error and b.pass_number == 1 for b in started)
     check_block_set(result, jobs[2].desc, 1)
+    assert result.pass_alternatives == [(first + 2, 0, 0), (first + 2, 1, 0)]
+
+
+def test_abort_after_the_next_slot_start_allows_either_first_pass():
+    config, result, jobs = run_case("abort_backpressure")
+    assert statuses(result) == {30: records.ABORTED, 31: records.ABORTED, 32: records.ABORTED,
+                                33: records.ABORTED}
+    assert result.pass_alternatives == [(33, 0, 0), (33, 1, 0)]
+    assert record_of(result, 33).passes_done == 0
+    assert all(b.erasure and b.pass_number == 0 for b in blocks_of(result, 32))
+    check_block_set(result, jobs[3].desc, 1)
+
+    case = gen_top_case.load_case("abort_backpressure")
+    case["config"]["abort_delay"] = 14 * 2 * gen_top_case.NUM_SUBCARRIER
+    with pytest.raises(SystemExit, match="abort_delay"):
+        gen_top_case.build_case(case, "small", 1)
 
 
 def test_abort_of_a_queued_job_during_a_feedback_pass():

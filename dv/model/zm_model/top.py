@@ -83,6 +83,7 @@ class Result:
     dropped_slots: int = 0
     input_errors: int = 0
     alternatives: list = dataclasses.field(default_factory=list)
+    pass_alternatives: list = dataclasses.field(default_factory=list)
 
 
 # ----------------------------------------------------------------------------
@@ -717,7 +718,9 @@ def run(settings, memory, beats):
                     completions.append(completion(desc, records.OK, statistics,
                                                   settings.num_layer, used))
 
-        # the next slot, accepted before the abort, fails in its first pass
+        # The next slot was accepted before the abort, which reaches its jobs
+        # before or during their first pass. A job with feedback passes then
+        # sends its erasures in pass 0 or pass 1, with passes_done 0 for both.
         if aborted and settings.next_slot_bound:
             started = position + 1
             number = slots[started].slot_num
@@ -727,6 +730,9 @@ def run(settings, memory, beats):
                 queued.remove(desc)
                 fail_job(desc, records.ABORTED, error=False,
                          pass_number=min(1, desc.passes - 1))
+                if desc.desc_type == records.DESC_UL_JOB and desc.passes > 1 \
+                        and desc.active_symbols():
+                    result.pass_alternatives.extend([(desc.tag, 0, 0), (desc.tag, 1, 0)])
             if newer(number, state["newest"]):
                 advance(number)
             state["spill_set"] = (state["spill_set"] + 1) % SPILL_SETS

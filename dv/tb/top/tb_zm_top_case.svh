@@ -336,6 +336,69 @@ task automatic load_expect_llr(input string path, output logic ok);
 endtask
 
 // ----------------------------------------------------------------------------
+// Erasure pass of a job aborted about the start of its first pass
+// ----------------------------------------------------------------------------
+// Each line names a tag, a pass its erasures may carry and the passes_done of
+// its record for that pass. The first erasure of the tag picks the pass, and
+// every later block of the tag must carry the same one.
+int erasure_pass_done  [int];
+int erasure_pass_tags  [int];
+int erasure_pass_taken [int];
+
+initial settings["pass_alternatives"] = 0;
+
+function automatic int pass_key(input int unsigned tag, input int unsigned pass);
+  return int'(tag << 2 | pass);
+endfunction
+
+task automatic load_pass_alternatives(input string path, output logic ok);
+  int file;
+  string line;
+  int tag;
+  int pass;
+  int passes_done;
+  int count;
+
+  ok    = 1'b1;
+  count = 0;
+  file  = $fopen(path, "r");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s", path));
+    ok = 1'b0;
+    return;
+  end
+  while ($fgets(line, file) != 0) begin
+    if (line.len() <= 1) continue;
+    count++;
+    if ($sscanf(line, "%d %d %d", tag, pass, passes_done) != 3 || tag < 0 || tag > 255
+        || pass < 0 || pass > 3 || erasure_pass_done.exists(pass_key(tag, pass))) begin
+      fail($sformatf("%s line %0d cannot be parsed", path, count));
+      ok = 1'b0;
+      break;
+    end
+    erasure_pass_done[pass_key(tag, pass)] = passes_done;
+    erasure_pass_tags[tag] = 1;
+  end
+  $fclose(file);
+  if (ok && count != setting("pass_alternatives")) begin
+    fail($sformatf("%s holds %0d alternatives, expected %0d", path, count,
+                   setting("pass_alternatives")));
+    ok = 1'b0;
+  end
+endtask
+
+// Pass that an expected erasure of the tag must carry
+function automatic int unsigned erasure_pass(input int unsigned tag, input int unsigned pass,
+                                             input int unsigned listed);
+  if (!erasure_pass_tags.exists(tag)) return listed;
+  if (erasure_pass_taken.exists(tag)) return erasure_pass_taken[tag];
+  if (!erasure_pass_done.exists(pass_key(tag, pass))) return listed;
+  erasure_pass_taken[tag] = pass;
+  $display("case: tag %0d sends its erasures in pass %0d", tag, pass);
+  return pass;
+endfunction
+
+// ----------------------------------------------------------------------------
 // LLR monitor and scoreboard
 // ----------------------------------------------------------------------------
 byte unsigned current_bytes       [$];
@@ -428,6 +491,7 @@ function automatic void check_block(input llr_user_t user);
                         user.tag, user.symbol, user.layer, expected.symbol, expected.layer));
     return;
   end
+  if (expected.erasure) expected.pass = erasure_pass(user.tag, user.pass, expected.pass);
   if (user.pass != expected.pass || user.erasure != expected.erasure
       || user.error != expected.error) begin
     llr_error($sformatf(
@@ -601,6 +665,23 @@ function automatic logic failed_without_weights(input record_t record, input rec
   return 1'b1;
 endfunction
 
+// passes_done of the record against the pass the erasures carried
+function automatic void check_erasure_pass_record(input record_t record);
+  logic [31:0] word0 = record_word(record, 0);
+  int tag = int'(word0[15:8]);
+  int expected;
+  if (!erasure_pass_tags.exists(tag)) return;
+  if (!erasure_pass_taken.exists(tag)) begin
+    fail($sformatf("tag %0d slot %0d: record before any erasure of the job", tag, word0[23:16]));
+    return;
+  end
+  expected = erasure_pass_done[pass_key(tag, erasure_pass_taken[tag])];
+  if (int'(record_word(record, 2) & 32'h7) != expected)
+    fail($sformatf("tag %0d slot %0d: passes_done %0d with erasures in pass %0d, expected %0d",
+                   tag, word0[23:16], record_word(record, 2) & 32'h7,
+                   erasure_pass_taken[tag], expected));
+endfunction
+
 // Records held back by a full completion ring
 logic        cpl_released = 1'b0;
 int unsigned records_before_release;
@@ -630,6 +711,7 @@ function automatic void check_record(input record_t record);
   if (word0[31:24] != record_word(expected_records[index], 0) >> 24)
     fail($sformatf("tag %0d slot %0d: status 0x%02h, expected 0x%02h", word0[15:8], word0[23:16],
                    word0[31:24], record_word(expected_records[index], 0) >> 24));
+  check_erasure_pass_record(record);
   // Only records of jobs that ended OK carry figures the model predicts, and
   // those of failed jobs where the case says so
   if (word0[31:24] != 8'h00 && setting("check_failed_words") <= 0) return;
@@ -1068,6 +1150,10 @@ task automatic test_case();
   loaded &= ok;
   load_expect_cpl({folder, "/expect_cpl.txt"}, ok);
   loaded &= ok;
+  if (setting("pass_alternatives") > 0) begin
+    load_pass_alternatives({folder, "/expect_pass_alt.txt"}, ok);
+    loaded &= ok;
+  end
   load_expect_dliq({folder, "/expect_dliq.txt"}, ok);
   loaded &= ok;
   if (!loaded) return;
