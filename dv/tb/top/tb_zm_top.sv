@@ -413,9 +413,6 @@ module tb_zm_top
   endtask
 
   // --------------------------------------------------------------------------
-  // Tests
-  // --------------------------------------------------------------------------
-  // --------------------------------------------------------------------------
   // Scheduler trace
   // --------------------------------------------------------------------------
   // +trace_stats prints every weight job, weight figure, abort and record
@@ -427,37 +424,71 @@ module tb_zm_top
   always @(posedge clk) begin
     if (trace_stats && rst_n) begin
       if (dut.weight_job.valid && dut.weight_job.ready)
-        $display("trace: cycle %0d weight_job tag %0d buffer %0d pass %0d layers %0d granule %0d prb %0d+%0d",
-                 cycle, dut.weight_job.data.tag, dut.weight_job.data.buffer, dut.weight_job.data.pass,
-                 dut.weight_job.data.num_layers, dut.weight_job.data.granule,
-                 dut.weight_job.data.prb_start, dut.weight_job.data.prb_count);
+        $display(
+            "trace: cycle %0d weight_job tag %0d buffer %0d pass %0d layers %0d granule %0d prb %0d+%0d",
+            cycle,
+            dut.weight_job.data.tag,
+            dut.weight_job.data.buffer,
+            dut.weight_job.data.pass,
+            dut.weight_job.data.num_layers,
+            dut.weight_job.data.granule,
+            dut.weight_job.data.prb_start,
+            dut.weight_job.data.prb_count
+        );
       if (dut.fb_weight_job.valid && dut.fb_weight_job.ready)
-        $display("trace: cycle %0d fb_weight_job tag %0d buffer %0d pass %0d layers %0d granule %0d prb %0d+%0d",
-                 cycle, dut.fb_weight_job.data.tag, dut.fb_weight_job.data.buffer,
-                 dut.fb_weight_job.data.pass, dut.fb_weight_job.data.num_layers,
-                 dut.fb_weight_job.data.granule, dut.fb_weight_job.data.prb_start,
-                 dut.fb_weight_job.data.prb_count);
+        $display(
+            "trace: cycle %0d fb_weight_job tag %0d buffer %0d pass %0d layers %0d granule %0d prb %0d+%0d",
+            cycle,
+            dut.fb_weight_job.data.tag,
+            dut.fb_weight_job.data.buffer,
+            dut.fb_weight_job.data.pass,
+            dut.fb_weight_job.data.num_layers,
+            dut.fb_weight_job.data.granule,
+            dut.fb_weight_job.data.prb_start,
+            dut.fb_weight_job.data.prb_count
+        );
       if (dut.weight_stats.valid && dut.weight_stats.ready)
-        $display("trace: cycle %0d weight_stats tag %0d buffer %0d pass %0d kappa %h", cycle,
-                 dut.weight_stats.data.tag, dut.weight_stats.data.buffer, dut.weight_stats.data.pass,
-                 dut.weight_stats.data.kappa);
+        $display(
+            "trace: cycle %0d weight_stats tag %0d buffer %0d pass %0d kappa %h",
+            cycle,
+            dut.weight_stats.data.tag,
+            dut.weight_stats.data.buffer,
+            dut.weight_stats.data.pass,
+            dut.weight_stats.data.kappa
+        );
       if (dut.fb_weight_stats.valid && dut.fb_weight_stats.ready)
-        $display("trace: cycle %0d fb_weight_stats tag %0d buffer %0d pass %0d kappa %h", cycle,
-                 dut.fb_weight_stats.data.tag, dut.fb_weight_stats.data.buffer,
-                 dut.fb_weight_stats.data.pass, dut.fb_weight_stats.data.kappa);
+        $display(
+            "trace: cycle %0d fb_weight_stats tag %0d buffer %0d pass %0d kappa %h",
+            cycle,
+            dut.fb_weight_stats.data.tag,
+            dut.fb_weight_stats.data.buffer,
+            dut.fb_weight_stats.data.pass,
+            dut.fb_weight_stats.data.kappa
+        );
       if (dut.u_sched.stats_write)
-        $display("trace: cycle %0d stats_write job %0d kappa %h", cycle, dut.u_sched.stats_write_job,
-                 dut.u_sched.stats_data.kappa);
+        $display(
+            "trace: cycle %0d stats_write job %0d kappa %h",
+            cycle,
+            dut.u_sched.stats_write_job,
+            dut.u_sched.stats_data.kappa
+        );
       if (dut.abort_tag_valid || dut.abort_all)
         $display("trace: cycle %0d abort tag %0d all %0d", cycle, dut.abort_tag, dut.abort_all);
       if (dut.u_sched.done_take)
-        $display("trace: cycle %0d record job %0d tag %0d status %0d has_stats %0d", cycle,
-                 dut.u_sched.done_job, dut.u_sched.job_tag[dut.u_sched.done_job],
-                 dut.u_sched.job_status[dut.u_sched.done_job],
-                 dut.u_sched.job_has_stats[dut.u_sched.done_job]);
+        $display(
+            "trace: cycle %0d record job %0d tag %0d status %0d has_stats %0d",
+            cycle,
+            dut.u_sched.done_job,
+            dut.u_sched.job_tag[dut.u_sched.done_job],
+            dut.u_sched.job_status[dut.u_sched.done_job],
+            dut.u_sched.job_has_stats[dut.u_sched.done_job]
+        );
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
   `include "tb_zm_top_registers.svh"
   `include "tb_zm_top_tests.svh"
   `include "tb_zm_top_case.svh"
