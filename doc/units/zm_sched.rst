@@ -677,6 +677,18 @@ erasures in the next pass of its entry. Its LLR blocks thus keep their order,
 and no final block of it has left before the failure. A region counts no reader
 for an erasure command, so a failed job holds no region.
 
+Pass 0 of an entry begins when the sequencer takes it (section 8.1), which for
+a BOUND entry is after its binding and after the first pass of the previous
+entry has been sequenced. The previous first pass can be held by the command
+queue and the LLR stream for a long time, so an abort that follows the slot
+start can reach a job with P >= 2 either before its pass 0 begins or during
+it. The job then sends its erasures in pass 0 with ``final_pass`` set, or in
+pass 1 with the pass 0 commands already queued sent as erasures with
+``final_pass`` clear. Both give ``passes_done`` 0 (section 8.7), and pass 0
+cannot end before the ``symbol_done`` of symbol 13, so any abort that comes
+before the last beat of the slot ends in one of these two ways. The outcome is
+not seen at the ports, and the interface specification allows both.
+
 8.6 Buffer hand-over
 --------------------
 
@@ -767,7 +779,11 @@ because the first pass uses Delta_p = 1. This is fix(Delta_p, 16) of the zm_dfe
 specification, section 3, with the limit 65,535 in place of 32,767. Layers at
 or above the job's layer count hold zero. A failed job reports the Delta of the
 last pass for which it sent a ``fb_weight_job`` record, or the first-pass value
-of section 6.2 when it sent none. A job with a zero ``symbol_mask`` takes pass 0
+of section 6.2 when it sent none. Its counts and figures are those of the stats
+records that had arrived before its record was written, so a job aborted during
+a re-inversion whose record leaves before that pass's ``fb_weight_stats``
+(section 8.3) reports the figures of the pass before with the Delta of the
+aborted pass. A job with a zero ``symbol_mask`` takes pass 0
 as its final pass (section 8.1), so its record carries the figures of its
 first-pass ``weight_stats`` and the Delta field 65,535 on each of its layers,
 as a single-pass job with the same descriptor does.

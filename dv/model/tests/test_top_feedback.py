@@ -246,6 +246,22 @@ def test_abort_all_and_flush_in_a_feedback_pass(name):
     started = blocks_of(result, first + 2)
     assert started and all(b.erasure and not b.error and b.pass_number == 1 for b in started)
     check_block_set(result, jobs[2].desc, 1)
+    assert result.pass_alternatives == [(first + 2, 0, 0), (first + 2, 1, 0)]
+
+
+def test_abort_after_the_next_slot_start_allows_either_first_pass():
+    config, result, jobs = run_case("abort_backpressure")
+    assert statuses(result) == {30: records.ABORTED, 31: records.ABORTED, 32: records.ABORTED,
+                                33: records.ABORTED}
+    assert result.pass_alternatives == [(33, 0, 0), (33, 1, 0)]
+    assert record_of(result, 33).passes_done == 0
+    assert all(b.erasure and b.pass_number == 0 for b in blocks_of(result, 32))
+    check_block_set(result, jobs[3].desc, 1)
+
+    case = gen_top_case.load_case("abort_backpressure")
+    case["config"]["abort_delay"] = 14 * 2 * gen_top_case.NUM_SUBCARRIER
+    with pytest.raises(SystemExit, match="abort_delay"):
+        gen_top_case.build_case(case, "small", 1)
 
 
 def test_abort_of_a_queued_job_during_a_feedback_pass():
@@ -259,6 +275,32 @@ def test_abort_of_a_queued_job_during_a_feedback_pass():
     assert "check_failed_words" not in config and config["abort_tag"] == 142
     for index in (0, 1, 3):
         check_block_set(result, jobs[index].desc, 1)
+
+
+def test_abort_during_a_re_inversion_may_report_the_pass_before():
+    case = gen_top_case.load_case("sched_abort_tag_reuse")
+    case["descriptors"] = [entry for entry in case["descriptors"] if entry["batch"] == 0]
+    case["slots"] = case["slots"][:2]
+    case["steps"] = case["steps"][:case["steps"].index("record 60 1") + 1]
+    case["abort_slot_nums"] = [120]
+    config, memory, beats, _ = gen_top_case.build_case(case, "small", 408)
+    result = gen_top_case.expected(config, memory, beats, case)
+    alternatives = [(final, record) for final, record in result.alternatives
+                    if record.tag == 60]
+
+    # figures of pass 0, Delta of pass 1, erasures in pass 2
+    first = next(record for final, record in alternatives
+                 if final == 1 and record.passes_done == 0)
+    second = next(record for final, record in alternatives
+                  if final == 2 and record.passes_done == 1 and record.kappa != first.kappa)
+    assert second.delta != first.delta
+    assert any(final == 2 and record.passes_done == 1 and record.kappa == first.kappa and
+               record.gamma == first.gamma and record.delta == second.delta
+               for final, record in alternatives)
+
+    # every record names one final pass once
+    keys = [(final, tuple(record.words())) for final, record in alternatives]
+    assert len(keys) == len(set(keys))
 
 
 # ----------------------------------------------------------------------------
