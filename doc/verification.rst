@@ -996,9 +996,9 @@ given below.
    ``flush_slot``           Slot number during which ``CTRL.FLUSH`` is written
    ``abort_all_jobs``       Descriptors in ring order that ``CTRL.ABORT_ALL`` ends as ``ABORTED``
                             before any slot start. The others are posted after it
-   ``abort_queued_tags``    Tags of the jobs that ``CTRL.ABORT_TAG`` ends while they are queued,
-                            before their weights begin. Every beat of such a job's slot is zero
-                            with ``error``
+   ``abort_queued_tags``    Tags of the jobs that ``CTRL.ABORT_TAG`` ends before their slot start,
+                            while they are queued or once their weights are written. Every beat
+                            of such a job's slot is zero with ``error``
    ``config``               Extra settings copied into ``config.txt``
    =======================  ======================================================================
 
@@ -1038,11 +1038,19 @@ above a job's layer count carry random values.
                              ``dl_abort_last_open``
    ``dl_queued_tag``         Tag of that abort
    ``dl_queued_delay``       Cycles from the first downlink channel table read to that abort
+   ``dl_mid_jobs``           Descriptors posted before the ``CTRL.ABORT_TAG`` write of
+                             ``dl_abort_mid``
+   ``dl_mid_tag``            Tag of that abort
+   ``dl_mid_index``          Ring index of the aborted job, whose channel table reads are watched
+   ``dl_mid_after_reads``    Cycles from the end of every downlink channel table read to that
+                             abort. Without it the abort is written once ``DL_RING_HEAD`` has
+                             passed the posted jobs, and a read of the job before it fails the case
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
-``dl_with_ul``, ``dl_neumann_spread``, ``dl_abort_last_open``, ``dl_flush_open_next`` and
-``dl_flush_open_next_three`` have large-build twins. The last five are the share cases of section 4.9.
+``dl_with_ul``, ``dl_neumann_spread``, ``dl_abort_last_open``, ``dl_flush_open_next``,
+``dl_flush_open_next_three`` and ``dl_abort_mid`` have large-build twins. The last five are the
+share cases of section 4.9.
 
 .. table:: Downlink cases
 
@@ -1095,6 +1103,13 @@ The downlink cases are listed below. All of them use the small build, and ``dl_e
                                  begin. Two jobs each of slots 31 and 32 are then posted, and the
                                  three slots are sent
    ``dl_abort_last_open_two``    The same with two jobs in slot 30
+   ``dl_abort_mid``              Four jobs of slot 60, the first of 48 PRBs, are taken, and the
+                                 second is aborted by tag before any of its channel table reads.
+                                 Two jobs of slot 61 are then posted, and both slots are sent
+   ``dl_abort_mid_third``        The same with the third job aborted
+   ``dl_abort_mid_weights``      The second job is aborted 10,000 cycles after the last channel
+                                 table read of slot 60, once its weights are written, before the
+                                 slot start
    ``dl_flush_open_next``        Two jobs of slot 40 without ``last_in_slot`` are taken, and a flush
                                  cuts the slot while the first computes its weights. Two jobs of
                                  slot 41 are posted after the flush, and slot 41 is sent
@@ -1117,10 +1132,12 @@ The specification leaves the points below open, and the model takes the reading 
                                        of its symbol. Every beat keeps the slot number, the first
                                        beat of the slot keeps ``slot_start`` and every symbol keeps
                                        its ``tlast``
-   ``DlErr``                           Set by a discarded slot start and by a framing error. Whether
-                                       an abort or a flush sets it is not checked
+   ``DlErr``                           Set by a discarded slot start and by a framing error, never by
+                                       an abort (zm_prec specification, section 5.3). The
+                                       ``dl_abort_mid`` cases check it, and whether a flush sets it is
+                                       not checked
    Abort and flush                     An aborted job ends as ``ABORTED`` and the other jobs of its
-                                       slot as ``INPUT_ERROR``. A flush ends every downlink job as
+                                       slot as ``INPUT_ERROR`` (zm_prec specification, section 5.3). A flush ends every downlink job as
                                        ``ABORTED``. A flush with further downlink slots held is not
                                        tested. A job aborted while queued, before its weights begin,
                                        ends at once with zero counts, and every beat of its slot is

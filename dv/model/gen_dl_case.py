@@ -9,8 +9,9 @@ gen_top_case.py calls build_downlink when a case definition has a
 "power_spread_db" for user powers falling evenly in dB over the layers and
 "identical_layers" for users with equal channels), "slots" in stream order,
 "abort_all_jobs" for the descriptors that CTRL.ABORT_ALL ends before any slot
-start, "abort_queued_tags" for the jobs that CTRL.ABORT_TAG ends while they are
-queued, and optional "config" keys of the testbench.
+start, "abort_queued_tags" for the jobs that CTRL.ABORT_TAG ends before their
+slot start, queued or with their weights written, and optional "config" keys
+of the testbench.
 """
 
 import math

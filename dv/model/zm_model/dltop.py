@@ -346,11 +346,11 @@ def run(settings, memory, descs, beats, check=True):
     late_jobs descriptors are posted after the flush. With abort_all_jobs
     set, CTRL.ABORT_ALL ends the first abort_all_jobs descriptors as ABORTED
     before any slot start, and the others are posted after it. The jobs named
-    by abort_queued are aborted by tag while queued, before their weights
-    begin, so each ends as ABORTED with zero counts and its whole slot is sent
-    as zeros with error. A job whose channel table read fails sends its whole
-    slot as zeros with error. With check set, the double-precision errors are
-    collected.
+    by abort_queued are aborted by tag before their slot start, while queued or
+    once their weights are written, so each ends as ABORTED with zero counts
+    and its whole slot is sent as zeros with error. A job whose channel table
+    read fails sends its whole slot as zeros with error. With check set, the
+    double-precision errors are collected.
     """
     result = Result([], [])
     live = {}
@@ -400,7 +400,7 @@ def run(settings, memory, descs, beats, check=True):
                 end(desc, records.ABORTED, counts=False)
         admit(descs[settings.abort_all_jobs:early])
 
-    # jobs aborted by tag while queued, Interface Specification section 13.1
+    # aborted by tag before the slot start, Interface Specification section 13.1
     aborted_slots = {}
     for slot in list(held):
         for desc in [desc for desc in live[slot] if desc.tag in settings.abort_queued]:

@@ -452,6 +452,7 @@ module tb_zm_top
       "dl_abort_all_queue": test_dl_abort_all_queue();
       "steps": test_steps();
       "dl_abort_last_open": test_dl_abort_last_open();
+      "dl_abort_mid": test_dl_abort_mid();
       default:     fail($sformatf("unknown test %s", test));
     endcase
 

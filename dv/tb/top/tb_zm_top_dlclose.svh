@@ -120,3 +120,153 @@ task automatic test_dl_abort_last_open();
   if ((data & DlErrMask) != '0)
     fail($sformatf("INT_STATUS 0x%08h, DlErr set by the slots after the aborted one", data));
 endtask
+
+// ----------------------------------------------------------------------------
+// dl_abort_mid: job inside a slot aborted before the slot start
+// ----------------------------------------------------------------------------
+localparam longint      DlTableStride      = 64'h0020_0000;
+localparam int unsigned DlReadsQuietCycles = 2_000;
+
+initial begin
+  settings["dl_mid_jobs"]        = -1;
+  settings["dl_mid_tag"]         = -1;
+  settings["dl_mid_index"]       = -1;
+  settings["dl_mid_after_reads"] = -1;
+end
+
+longint dl_mid_first_read  = -1;
+longint dl_mid_reads       = 0;
+longint dl_last_read_cycle = -1;
+longint dl_mid_abort_cycle = -1;
+longint dl_mid_record_aw   = -1;
+
+// Channel reads of the aborted job, and the first record write after the abort
+always @(posedge clk) begin
+  if (rst_n && m_axi_arvalid && m_axi_arready && longint'(m_axi_araddr) >= DlTableLow
+      && longint'(m_axi_araddr) < DlTableHigh) begin
+    dl_last_read_cycle = cycle;
+    if (setting("dl_mid_index") >= 0
+        && (longint'(m_axi_araddr) - DlTableLow) / DlTableStride == setting("dl_mid_index")) begin
+      if (dl_mid_first_read < 0) dl_mid_first_read = cycle;
+      dl_mid_reads++;
+    end
+  end
+  if (rst_n && dl_mid_abort_cycle >= 0 && dl_mid_record_aw < 0 && m_axi_awvalid && m_axi_awready
+      && longint'(m_axi_awaddr) >= setting("cpl_ring_base")
+      && longint'(m_axi_awaddr) < setting("cpl_ring_base") + setting("cpl_ring_size") * CplBytes)
+    dl_mid_record_aw = cycle;
+end
+
+// The aborted slot must leave DlErr clear, so INT_STATUS is read once its
+// last beat has left and before the next slot can raise anything
+logic [ApbDataWidth-1:0] dl_mid_status;
+logic                    dl_mid_status_read;
+
+task automatic read_status_after_first_slot();
+  while (collecting && dliq_received < DliqSlotBeats) @(posedge clk);
+  if (!collecting) return;
+  reg_read(RegIntStatus, dl_mid_status);
+  dl_mid_status_read = 1'b1;
+  $display("dl_abort_mid: INT_STATUS 0x%08h after the aborted slot, cycle %0d", dl_mid_status,
+           cycle);
+endtask
+
+// The four jobs of the first slot are posted alone. With dl_mid_after_reads
+// below zero the job dl_mid_index is aborted by tag as soon as HEAD has passed
+// them, and none of its channel reads may precede the abort. Otherwise the
+// abort waits until every downlink read has ended and dl_mid_after_reads
+// more cycles, so that the weights of the slot are complete. The later slots
+// are posted once the ABORTED record has been written.
+task automatic test_dl_abort_mid();
+  string folder;
+  longint first_jobs;
+  longint abort_tag;
+  longint after_reads;
+  longint unsigned start;
+  logic [ApbDataWidth-1:0] head;
+  logic [ApbDataWidth-1:0] data;
+  logic ok;
+
+  if (!$value$plusargs("case=%s", folder)) folder = "case";
+  default_settings = settings;
+  load_case_folder(folder, ok);
+  if (ok) load_expect_dliq({folder, "/expect_dliq.txt"}, ok);
+  if (!ok) return;
+  read_dl_descriptors();
+  first_jobs  = setting("dl_mid_jobs");
+  abort_tag   = setting("dl_mid_tag");
+  after_reads = setting("dl_mid_after_reads");
+  if (first_jobs <= 0 || first_jobs >= setting("dl_desc_count") || abort_tag < 0
+      || setting("dl_mid_index") < 0 || setting("dl_mid_index") >= first_jobs) begin
+    fail("dl_abort_mid needs dl_mid_jobs below dl_desc_count, a tag and its ring index");
+    return;
+  end
+  max_cycles = longint'(setting("watchdog_cycles"));
+  configure_models();
+  apply_reset(16);
+  @(posedge clk);
+  program_engine();
+  llr_check_enabled  = 1'b1;
+  dliq_check_enabled = 1'b1;
+  cpl_tail           = '0;
+  collecting         = 1'b1;
+  dl_mid_status_read = 1'b0;
+
+  fork
+    collect_records();
+    read_status_after_first_slot();
+    begin
+      reg_write(RegDlRingTail, 32'(first_jobs));
+      start = cycle;
+      do begin
+        repeat (QueuedAbortPoll) @(posedge clk);
+        reg_read(RegDlRingHead, head);
+      end while (longint'(head[15:0]) < first_jobs && cycle - start < DlDescriptorWaitCycles);
+      ok = longint'(head[15:0]) >= first_jobs;
+      if (!ok)
+        fail($sformatf("dl_abort_mid: DL_RING_HEAD %0d, %0d descriptors posted", head[15:0],
+                       first_jobs));
+
+      if (ok && after_reads >= 0) begin
+        while (cycle - start < DlDescriptorWaitCycles && (dl_mid_first_read < 0
+               || longint'(cycle) < dl_last_read_cycle + DlReadsQuietCycles)) @(posedge clk);
+        ok = dl_mid_first_read >= 0;
+        if (!ok) fail("dl_abort_mid: no channel read of the job to abort");
+        repeat (after_reads) @(posedge clk);
+      end
+
+      if (ok) begin
+        reg_write(RegCtrl, CtrlEnable | CtrlAbortTag | (32'(abort_tag) << 8));
+        dl_mid_abort_cycle = longint'(cycle);
+        $display("dl_abort_mid: tag %0d aborted at cycle %0d, %0d downlink reads, %0d of its own",
+                 abort_tag, cycle, dl_reads, dl_mid_reads);
+        if (after_reads < 0 && dl_mid_first_read >= 0)
+          fail($sformatf("dl_abort_mid: channel read of tag %0d at cycle %0d, before the abort",
+                         abort_tag, dl_mid_first_read));
+        start = cycle;
+        while (records_received == 0 && cycle - start < AbortRecordCycles) @(posedge clk);
+        $display("dl_abort_mid: %0d records by cycle %0d, first record write at cycle %0d",
+                 records_received, cycle, dl_mid_record_aw);
+        if (records_received == 0)
+          fail($sformatf(
+               "no record %0d cycles after the abort of tag %0d", AbortRecordCycles, abort_tag));
+
+        reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
+        send_downlink(folder);
+        wait_outputs();
+        repeat (longint'(setting("settle_cycles"))) @(posedge clk);
+      end
+      collecting = 1'b0;
+    end
+  join
+  if (!ok) return;
+
+  $display("dl_abort_mid: %0d channel reads of tag %0d, the first at cycle %0d", dl_mid_reads,
+           abort_tag, dl_mid_first_read);
+  if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
+  check_downlink_final();
+  if (!dl_mid_status_read) fail("INT_STATUS not read after the aborted slot");
+  else if ((dl_mid_status & DlErrMask) != '0)
+    fail($sformatf("INT_STATUS 0x%08h after the aborted slot, DlErr set by an abort",
+                   dl_mid_status));
+endtask
