@@ -1045,6 +1045,9 @@ above a job's layer count carry random values.
    ``dl_mid_after_reads``    Cycles from the end of every downlink channel table read to that
                              abort. Without it the abort is written once ``DL_RING_HEAD`` has
                              passed the posted jobs, and a read of the job before it fails the case
+   ``dl_mid_idle_cycles``    Cycles after the last beat of the aborted slot within which ``STATUS``
+                             must read ``IDLE`` set, before the later jobs are posted. This is a
+                             limit of the testbench, since the specification gives no bound
    ========================  ======================================================================
 
 The downlink cases are listed below. All of them use the small build, and ``dl_exact``,
@@ -1110,6 +1113,10 @@ share cases of section 4.9.
    ``dl_abort_mid_weights``      The second job is aborted 10,000 cycles after the last channel
                                  table read of slot 60, once its weights are written, before the
                                  slot start
+   ``dl_abort_mid_last``         As ``dl_abort_mid`` with the fourth job, which carries
+                                 ``last_in_slot``, aborted. The jobs of slot 61 are posted only
+                                 once ``STATUS.IDLE`` has been read as set after slot 60, and the
+                                 stream holds the slot start of slot 61 until then
    ``dl_flush_open_next``        Two jobs of slot 40 without ``last_in_slot`` are taken, and a flush
                                  cuts the slot while the first computes its weights. Two jobs of
                                  slot 41 are posted after the flush, and slot 41 is sent
@@ -1141,7 +1148,9 @@ The specification leaves the points below open, and the model takes the reading 
                                        ``ABORTED``. A flush with further downlink slots held is not
                                        tested. A job aborted while queued, before its weights begin,
                                        ends at once with zero counts, and every beat of its slot is
-                                       zero with ``error``
+                                       zero with ``error``. A job aborted once its weights are written
+                                       keeps the counts of its zm_dlw done record (zm_sched_dl
+                                       specification, section 8.2)
    Older slots at a slot start         A slot start ends every held job of an older slot as
                                        ``SLOT_MISSING`` before it is accepted or discarded
    Alpha                               In the units of the squared channel value h 2^chan_exp, as
@@ -1853,6 +1862,19 @@ in 2.3 s and ``top_registers`` in 3.2 s.
                                  and 32 are compared bit for bit with the model, and
                                  ``DlErr``, cleared when the first beat of slot 31 has
                                  left, must stay clear
+   ``top_dl_abort_mid``          Case test of ``dl_abort_mid`` (seeds 491 and 494),          Interface sections
+                                 ``dl_abort_mid_third`` (seed 492),                          6, 12 and 13.1,
+                                 ``dl_abort_mid_weights`` (seed 493) and                     registers section
+                                 ``dl_abort_mid_last`` (seed 495). The four jobs of slot 60  10.4
+                                 are posted alone and one of them is aborted by tag before
+                                 the slot start. Its ``ABORTED`` record must come within
+                                 20,000 cycles, every beat of slot 60 must be zero with
+                                 ``error``, the other jobs of slot 60 end as
+                                 ``INPUT_ERROR``, slot 61 is compared bit for bit with the
+                                 model, and ``DlErr`` must be clear after slot 60 and at
+                                 the end. In ``dl_abort_mid_last`` ``STATUS.IDLE`` must be
+                                 clear after the ``ABORTED`` record and set within 2,000
+                                 cycles of the last beat of slot 60
    ``top_ul_flush_reads``        Three rounds, each after a reset. An uplink job of 100 to   Interface section
                                  273 PRBs, granule 4, is taken, and ``CTRL.FLUSH`` is        13.2, registers
                                  written 136 to 399 cycles after its first channel table     section 10.6

@@ -150,7 +150,8 @@ def build_downlink(case, num_ant, num_layer, rng, memory, config):
                               flush_before_slot=section.get("flush_before_slot"),
                               late_jobs=section.get("late_jobs", 0),
                               abort_all_jobs=section.get("abort_all_jobs"),
-                              abort_queued=tuple(section.get("abort_queued_tags", [])))
+                              abort_queued=tuple(section.get("abort_queued_tags", [])),
+                              abort_queued_weights=extra.get("dl_mid_after_reads", -1) >= 0)
     result = dltop.run(settings, memory, descs, beats)
     check_double_precision(result)
 

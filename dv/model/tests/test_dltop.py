@@ -221,6 +221,26 @@ def test_queued_abort_fails_its_whole_slot():
     assert result.dl_errors == 0
 
 
+def test_abort_after_weights_keeps_done_counts():
+    entries = [{"tag": 30, "slot_num": 5, "prb_count": 2, "num_layers": 4, "alpha": 0.0,
+                "identical_layers": [[0, 1]]},
+               {"tag": 31, "slot_num": 5, "prb_start": 10, "prb_count": 1, "num_layers": 2,
+                "alpha": 0.5}]
+    memory, descs, rng = make_jobs(entries)
+    _, beats = slot_of(rng, descs, 5)
+    done = dltop.job_weights(memory, descs[0], SETTINGS)[1]
+    assert done["singular_count"] > 0
+    queued = dltop.run(dltop.Settings(NUM_ANT, NUM_LAYER, abort_queued=(30,)), memory, descs,
+                       beats, check=False)
+    written = dltop.run(dltop.Settings(NUM_ANT, NUM_LAYER, abort_queued=(30,),
+                                       abort_queued_weights=True), memory, descs, beats,
+                        check=False)
+    assert statuses(written) == {30: records.ABORTED, 31: records.INPUT_ERROR}
+    assert queued.completions[0].singular_count == 0
+    assert written.completions[0].singular_count == done["singular_count"]
+    assert written.beats == queued.beats
+
+
 # ----------------------------------------------------------------------------
 # Double precision
 # ----------------------------------------------------------------------------

@@ -256,6 +256,7 @@ class Settings:
     late_jobs: int = 0
     abort_all_jobs: int = None
     abort_queued: tuple = ()
+    abort_queued_weights: bool = False
 
     def resid_bound_ufloat(self):
         return inv.ufl(self.resid_bound, 16) if self.resid_bound else (0, 0)
@@ -346,9 +347,11 @@ def run(settings, memory, descs, beats, check=True):
     late_jobs descriptors are posted after the flush. With abort_all_jobs
     set, CTRL.ABORT_ALL ends the first abort_all_jobs descriptors as ABORTED
     before any slot start, and the others are posted after it. The jobs named
-    by abort_queued are aborted by tag before their slot start, while queued or
-    once their weights are written, so each ends as ABORTED with zero counts
-    and its whole slot is sent as zeros with error. A job whose channel table
+    by abort_queued are aborted by tag before their slot start, so each ends as
+    ABORTED and its whole slot is sent as zeros with error. Such a job carries
+    zero counts when it is aborted while queued, and the counts of its done
+    record with abort_queued_weights, when its weights are written before the
+    abort (zm_sched_dl specification, section 8.2). A job whose channel table
     read fails sends its whole slot as zeros with error. With check set, the
     double-precision errors are collected.
     """
@@ -405,7 +408,7 @@ def run(settings, memory, descs, beats, check=True):
     for slot in list(held):
         for desc in [desc for desc in live[slot] if desc.tag in settings.abort_queued]:
             live[slot] = [other for other in live[slot] if other is not desc]
-            end(desc, records.ABORTED, counts=False)
+            end(desc, records.ABORTED, counts=settings.abort_queued_weights)
             aborted_slots.setdefault(slot, []).append(desc)
         if not live[slot]:
             held.remove(slot)

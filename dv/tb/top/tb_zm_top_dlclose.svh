@@ -132,6 +132,7 @@ initial begin
   settings["dl_mid_tag"]         = -1;
   settings["dl_mid_index"]       = -1;
   settings["dl_mid_after_reads"] = -1;
+  settings["dl_mid_idle_cycles"] = -1;
 end
 
 longint dl_mid_first_read  = -1;
@@ -171,17 +172,49 @@ task automatic read_status_after_first_slot();
            cycle);
 endtask
 
+// Only the jobs of the aborted slot are held, so IDLE is polled from the
+// cycle in which the slot's last beat leaves. The specification gives no
+// bound for this, and dl_mid_idle_cycles is a limit of the testbench. The
+// later jobs are posted once IDLE is seen, and the stream holds their slot
+// start until then (dl_hold_from_slot).
+longint dl_mid_slot_end  = -1;
+longint dl_mid_idle_seen = -1;
+
+task automatic post_later_jobs_after_idle();
+  logic [ApbDataWidth-1:0] status;
+  longint limit = setting("dl_mid_idle_cycles");
+
+  while (collecting && dliq_received < DliqSlotBeats) @(posedge clk);
+  if (!collecting) return;
+  dl_mid_slot_end = longint'(cycle);
+  do begin
+    reg_read(RegStatus, status);
+  end while ((status & StatusIdle) == '0 && longint'(cycle) - dl_mid_slot_end <= limit
+             && collecting);
+  if ((status & StatusIdle) != '0) dl_mid_idle_seen = longint'(cycle);
+  $display("dl_abort_mid: last beat of the aborted slot at cycle %0d, STATUS 0x%08h at cycle %0d",
+           dl_mid_slot_end, status, cycle);
+  if (dl_mid_idle_seen < 0)
+    fail($sformatf("STATUS.IDLE clear %0d cycles after the last beat of the aborted slot",
+                   longint'(cycle) - dl_mid_slot_end));
+
+  reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
+  dl_late_posted = 1'b1;
+endtask
+
 // The four jobs of the first slot are posted alone. With dl_mid_after_reads
 // below zero the job dl_mid_index is aborted by tag as soon as HEAD has passed
 // them, and none of its channel reads may precede the abort. Otherwise the
 // abort waits until every downlink read has ended and dl_mid_after_reads
 // more cycles, so that the weights of the slot are complete. The later slots
-// are posted once the ABORTED record has been written.
+// are posted once the ABORTED record has been written, or, with
+// dl_mid_idle_cycles, once STATUS.IDLE has been read as set after the slot.
 task automatic test_dl_abort_mid();
   string folder;
   longint first_jobs;
   longint abort_tag;
   longint after_reads;
+  longint idle_limit;
   longint unsigned start;
   logic [ApbDataWidth-1:0] head;
   logic [ApbDataWidth-1:0] data;
@@ -196,6 +229,7 @@ task automatic test_dl_abort_mid();
   first_jobs  = setting("dl_mid_jobs");
   abort_tag   = setting("dl_mid_tag");
   after_reads = setting("dl_mid_after_reads");
+  idle_limit  = setting("dl_mid_idle_cycles");
   if (first_jobs <= 0 || first_jobs >= setting("dl_desc_count") || abort_tag < 0
       || setting("dl_mid_index") < 0 || setting("dl_mid_index") >= first_jobs) begin
     fail("dl_abort_mid needs dl_mid_jobs below dl_desc_count, a tag and its ring index");
@@ -251,8 +285,18 @@ task automatic test_dl_abort_mid();
           fail($sformatf(
                "no record %0d cycles after the abort of tag %0d", AbortRecordCycles, abort_tag));
 
-        reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
-        send_downlink(folder);
+        if (idle_limit >= 0) begin
+          reg_read(RegStatus, data);
+          if ((data & StatusIdle) != '0)
+            fail($sformatf("STATUS 0x%08h with IDLE set while the aborted slot is held", data));
+          fork
+            send_downlink(folder);
+            post_later_jobs_after_idle();
+          join
+        end else begin
+          reg_write(RegDlRingTail, 32'(setting("dl_desc_count")));
+          send_downlink(folder);
+        end
         wait_outputs();
         repeat (longint'(setting("settle_cycles"))) @(posedge clk);
       end
@@ -261,6 +305,9 @@ task automatic test_dl_abort_mid();
   join
   if (!ok) return;
 
+  if (idle_limit >= 0 && dl_mid_idle_seen >= 0)
+    $display("dl_abort_mid: STATUS.IDLE read as set %0d cycles after the last beat of the slot",
+             dl_mid_idle_seen - dl_mid_slot_end);
   $display("dl_abort_mid: %0d channel reads of tag %0d, the first at cycle %0d", dl_mid_reads,
            abort_tag, dl_mid_first_read);
   if (records_missing() != 0) fail($sformatf("%0d completion records missing", records_missing()));
