@@ -253,12 +253,16 @@ zm_ingest    52c8694  2,147,334  236,284.2   3,640 fakeram7_256x256,     12,713,
                                              784 fakeram7_2048x39,
                                              240 fakeregfile_128x64,
                                              13 fakeregfile_32x46
+zm_sched     8bef768  319,002    43,499.7    39 fakeregfile_128x64       10,732.3      1.3 GB       42.8 min  -448.5       +376.9
+zm_sched_dl  8bef768  71,866     9,836.6     9 fakeregfile_32x46         741.7         0.4 GB       9.3 min   -713.2       +872.8
 ===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
 
-The sum over the two units of the table is 2,873,581 cells, 333,520.9 um2 of logic
-and 12,763,662.2 um2 of macros. ``zm_demap`` meets the clock. ``zm_ingest`` meets
-it on every path inside the unit and misses the port budget on its combinational
-read grants (section 6.2). ``zm_dfe`` and ``zm_inv`` have leaf figures only
+The sum over the four units of the table is 3,264,449 cells, 386,857.2 um2 of logic
+and 12,775,136.2 um2 of macros. ``zm_demap`` meets the clock. ``zm_ingest``,
+``zm_sched`` and ``zm_sched_dl`` meet it on every path inside the unit and miss the
+port budget (section 6.2). ``zm_sched`` and ``zm_sched_dl`` were run pinned to two
+cores (``taskset -c 6,7``), and ``zm_sched_dl`` through the shell
+``syn/zm_sched_dl_flat.sv``. ``zm_dfe`` and ``zm_inv`` have leaf figures only
 (section 6.2), and the other units were not run on this version (section 6.3).
 
 6.2 Changes and worst paths
@@ -324,6 +328,41 @@ when it was stopped for lack of time. ``zm_dfe`` therefore has no cell count,
 area or slack, and the own timing of its leaves, which follows the unit run, was
 not run.
 
+On commit 8bef768 ``zm_sched`` misses the clock by 448.5 ps, with a total negative
+slack of 1,755,377.6 ps, and no path inside the unit misses (+376.9 ps). The worst
+path starts at the input ``delta_data[34]``, bit 0 of the job tag of a Delta record,
+at 1,017 ps. Fourteen buffers in series, each with a fanout of 10, spread the bit to
+the tag compares of the 96 jobs, which takes 784 ps. The compare of one job
+(an XOR2 and three OR gates, 267 ps) gives the decrement of its owed-Delta count
+``job_delta_owed``, and the 8-bit sum of the count, the layer counts of ``eq_cmd``
+and ``fb_cmd`` and the decrement (a carry chain of four MAJ gates, 395 ps) reaches
+bit 7 of the count of job 37 (``job_delta_owed[303]``) at 2,463.6 ps. Of the 5,692
+endpoints that miss on paths from an input, 699 are bits of ``job_delta_owed``, from
+``delta_data``, and 4,425 start at ``gram_spill_data``. Its tag bit 0
+(``gram_spill_data[271]``) passes eight buffers in series, the compares of the spill
+entries and the pick of the response entry, to the outstanding-write counts of
+``zm_sched_spill`` (``outstanding[30]`` at -411.0 ps), and it misses on 4,352 bits
+of ``write_entries`` as well. On outputs, ``ul_desc_ready`` misses by 161.7 ps on a
+path of 26 cells from ``entry_state[7]``. The input-to-output paths ``gram_spill_data``
+to ``gram_spill_ready`` (-161.4 ps), ``noise_data_valid`` to ``gram_rows_valid``
+(-89.7 ps), ``noise_data_data`` to the 521 bits of ``gram_rows_data`` (-52.1 ps),
+``llr_out_ready`` to ``llr_in_ready`` (-73.5 ps) and ``cpl_room`` to ``cpl_valid``
+(-59.0 ps) miss as well, because a path through the unit from input to output has no
+budget left under section 4. The buffer chains are those of synthesis before
+placement, which builds a tree instead.
+
+On commit 8bef768 ``zm_sched_dl`` misses the clock by 713.2 ps, with a total negative
+slack of 2,896.6 ps, and no path inside the unit misses (+872.8 ps). The worst path
+runs from the input ``query_slot[0]`` to the output ``query_queued``. Three buffers
+drive the slot to the 64 job entries, where each entry compares its slot with the
+query for equal or older (``slot_older``, a carry chain of five MAJ gates), and an
+OR tree of four levels over the 64 entries ends at 1,730.2 ps. The input-to-output
+paths from the abort inputs to ``abort_out_tag`` (up to -265.6 ps) and
+``abort_out_valid`` (-188.0 ps) miss as well, because ``abort_out_tag`` selects
+between ``abort_tag`` and the tag of the owed entry. The owed counts of
+``zm_sched_dl_owed`` (``done_owed``) meet the budget from an input with 0.8 ps to
+spare.
+
 The leaf runs of ``zm_inv``, on the RTL of commit b4fedb9, ran one after the other.
 The product-engine lane gave 144,549 cells and 18,072.2 um2 in 12.3 minutes at
 1.0 GB, the LDL^H lane 9,828 cells and 1,179.4 um2, and the pivot reciprocal
@@ -358,7 +397,6 @@ zm_top         Not run. The synthesis scripts have no configuration for the top
 zm_mf          Not run on this version. The figures of section 7 were taken on
 zm_dlw         earlier RTL with the quarter-cycle port budget and do not cover
 zm_prec        the paths between units.
-zm_sched
 zm_gram
 zm_dma_regs
 =============  ====================================================================
