@@ -30,14 +30,18 @@ module zm_gram_flat
     output logic                            dl_rows_ready,
     input  logic                            dl_rows_last,
     input  rd_data_t                        dl_rows_data,
-    output logic                            gram_out_valid,
-    input  logic                            gram_out_ready,
-    output logic                            gram_out_last,
-    output gram_beat_t                      gram_out_data,
+    output logic                            ul_out_valid,
+    input  logic                            ul_out_ready,
+    output logic                            ul_out_last,
+    output gram_beat_t                      ul_out_data,
     output logic                            spill_out_valid,
     input  logic                            spill_out_ready,
     output logic                            spill_out_last,
     output gram_beat_t                      spill_out_data,
+    output logic                            dl_out_valid,
+    input  logic                            dl_out_ready,
+    output logic                            dl_out_last,
+    output gram_beat_t                      dl_out_data,
     output logic                            chan_store_req,
     input  logic                            chan_store_gnt,
     output logic                            chan_store_write,
@@ -55,8 +59,9 @@ module zm_gram_flat
   `ZM_FLAT_STREAM_IN(ul_rows, ul_rows, rd_data_t)
   `ZM_FLAT_STREAM_IN(dl_req, dl_req, gram_req_t)
   `ZM_FLAT_STREAM_IN(dl_rows, dl_rows, rd_data_t)
-  `ZM_FLAT_STREAM_OUT(gram_out, gram_out, gram_beat_t)
+  `ZM_FLAT_STREAM_OUT(ul_out, ul_out, gram_beat_t)
   `ZM_FLAT_STREAM_OUT(spill_out, spill_out, gram_beat_t)
+  `ZM_FLAT_STREAM_OUT(dl_out, dl_out, gram_beat_t)
   `ZM_FLAT_MEM_REQUESTER(chan_store, chan_store, StoreAddrWidth, StoreWidth)
   `ZM_FLAT_STREAM_OUT(store_done, store_done, gram_done_t)
 
@@ -71,8 +76,9 @@ module zm_gram_flat
       .ul_rows   (ul_rows),
       .dl_req    (dl_req),
       .dl_rows   (dl_rows),
-      .gram_out  (gram_out),
+      .ul_out    (ul_out),
       .spill_out (spill_out),
+      .dl_out    (dl_out),
       .chan_store(chan_store),
       .store_done(store_done)
   );
