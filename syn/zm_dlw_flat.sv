@@ -55,7 +55,8 @@ module zm_dlw_flat
     output dlw_done_t                                done_out_data,
     input  logic                      [         1:0] free_buffers,
     input  logic                                     abort_valid,
-    input  logic                      [TagWidth-1:0] abort_tag
+    input  logic                      [TagWidth-1:0] abort_tag,
+    input  logic                                     flush
 );
 
   `ZM_FLAT_STREAM_IN(job_in, job_in, dlw_job_t)
@@ -87,7 +88,8 @@ module zm_dlw_flat
       .done_out    (done_out),
       .free_buffers(free_buffers),
       .abort_valid (abort_valid),
-      .abort_tag   (abort_tag)
+      .abort_tag   (abort_tag),
+      .flush       (flush)
   );
 
 endmodule

@@ -37,7 +37,8 @@ module zm_prec_flat
     output logic         [             1:0] free_buffers,
     output logic                            slot_seen,
     output logic                            framing_error,
-    output logic                            slot_discard
+    output logic                            slot_discard,
+    input  logic                            flush
 );
 
   `ZM_FLAT_STREAM_IN(weight_in, weight_in, weight_beat_t)
@@ -63,7 +64,8 @@ module zm_prec_flat
       .free_buffers (free_buffers),
       .slot_seen    (slot_seen),
       .framing_error(framing_error),
-      .slot_discard (slot_discard)
+      .slot_discard (slot_discard),
+      .flush        (flush)
   );
 
 endmodule
