@@ -54,6 +54,24 @@ main() {
   }
   params=$(build_params "$shell_file")
 
+  # ----------------------------------------------------------------------------
+  # Shell check
+  # ----------------------------------------------------------------------------
+  # Yosys leaves an unconnected input of the unit undriven and removes the logic
+  # behind it, so a shell that misses a port of its unit stops the run here
+  command -v slang > /dev/null || { echo "synth: slang not found for the shell check" >&2; exit 1; }
+  slang_params=$(awk '{ for (i = 1; i < NF; i += 2) printf "-G %s=%s ", $i, $(i + 1) }' <<< "$params")
+  mkdir -p "$work"
+  slang --top "$top" -I "$repo/syn" $slang_params $files > "$work/shell_check.log" 2>&1 \
+    || { cat "$work/shell_check.log" >&2; echo "synth: shell $shell_file does not elaborate" >&2; exit 1; }
+  # Slang names the file relative to the working folder
+  shell_warning="(^|/)$top\\.sv:[0-9]+:[0-9]+: warning"
+  if grep -Eq "$shell_warning" "$work/shell_check.log"; then
+    grep -E -A 2 "$shell_warning" "$work/shell_check.log" >&2
+    echo "synth: shell $shell_file leaves a port of $unit open" >&2
+    exit 1
+  fi
+
   macros=$(awk '{ n = split($1, part, "/"); sub(/\.sv$/, "", part[n]); print part[n] }' \
     "$repo/rtl/common/macros.f")
   macro_lefs=""
