@@ -35,17 +35,24 @@ module zm_inv_flat
     input  logic     downlink_last,
     input  inv_req_t downlink_data,
 
-    // Results
-    output logic      result_valid,
-    input  logic      result_ready,
-    output logic      result_last,
-    output inv_resp_t result_data
+    // Uplink results
+    output logic      ul_result_valid,
+    input  logic      ul_result_ready,
+    output logic      ul_result_last,
+    output inv_resp_t ul_result_data,
+
+    // Downlink results
+    output logic      dl_result_valid,
+    input  logic      dl_result_ready,
+    output logic      dl_result_last,
+    output inv_resp_t dl_result_data
 );
 
   `ZM_FLAT_STREAM_IN(feedback_req, feedback, inv_req_t)
   `ZM_FLAT_STREAM_IN(firstpass_req, firstpass, inv_req_t)
   `ZM_FLAT_STREAM_IN(downlink_req, downlink, inv_req_t)
-  `ZM_FLAT_STREAM_OUT(result, result, inv_resp_t)
+  `ZM_FLAT_STREAM_OUT(ul_result, ul_result, inv_resp_t)
+  `ZM_FLAT_STREAM_OUT(dl_result, dl_result, inv_resp_t)
 
   zm_inv #(
       .NUM_LAYER(NUM_LAYER)
@@ -59,7 +66,8 @@ module zm_inv_flat
       .feedback_req  (feedback_req),
       .firstpass_req (firstpass_req),
       .downlink_req  (downlink_req),
-      .result        (result)
+      .ul_result     (ul_result),
+      .dl_result     (dl_result)
   );
 
 endmodule
