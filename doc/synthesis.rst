@@ -109,6 +109,11 @@ are passed to each top module that declares them, and a leaf also gets the param
 listed for it in ``syn/leaves.txt``. The timing models, the timing reports and the
 summary are written to the unit's folder.
 
+Before the first flow run the shell is elaborated with slang, and the command fails
+when the shell does not elaborate or draws a warning, such as a unit port left without
+a connection. Yosys leaves an unconnected input undriven and removes the logic behind
+it, so a run of such a shell would give the figures of a smaller design.
+
 The flow is asked for the netlist (``1_2_yosys.v``) and not for its database, which
 is a layout input and whose reader takes no parameters on a black-box instance. The
 command fails when a flow run, a timing run or the summary fails.
@@ -234,9 +239,12 @@ not on its own logic.
 6.1 Full-size units
 -------------------
 
-Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large
-SYNTH_MEMORY_LIMIT_KB=9000000``, on the commit given, while other builds shared
-the machine with a load average of 11 to 22 on its eight cores. Cells and area
+Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, on the
+commit given, while other builds shared the machine with a load average of 11 to 22
+on its eight cores. The memory guard was 9 GB (``SYNTH_MEMORY_LIMIT_KB=9000000``)
+for ``zm_demap``, ``zm_ingest``, ``zm_sched`` and ``zm_sched_dl`` and 6 GB
+(``SYNTH_MEMORY_LIMIT_KB=6000000``) for the other units, no more than two of which
+ran at a time. Cells and area
 count every leaf instance. The memory is the largest resident set of one flow run,
 and the run time is the wall-clock time of the flow runs without the timing. The
 worst setup slack covers every path with the port budget of section 4, and the
@@ -255,6 +263,8 @@ zm_ingest    52c8694  2,147,334  236,284.2   3,640 fakeram7_256x256,     12,713,
                                              13 fakeregfile_32x46
 zm_sched     8bef768  319,002    43,499.7    39 fakeregfile_128x64       10,732.3      1.3 GB       42.8 min  -448.5       +376.9
 zm_sched_dl  8bef768  71,866     9,836.6     9 fakeregfile_32x46         741.7         0.4 GB       9.3 min   -713.2       +872.8
+zm_dma_regs  cdf5738  129,074    17,915.1    32 fakeregfile_128x64       8,806.0       0.4 GB       5.3 min   -192.7       +512.9
+zm_mf        cdf5738  2,515,119  315,011.2   45 fakeregfile_32x46        3,708.6       1.9 GB       26.6 min  +392.4       +392.4
 ===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
 
 The sum over the four units of the table is 3,264,449 cells, 386,857.2 um2 of logic
@@ -372,6 +382,50 @@ after 2 minutes, and the runs of ``zm_inv_yscale``, ``zm_inv_resid`` and the uni
 were not reached. ``zm_inv`` therefore has no cell count, area or slack on this
 version, and the own timing of its leaves, which follows the unit run, was not
 run.
+
+The shells of ``zm_gram`` and ``zm_inv`` still had the single output stream that both
+units had before each direction got an output queue of its own, so they did not
+elaborate. They now carry the uplink and downlink streams (``ul_out`` and ``dl_out``,
+``ul_result`` and ``dl_result``). The shells of ``zm_prec`` and ``zm_dlw`` left the
+``flush`` input of the unit without a connection, and slang passed them with a
+warning. The first run of ``zm_prec`` on commit cdf5738 was made with that shell. Its
+netlist held 2,261,621 cells and only the 160 macros of weight bank 0, because Yosys
+had removed bank 1 together with most of the control registers behind the undriven
+input. Its figures are discarded, and ``make synth`` now stops on a shell that draws
+a warning (section 3).
+
+On commit cdf5738 ``zm_dma_regs`` misses the clock by 192.7 ps, with a total
+negative slack of 298.5 ps, and no path inside the unit misses (+512.9 ps). Four
+endpoints miss, all on the port budget. The worst path runs from the input
+``spill_write_data_valid`` through six cells to the output ``spill_write_data_ready``
+at 1,209.7 ps. The write manager (``zm_dma_wr_mgr``) raises the ready of a source only
+when the W register loads its beat, and that load depends on the valid of the same
+source, so a path from input to output has no budget left under section 4. A ready
+taken from registers alone would still follow ``m_axi_wready``, so the budget needs a
+buffer of two beats on each write-data input whose ready comes from its own fill, as
+in ``zm_demap``. The outputs ``cpl_room`` (-51.6 ps) and ``cpl_ready`` (-39.1 ps) of
+the completion ring (``zm_dma_cpl_ring``) start at the head index of the ring
+(``head_q``) and pass the 16-bit difference of head and tail, a carry chain of 11 MAJ
+gates, and the compare with the ring mask, 20 cells to 1,068.6 ps. A registered
+ring-space flag, updated with the head increment of a written record, would mend both.
+The last miss (-15.1 ps) is the path of section 7.2 from ``m_axi_arready`` through the
+AR load enable to bit 31 of the burst address of read client 4 (``g_split[4]``), which
+now starts at the half-cycle input delay. Loading the next burst address into a
+register one cycle ahead, so that the AR handshake only selects it, would take the
+carry chain off that path.
+
+On commit cdf5738 ``zm_mf`` meets the clock with 392.4 ps to spare, and no path
+misses. The worst path starts at a register that synthesis left unnamed and ends at
+the column shift ``next_shift[78]`` of ``zm_mf_array`` at 1,633.1 ps, after 36 cells.
+The RTL loads that shift with the maximum of the block exponents less the exponent of
+one antenna. The worst path
+from an input starts at ``chan_read_rvalid`` and ends at the side data register of
+the channel RAM wrapper in ``zm_mf_fetch`` with 597.6 ps to spare, and the worst
+output (``mf_write_wdata``) has 540.9 ps. The paths inside its 256 ``zm_cmul`` leaves
+have 765.2 ps of slack. The command ended with an error after it had written the
+summary, because ``syn/synth.sh`` had been edited while it ran. The timing was then
+run again with ``ZM_TIMING_ONLY=1``, which gave the same figures and ended without
+error.
 
 6.3 Not run
 -----------
