@@ -264,6 +264,10 @@ zm_ingest    52c8694  2,147,334  236,284.2   3,640 fakeram7_256x256,     12,713,
 zm_sched     8bef768  319,002    43,499.7    39 fakeregfile_128x64       10,732.3      1.3 GB       42.8 min  -448.5       +376.9
 zm_sched_dl  8bef768  71,866     9,836.6     9 fakeregfile_32x46         741.7         0.4 GB       9.3 min   -713.2       +872.8
 zm_dma_regs  cdf5738  129,074    17,915.1    32 fakeregfile_128x64       8,806.0       0.4 GB       5.3 min   -192.7       +512.9
+zm_gram      876c07b  982,356    124,665.1   82 fakeregfile_32x46,       9,051.1       1.6 GB       34.8 min  -372.1       +265.1
+                                             10 fakeregfile_64x64
+zm_prec      4a5882f  2,453,068  298,911.0   320 fakeram7_256x256,       881,591.5     1.7 GB       18.7 min  -675.6       +303.5
+                                             12 fakeregfile_32x46
 zm_mf        cdf5738  2,515,119  315,011.2   45 fakeregfile_32x46        3,708.6       1.9 GB       26.6 min  +392.4       +392.4
 ===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
 
@@ -426,6 +430,43 @@ have 765.2 ps of slack. The command ended with an error after it had written the
 summary, because ``syn/synth.sh`` had been edited while it ran. The timing was then
 run again with ``ZM_TIMING_ONLY=1``, which gave the same figures and ended without
 error.
+
+On commit 876c07b ``zm_gram`` misses the clock by 372.1 ps, with a total negative
+slack of 8,717.2 ps, and no path inside the unit misses (+265.1 ps). Every miss starts
+at an input. The ready of each request and row stream follows the valid of a row
+stream in the same cycle. ``ul_req_ready`` depends on ``ul_rows_valid`` (-372.1 ps),
+because a new uplink request is taken with the last row of the job before it, and
+``dl_req_ready`` depends on ``dl_rows_valid`` (-276.8 ps) through the release of the
+downlink context. ``dl_rows_ready`` (-164.5 ps) and ``ul_rows_ready`` (-158.3 ps)
+follow the valid of their own stream. A buffer of two beats on each row input, whose
+ready comes from its own fill, would take every one of these paths off the port, as
+in ``zm_demap``. The grant of the channel store (``chan_store_gnt``) misses on the
+path of section 7.2, which now starts at the half-cycle input delay. It reaches the
+bypass flag of the result FIFO of ``zm_gram_store`` at -309.2 ps, its fetch flag and
+side data register at up to -304.9 ps and the read enables of its register-file
+macros at -111.9 ps. A register on the grant, or a FIFO push one cycle after the
+grant, would mend it. The worst path inside the unit runs from the read data of an
+accumulator bank of ``zm_gram_array`` through 34 cells to the readout window
+``window_im`` of ``zm_gram_readout`` at 1,760.5 ps. The paths inside its 64 ``zm_cmul``
+leaves have 765.2 ps of slack. This run also ended with the error of the edited
+script after it had written the summary, and its timing was run again with
+``ZM_TIMING_ONLY=1``, with the same figures and no error.
+
+With its shell fixed, ``zm_prec`` was run on commit 4a5882f, whose RTL is that of
+commit cdf5738. It misses the clock by 675.6 ps, with a total negative slack of
+1,536.4 ps, and no path inside the unit misses (+303.5 ps). Every miss runs from an
+input to an output. The worst starts at a slot-number bit of the downlink beat at the
+head of the input (``dl_in_data[514]``) and passes the slot compares of the start
+decision (``slot_older``, a carry chain of MAJ gates) to ``dl_in_ready`` at
+1,692.6 ps, and the same decision gives ``slot_seen`` at -597.5 ps. The slot of the
+head beat goes straight to ``query_slot`` through one buffer (-21.4 ps on each of the
+8 bits), and the ``flush`` input reaches ``weight_in_ready`` through two gates
+(-92.3 ps). A buffer of two beats on ``dl_in``, whose ready comes from its own fill,
+would start the decision, ``slot_seen`` and ``query_slot`` at registers, and the flush
+needs a register before it gates ``weight_in_ready`` and ``dl_in_ready``. The worst
+path inside the unit is that of section 7.2, one bit of ``staged_row`` driving the
+data pins of 160 RAM macros (800 fF) in 1,388 ps and returning to itself through
+its load enable. The paths inside its 256 ``zm_cmul`` leaves have 650.7 ps of slack.
 
 6.3 Not run
 -----------
