@@ -5,7 +5,8 @@
 set -euo pipefail
 
 # The whole script is one function, so that bash has read all of it before
-# the first run starts. An edit to the file during a long run cannot change it.
+# the first run starts. The call and the exit share the last line, so bash reads
+# nothing after it, and an edit to the file during a long run cannot change it.
 main() {
   unit=${1:?unit name, e.g. zm_inv}
   build=${2:-large}
@@ -214,4 +215,4 @@ main() {
     "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" --libs "$lib_files" | tee "$work/summary.txt"
 }
 
-main "$@"
+main "$@"; exit
