@@ -271,13 +271,15 @@ zm_prec      4a5882f  2,453,068  298,911.0   320 fakeram7_256x256,       881,591
 zm_mf        cdf5738  2,515,119  315,011.2   45 fakeregfile_32x46        3,708.6       1.9 GB       26.6 min  +392.4       +392.4
 ===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
 
-The sum over the four units of the table is 3,264,449 cells, 386,857.2 um2 of logic
-and 12,775,136.2 um2 of macros. ``zm_demap`` meets the clock. ``zm_ingest``,
-``zm_sched`` and ``zm_sched_dl`` meet it on every path inside the unit and miss the
-port budget (section 6.2). ``zm_sched`` and ``zm_sched_dl`` were run pinned to two
-cores (``taskset -c 6,7``), and ``zm_sched_dl`` through the shell
+The sum over the eight units of the table is 9,344,066 cells, 1,143,359.6 um2 of
+logic and 13,678,293.4 um2 of macros. ``zm_demap`` and ``zm_mf`` meet the clock.
+``zm_dma_regs``, ``zm_gram``, ``zm_ingest``, ``zm_prec``, ``zm_sched`` and
+``zm_sched_dl`` meet it on every path inside the unit and miss the port budget
+(section 6.2). ``zm_sched`` and ``zm_sched_dl`` were run pinned to two cores
+(``taskset -c 6,7``), and ``zm_sched_dl`` through the shell
 ``syn/zm_sched_dl_flat.sv``. ``zm_dfe`` and ``zm_inv`` have leaf figures only
-(section 6.2), and the other units were not run on this version (section 6.3).
+(section 6.2), and the other units were not run to the end on this version
+(section 6.3).
 
 6.2 Changes and worst paths
 ---------------------------
@@ -481,19 +483,21 @@ zm_dft         Started on the RTL of commit ea15c4d and stopped by hand after 3
                would not run above 5 GB beside the flattened ``zm_ingest`` run,
                which was then above 5 GB. Started again on commit 7cc4aee and
                stopped for lack of time after 7 minutes at 5.3 GB, in the
-               optimization that follows that mapping, before cell mapping.
+               optimization that follows that mapping, before cell mapping. Not
+               started on commit cdf5738, for lack of time.
 zm_dfe         Leaf blocks run. The unit run was stopped for lack of time in the
                cell mapping (section 6.2).
 zm_inv         Four of the seven leaf blocks run. The unit run was not reached
-               (section 6.2).
+               (section 6.2). Its shell has since been given the two result
+               streams of the unit and elaborates, but it has not been run.
 zm_top         Not run. The synthesis scripts have no configuration for the top
                level with the units as black boxes, so the logic between the units
                has not been synthesized or timed.
-zm_mf          Not run on this version. The figures of section 7 were taken on
-zm_dlw         earlier RTL with the quarter-cycle port budget and do not cover
-zm_prec        the paths between units.
-zm_gram
-zm_dma_regs
+zm_dlw         Started with its shell fixed on commit ef86ab7, whose RTL is that of
+               commit cdf5738, and stopped for lack of time after 29 minutes, with
+               2.4 GB in Yosys and 0.7 GB in the mapper, in the cell mapping (Yosys
+               ``abc``). The figures of section 7 were taken on earlier RTL
+               with the quarter-cycle port budget.
 =============  ====================================================================
 
 The small build was not synthesized. The fast corner, hold timing, placement and a
