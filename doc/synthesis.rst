@@ -109,6 +109,11 @@ are passed to each top module that declares them, and a leaf also gets the param
 listed for it in ``syn/leaves.txt``. The timing models, the timing reports and the
 summary are written to the unit's folder.
 
+Before the first flow run the shell is elaborated with slang, and the command fails
+when the shell does not elaborate or draws a warning, such as a unit port left without
+a connection. Yosys leaves an unconnected input undriven and removes the logic behind
+it, so a run of such a shell would give the figures of a smaller design.
+
 The flow is asked for the netlist (``1_2_yosys.v``) and not for its database, which
 is a layout input and whose reader takes no parameters on a black-box instance. The
 command fails when a flow run, a timing run or the summary fails.
@@ -234,9 +239,12 @@ not on its own logic.
 6.1 Full-size units
 -------------------
 
-Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large
-SYNTH_MEMORY_LIMIT_KB=9000000``, on the commit given, while other builds shared
-the machine with a load average of 11 to 22 on its eight cores. Cells and area
+Each unit below was synthesized with ``make synth UNIT=<unit> BUILD=large``, on the
+commit given, while other builds shared the machine with a load average of 11 to 22
+on its eight cores. The memory guard was 9 GB (``SYNTH_MEMORY_LIMIT_KB=9000000``)
+for ``zm_demap``, ``zm_ingest``, ``zm_sched`` and ``zm_sched_dl`` and 6 GB
+(``SYNTH_MEMORY_LIMIT_KB=6000000``) for the other units, no more than two of which
+ran at a time. Cells and area
 count every leaf instance. The memory is the largest resident set of one flow run,
 and the run time is the wall-clock time of the flow runs without the timing. The
 worst setup slack covers every path with the port budget of section 4, and the
@@ -253,13 +261,25 @@ zm_ingest    52c8694  2,147,334  236,284.2   3,640 fakeram7_256x256,     12,713,
                                              784 fakeram7_2048x39,
                                              240 fakeregfile_128x64,
                                              13 fakeregfile_32x46
+zm_sched     8bef768  319,002    43,499.7    39 fakeregfile_128x64       10,732.3      1.3 GB       42.8 min  -448.5       +376.9
+zm_sched_dl  8bef768  71,866     9,836.6     9 fakeregfile_32x46         741.7         0.4 GB       9.3 min   -713.2       +872.8
+zm_dma_regs  cdf5738  129,074    17,915.1    32 fakeregfile_128x64       8,806.0       0.4 GB       5.3 min   -192.7       +512.9
+zm_gram      876c07b  982,356    124,665.1   82 fakeregfile_32x46,       9,051.1       1.6 GB       34.8 min  -372.1       +265.1
+                                             10 fakeregfile_64x64
+zm_prec      4a5882f  2,453,068  298,911.0   320 fakeram7_256x256,       881,591.5     1.7 GB       18.7 min  -675.6       +303.5
+                                             12 fakeregfile_32x46
+zm_mf        cdf5738  2,515,119  315,011.2   45 fakeregfile_32x46        3,708.6       1.9 GB       26.6 min  +392.4       +392.4
 ===========  =======  =========  ==========  ==========================  ============  ===========  ========  ===========  ===========
 
-The sum over the two units of the table is 2,873,581 cells, 333,520.9 um2 of logic
-and 12,763,662.2 um2 of macros. ``zm_demap`` meets the clock. ``zm_ingest`` meets
-it on every path inside the unit and misses the port budget on its combinational
-read grants (section 6.2). ``zm_dfe`` and ``zm_inv`` have leaf figures only
-(section 6.2), and the other units were not run on this version (section 6.3).
+The sum over the eight units of the table is 9,344,066 cells, 1,143,359.6 um2 of
+logic and 13,678,293.4 um2 of macros. ``zm_demap`` and ``zm_mf`` meet the clock.
+``zm_dma_regs``, ``zm_gram``, ``zm_ingest``, ``zm_prec``, ``zm_sched`` and
+``zm_sched_dl`` meet it on every path inside the unit and miss the port budget
+(section 6.2). ``zm_sched`` and ``zm_sched_dl`` were run pinned to two cores
+(``taskset -c 6,7``), and ``zm_sched_dl`` through the shell
+``syn/zm_sched_dl_flat.sv``. ``zm_dfe`` and ``zm_inv`` have leaf figures only
+(section 6.2), and the other units were not run to the end on this version
+(section 6.3).
 
 6.2 Changes and worst paths
 ---------------------------
@@ -324,6 +344,41 @@ when it was stopped for lack of time. ``zm_dfe`` therefore has no cell count,
 area or slack, and the own timing of its leaves, which follows the unit run, was
 not run.
 
+On commit 8bef768 ``zm_sched`` misses the clock by 448.5 ps, with a total negative
+slack of 1,755,377.6 ps, and no path inside the unit misses (+376.9 ps). The worst
+path starts at the input ``delta_data[34]``, bit 0 of the job tag of a Delta record,
+at 1,017 ps. Fourteen buffers in series, each with a fanout of 10, spread the bit to
+the tag compares of the 96 jobs, which takes 784 ps. The compare of one job
+(an XOR2 and three OR gates, 267 ps) gives the decrement of its owed-Delta count
+``job_delta_owed``, and the 8-bit sum of the count, the layer counts of ``eq_cmd``
+and ``fb_cmd`` and the decrement (a carry chain of four MAJ gates, 395 ps) reaches
+bit 7 of the count of job 37 (``job_delta_owed[303]``) at 2,463.6 ps. Of the 5,692
+endpoints that miss on paths from an input, 699 are bits of ``job_delta_owed``, from
+``delta_data``, and 4,425 start at ``gram_spill_data``. Its tag bit 0
+(``gram_spill_data[271]``) passes eight buffers in series, the compares of the spill
+entries and the pick of the response entry, to the outstanding-write counts of
+``zm_sched_spill`` (``outstanding[30]`` at -411.0 ps), and it misses on 4,352 bits
+of ``write_entries`` as well. On outputs, ``ul_desc_ready`` misses by 161.7 ps on a
+path of 26 cells from ``entry_state[7]``. The input-to-output paths ``gram_spill_data``
+to ``gram_spill_ready`` (-161.4 ps), ``noise_data_valid`` to ``gram_rows_valid``
+(-89.7 ps), ``noise_data_data`` to the 521 bits of ``gram_rows_data`` (-52.1 ps),
+``llr_out_ready`` to ``llr_in_ready`` (-73.5 ps) and ``cpl_room`` to ``cpl_valid``
+(-59.0 ps) miss as well, because a path through the unit from input to output has no
+budget left under section 4. The buffer chains are those of synthesis before
+placement, which builds a tree instead.
+
+On commit 8bef768 ``zm_sched_dl`` misses the clock by 713.2 ps, with a total negative
+slack of 2,896.6 ps, and no path inside the unit misses (+872.8 ps). The worst path
+runs from the input ``query_slot[0]`` to the output ``query_queued``. Three buffers
+drive the slot to the 64 job entries, where each entry compares its slot with the
+query for equal or older (``slot_older``, a carry chain of five MAJ gates), and an
+OR tree of four levels over the 64 entries ends at 1,730.2 ps. The input-to-output
+paths from the abort inputs to ``abort_out_tag`` (up to -265.6 ps) and
+``abort_out_valid`` (-188.0 ps) miss as well, because ``abort_out_tag`` selects
+between ``abort_tag`` and the tag of the owed entry. The owed counts of
+``zm_sched_dl_owed`` (``done_owed``) meet the budget from an input with 0.8 ps to
+spare.
+
 The leaf runs of ``zm_inv``, on the RTL of commit b4fedb9, ran one after the other.
 The product-engine lane gave 144,549 cells and 18,072.2 um2 in 12.3 minutes at
 1.0 GB, the LDL^H lane 9,828 cells and 1,179.4 um2, and the pivot reciprocal
@@ -333,6 +388,87 @@ after 2 minutes, and the runs of ``zm_inv_yscale``, ``zm_inv_resid`` and the uni
 were not reached. ``zm_inv`` therefore has no cell count, area or slack on this
 version, and the own timing of its leaves, which follows the unit run, was not
 run.
+
+The shells of ``zm_gram`` and ``zm_inv`` still had the single output stream that both
+units had before each direction got an output queue of its own, so they did not
+elaborate. They now carry the uplink and downlink streams (``ul_out`` and ``dl_out``,
+``ul_result`` and ``dl_result``). The shells of ``zm_prec`` and ``zm_dlw`` left the
+``flush`` input of the unit without a connection, and slang passed them with a
+warning. The first run of ``zm_prec`` on commit cdf5738 was made with that shell. Its
+netlist held 2,261,621 cells and only the 160 macros of weight bank 0, because Yosys
+had removed bank 1 together with most of the control registers behind the undriven
+input. Its figures are discarded, and ``make synth`` now stops on a shell that draws
+a warning (section 3).
+
+On commit cdf5738 ``zm_dma_regs`` misses the clock by 192.7 ps, with a total
+negative slack of 298.5 ps, and no path inside the unit misses (+512.9 ps). Four
+endpoints miss, all on the port budget. The worst path runs from the input
+``spill_write_data_valid`` through six cells to the output ``spill_write_data_ready``
+at 1,209.7 ps. The write manager (``zm_dma_wr_mgr``) raises the ready of a source only
+when the W register loads its beat, and that load depends on the valid of the same
+source, so a path from input to output has no budget left under section 4. A ready
+taken from registers alone would still follow ``m_axi_wready``, so the budget needs a
+buffer of two beats on each write-data input whose ready comes from its own fill, as
+in ``zm_demap``. The outputs ``cpl_room`` (-51.6 ps) and ``cpl_ready`` (-39.1 ps) of
+the completion ring (``zm_dma_cpl_ring``) start at the head index of the ring
+(``head_q``) and pass the 16-bit difference of head and tail, a carry chain of 11 MAJ
+gates, and the compare with the ring mask, 20 cells to 1,068.6 ps. A registered
+ring-space flag, updated with the head increment of a written record, would mend both.
+The last miss (-15.1 ps) is the path of section 7.2 from ``m_axi_arready`` through the
+AR load enable to bit 31 of the burst address of read client 4 (``g_split[4]``), which
+now starts at the half-cycle input delay. Loading the next burst address into a
+register one cycle ahead, so that the AR handshake only selects it, would take the
+carry chain off that path.
+
+On commit cdf5738 ``zm_mf`` meets the clock with 392.4 ps to spare, and no path
+misses. The worst path starts at a register that synthesis left unnamed and ends at
+the column shift ``next_shift[78]`` of ``zm_mf_array`` at 1,633.1 ps, after 36 cells.
+The RTL loads that shift with the maximum of the block exponents less the exponent of
+one antenna. The worst path
+from an input starts at ``chan_read_rvalid`` and ends at the side data register of
+the channel RAM wrapper in ``zm_mf_fetch`` with 597.6 ps to spare, and the worst
+output (``mf_write_wdata``) has 540.9 ps. The paths inside its 256 ``zm_cmul`` leaves
+have 765.2 ps of slack. The command ended with an error after it had written the
+summary, because ``syn/synth.sh`` had been edited while it ran. The timing was then
+run again with ``ZM_TIMING_ONLY=1``, which gave the same figures and ended without
+error.
+
+On commit 876c07b ``zm_gram`` misses the clock by 372.1 ps, with a total negative
+slack of 8,717.2 ps, and no path inside the unit misses (+265.1 ps). Every miss starts
+at an input. The ready of each request and row stream follows the valid of a row
+stream in the same cycle. ``ul_req_ready`` depends on ``ul_rows_valid`` (-372.1 ps),
+because a new uplink request is taken with the last row of the job before it, and
+``dl_req_ready`` depends on ``dl_rows_valid`` (-276.8 ps) through the release of the
+downlink context. ``dl_rows_ready`` (-164.5 ps) and ``ul_rows_ready`` (-158.3 ps)
+follow the valid of their own stream. A buffer of two beats on each row input, whose
+ready comes from its own fill, would take every one of these paths off the port, as
+in ``zm_demap``. The grant of the channel store (``chan_store_gnt``) misses on the
+path of section 7.2, which now starts at the half-cycle input delay. It reaches the
+bypass flag of the result FIFO of ``zm_gram_store`` at -309.2 ps, its fetch flag and
+side data register at up to -304.9 ps and the read enables of its register-file
+macros at -111.9 ps. A register on the grant, or a FIFO push one cycle after the
+grant, would mend it. The worst path inside the unit runs from the read data of an
+accumulator bank of ``zm_gram_array`` through 34 cells to the readout window
+``window_im`` of ``zm_gram_readout`` at 1,760.5 ps. The paths inside its 64 ``zm_cmul``
+leaves have 765.2 ps of slack. This run also ended with the error of the edited
+script after it had written the summary, and its timing was run again with
+``ZM_TIMING_ONLY=1``, with the same figures and no error.
+
+With its shell fixed, ``zm_prec`` was run on commit 4a5882f, whose RTL is that of
+commit cdf5738. It misses the clock by 675.6 ps, with a total negative slack of
+1,536.4 ps, and no path inside the unit misses (+303.5 ps). Every miss runs from an
+input to an output. The worst starts at a slot-number bit of the downlink beat at the
+head of the input (``dl_in_data[514]``) and passes the slot compares of the start
+decision (``slot_older``, a carry chain of MAJ gates) to ``dl_in_ready`` at
+1,692.6 ps, and the same decision gives ``slot_seen`` at -597.5 ps. The slot of the
+head beat goes straight to ``query_slot`` through one buffer (-21.4 ps on each of the
+8 bits), and the ``flush`` input reaches ``weight_in_ready`` through two gates
+(-92.3 ps). A buffer of two beats on ``dl_in``, whose ready comes from its own fill,
+would start the decision, ``slot_seen`` and ``query_slot`` at registers, and the flush
+needs a register before it gates ``weight_in_ready`` and ``dl_in_ready``. The worst
+path inside the unit is that of section 7.2, one bit of ``staged_row`` driving the
+data pins of 160 RAM macros (800 fF) in 1,388 ps and returning to itself through
+its load enable. The paths inside its 256 ``zm_cmul`` leaves have 650.7 ps of slack.
 
 6.3 Not run
 -----------
@@ -347,20 +483,21 @@ zm_dft         Started on the RTL of commit ea15c4d and stopped by hand after 3
                would not run above 5 GB beside the flattened ``zm_ingest`` run,
                which was then above 5 GB. Started again on commit 7cc4aee and
                stopped for lack of time after 7 minutes at 5.3 GB, in the
-               optimization that follows that mapping, before cell mapping.
+               optimization that follows that mapping, before cell mapping. Not
+               started on commit cdf5738, for lack of time.
 zm_dfe         Leaf blocks run. The unit run was stopped for lack of time in the
                cell mapping (section 6.2).
 zm_inv         Four of the seven leaf blocks run. The unit run was not reached
-               (section 6.2).
+               (section 6.2). Its shell has since been given the two result
+               streams of the unit and elaborates, but it has not been run.
 zm_top         Not run. The synthesis scripts have no configuration for the top
                level with the units as black boxes, so the logic between the units
                has not been synthesized or timed.
-zm_mf          Not run on this version. The figures of section 7 were taken on
-zm_dlw         earlier RTL with the quarter-cycle port budget and do not cover
-zm_prec        the paths between units.
-zm_sched
-zm_gram
-zm_dma_regs
+zm_dlw         Started with its shell fixed on commit ef86ab7, whose RTL is that of
+               commit cdf5738, and stopped for lack of time after 29 minutes, with
+               2.4 GB in Yosys and 0.7 GB in the mapper, in the cell mapping (Yosys
+               ``abc``). The figures of section 7 were taken on earlier RTL
+               with the quarter-cycle port budget.
 =============  ====================================================================
 
 The small build was not synthesized. The fast corner, hold timing, placement and a
