@@ -104,7 +104,7 @@ packages these use and runs `make ci`.
 
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
-test and thirty-seven small-build top-level tests chosen so that each feature keeps one case in the
+test and forty-one small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. The large-build top-level cases, `top_multi_job_large` among them, are in the
 `full` group, because the large top-level model alone takes about 22 processor-minutes to build,
 which the two-core limit of `.ci/run` does not leave. The large build is linted and elaborated in
@@ -126,7 +126,8 @@ every run, and every unit has large-build tests in `make test`. The tests are li
 | Downlink, exact and Neumann mode, 20 dB power spread | `top_dl_exact_small`, `top_dl_neumann_small`, `top_dl_neumann_spread_small` |
 | Downlink share of zm_gram and zm_inv beside loaded uplink slots | `top_dl_share_short_small`, `top_dl_grant_share_short_small` |
 | Slot start while a descriptor of its slot is in validation or waits for a slot entry, a lost slot ended at the newer slot's start | `top_sched_entries_full_small`, `top_sched_missing_at_start_small` |
-| Flush with a downlink job held for its slot, the downlink queue after `ABORT_ALL`, a flush during channel table reads | `top_dl_flush_open_small`, `top_dl_abort_all_queue_small`, `top_ul_flush_reads_small` |
+| A queued job aborted while the stream of the slot ahead is paused | `top_abort_queued_paused_small` |
+| Flush with a downlink job held for its slot, a flush that cuts an open downlink slot before the next, the downlink queue after `ABORT_ALL`, a flush during channel table reads | `top_dl_flush_open_small`, `top_dl_flush_open_next_small`, `_early_small`, `_late_small`, `top_dl_abort_all_queue_small`, `top_ul_flush_reads_small` |
 | Reset falling between clock edges with transfers waiting on every output | `top_reset_between_edges_small` |
 | One output held while the other direction keeps its pace | `top_dliq_stall_paced_short_small`, `top_llr_stall_paced_short_small` |
 
@@ -265,7 +266,7 @@ The unit figures below were measured in simulation by the named tests, which `ma
 (the zm_ingest line rate by `make test-long`). The target figures and the synthesis figures were
 measured by the make targets named in the table, outside the per-landing run. The synthesis
 figures are those of the netlist before placement, timed at the slow corner against the
-2,034 ps clock (`doc/synthesis.rst`, section 6). The zm_demap, zm_ingest, zm_dfe and zm_inv rows were measured on this version, on the commits named in them, with half of the cycle left to the neighbour on each side of a port. The zm_dma_regs and zm_gram runs were made on the RTL of commit 17f7c02, the zm_sched run on the RTL of commit dce911b, the zm_dlw and zm_prec runs on the commits named in their rows and the zm_mf run on earlier RTL, all with a quarter of the cycle left to the neighbour (`doc/synthesis.rst`, section 7).
+2,034 ps clock (`doc/synthesis.rst`, section 6). The zm_demap, zm_ingest, zm_dfe, zm_inv, zm_sched, zm_sched_dl, zm_dma_regs, zm_gram, zm_prec and zm_mf rows were measured on this version, on the commits named in them, with half of the cycle left to the neighbour on each side of a port. The zm_dlw run was made on the commit named in its row, with a quarter of the cycle left to the neighbour (`doc/synthesis.rst`, section 7).
 
 | Figure | Build | Measured | Test or target |
 |---|---|---|---|
@@ -308,19 +309,20 @@ figures are those of the netlist before placement, timed at the slow corner agai
 | First-pass SINR, bit-true model against double precision, 100 channels of 4 PRBs, mean over the draws of the worst layer and worst layer of a single draw (target 0.3 dB and 1 dB, judged by `make measure-sinr`) | large | OFDM -0.006 and -0.028 dB (20 dB SNR), -0.072 and -0.152 dB (30 dB SNR); DFT-s -0.011 and -0.049 dB, -0.130 and -0.280 dB, measured SINR, target met on commit ddf7310 | `make measure-sinr`, which runs `measure_sinr_top.py --build large --draws 100` for OFDM and DFT-s at seed 1 on the bit-true model |
 | Uncoded BER per pass, bit-true model against the double-precision IB-DFE, Eb/N0 at BER 1e-2 and 1e-3 (target within 0.5 dB at every pass, pass 2 below pass 1) | small | passes 1 to 4 within 0.01 dB, pass 2 5.94 dB and 8.75 dB against pass 1 6.76 dB and 10.20 dB, on the model with the feedback gap of this version | `make measure-iteration` |
 | Exact-mode sum rate against ideal ZF, bit-true model, 200 i.i.d. Rayleigh PRBs, 20 and 30 dB (target within 1%) | large / small | 0.9998 to 1.0002 / 0.9999 to 1.0002 | `make measure-precoder` |
-| zm_mf cells, area and worst setup slack, before placement | large | 2,513,275 cells, 0.319 mm², +394 ps, before the channel queue was deepened from 8 to 16 words | `make synth UNIT=zm_mf BUILD=large` |
-| zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 128,886 cells, 17,853.9 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), +451.4 ps from `m_axi_arready` through the AR load enable to the burst address counter of read client 0, 0.4 GB, 3.8 min | `make synth UNIT=zm_dma_regs BUILD=large` |
-| zm_sched cells, logic area, macros, worst setup slack, before placement | large | 295,547 cells, 40,418.4 µm² of logic, 39 fakeregfile_128x64 (10,732.3 µm²), +126.2 ps from the job tag of a spilled Gram beat through its entry lookup to an outstanding-write count of the spill unit, 1.3 GB, 61 min | `make synth UNIT=zm_sched BUILD=large` |
-| zm_gram cells, logic area, macros, worst setup slack, before placement | large | 972,220 cells with 64 zm_cmul leaves, 123,016.0 µm² of logic, 82 fakeregfile_32x46 (6,757.9 µm²), +196.0 ps from `chan_store_gnt` through a buffer of 55 loads to the bypass flag of the result FIFO RAM, 1.5 GB, 24 min | `make synth UNIT=zm_gram BUILD=large` |
-| zm_dlw cells, logic area, macros, worst setup slack, before placement | large | 1,087,378 cells with 64 zm_cmul leaves, 137,797.7 µm² of logic, 57 fakeregfile_128x64 and 13 fakeregfile_32x46 (16,757.1 µm²), +116.0 ps from the registered exponents through the maximum tree of zm_dlw_array to a column shift, 2.5 GB, 28 min, commit 0269ec8, before the output stage gained its scaled W store and its own norm-step module, which have not been synthesized | `make synth UNIT=zm_dlw BUILD=large` |
-| zm_prec cells, logic area, macros, worst setup slack, before placement | large | 2,454,129 cells with 256 zm_cmul leaves, 298,980.3 µm² of logic, 320 fakeram7_256x256 and 12 fakeregfile_32x46 (881,591.5 µm²), +353.0 ps on the staged write row of the weight store, one register bit driving 160 RAM macros, 1.7 GB, 9.0 min, commit 161857b | `make synth UNIT=zm_prec BUILD=large` |
+| zm_mf cells, logic area, macros, worst setup slack, before placement | large | 2,515,119 cells, 315,011.2 µm² of logic, 45 fakeregfile_32x46 (3,708.6 µm²), +392.4 ps from a register to the column shift of zm_mf_array, 1.9 GB, 26.6 min, commit cdf5738 | `make synth UNIT=zm_mf BUILD=large` |
+| zm_dma_regs cells, logic area, macros, worst setup slack, before placement | large | 129,074 cells, 17,915.1 µm² of logic, 32 fakeregfile_128x64 (8,806.0 µm²), -192.7 ps from `spill_write_data_valid` to `spill_write_data_ready`, +512.9 ps on paths that touch no port, 0.4 GB, 5.3 min, commit cdf5738 | `make synth UNIT=zm_dma_regs BUILD=large` |
+| zm_sched cells, logic area, macros, worst setup slack, before placement | large | 319,002 cells, 43,499.7 µm² of logic, 39 fakeregfile_128x64 (10,732.3 µm²), -448.5 ps from `delta_data` to the owed-Delta counts, +376.9 ps on paths that touch no port, 1.3 GB, 42.8 min, commit 8bef768 | `make synth UNIT=zm_sched BUILD=large` |
+| zm_sched_dl cells, logic area, macros, worst setup slack, before placement | large | 71,866 cells, 9,836.6 µm² of logic, 9 fakeregfile_32x46 (741.7 µm²), -713.2 ps from `query_slot` to `query_queued`, +872.8 ps on paths that touch no port, 0.4 GB, 9.3 min, commit 8bef768 | `make synth UNIT=zm_sched_dl BUILD=large` |
+| zm_gram cells, logic area, macros, worst setup slack, before placement | large | 982,356 cells with 64 zm_cmul leaves, 124,665.1 µm² of logic, 82 fakeregfile_32x46 and 10 fakeregfile_64x64 (9,051.1 µm²), -372.1 ps from `ul_rows_valid` to `ul_req_ready`, +265.1 ps on paths that touch no port, 1.6 GB, 34.8 min, commit 876c07b | `make synth UNIT=zm_gram BUILD=large` |
+| zm_dlw cells, logic area, macros, worst setup slack, before placement | large | 1,087,378 cells with 64 zm_cmul leaves, 137,797.7 µm² of logic, 57 fakeregfile_128x64 and 13 fakeregfile_32x46 (16,757.1 µm²), +116.0 ps from the registered exponents through the maximum tree of zm_dlw_array to a column shift, 2.5 GB, 28 min, commit 0269ec8, before the output stage gained its scaled W store and its own norm-step module, which have not been synthesized. A run on commit ef86ab7 was stopped for lack of time after 29 min, 14 of them in ABC cell mapping | `make synth UNIT=zm_dlw BUILD=large` |
+| zm_prec cells, logic area, macros, worst setup slack, before placement | large | 2,453,068 cells with 256 zm_cmul leaves, 298,911.0 µm² of logic, 320 fakeram7_256x256 and 12 fakeregfile_32x46 (881,591.5 µm²), -675.6 ps from the slot number of the head beat of `dl_in_data` through the slot compares to `dl_in_ready`, +303.5 ps on paths that touch no port, 1.7 GB, 18.7 min, commit 4a5882f | `make synth UNIT=zm_prec BUILD=large` |
 | zm_demap cells, logic area, macros, worst setup slack, before placement | large | 726,247 cells with 8 zm_demap_llr and 8 zm_demap_soft leaves, 97,236.7 µm² of logic, 176 fakeregfile_128x64 and 8 fakeregfile_64x64 (50,267.7 µm²), +413.1 ps from `soft_out_ready` through the soft FIFO pop of lane 1 to its read pointer, +416.1 ps on paths that touch no port, 1.3 GB, 10.6 min, commit 4e47615 | `make synth UNIT=zm_demap BUILD=large` |
 | zm_ingest cells, logic area, macros, worst setup slack, before placement | large | 2,147,334 cells with 168 zm_ram_sp and 5 zm_ram_1r1w leaves, 236,284.2 µm² of logic, 3,640 fakeram7_256x256, 784 fakeram7_2048x39, 240 fakeregfile_128x64 and 13 fakeregfile_32x46 (12,713,394.5 µm²), -486.6 ps on the combinational grant from `antenna_read_addr` to `antenna_read_gnt`, +172.6 ps on paths that touch no port, 1.1 GB, 8.8 min, commit 52c8694 | `make synth UNIT=zm_ingest BUILD=large` |
 | zm_dfe synthesis | large | No unit figures. Its 256 array products are now zm_cmul leaves, 8,070 cells and 973.7 µm² with plain operands and 8,019 cells and 976.0 µm² with the first operand conjugated. The unit run with the leaves as black boxes was stopped for lack of time after 37 min in the cell mapping, at 6.3 GB in Yosys and 2.1 GB in the mapper, commit ea15c4d | `make synth UNIT=zm_dfe BUILD=large` |
 | zm_inv synthesis | large | No unit figures. Leaf runs on this version: product-engine lane 144,549 cells (18,072.2 µm², 12.3 min, 1.0 GB), LDL^H lane 9,828 cells, pivot reciprocal 7,132 cells, Neumann unit 213,323 cells (29,365.6 µm², 21.2 min, 1.9 GB). zm_inv_form was stopped for lack of time, and zm_inv_yscale, zm_inv_resid and the unit remainder were not reached, commit b4fedb9 | `make synth UNIT=zm_inv BUILD=large` |
-| zm_dft, zm_top synthesis | large | Not run on this version. zm_dft was stopped by hand after 3 min at 4.7 GB to keep within the memory share, and a second run was stopped for lack of time after 7 min at 5.3 GB, before cell mapping. A third run on the RTL of commit 8ff9d1c was stopped for lack of time after 46 min in ABC technology mapping. No configuration exists for zm_top with the units as black boxes | `make synth UNIT=zm_dft BUILD=large` |
-| Synthesis sum over the units with figures on this version | large | zm_demap (commit 4e47615) and zm_ingest (commit 52c8694): 2,873,581 cells, 333,520.9 µm² of logic, 12,763,662.2 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
-| Synthesis sum over the units of earlier versions | large | zm_dma_regs and zm_gram (commit 17f7c02), zm_sched (commit dce911b), zm_dlw (commit 0269ec8) and zm_prec (commit 161857b): 4,938,160 cells, 618,066.3 µm² of logic, 924,644.8 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
+| zm_dft, zm_top synthesis | large | Not run on this version. zm_dft was stopped by hand after 3 min at 4.7 GB to keep within the memory share, and a second run was stopped for lack of time after 7 min at 5.3 GB, before cell mapping. A third run on the RTL of commit 8ff9d1c was stopped for lack of time after 46 min in ABC technology mapping. It was not started on commit cdf5738. No configuration exists for zm_top with the units as black boxes | `make synth UNIT=zm_dft BUILD=large` |
+| Synthesis sum over the units with figures on this version | large | zm_demap, zm_ingest, zm_sched, zm_sched_dl, zm_dma_regs, zm_gram, zm_prec and zm_mf, on the commits of their rows: 9,344,066 cells, 1,143,359.6 µm² of logic, 13,678,293.4 µm² of macros | `make synth UNIT=<unit> BUILD=large` |
+| Synthesis of earlier versions | large | zm_dlw (commit 0269ec8): 1,087,378 cells, 137,797.7 µm² of logic, 16,757.1 µm² of macros | `make synth UNIT=zm_dlw BUILD=large` |
 
 ## Known issues
 
