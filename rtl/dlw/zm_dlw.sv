@@ -23,10 +23,11 @@ module zm_dlw
     zm_stream_if.source weight_out,
     zm_stream_if.source done_out,
 
-    input logic [         1:0] free_buffers,
-    input logic                abort_valid,
-    input logic [TagWidth-1:0] abort_tag,
-    input logic                flush
+    input  logic [         1:0] free_buffers,
+    input  logic                abort_valid,
+    input  logic [TagWidth-1:0] abort_tag,
+    input  logic                flush,
+    output logic                slot_open
 );
 
   localparam int unsigned HDepth = NumPrbSlot * NUM_ANT;
@@ -96,7 +97,8 @@ module zm_dlw
       .job_singular    (job_singular),
       .job_residual    (job_residual),
       .job_fallback    (job_fallback),
-      .oldest_job      (oldest_job)
+      .oldest_job      (oldest_job),
+      .slot_open       (slot_open)
   );
 
   // --------------------------------------------------------------------------
@@ -108,6 +110,8 @@ module zm_dlw
   logic                           slot_record_taken;
   logic                           gram_issued;
   logic                           prb_start;
+  logic                           skip_start;
+  logic      [  JobSlotWidth-1:0] skip_job;
   logic                           h_wr_en;
   logic      [$clog2(HDepth)-1:0] h_wr_addr;
   logic      [        HWidth-1:0] h_wr_data;
@@ -141,6 +145,8 @@ module zm_dlw
       .slot_meta        (slot_meta),
       .gram_issued      (gram_issued),
       .prb_start        (prb_start),
+      .skip_start      (skip_start),
+      .skip_job        (skip_job),
       .row_error        (row_error),
       .row_error_job    (row_error_job)
   );
@@ -331,6 +337,8 @@ module zm_dlw
       .slot_record_taken(slot_record_taken),
       .flush            (flush),
       .prb_start        (prb_start),
+      .skip_start      (skip_start),
+      .skip_job        (skip_job),
       .weight_out       (weight_out),
       .done_out         (done_out)
   );

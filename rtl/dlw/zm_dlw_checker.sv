@@ -20,6 +20,9 @@ module zm_dlw_checker
     input logic                  record_take,
     input logic                  job_end_take,
     input logic                  queue_push,
+    input logic                  skip_start,
+    input logic                  out_busy,
+    input logic                  skip_prb,
     input logic [           3:0] queue_count,
     input logic                  gain_start,
     input logic                  gain_busy,
@@ -73,6 +76,15 @@ module zm_dlw_checker
   assert property (@(posedge clk) disable iff (!rst_n) row_take |-> record_open_q)
   else $error("zm_dlw: weight row before its job record");
 
+  // An aborted job passes alone as its job record and takes no PRB
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_start |-> !out_busy)
+  else $error("zm_dlw: record of an aborted job pushed behind beats of another job");
+
+  a_skip_no_prb :
+  assert property (@(posedge clk) disable iff (!rst_n) !skip_prb)
+  else $error("zm_dlw: PRB started for a job that came aborted");
+
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_push |-> queue_count < 4'(OutQueueDepth))
@@ -109,6 +121,10 @@ bind zm_dlw zm_dlw_checker u_zm_dlw_checker (
                   weight_out.data.kind == zm_prec_pkg::WEIGHT_JOB),
     .job_end_take(weight_out.valid && weight_out.ready && u_out.out_q.job_end),
     .queue_push(u_out.queue_push),
+    .skip_start(u_issue.skip_start),
+    .out_busy(u_out.issue_record || u_out.weight_valid_q || u_out.inflight_q != '0 ||
+              u_out.queue_count != '0 || u_out.row_state_q != 2'd0),
+    .skip_prb(u_issue.start && u_issue.job.aborted),
     .queue_count(u_out.queue_count),
     .gain_start(u_out.norm_handoff),
     .gain_busy(u_out.gain_busy),

@@ -38,6 +38,8 @@ module zm_dlw_issue
     output prb_meta_t [  NumPrbSlot-1:0] slot_meta,
     output logic                         gram_issued,
     output logic                         prb_start,
+    output logic                         skip_start,
+    output logic      [JobSlotWidth-1:0] skip_job,
     output logic                         row_error,
     output logic      [JobSlotWidth-1:0] row_error_job
 );
@@ -64,6 +66,7 @@ module zm_dlw_issue
   logic                          first_prb;
   logic                          slot_gate;
   logic                          job_end;
+  logic                          job_ready;
   logic     [    NumJobSlot-1:0] job_issued_q;
   dlw_job_t                      job;
 
@@ -72,10 +75,15 @@ module zm_dlw_issue
   assign job_end = prb_index_q == job.prb_count - PrbWidth'(1);
   assign slot_gate = !(first_prb && job_slot_first[job_q]) ||
       (free_buffers != '0 && slots_waiting_q == '0);
-  assign start = job_valid[job_q] && !job_issued_q[job_q] && !chan_pending_q && !gram_pending_q &&
-      slots_used_q < SlotCountWidth'(NumPrbSlot) && banks_used_q < 2'(NumGramBank) && slot_gate &&
-      !flush;
+  assign job_ready = job_valid[job_q] && !job_issued_q[job_q] && slot_gate && !flush;
+  assign start = job_ready && !job.aborted && !chan_pending_q && !gram_pending_q &&
+      slots_used_q < SlotCountWidth'(NumPrbSlot) && banks_used_q < 2'(NumGramBank);
   assign prb_start = start;
+
+  // A job that comes aborted sends only its job record. It takes no PRB and waits until every
+  // older job has sent its done record, so that the record follows their rows.
+  assign skip_start = job_ready && job.aborted && job_q == oldest_job;
+  assign skip_job   = job_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,6 +96,9 @@ module zm_dlw_issue
       chan_pending_q  <= 1'b0;
       gram_pending_q  <= 1'b0;
     end else begin
+      if (skip_start) begin
+        job_q <= job_q + JobSlotWidth'(1);
+      end
       if (start) begin
         chan_pending_q <= 1'b1;
         gram_pending_q <= 1'b1;
@@ -104,7 +115,8 @@ module zm_dlw_issue
       end
       slots_used_q <= slots_used_q + SlotCountWidth'(start) - SlotCountWidth'(slot_release);
       banks_used_q <= banks_used_q + 2'(start) - 2'(bank_release);
-      slots_waiting_q <= slots_waiting_q + 2'(start && first_prb && job_slot_first[job_q]) -
+      slots_waiting_q <= slots_waiting_q +
+          2'((start || skip_start) && first_prb && job_slot_first[job_q]) -
           2'(slot_record_taken);
 
       // A flush drops the job records still to be taken and ends every job of the table,
@@ -123,7 +135,7 @@ module zm_dlw_issue
     if (!rst_n) begin
       job_issued_q <= '0;
     end else begin
-      if (start && job_end) begin
+      if ((start && job_end) || skip_start) begin
         job_issued_q[job_q] <= 1'b1;
       end
       if (release_job) begin

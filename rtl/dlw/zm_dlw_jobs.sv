@@ -45,7 +45,8 @@ module zm_dlw_jobs
     output logic     [  NumJobSlot-1:0][         15:0] job_singular,
     output logic     [  NumJobSlot-1:0][         15:0] job_residual,
     output logic     [  NumJobSlot-1:0][         15:0] job_fallback,
-    output logic     [JobSlotWidth-1:0]                oldest_job
+    output logic     [JobSlotWidth-1:0]                oldest_job,
+    output logic                                       slot_open
 );
 
   localparam int unsigned LayerIndexWidth = $clog2(NUM_LAYER);
@@ -67,6 +68,7 @@ module zm_dlw_jobs
   assign job_in.ready = rst_n && (used_q < CountWidth'(NumJobSlot)) && !power_busy_q;
   assign accept       = job_in.valid && job_in.ready;
   assign oldest_job   = head_q;
+  assign slot_open    = !after_last_q;
 
   always_comb begin
     incoming = job_in.data;

@@ -52,8 +52,10 @@ module zm_dlw_out
     output logic                                     slot_record_taken,
 
     // Flush
-    input logic flush,
-    input logic prb_start,
+    input logic                    flush,
+    input logic                    prb_start,
+    input logic                    skip_start,
+    input logic [JobSlotWidth-1:0] skip_job,
 
     zm_stream_if.source weight_out,
     zm_stream_if.source done_out
@@ -482,7 +484,11 @@ module zm_dlw_out
   logic         head_valid;
   logic         head_take;
   weight_beat_t record_beat;
+  weight_beat_t skip_beat;
   weight_beat_t row_beat;
+  dlw_job_t     skip_record;
+
+  assign skip_record = job_record[skip_job];
 
   always_comb begin
     record_beat                 = '0;
@@ -494,6 +500,13 @@ module zm_dlw_out
     record_beat.job.num_layers  = job.num_layers;
     record_beat.job.aborted     = 1'b0;
 
+    skip_beat                  = record_beat;
+    skip_beat.job.tag          = skip_record.tag;
+    skip_beat.job.slot_num     = skip_record.slot_num;
+    skip_beat.job.prb_start    = skip_record.prb_start;
+    skip_beat.job.prb_count    = skip_record.prb_count;
+    skip_beat.job.num_layers   = skip_record.num_layers;
+
     row_beat                    = '0;
     row_beat.kind               = WEIGHT_ROW;
     row_beat.prb                = row_meta_q.prb;
@@ -502,11 +515,17 @@ module zm_dlw_out
     row_beat.row[NUM_LAYER-1:0] = weight_q;
   end
 
-  assign queue_push = issue_record || weight_valid_q;
+  assign queue_push = issue_record || weight_valid_q || skip_start;
 
+  // A job that came aborted is one job record that ends it, and the pipeline is empty then
   always_comb begin
     push_entry = '0;
-    if (weight_valid_q) begin
+    if (skip_start) begin
+      push_entry.job     = skip_job;
+      push_entry.job_end = 1'b1;
+      push_entry.last    = skip_record.last_in_slot;
+      push_entry.beat    = skip_beat;
+    end else if (weight_valid_q) begin
       push_entry.job     = row_meta_q.job;
       push_entry.job_end = row_meta_q.last && weight_token_q.last;
       push_entry.last    = push_entry.job_end && job.last_in_slot;
@@ -585,7 +604,7 @@ module zm_dlw_out
   logic out_take;
   logic unused_fields;
 
-  assign unused_fields = ^{row_meta_q, job};
+  assign unused_fields = ^{row_meta_q, job, skip_record};
 
   assign out_take = weight_out.valid && weight_out.ready;
   assign slot_record_taken = out_take && out_q.beat.kind == WEIGHT_JOB && job_slot_first[out_q.job];

@@ -17,6 +17,7 @@ module zm_sched_dl
     zm_stream_if.source job_out,
     zm_stream_if.sink   dlw_done,
     zm_stream_if.sink   prec_event,
+    input logic         dlw_slot_open,
 
     // Precoder view
     input  logic                    weight_job_taken,
@@ -236,9 +237,8 @@ module zm_sched_dl
   // --------------------------------------------------------------------------
   // The last job of a slot is known only when the slot closes, so the newest
   // job waits here until a later job, its own flag or its slot start. An
-  // aborted job leaves at once when it is the only job of its slot or in a
-  // flush, and is dropped at the queue head. Behind other jobs of its slot it
-  // waits for the slot to close, because it may have to carry the flag.
+  // aborted job waits in the same way, because zm_prec must learn of it when
+  // its slot has other jobs. Only in a flush does it leave at once.
   logic                      hold_valid;
   logic                      hold_closed;
   dlw_job_t                  hold_job;
@@ -255,8 +255,7 @@ module zm_sched_dl
   logic                      head_drop;
   dlw_job_t                  new_job;
 
-  assign hold_aborted = hold_valid && entry_aborted[hold_entry] &&
-                        (tail_count == CountWidth'(1) || flush_active);
+  assign hold_aborted = hold_valid && entry_aborted[hold_entry] && flush_active;
   assign hold_push = hold_valid && queue_in_ready &&
                      (hold_closed || head_closes_tail || accept || hold_aborted);
   assign hold_room = !hold_valid || queue_in_ready;
@@ -326,34 +325,39 @@ module zm_sched_dl
 
   assign {head_job, head_entry} = queue_out_data;
 
-  // An aborted job that has not been offered to zm_dlw is dropped here. One
-  // aborted while it is offered is sent and aborted by tag once it is there.
-  // An aborted last job is sent as well when earlier jobs of its slot have
-  // gone, so that zm_dlw and zm_prec close the slot, which then fails.
-  logic offered;
-  logic dlw_slot_open;
-  logic head_closes;
+  // An aborted job that has not been offered to zm_dlw is sent with aborted
+  // set, and zm_dlw passes only its job record on, so that zm_prec fails the
+  // slot and closes it when the job carries the flag. It is dropped here when
+  // it is the whole of its slot in zm_dlw or in a flush. One aborted while it
+  // is offered is sent as it is and aborted by tag once it is there.
+  logic     offered;
+  logic     offered_aborted;
+  logic     head_keep;
+  logic     send_aborted;
+  dlw_job_t out_job;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) offered <= 1'b0;
-    else offered <= job_out.valid && !job_out.ready;
-  end
-
-  // A flush closes the open slot in zm_dlw and zm_prec
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dlw_slot_open <= 1'b0;
-    end else if (flush_req) begin
-      dlw_slot_open <= 1'b0;
-    end else if (job_out.valid && job_out.ready) begin
-      dlw_slot_open <= !head_job.last_in_slot;
+      offered       <= 1'b0;
+      offered_aborted <= 1'b0;
+    end else begin
+      offered       <= job_out.valid && !job_out.ready;
+      offered_aborted <= send_aborted && !job_out.ready;
     end
   end
 
-  assign head_closes = head_job.last_in_slot && dlw_slot_open;
-  assign head_drop = queue_out_valid && !offered && entry_aborted[head_entry] && !head_closes;
-  assign job_out.valid = queue_out_valid && (offered || !entry_aborted[head_entry] || head_closes);
-  assign job_out.data = head_job;
+  // The flag is fixed at the first cycle of an offer, because an offer does not change
+  assign head_keep = !flush_req && (!head_job.last_in_slot || dlw_slot_open);
+  assign send_aborted = job_out.valid && (offered ? offered_aborted : entry_aborted[head_entry]);
+  assign head_drop = queue_out_valid && !offered && entry_aborted[head_entry] && !head_keep;
+  assign job_out.valid = queue_out_valid && (offered || !entry_aborted[head_entry] || head_keep);
+
+  always_comb begin
+    out_job         = head_job;
+    out_job.aborted = send_aborted;
+  end
+
+  assign job_out.data = out_job;
   assign job_out.last = head_job.last_in_slot;
   assign queue_out_ready = head_drop || job_out.ready;
 
@@ -403,6 +407,7 @@ module zm_sched_dl
   logic done_owner;
   logic event_owner;
   logic owed_empty;
+  logic done_owed_empty;
 
   assign done_owner  = done_found || done_to_owed;
   assign event_owner = event_found || event_to_owed;
@@ -444,7 +449,8 @@ module zm_sched_dl
       .retire          (retire),
       .retire_entry    (retire_entry),
       .retire_room     (retire_room),
-      .owed_empty      (owed_empty)
+      .owed_empty      (owed_empty),
+      .done_owed_empty (done_owed_empty)
   );
 
   // Weights still to come for the slot at the head, or for an older slot
@@ -623,7 +629,7 @@ module zm_sched_dl
       end else if (entry_valid[e]) begin
         if (job_out.valid && job_out.ready && head_entry == DlJobWidth'(e)) begin
           entry_sent[e] <= 1'b1;
-          if (entry_aborted[e] || abort_hit) entry_abort_owed[e] <= 1'b1;
+          if (!send_aborted && (entry_aborted[e] || abort_hit)) entry_abort_owed[e] <= 1'b1;
         end
         if (head_drop && head_entry == DlJobWidth'(e)) begin
           entry_dropped[e] <= 1'b1;
@@ -758,7 +764,20 @@ module zm_sched_dl
     end
   end
 
-  assign dl_idle = dl_drained;
+  // Idle leaves out the aborted jobs that wait only for a slot to close or to
+  // start. Such a job is recorded and either sits in the holding register or
+  // has its done record, and a retired one owes no done record.
+  logic [NumDlJob-1:0] entry_waits;
+
+  for (genvar e = 0; e < NumDlJob; e++) begin : g_waits
+    assign entry_waits[e] = entry_recorded[e] &&
+        (entry_sent[e] ? entry_done[e] && entry_loaded[e] :
+                         hold_valid && hold_entry == DlJobWidth'(e) && !hold_closed &&
+                         !hold_aborted);
+  end
+
+  assign dl_idle = &(~entry_valid | entry_waits) && done_owed_empty && !a_valid && !b_valid &&
+                   !reject_valid && !out_valid && !flush_active;
 
   logic unused_inputs;
   assign unused_inputs = ^{dl_desc.last, dlw_done.last, dlw_done.data.slot_num, prec_event.last,

@@ -31,6 +31,7 @@ module zm_sched_dl_checker
     input logic                  hold_room,
     input logic                  job_valid,
     input logic                  job_ready,
+    input logic                  job_aborted,
     input logic                  cpl_valid,
     input logic                  cpl_ready,
     input logic                  cpl_room,
@@ -106,6 +107,10 @@ module zm_sched_dl_checker
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid)
   else $error("zm_sched_dl: job record withdrawn before zm_dlw took it");
 
+  a_aborted_held :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> $stable(job_aborted))
+  else $error("zm_sched_dl: aborted flag of an offered job record changed");
+
 endmodule
 
 bind zm_sched_dl zm_sched_dl_checker #(
@@ -135,6 +140,7 @@ bind zm_sched_dl zm_sched_dl_checker #(
     .hold_room       (hold_room),
     .job_valid       (job_out.valid),
     .job_ready       (job_out.ready),
+    .job_aborted       (job_out.data.aborted),
     .cpl_valid       (cpl.valid),
     .cpl_ready       (cpl.ready),
     .cpl_room        (cpl_room),

@@ -35,7 +35,8 @@ module zm_sched_dl_owed
     output logic                          retire,
     output logic [$clog2(NUM_DL_JOB)-1:0] retire_entry,
     output logic                          retire_room,
-    output logic                          owed_empty
+    output logic                          owed_empty,
+    output logic                          done_owed_empty
 );
 
   localparam int unsigned EntryWidth = $clog2(NUM_DL_JOB);
@@ -103,10 +104,12 @@ module zm_sched_dl_owed
   logic [    NumTag-1:0][OwedWidth-1:0] done_owed;
   logic [    NumTag-1:0][OwedWidth-1:0] event_owed;
   logic [TotalWidth-1:0]                owed_total;
+  logic [TotalWidth-1:0]                done_total;
 
   assign done_owed_hit = done_valid && done_owed[done_tag] != '0;
   assign event_owed_hit = event_valid && event_owed[event_tag] != '0;
   assign owed_empty = owed_total == '0;
+  assign done_owed_empty = done_total == '0;
 
   // A tag whose counts are full keeps its job in the table
   assign retire_room = (!retire_owes_done || done_owed[retire_tag] != OwedWidth'(OwedMax)) &&
@@ -117,6 +120,7 @@ module zm_sched_dl_owed
       done_owed  <= '0;
       event_owed <= '0;
       owed_total <= '0;
+      done_total <= '0;
     end else begin
       for (int t = 0; t < NumTag; t++) begin
         done_owed[t] <= done_owed[t] +
@@ -129,6 +133,8 @@ module zm_sched_dl_owed
       owed_total <= owed_total + TotalWidth'(retire && retire_owes_done) +
                     TotalWidth'(retire && retire_owes_event) - TotalWidth'(done_owed_hit) -
                     TotalWidth'(event_owed_hit);
+      done_total <= done_total + TotalWidth'(retire && retire_owes_done) -
+                    TotalWidth'(done_owed_hit);
     end
   end
 

@@ -187,6 +187,7 @@ module zm_top
   logic                    cpl_room;
   logic                    sched_idle;
   logic                    dl_idle;
+  logic                    dlw_slot_open;
   logic                    engine_idle;
   logic                    dl_job_done;
   logic                    dl_abort_valid;
@@ -659,7 +660,8 @@ module zm_top
     .free_buffers(prec_free_buffers),
     .abort_valid (dl_abort_valid),
     .abort_tag   (dl_abort_tag),
-    .flush       (flush_req)
+    .flush       (flush_req),
+    .slot_open   (dlw_slot_open)
   );
 
   logic weight_job_taken;
@@ -675,6 +677,7 @@ module zm_top
     .job_out         (dlw_job),
     .dlw_done        (dlw_done),
     .prec_event      (prec_events),
+    .dlw_slot_open   (dlw_slot_open),
     .weight_job_taken(weight_job_taken),
     .weight_job_tag  (prec_weights.data.job.tag),
     .head_start      (dl_symbols.valid && dl_symbols.data.user.slot_start),

@@ -88,6 +88,8 @@ module tb_dlw
   int          weight_file;
   int          done_file;
   int          event_file;
+  int          job_file;
+  logic        slot_open;
 
   initial begin
     clk = 1'b0;
@@ -103,6 +105,7 @@ module tb_dlw
     weight_file = $fopen("weights.txt", "w");
     done_file   = $fopen("done.txt", "w");
     event_file  = $fopen("events.txt", "w");
+    job_file    = $fopen("jobs.txt", "w");
     cycle       = 0;
     restarted   = 1'b0;
     rst_n       = 1'b0;
@@ -268,7 +271,8 @@ module tb_dlw
       .free_buffers(free_buffers),
       .abort_valid (abort_valid),
       .abort_tag   (TagWidth'(abort_tag_value)),
-      .flush       (flush)
+      .flush       (flush),
+      .slot_open   (slot_open)
   );
 
   zm_gram #(
@@ -490,6 +494,12 @@ module tb_dlw
           last_row_cycle = cycle;
           rows_seen++;
         end
+      end
+      if (job_in.valid && job_in.ready) begin
+        $fwrite(job_file, "J %0d %0d %0d\n", cycle, job_in.data.tag, slot_open);
+      end
+      if (chan_req.valid && chan_req.ready) begin
+        $fwrite(job_file, "C %0d %0d\n", cycle, chan_req.data.tag);
       end
       if (done_out.valid && done_out.ready) begin
         $fwrite(done_file, "D %0d %h\n", cycle, done_out.data);

@@ -57,6 +57,7 @@ module tb_sched_dl
   logic                    flush_done;
   logic                    dl_idle;
   logic                    ev_dl_job_done;
+  logic                    dlw_slot_open;
 
   zm_sched_dl u_dut (
       .clk             (clk),
@@ -65,6 +66,7 @@ module tb_sched_dl
       .job_out         (job_out),
       .dlw_done        (dlw_done),
       .prec_event      (prec_event),
+      .dlw_slot_open   (dlw_slot_open),
       .weight_job_taken(weight_job_taken),
       .weight_job_tag  (weight_job_tag),
       .head_start      (head_start),
@@ -150,8 +152,14 @@ module tb_sched_dl
 
   assign job_out.ready = rst_n && !dlw_stall;
 
-  // A job is aborted in the model by an abort passed on after it was taken, and
-  // its aborted field holds the mark
+  // The slot of the last job taken stays open until a job with last_in_slot or a flush
+  always @(posedge clk) begin
+    if (!rst_n || flush_req) dlw_slot_open <= 1'b0;
+    else if (job_out.valid && job_out.ready) dlw_slot_open <= !job_out.data.last_in_slot;
+  end
+
+  // A job is aborted in the model when it comes with aborted set or by an abort
+  // passed on after it was taken, and its aborted field holds the mark
   always @(posedge clk) begin
     if (rst_n && job_out.valid && job_out.ready) begin
       dlw_jobs.push_back(job_out.data);
@@ -184,7 +192,8 @@ module tb_sched_dl
           weight_job_tag   <= job.tag;
           @(posedge clk);
           weight_job_taken <= 1'b0;
-          job.aborted = aborted_tags.exists(int'(job.tag)) && aborted_tags[int'(job.tag)] >= taken;
+          job.aborted = job.aborted ||
+              (aborted_tags.exists(int'(job.tag)) && aborted_tags[int'(job.tag)] >= taken);
           loaded_jobs.push_back(job);
         end else begin
           @(posedge clk);
@@ -364,6 +373,19 @@ module tb_sched_dl
     taken_jobs.delete();
   endtask
 
+  // An aborted job sent to close or fail its slot carries aborted and is never aborted by tag
+  task automatic expect_aborted_flags(int tags[$]);
+    foreach (taken_jobs[i]) begin
+      bit want;
+      want = 1'b0;
+      foreach (tags[j]) if (taken_jobs[i].tag == 8'(tags[j])) want = 1'b1;
+      if (taken_jobs[i].aborted != want) begin
+        fail($sformatf("job %0d sent with aborted %0b, expected %0b", taken_jobs[i].tag,
+                       taken_jobs[i].aborted, want));
+      end
+    end
+  endtask
+
   task automatic expect_no_job(int tag);
     foreach (taken_jobs[i]) begin
       if (taken_jobs[i].tag == 8'(tag)) fail($sformatf("aborted job %0d was sent", tag));
@@ -460,12 +482,11 @@ module tb_sched_dl
     expect_record(20, ST_ABORTED);
     set_stall(1'b0);
     settle();
-    expect_no_job(20);
-    expect_job(19, 1'b0);
-    expect_job(21, 1'b1);
+    expect_aborted_flags('{20});
+    expect_sequence('{19, 20, 21}, '{1'b0, 1'b0, 1'b1});
     start_slot(16, loaded);
-    expect_record(19, ST_OK);
-    expect_record(21, ST_OK);
+    expect_record(19, ST_INPUT_ERROR);
+    expect_record(21, ST_INPUT_ERROR);
     // Abort of every job while one is in the weight unit
     post(22, 17, 0, 4, 1'b1);
     settle();
@@ -637,11 +658,13 @@ module tb_sched_dl
     for (int j = 0; j < 2 * MaxJobPerSlot; j++) expect_record(1 + j, ST_ABORTED, 400);
     expect_record(65, ST_ABORTED, 400);
     settle(400);
-    for (int j = 1; j < 4; j++) expect_job(65 + j, j == 3);
+    expect_aborted_flags('{65});
+    for (int j = 0; j < 4; j++) expect_job(65 + j, j == 3);
     if (records.size() != 0) fail("slot 42 ended before its slot start");
     start_slot(42, loaded);
     if (!loaded) fail("slot 42 started before its weights were loaded");
-    for (int j = 1; j < 4; j++) expect_record(65 + j, ST_OK);
+    // Job 65 was sent with aborted set ahead of them, so slot 42 fails
+    for (int j = 1; j < 4; j++) expect_record(65 + j, ST_INPUT_ERROR);
     settle();
     if (!dl_idle) fail("not idle after slot 42");
   endtask
@@ -659,6 +682,7 @@ module tb_sched_dl
     expect_record(81, ST_ABORTED, 20);
     set_stall(1'b0);
     settle();
+    expect_aborted_flags('{81});
     expect_sequence('{80, 81, 82}, '{1'b0, 1'b1, 1'b1});
     start_slot(80, loaded);
     if (!loaded) fail("slot 80 started before its weights were loaded");
@@ -684,6 +708,7 @@ module tb_sched_dl
     if (taken_jobs.size() != 0) fail("the aborted job 85 left before its slot closed");
     post(86, 85, 0, 4, 1'b1);
     settle();
+    expect_aborted_flags('{85});
     expect_sequence('{85, 86}, '{1'b1, 1'b1});
     start_slot(84, loaded);
     if (!loaded) fail("slot 84 started before its weights were loaded");
@@ -778,6 +803,93 @@ module tb_sched_dl
     if (!dl_idle) fail("not idle after slot 63");
   endtask
 
+  // Job 121 in the middle of slot 70 is aborted in the queue after job 120 has
+  // gone. It is sent with aborted set and without an abort by tag, so that the
+  // precoder fails the slot, and job 122 still closes it.
+  task automatic scenario_abort_mid();
+    bit loaded;
+    set_stall(1'b1);
+    post(120, 70, 0, 4, 1'b0);
+    post(121, 70, 4, 4, 1'b0);
+    post(122, 70, 8, 4, 1'b1);
+    settle(20);
+    pulse_abort(121, 1'b0);
+    expect_record(121, ST_ABORTED, 20);
+    set_stall(1'b0);
+    settle();
+    expect_aborted_flags('{121});
+    expect_sequence('{120, 121, 122}, '{1'b0, 1'b0, 1'b1});
+    start_slot(70, loaded);
+    if (!loaded) fail("slot 70 started before its weights were loaded");
+    expect_record(120, ST_INPUT_ERROR);
+    expect_record(122, ST_INPUT_ERROR);
+    settle();
+    if (!dl_idle) fail("not idle after slot 70");
+  endtask
+
+  // The first job of slot 74 is aborted in the holding register before a
+  // second job of the slot comes. It waits there, counts as idle, and is sent
+  // with aborted set once job 126 is accepted. A lone aborted job of slot 75
+  // is dropped when its slot closes.
+  task automatic scenario_abort_first();
+    bit loaded;
+    post(125, 74, 0, 4, 1'b0);
+    settle();
+    pulse_abort(125, 1'b0);
+    expect_record(125, ST_ABORTED, 20);
+    settle();
+    if (taken_jobs.size() != 0) fail("the aborted job 125 left before a job came behind it");
+    if (!dl_idle) fail("not idle while the aborted job 125 waits for its slot to close");
+    post(126, 74, 4, 4, 1'b1);
+    settle();
+    expect_aborted_flags('{125});
+    expect_sequence('{125, 126}, '{1'b0, 1'b1});
+    start_slot(74, loaded);
+    if (!loaded) fail("slot 74 started before its weights were loaded");
+    expect_record(126, ST_INPUT_ERROR);
+    post(127, 75, 0, 4, 1'b0);
+    settle();
+    pulse_abort(127, 1'b0);
+    expect_record(127, ST_ABORTED, 20);
+    settle();
+    if (!dl_idle) fail("not idle while the aborted job 127 waits for its slot to close");
+    post(128, 76, 0, 4, 1'b1);
+    settle();
+    expect_no_job(127);
+    expect_sequence('{128}, '{1'b1});
+    start_slot(76, loaded);
+    expect_record(128, ST_OK);
+    settle();
+    if (!dl_idle) fail("not idle after slot 76");
+  endtask
+
+  // Every job of slot 78 is aborted while job 131 waits for the slot to close
+  // and job 130 waits in a weight buffer. No work is left that ends on its own,
+  // so the unit is idle until job 132 closes the slot.
+  task automatic scenario_idle_held();
+    bit loaded;
+    post(130, 78, 0, 4, 1'b0);
+    post(131, 78, 4, 4, 1'b0);
+    for (int t = 0; t < 200 && loaded_jobs.size() == 0; t++) @(posedge clk);
+    if (loaded_jobs.size() != 1) fail("job 130 was not loaded");
+    settle();
+    pulse_abort(0, 1'b1);
+    expect_record(130, ST_ABORTED, 20);
+    expect_record(131, ST_ABORTED, 20);
+    settle();
+    if (!dl_idle) fail("not idle with only aborted jobs waiting for slot 78 to close");
+    post(132, 79, 0, 4, 1'b1);
+    settle();
+    expect_aborted_flags('{131});
+    expect_sequence('{130, 131, 132}, '{1'b0, 1'b1, 1'b1});
+    start_slot(78, loaded);
+    if (!loaded) fail("slot 78 started before its weights were loaded");
+    start_slot(79, loaded);
+    expect_record(132, ST_OK);
+    settle();
+    if (!dl_idle) fail("not idle after slot 79");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     rst_n           = 1'b0;
@@ -809,6 +921,9 @@ module tb_sched_dl
       "flush_tail": scenario_flush_tail();
       "tag_owed": scenario_tag_owed();
       "owed_full": scenario_owed_full();
+      "abort_mid": scenario_abort_mid();
+      "abort_first": scenario_abort_first();
+      "idle_held": scenario_idle_held();
       default:   fail({"unknown test ", test_name});
     endcase
     settle();
