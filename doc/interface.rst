@@ -649,9 +649,11 @@ block, and the job completes as ``ABORTED``. Its slot-store rows are released on
 reader has drained. An abort of a tag that matches no job has no effect.
 
 An aborted downlink job completes as ``ABORTED`` at once. Its weights are still computed into a
-weight buffer when their computation has begun, or when it is the last job of a slot whose earlier
-jobs have gone to the weight unit, and the rest of its slot is sent as zeros with ``error`` set
-(section 6).
+weight buffer only when the job had already been offered to the weight unit. Otherwise no channel
+table read, Gram or inverter work is done for it, and the weight unit passes only its job record
+to the precoder. In both cases the rest of its slot is sent as zeros with ``error`` set (section
+6). A slot whose only job is aborted before it reaches the weight unit has no job, and its slot
+start is discarded (section 6).
 
 13.2 Flush
 ----------

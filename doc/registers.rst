@@ -115,10 +115,17 @@ still validated and handed on, and the completion ring is written whatever the v
    1        ``DL_HALTED``    The downlink job ring is halted (``INT_STATUS.DlRingErr``)
    2        ``CPL_HALTED``   The completion ring is halted (``INT_STATUS.CplRingErr``)
    3        ``FLUSH_BUSY``   A flush is in progress (equal to ``CTRL.FLUSH``)
-   4        ``IDLE``         The scheduler holds no job. An aborted downlink job whose weights
-                             are still computed is held until its slot has been sent, a
-                             newer downlink slot has started or a flush has ended
+   4        ``IDLE``         No work is left that can end without new input (rule below)
    =======  ===============  =============================================================
+
+``IDLE`` is one when no job of either direction can end or progress without
+a new descriptor, slot start or ``CTRL`` write, and no flush is in progress.
+No uplink job is held and no uplink record waits, and every downlink job has
+had its record written. A downlink job left after its record is an aborted
+one that only waits for its slot to close or to start (section 13.1), and it
+does not hold ``IDLE`` at zero once its channel table reads and weight work
+have ended. The symbols of such a slot are still sent as zeros with ``error``
+when its slot start arrives.
 
 10.5 Interrupts
 ---------------

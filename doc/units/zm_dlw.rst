@@ -108,6 +108,7 @@ Port              Direction  Payload                         Use
 ``abort_valid``   input      ``logic``                       Abort the job named by ``abort_tag``
 ``abort_tag``     input      8 bits                          Tag of the job to abort
 ``flush``         input      ``logic``                       Flush in progress (``flush_req``)
+``slot_open``     output     ``logic``                       The last job taken on ``job_in`` lacked ``last_in_slot``
 ================  =========  ==============================  =======================================================
 
 ``gram_in`` and ``inv_in`` are always ready outside reset. A beat of another
@@ -125,7 +126,13 @@ multiplexer never holds a beat on the readiness of the other client. zm_gram
 and zm_inv each send their beats in one order, however, so a downlink beat
 queued behind an uplink beat that zm_dfe holds still waits until that beat is
 taken. ``abort_valid`` and ``abort_tag`` come from zm_sched_dl,
-and ``done_out`` goes to it.
+and ``done_out`` and ``slot_open`` go to it.
+
+``slot_open`` is low after reset and in every cycle after a flush has begun.
+It is set to the inverse of ``last_in_slot`` of every job record taken on
+``job_in``, and a flush clears it. The job taken next is the first job of a
+slot exactly when ``slot_open`` is low. zm_sched_dl reads it instead of
+keeping a copy.
 
 2.2 Job record
 --------------
@@ -140,7 +147,8 @@ Field                Bits    Use
 ``tag``              8       Job tag
 ``slot_num``         8       Downlink slot number
 ``last_in_slot``     1       Last job of the downlink slot
-``aborted``          1       The job was aborted before the record was offered
+``aborted``          1       The job was aborted before its record was offered. It takes
+                             no PRB and sends only its job record (section 6.5)
 ``inv_mode``         1       0 exact inverse, 1 Neumann series, copied to the requests
 ``neumann_factors``  3       Neumann factors, copied to the requests
 ``prb_start``        9       First PRB of the job
@@ -229,13 +237,15 @@ both are written into the X store. ``singular_count``, ``ill_conditioned`` and
 -----------------
 
 The weight beats follow the zm_prec specification, section 3.1. Every job
-sends one job record followed by its weight rows. The record carries the
+sends one job record followed by its weight rows, except a job that came
+aborted, which sends its job record alone (section 6.5). The record carries the
 job's ``tag``, ``slot_num``, ``prb_start``, ``prb_count``, ``num_layers``
 (after the limits of section 2.2) and ``aborted`` (section 6.5). The rows of
 a job cover its PRBs in ascending order and, within a PRB, antennas 0 to
 NUM_ANT - 1, each row with ``prb``, ``antenna``, the PRB's weight exponent
 ``exponent`` and the weights f_al of layer l in lane l. Lanes at or above
 ``num_layers`` are zero. ``last`` is set on the final row of a job with
+``last_in_slot``, or on the job record of a job that came aborted with
 ``last_in_slot``.
 
 The final row of a job carries ``aborted`` set when a channel row or a Gram
@@ -248,7 +258,8 @@ last beat of the slot (zm_prec specification, section 3.1).
 ---------------
 
 A ``dlw_done_t`` record is sent for every job once its last weight row has
-been taken by zm_prec, and in a flush as section 6.6 gives. Its fields, most significant first, are listed below.
+been taken by zm_prec, for a job that came aborted once its job record has
+been taken, and in a flush as section 6.6 gives. Its fields, most significant first, are listed below.
 The scheduler copies the counts into the job's completion record (Interface
 Specification, section 9.5).
 
@@ -526,6 +537,16 @@ dropped.
 6.5 Abort
 ---------
 
+A job record that comes with ``aborted`` set is a job that zm_sched_dl has
+aborted before it offered the record. No channel read, Gram request or
+inverter request is issued for it. The issue waits at its table entry until
+it is the oldest job of the table, which is when every earlier job has sent
+its done record, and the first PRB rule of section 6.2 allows it. Its job
+record is then pushed into the empty output queue as the job's only beat,
+with ``aborted`` set and ``last`` equal to ``last_in_slot``. zm_prec fails
+the job's slot, and closes it when the flag is set. The done record follows
+with ``error`` clear and zero counts.
+
 ``abort_valid`` is registered and compared with the tags of the jobs in the
 job table. A job that is hit before its job record has been offered on
 ``weight_out`` sends the record with ``aborted`` set. Its weights are
@@ -592,6 +613,9 @@ Property                  Rule
 ``a_slot_count``          At most eight PRB slots are taken
 ``a_x_reserved``          A downlink result row is written only into a taken PRB slot
 ``a_record_first``        A weight row is sent only after its job's record
+``a_skip_alone``          The record of a job that came aborted enters an empty output
+                          queue while no PRB is in the output stage
+``a_skip_no_prb``         No PRB is started for a job that came aborted
 ``a_queue_room``          The output queue has room for every row read for it
 ``a_gain_free``           The norm pass hands a PRB to the norm steps only when they
                           are free
@@ -626,13 +650,19 @@ File             Line format
 ``done.txt``     ``D cycle record``, every ``dlw_done_t``
 ``events.txt``   ``R cycle`` when reset is asserted, ``P prbs cycles``
                  between the first and the last weight row
+``jobs.txt``     ``J cycle tag slot_open`` for every job taken on ``job_in``,
+                 ``C cycle tag`` for every channel read taken
 ===============  ===========================================================
 
 The checker requires every job record and every row of every job exactly
 once, in the order of section 2.6, with ``last`` on the final row of each
 slot, the done records in job order with the counts of the dumped inverter
 results, the largest weight of each PRB in [16384, 32767] unless its
-exponent is 0 or 15, and the accuracy of section 4.9. It also compares every
+exponent is 0 or 15, and the accuracy of section 4.9. For a job that came
+aborted it requires the job record alone, with ``aborted`` set, no channel
+read of its tag and a done record with zero counts. Outside a reset it
+requires ``slot_open`` to be the inverse of ``last_in_slot`` of the job
+taken before. It also compares every
 weight beat and done record bit for bit with the bit-true model
 ``dv/model/zm_model/dlw.py``, which is written from sections 2 and 4 and is
 given the same rows and the dumped inverter results. The testbench has a
@@ -678,6 +708,10 @@ dlw_rate_large             64/16  the cycles per PRB against the rate of the W a
 dlw_fail_small             32/8   A channel row with ``error`` in the second of three PRBs of a
                                   job: ``aborted`` on the job's last row only, done record with
                                   ``error``
+dlw_aborted_small          32/8   A job that came aborted as the last of a slot of two jobs, and
+dlw_aborted_large          64/16  one as the first job of the next slot: each sends only its job
+                                  record, reads no channel row, and the job behind it runs as
+                                  usual
 dlw_flush_small            32/8   Flush in the middle of a job of 24 PRBs while the channel
                                   memory holds back its answers: no PRB started during the
                                   flush, the zero rows, the late rows dropped, one done record

@@ -123,7 +123,10 @@ its weight rows. A job's rows cover every PRB of its range with all
 ``NUM_ANT`` antennas, in any order. All rows of a PRB must carry the same
 exponent. Lanes at or above ``NUM_LAYER`` are ignored. ``last`` is set on the
 final beat of the slot, and the buffer is READY after that beat. A slot has
-at most 32 jobs on disjoint PRB ranges.
+at most 32 jobs on disjoint PRB ranges. A job record with ``aborted`` set may
+come without rows, and then carries ``last`` itself when it is the final beat
+of the slot. zm_dlw sends the record of a job that zm_sched_dl aborted before
+offering it in this way, and the slot fails as in section 5.3.
 
 A weight row with ``aborted`` set marks the job of the last job record as
 failed, and its slot fails as in section 5.3. zm_dlw sets it on the last row

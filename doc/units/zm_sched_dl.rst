@@ -46,6 +46,7 @@ Port                  Direction  Type                         Use
 ``job_out``           source     ``zm_dlw_pkg::dlw_job_t``    Job records to ``job_in`` of zm_dlw
 ``dlw_done``          sink       ``zm_dlw_pkg::dlw_done_t``   Done records of zm_dlw
 ``prec_event``        sink       ``zm_prec_pkg::prec_event_t``  Completion events of zm_prec
+``dlw_slot_open``     input      ``logic``                    ``slot_open`` of zm_dlw
 ``weight_job_taken``  input      ``logic``                    zm_prec takes a job record on ``weight_in``
 ``weight_job_tag``    input      8 bits                       Tag of that job record
 ``head_start``        input      ``logic``                    The head of ``s_axis_dl`` is a slot start
@@ -62,7 +63,7 @@ Port                  Direction  Type                         Use
 ``flush_req``         input      ``logic``                    Flush in progress, also to zm_dlw and zm_prec
 ``ul_flush_done``     input      ``logic``                    ``flush_done`` pulse of zm_sched
 ``flush_done``        output     ``logic``                    ``flush_done`` pulse to zm_dma_regs
-``dl_idle``           output     ``logic``                    No downlink job is held
+``dl_idle``           output     ``logic``                    No downlink work can end without new input
 ``ev_dl_job_done``    output     ``logic``                    One pulse per record written
 ====================  =========  ===========================  ===============================================
 
@@ -70,7 +71,10 @@ At the top level ``weight_job_taken`` is a handshake on zm_prec's
 ``weight_in`` with ``kind`` WEIGHT_JOB outside a flush, because zm_prec drops
 the weight beats that it takes during a flush, and ``head_start`` is
 ``s_axis_dl_tvalid`` with the ``slot_start`` bit of ``s_axis_dl_tuser``.
-``STATUS.IDLE`` is ``dl_idle`` and the idle output of zm_sched together.
+``STATUS.IDLE`` is ``dl_idle`` and the idle output of zm_sched together
+(Interface Specification, section 10.4). ``dlw_slot_open`` tells whether the
+job that zm_dlw took last lacked ``last_in_slot`` since the last flush
+(zm_dlw specification, section 2.1). The unit keeps no copy of it.
 
 3. Queue and validation
 =======================
@@ -135,19 +139,18 @@ first of the following cases.
 
 The job in the holding register is pushed into the queue when its slot closes
 or when the next job is accepted, with ``last_in_slot`` set when its slot has
-closed. An aborted job is pushed at once when it is the only job accepted for
-its slot or a flush is in progress, and is then dropped at the queue head
-(section 9). Behind other jobs of its slot it waits for the slot to close,
-because it may have to carry the flag to zm_dlw. The queue therefore holds the jobs in acceptance order, which is
-slot order, with the flag on exactly the last job of each slot, as zm_dlw
-requires (zm_dlw specification, section 2.2).
+closed. An aborted job waits in the same way, because zm_prec must learn of it
+when its slot has other jobs (section 9). Only in a flush is it pushed at
+once, to be dropped at the queue head. The queue therefore holds the jobs in
+acceptance order, which is slot order, with the flag on exactly the last job
+of each slot, as zm_dlw requires (zm_dlw specification, section 2.2).
 
 The job record copies ``tag``, ``slot_num``, ``inv_mode``,
 ``neumann_factors``, ``prb_start``, ``prb_count``, ``num_layers``,
 ``chan_exp``, ``layer_power`` and ``chan_addr`` from the descriptor.
-``alpha`` is ``alpha_mant`` with exponent ``alpha_exp``. ``aborted`` is zero,
-because an aborted job is either dropped before zm_dlw or aborted there by tag
-(section 9).
+``alpha`` is ``alpha_mant`` with exponent ``alpha_exp``. ``aborted`` is set
+when the job was aborted before it was first offered to zm_dlw (section 9),
+and it does not change while the record is offered.
 
 5. Weight buffers
 =================
@@ -182,9 +185,10 @@ the other jobs of the slot complete as ``INPUT_ERROR`` (or ``SLOT_MISSING``).
 ================================
 
 ``query_queued`` is high while the table holds a job of ``query_slot`` or of
-an older slot whose job record zm_prec has not yet taken, except an aborted
-job that will be dropped before zm_dlw. zm_prec then keeps a slot start at
-its head waiting (zm_prec specification, section 5.2). The jobs of older
+an older slot whose job record zm_prec has not yet taken and that has not
+been dropped at the queue head. An aborted job therefore counts until it is
+sent or dropped, because it may still fail its slot. zm_prec then keeps a
+slot start at its head waiting (zm_prec specification, section 5.2). The jobs of older
 slots therefore reach their weight buffers first and are released by zm_prec
 as ``SLOT_MISSING``, and then the weights of the new slot are used, which is
 the rule of the Interface Specification, section 6, and review row R17. A
@@ -266,16 +270,22 @@ port. Every job that owes such an abort and has been taken by zm_dlw
 gets one, lowest entry first, one per cycle in cycles without a register
 abort.
 
-An aborted job that has not been offered to zm_dlw is dropped from the queue
-without being sent. A job that is being offered when it is aborted is sent,
-because a stream does not withdraw an offer, and is aborted by tag once it is
-in zm_dlw. An aborted job with ``last_in_slot`` is sent as well when the job
-that zm_dlw took last lacked the flag and no flush has begun since. zm_dlw and
-zm_prec then close the slot, whose weight buffer would otherwise stay in
-LOADING and take the jobs of the next slot. The job is aborted by tag in
-zm_dlw, its weights are computed, and its slot fails. A job in zm_dlw or zm_prec runs to the end of its slot there as
-the zm_dlw and zm_prec specifications describe, and its slot leaves as zeros
-with ``error`` set.
+An aborted job that has not been offered to zm_dlw is sent at the queue head
+with ``aborted`` set, and no abort by tag is owed for it. zm_dlw then does no
+channel read, Gram or inverter work for the job and passes only its job record
+to zm_prec, which fails the slot and closes it when the record carries
+``last_in_slot`` (zm_dlw specification, section 6.5). The slot's symbols
+therefore leave as zeros with ``error`` set, and the slot's weight buffer
+never stays in LOADING to take the jobs of the next slot. The job is dropped
+at the queue head instead, without being sent, when a flush is in progress or
+when it carries ``last_in_slot`` and ``dlw_slot_open`` is low, so that it is
+the only job of its slot to reach the queue head.
+
+A job that is being offered when it is aborted is sent unchanged, because a
+stream does not withdraw an offer, and is aborted by tag once it is in zm_dlw,
+where its weights are still computed. A job in zm_dlw or zm_prec runs to the
+end of its slot there as the zm_dlw and zm_prec specifications describe, and
+its slot leaves as zeros with ``error`` set.
 
 A descriptor taken from the ring while an abort or a flush is in progress,
 or held in validation when one arrives, is aborted unless validation rejects
@@ -305,9 +315,17 @@ first, and not before its owed abort has been sent. A count holds at most
 three jobs, and a job whose count is full stays in the table until the count
 falls. An aborted job in a weight buffer is therefore held only by the counts,
 until zm_prec releases the buffer when its slot has been sent or a newer slot
-has started, and the table takes new descriptors meanwhile. ``dl_idle`` is
-high while no entry is taken, no retired job owes a report and no descriptor
-or record is in the unit.
+has started, and the table takes new descriptors meanwhile.
+
+``dl_idle`` follows the rule of the Interface Specification, section 10.4. It
+is high while no flush is in progress, no descriptor or record is in the
+unit, no retired job owes a done record, and every entry is free or belongs to
+a job whose record has been written and that is in one of these states:
+
+* in the holding register, waiting for its slot to close (not yet closed and
+  not pushed by a flush),
+* taken by zm_dlw and by zm_prec with its done record arrived, waiting only
+  for the event that the release of its weight buffer brings.
 
 10. Reset
 =========
@@ -343,6 +361,7 @@ Property                  Rule
 ``a_record_room``         A record is loaded only while the ring has room
 ``a_record_held``         An offered record stays offered until it is taken
 ``a_job_held``            An offered job record stays offered until zm_dlw takes it
+``a_aborted_held``        The ``aborted`` flag of an offered job record does not change
 ========================  ==================================================================
 
 12. Verification
@@ -378,9 +397,10 @@ sched_dl_basic          Two jobs of one slot with ``last_in_slot`` on the second
 sched_dl_reject         A field status passed on, ``REJ_DUPLICATE``, ``REJ_OVERLAP``,
                         ``REJ_LAST``, ``REJ_SLOT_DONE`` for an older slot and for a started slot,
                         32 jobs of one slot and ``REJ_JOB_COUNT`` for the 33rd
-sched_dl_abort          Abort of a queued job behind an offered one (dropped, record at once),
-                        then ``ABORT_ALL`` with a job in the weight unit (record at once, abort
-                        passed on by tag, no second record when its event comes)
+sched_dl_abort          Abort of a queued job behind an offered one (record at once, sent with
+                        ``aborted`` set, its slot ends ``INPUT_ERROR``), then ``ABORT_ALL`` with
+                        a job in the weight unit (record at once, abort passed on by tag, no
+                        second record when its event comes)
 sched_dl_axi            A done record with ``error``, no abort passed on, ``AXI_ERROR`` kept
                         against the event
 sched_dl_missing        Jobs of slots 20 and 21 and a slot start of 21 while the weight unit
@@ -394,18 +414,20 @@ sched_dl_flush_held     Flush with one job loaded into the weight unit and one t
                         never loaded: ``flush_done`` only after both done records and the
                         loaded job's event, ``dl_idle`` high at ``flush_done``
 sched_dl_held_abort     A job without ``last_in_slot`` in the holding register aborted by tag
-                        (record, ``dl_idle`` high, not sent), a second one caught by a flush
-                        (``flush_done``, ``dl_idle`` high, not sent), then a slot that runs
+                        (record, ``dl_idle`` high, dropped when a job of the next slot closes
+                        its slot), a second one caught by a flush (``flush_done``, ``dl_idle``
+                        high, not sent), then a slot that runs
 sched_dl_abort_loaded   64 jobs of slots 40 and 41 loaded and aborted with ``ABORT_ALL``: 64
-                        records, the job in validation recorded ``ABORTED``, the other three
-                        jobs of slot 42 taken and sent before any event arrives, then slot 42
-                        started, its jobs ``OK`` and ``dl_idle`` high
+                        records, the job in validation recorded ``ABORTED`` and sent with
+                        ``aborted`` set ahead of the other three jobs of slot 42, which are
+                        taken and sent before any event arrives, then slot 42 started, its
+                        jobs ``INPUT_ERROR`` and ``dl_idle`` high
 sched_dl_abort_last     The last job of a slot aborted in the queue after the first job has
-                        gone: it is sent with ``last_in_slot`` ahead of the next slot's job,
-                        aborted by tag, the first job ends ``INPUT_ERROR``
+                        gone: it is sent with ``last_in_slot`` and ``aborted`` ahead of the next
+                        slot's job, the first job ends ``INPUT_ERROR``
 sched_dl_abort_held_    The newest job of a slot, behind one that has gone, aborted in the
 last                    holding register: it stays there until a job of the next slot closes
-                        its slot, and is then sent with ``last_in_slot``
+                        its slot, and is then sent with ``last_in_slot`` and ``aborted``
 sched_dl_flush_tail     A flush of a closed slot, then a descriptor of the same slot accepted
                         and run
 sched_dl_tag_owed       A retired job owing its done record and event, its tag given to a job
@@ -413,6 +435,16 @@ sched_dl_tag_owed       A retired job owing its done record and event, its tag g
                         ``OK``
 sched_dl_owed_full      Four aborted jobs with one tag loaded in turn: three fill the event
                         count, the fourth stays in the table until the first event arrives
+sched_dl_abort_mid      The middle job of three aborted in the queue after the first has gone:
+                        sent with ``aborted`` set and without ``last_in_slot``, the other two
+                        jobs end ``INPUT_ERROR``
+sched_dl_abort_first    The first job of a slot aborted in the holding register: it waits
+                        there with ``dl_idle`` high and is sent with ``aborted`` set once a
+                        second job of its slot is accepted. A lone aborted job of a later slot
+                        is dropped when a job of another slot closes its slot
+sched_dl_idle_held      Every job of a slot aborted, one in a weight buffer and one in the
+                        holding register: ``dl_idle`` high until a job of the next slot
+                        closes the slot, the held job then sent with ``aborted`` set
 ======================  =========================================================================
 
 12.3 Coverage limits
@@ -424,4 +456,6 @@ resets the unit mid-traffic or offers two records to the merge in one cycle.
 The zm_prec model fails a slot with an aborted job only once it has loaded
 that job, and it does not keep a slot start waiting for a loading buffer, so
 an aborted job held until its slot start closes its slot is run only at the
-top level.
+top level. The model of zm_dlw keeps its own ``slot_open`` from the job
+records it takes, so the connection to the real flag is exercised only by the
+top-level cases.

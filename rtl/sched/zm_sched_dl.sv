@@ -453,11 +453,12 @@ module zm_sched_dl
       .done_owed_empty (done_owed_empty)
   );
 
-  // Weights still to come for the slot at the head, or for an older slot
+  // Weights still to come for the slot at the head, or for an older slot. An
+  // aborted job counts until it is sent or dropped, because it may fail the slot.
   always_comb begin
     query_queued = 1'b0;
     for (int e = 0; e < NumDlJob; e++) begin
-      if (entry_valid[e] && !entry_loaded[e] && !(entry_aborted[e] && !entry_sent[e]) &&
+      if (entry_valid[e] && !entry_loaded[e] && !entry_dropped[e] &&
           (entry_slot[e] == query_slot || slot_older(
               entry_slot[e], query_slot
           ))) begin

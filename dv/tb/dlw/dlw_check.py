@@ -211,6 +211,27 @@ def main():
     result_words = [int(w[2], 16) for w in read_dump("inv.txt", "X", reset_cycle)]
     compared = 0
 
+    # Job intake and channel reads
+    job_lines = []
+    job_file = pathlib.Path("jobs.txt")
+    if job_file.exists():
+        job_lines = [line.split() for line in job_file.read_text().splitlines()]
+    for words in job_lines:
+        if words[0] not in ("J", "C") or len(words) != (4 if words[0] == "J" else 3):
+            raise SystemExit(f"jobs.txt: cannot parse '{' '.join(words)}'")
+    if not reset_cycle and job_lines:
+        open_before = 0
+        taken = [words for words in job_lines if words[0] == "J"]
+        for words, job in zip(taken, jobs):
+            if int(words[3]) != open_before:
+                fail(f"job {job['tag']:#x}: slot_open {words[3]} when taken, expected "
+                     f"{open_before}")
+            open_before = 1 - job["last_in_slot"]
+        read_tags = {int(words[2]) for words in job_lines if words[0] == "C"}
+        for job in jobs:
+            if job["aborted"] and job["tag"] in read_tags:
+                fail(f"job {job['tag']:#x}: channel read for a job that came aborted")
+
     for number, job in enumerate(jobs):
         layers = job["num_layers"]
         powers = np.array(job["powers"][:layers], dtype=float) / 2.0**14
@@ -221,10 +242,24 @@ def main():
         beat += 1
         expect = dict(kind=1, tag=job["tag"], slot_num=job["slot_num"],
                       prb_start=job["prb_start"], prb_count=job["prb_count"],
-                      num_layers=layers, aborted=job.get("expect_aborted", 0))
+                      num_layers=layers,
+                      aborted=job.get("expect_aborted", 0) or job.get("aborted", 0))
         for name, value in expect.items():
             if record[name] != value:
                 fail(f"job {job['tag']:#x}: record {name} {record[name]} expected {value}")
+        # A job that came aborted sends its record alone and a done record with zero counts
+        if job.get("aborted", 0):
+            compared += 1
+            if number >= len(dones):
+                fail(f"job {job['tag']:#x}: no done record")
+                continue
+            expect = dict(tag=job["tag"], slot_num=job["slot_num"], error=0, singular_count=0,
+                          residual_count=0, fallback_count=0)
+            for name, value in expect.items():
+                if dones[number][name] != value:
+                    fail(f"job {job['tag']:#x}: done {name} {dones[number][name]} expected "
+                         f"{value}")
+            continue
         singular = residual = fallback = 0
         job_rows = []
         job_results = []
@@ -329,7 +364,7 @@ def main():
     last_flags = weights_last
     expected_last = []
     for job in jobs:
-        count = 1 + job["prb_count"] * ant
+        count = 1 if job.get("aborted", 0) else 1 + job["prb_count"] * ant
         expected_last += [0] * (count - 1) + [job["last_in_slot"]]
     if last_flags != expected_last[:len(last_flags)]:
         fail("last flags differ from the slot ends")

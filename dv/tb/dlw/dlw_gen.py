@@ -71,13 +71,14 @@ def main():
     # Each slot is a list of jobs: (layers, prbs, mode, factors, alpha, powers, twins)
     slots = []
 
-    def job(layers, prbs, mode=0, factors=1, alpha=None, powers=None, twins=False, open_slot=False):
+    def job(layers, prbs, mode=0, factors=1, alpha=None, powers=None, twins=False, open_slot=False,
+            aborted=False):
         if alpha is None:
             alpha = layers * 0.01
         if powers is None:
             powers = rng.uniform(0.25, 2.0, layers)
         return dict(layers=layers, prbs=prbs, mode=mode, factors=factors, alpha=alpha,
-                    powers=list(powers), twins=twins, open_slot=open_slot)
+                    powers=list(powers), twins=twins, open_slot=open_slot, aborted=aborted)
 
     case = args.case
     if case in ("random", "reset", "backpressure"):
@@ -121,6 +122,10 @@ def main():
         # the flush cuts a slot whose last job has not come, and the job after it opens a slot
         slots = [[job(max_layers, 24, open_slot=True)], [job(max_layers, 2)]]
         config.update(job_gap=0, hold=100, free_wait=400)
+    elif case == "aborted":
+        # jobs that come aborted, last in one slot and first in the next, send only their record
+        slots = [[job(max_layers, 2), job(max_layers, 3, aborted=True)],
+                 [job(max_layers // 2, 4, aborted=True), job(max_layers // 2, 2)]]
     elif case == "rate":
         slots = [[job(max_layers, 40)]]
         config.update(job_gap=0, req_stall=0, data_gap=0, out_stall=0, done_stall=0,
@@ -157,7 +162,7 @@ def main():
             powers += [int(rng.integers(0, 65536))] * (16 - len(powers))
             record = dict(tag=tag, slot_num=10 + slot_number,
                           last_in_slot=int(index == len(slot) - 1 and not spec["open_slot"]),
-                          aborted=0,
+                          aborted=int(spec["aborted"]),
                           inv_mode=spec["mode"], neumann_factors=spec["factors"],
                           prb_start=prb, prb_count=spec["prbs"], num_layers=layers,
                           alpha_exp=alpha_exp, alpha_mant=alpha_mant, chan_exp=CHAN_EXP,

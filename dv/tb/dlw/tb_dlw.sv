@@ -89,7 +89,7 @@ module tb_dlw
   int          done_file;
   int          event_file;
   int          job_file;
-  logic        slot_open;
+  logic        dlw_slot_open;
 
   initial begin
     clk = 1'b0;
@@ -272,7 +272,7 @@ module tb_dlw
       .abort_valid (abort_valid),
       .abort_tag   (TagWidth'(abort_tag_value)),
       .flush       (flush),
-      .slot_open   (slot_open)
+      .slot_open   (dlw_slot_open)
   );
 
   zm_gram #(
@@ -496,7 +496,7 @@ module tb_dlw
         end
       end
       if (job_in.valid && job_in.ready) begin
-        $fwrite(job_file, "J %0d %0d %0d\n", cycle, job_in.data.tag, slot_open);
+        $fwrite(job_file, "J %0d %0d %0d\n", cycle, job_in.data.tag, dlw_slot_open);
       end
       if (chan_req.valid && chan_req.ready) begin
         $fwrite(job_file, "C %0d %0d\n", cycle, chan_req.data.tag);
