@@ -145,8 +145,8 @@ module zm_dlw
       .slot_meta        (slot_meta),
       .gram_issued      (gram_issued),
       .prb_start        (prb_start),
-      .skip_start      (skip_start),
-      .skip_job        (skip_job),
+      .skip_start       (skip_start),
+      .skip_job         (skip_job),
       .row_error        (row_error),
       .row_error_job    (row_error_job)
   );
@@ -337,8 +337,8 @@ module zm_dlw
       .slot_record_taken(slot_record_taken),
       .flush            (flush),
       .prb_start        (prb_start),
-      .skip_start      (skip_start),
-      .skip_job        (skip_job),
+      .skip_start       (skip_start),
+      .skip_job         (skip_job),
       .weight_out       (weight_out),
       .done_out         (done_out)
   );

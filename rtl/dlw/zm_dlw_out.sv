@@ -500,12 +500,12 @@ module zm_dlw_out
     record_beat.job.num_layers  = job.num_layers;
     record_beat.job.aborted     = 1'b0;
 
-    skip_beat                  = record_beat;
-    skip_beat.job.tag          = skip_record.tag;
-    skip_beat.job.slot_num     = skip_record.slot_num;
-    skip_beat.job.prb_start    = skip_record.prb_start;
-    skip_beat.job.prb_count    = skip_record.prb_count;
-    skip_beat.job.num_layers   = skip_record.num_layers;
+    skip_beat                   = record_beat;
+    skip_beat.job.tag           = skip_record.tag;
+    skip_beat.job.slot_num      = skip_record.slot_num;
+    skip_beat.job.prb_start     = skip_record.prb_start;
+    skip_beat.job.prb_count     = skip_record.prb_count;
+    skip_beat.job.num_layers    = skip_record.num_layers;
 
     row_beat                    = '0;
     row_beat.kind               = WEIGHT_ROW;

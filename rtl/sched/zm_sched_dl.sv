@@ -338,10 +338,10 @@ module zm_sched_dl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      offered       <= 1'b0;
+      offered         <= 1'b0;
       offered_aborted <= 1'b0;
     end else begin
-      offered       <= job_out.valid && !job_out.ready;
+      offered         <= job_out.valid && !job_out.ready;
       offered_aborted <= send_aborted && !job_out.ready;
     end
   end

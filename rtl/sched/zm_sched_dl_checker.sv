@@ -108,7 +108,8 @@ module zm_sched_dl_checker
   else $error("zm_sched_dl: job record withdrawn before zm_dlw took it");
 
   a_aborted_held :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> $stable(job_aborted))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> $stable(job_aborted))
   else $error("zm_sched_dl: aborted flag of an offered job record changed");
 
 endmodule
@@ -140,7 +141,7 @@ bind zm_sched_dl zm_sched_dl_checker #(
     .hold_room       (hold_room),
     .job_valid       (job_out.valid),
     .job_ready       (job_out.ready),
-    .job_aborted       (job_out.data.aborted),
+    .job_aborted     (job_out.data.aborted),
     .cpl_valid       (cpl.valid),
     .cpl_ready       (cpl.ready),
     .cpl_room        (cpl_room),
