@@ -413,6 +413,10 @@ prec_fail_before_start_small    The first job of a slot fails, and the slot star
                                 after the last weight beat: the whole slot is zeros with
                                 ``error``, events ``AXI_ERROR`` and ``INPUT_ERROR``, then a
                                 normal slot
+prec_bare_last_small            The last job of a slot comes as a job record with ``aborted``
+                                and ``last`` and no rows: the buffer closes, the whole slot is
+                                zeros with ``error``, events ``ABORTED`` and ``INPUT_ERROR``, then
+                                a normal slot
 prec_fail_with_start_large      As above with the last job failed and the slot start offered in
                                 the cycle in which its failed row, the slot's last beat, is taken
 prec_fail_after_start_small     As above with the slot start waiting at the head from the first

@@ -57,12 +57,17 @@ def make_slot(rng, num, jobs, ant, layers, mode):
             "exponent": exponent.astype(np.int64)}
 
 
-def weight_lines(slot, ant, layers, fail_tag=None):
-    """The last field holds last in bit 0 and the failure mark of a job's last row in bit 1."""
+def weight_lines(slot, ant, layers, fail_tag=None, bare_tag=None):
+    """The last field holds last in bit 0 and the failure mark of a job's last row in bit 1.
+    The job bare_tag sends its record alone with aborted set, as zm_dlw does for a job that
+    came aborted."""
     lines = []
     jobs = slot["jobs"]
     for j, job in enumerate(jobs):
         head = (job["tag"], slot["num"], job["prb_start"], job["prb_count"], job["layers"])
+        if job["tag"] == bare_tag:
+            lines.append((WEIGHT_JOB,) + head + (0, 0, 0, 2 | int(j == len(jobs) - 1), "0"))
+            continue
         lines.append((WEIGHT_JOB,) + head + (0, 0, 0, 0, "0"))
         for prb in range(job["prb_start"], job["prb_start"] + job["prb_count"]):
             for a in range(ant):
@@ -238,6 +243,16 @@ def main():
         epochs[0]["slots"] += [{"num": 74, "kind": "normal"}, {"num": 75, "kind": "zero"}]
         epochs[0]["events"] += ok_events(good)
         epochs[0]["events"] += [[j["tag"], 75, 1 if j["tag"] == tag else 3] for j in hit["jobs"]]
+    elif case == "bare":
+        # the last job of a slot comes as an aborted record without rows and closes the slot
+        hit = new_slot(94, 3, 45, 1)
+        good = new_slot(95, 2, 30, 5)
+        bare = hit["jobs"][-1]["tag"]
+        weights += weight_lines(hit, ant, layers, bare_tag=bare) + weight_lines(good, ant, layers)
+        stream += symbol_lines(hit["num"], hit["values"]) + symbol_lines(good["num"], good["values"])
+        epochs[0]["slots"] += [{"num": 94, "kind": "zero"}, {"num": 95, "kind": "normal"}]
+        epochs[0]["events"] += [[j["tag"], 94, 1 if j["tag"] == bare else 3] for j in hit["jobs"]]
+        epochs[0]["events"] += ok_events(good)
     elif case == "fail":
         # the failure arrives before, with or after the slot start is offered
         hit = new_slot(90, 3, 45, 1)
