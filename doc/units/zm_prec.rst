@@ -123,7 +123,10 @@ its weight rows. A job's rows cover every PRB of its range with all
 ``NUM_ANT`` antennas, in any order. All rows of a PRB must carry the same
 exponent. Lanes at or above ``NUM_LAYER`` are ignored. ``last`` is set on the
 final beat of the slot, and the buffer is READY after that beat. A slot has
-at most 32 jobs on disjoint PRB ranges.
+at most 32 jobs on disjoint PRB ranges. A job record with ``aborted`` set may
+come without rows, and then carries ``last`` itself when it is the final beat
+of the slot. zm_dlw sends the record of a job that zm_sched_dl aborted before
+offering it in this way, and the slot fails as in section 5.3.
 
 A weight row with ``aborted`` set marks the job of the last job record as
 failed, and its slot fails as in section 5.3. zm_dlw sets it on the last row
@@ -410,6 +413,10 @@ prec_fail_before_start_small    The first job of a slot fails, and the slot star
                                 after the last weight beat: the whole slot is zeros with
                                 ``error``, events ``AXI_ERROR`` and ``INPUT_ERROR``, then a
                                 normal slot
+prec_bare_last_small            The last job of a slot comes as a job record with ``aborted``
+                                and ``last`` and no rows: the buffer closes, the whole slot is
+                                zeros with ``error``, events ``ABORTED`` and ``INPUT_ERROR``, then
+                                a normal slot
 prec_fail_with_start_large      As above with the last job failed and the slot start offered in
                                 the cycle in which its failed row, the slot's last beat, is taken
 prec_fail_after_start_small     As above with the slot start waiting at the head from the first
