@@ -89,7 +89,7 @@ packages these use and runs `make ci`.
 
 `make test` runs the model self-tests with pytest, then the tests of `dv/tb/*/tests.list` that
 belong to no group with Verilator, random initial state and assertions on. These are every unit
-test and forty-one small-build top-level tests chosen so that each feature keeps one case in the
+test and thirty-nine small-build top-level tests chosen so that each feature keeps one case in the
 per-landing run. The large-build top-level cases, `top_multi_job_large` among them, are in the
 `full` group, because the large top-level model alone takes about 22 processor-minutes to build,
 which the two-core limit of `.ci/run` does not leave. The large build is linted and elaborated in
@@ -114,18 +114,15 @@ every run, and every unit has large-build tests in `make test`. The tests are li
 | A queued job aborted while the stream of the slot ahead is paused | `top_abort_queued_paused_small` |
 | Flush with a downlink job held for its slot, a flush that cuts an open downlink slot before the next, the downlink queue after `ABORT_ALL`, a flush during channel table reads | `top_dl_flush_open_small`, `top_dl_flush_open_next_small`, `_early_small`, `_late_small`, `top_dl_abort_all_queue_small`, `top_ul_flush_reads_small` |
 | Reset falling between clock edges with transfers waiting on every output | `top_reset_between_edges_small` |
-| One output held while the other direction keeps its pace | `top_dliq_stall_paced_short_small`, `top_llr_stall_paced_short_small` |
 
 The cases `top_back_to_back_short_small` and `top_dl_share_short_small` hold the first two slots of
 the three-slot cases `top_back_to_back_small` and `top_dl_share_small`, and
 `top_dl_grant_share_short_small` is `top_dl_grant_share_small` on 96 PRBs in place of 273.
-`top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` hold the first two slots
-of both directions of `top_dliq_stall_paced_small` and `top_llr_stall_paced_small`, with the same
-pass criteria. The first holds `m_axis_dliq_tready` low from cycle 4,240 of slot period 0 in place
-of slot period 1, so that the hold still falls while the weights of the next downlink slot are
-computed, and the second holds `m_axis_llr_tready` low twice in place of four times. The twins
-took 545 and 493 processor-seconds of simulation against 744 and 707 for the long cases, on the RTL
-of commit 80bb3f2 (`doc/verification.rst`, section 4.9). The longer cases run in the `full` group.
+The cases of one output held while the other direction keeps its pace, `top_dliq_stall_paced_small`
+and `top_llr_stall_paced_small` and their two-slot twins `top_dliq_stall_paced_short_small` and
+`top_llr_stall_paced_short_small`, run in the `full` group only, because the twins took 926 and 905
+seconds of simulation on this version and `.ci/run` with them missed the two-core limit (Known
+issues). That feature therefore has no case in the per-landing run.
 
 `make test-full` runs the model self-tests and every test of every list. It adds the `full`
 group, which holds the other small-build and large-build top-level cases, and the `long` group,
@@ -163,33 +160,28 @@ The figures of those simulations, with no exclusion, are listed below per RTL fo
 | top | 5/5 | 100.0 | 7/7 | 100.0 |
 | Total | 7800/8008 | 97.4 | 4695/4914 | 95.5 |
 
-Runs of this version, 2026-12-24. `.ci/run` ran on a clean clone of commit 92ac44a, which has the
-RTL, tests and mutant table of this version (later commits change documents and the `known` flags
-of `full`-group tests only), with an empty `HOME` and `CI=true`, pinned to two cores with
-`taskset -c 0,1` while other runs used the other six. It passed in 91 minutes 8 seconds of wall
-time against the 100 minutes asked for two cores: `make lint`, `make elab` and `make formal`
-passed, `make mutants` killed 47 of 52 rows with M14 and M28 waived and M46, M48 and M49 proved
-equivalent, the model self-tests gave 833 passed and 16 expected failures, and `make test` passed
-394 simulations with 0 failures and the known failure of `top_three_pass_rho_identical_users_small`.
-The simulations of `make test` took 133 processor-minutes, of which the small top-level model took
-19 to build and 58 to simulate. The version before, with `top_multi_job_large` still in
-`make test`, took 92 minutes 43 seconds on two cores in the same conditions. The 8-core machine was
-not measured alone. Before it, on the same RTL, `make lint` passed and the tests of `make test`
-passed on six cores (394 passed, 0 failed).
+Runs of this version, 2026-12-24. `.ci/run` ran on a clean clone of commit 5117602, which has the
+RTL and mutant table of this version, with an empty `HOME` and `CI=true`, pinned to two cores with
+`taskset -c 0,1` while other runs used the other six. When this README was written it had run for
+118 minutes, past the 100 minutes asked for two cores, and had not ended. By then `make lint`,
+`make elab` and `make formal` had passed, `make mutants` had killed every row it had reported with
+M48 and M49 surviving as proved, the model self-tests gave 838 passed and 16 expected failures, and
+every simulation of `make test` it had reported passed. Later commits move
+`top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` (926 and 905 seconds of
+simulation) from `make test` to the `full` group and change documents and `known` flags of the
+`full` group, and that state of `.ci/run` was not timed on two cores. The 8-core machine was not
+measured alone.
 
-`make test-full` was run in parts on the RTL of commit 92ac44a. `make test` ran as above, and the
-`full` group ran as `run_tests.py --group full -j 6` on six cores beside the two-core `.ci/run`.
-When this README was written it had passed 60 tests with 0 unexpected failures, among them
-every new case of this version in the small build, `top_sched_overlap_aborted_large`,
-`top_dl_abort_last_open_large`, `top_dl_flush_open_next_large`, `top_dl_flush_open_next_three_large`,
-`top_ul_flush_reads_large`, `top_sched_far_spill_large`, `top_sched_mask_zero_two_large`,
-`_four_large` and `top_multi_job_large`, and the known-issue tests `top_abort_backpressure_large`,
-`top_three_pass_rho_identical_users_large` and `top_sched_abort_tag_reuse_large` had failed as
-listed. The rest of the group, mostly large-build cases, had not ended.
-`top_sched_mask_zero_two_small` and `_four_small` passed in a separate run. The `long` group was not
-run on this version. `top_throughput_*` and `top_capacity_*` last ran on commits 0479560 and
-ccca2e2 (Measured results), `top_full_load_ofdm_small` on commit f842118, and `top_full_load_*`
-other than the OFDM case, `ingest_full_*` and `top_slot_drop_large` were not run on this version.
+`make test-full` was run in parts on commit 5117602, on six cores beside the two-core `.ci/run`.
+The unit tests of zm_sched, zm_sched_dl, zm_dlw and zm_prec in both builds passed (139), the
+small-build top-level tests of `make test` passed (41, with the known failure of
+`top_three_pass_rho_identical_users_small`), and 21 cases of the `full` group chosen for the
+changes of this version passed, among them the four small paused-stream abort cases, the four
+small mid-slot downlink abort cases, `top_abort_backpressure_d16_small` and
+`top_sched_abort_tag_reuse_small`. The rest of the `full` group ran as `run_tests.py --group full
+-j 5` and had passed 11 tests with no failure when this README was written, most of the group not
+ended. The `long` group was not run on this version. `top_throughput_*` and `top_capacity_*` last
+ran on commits 0479560 and ccca2e2 (Measured results).
 
 Each testbench is built once for each set of Verilator arguments, and tests with the same stimulus
 share one simulation and run their own checks on it. The test runner verilates, compiles and
@@ -349,4 +341,4 @@ check that is weaker than its rule, or a weakness found by reading. Tests named 
 | Mutant waivers and proofs | M14 and M28 are waived as equivalent, the two waivers allowed. M28's eqy proof covers the 16-layer build only. M46, M48 and M49 are proved equivalent by eqy at reduced sizes (zm_dft_slot with `SLOT` 0, zm_inv_neumann with two layers), and `make mutants` reads their waiver text without running the proofs again |
 | Loops through module ports of the large build | `make elab-large` checks each module on its own, so a loop through module ports is found only where it is also in the small build |
 | `top_slot_drop_large` not run (known) | Not run since zm_ingest was placed at the top level. `top_slot_drop_small` runs in `make ci` and passes |
-| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` took 91 minutes 8 seconds on two cores on this version (test section), 9 minutes inside the limit of 100, although the large-build top-level cases now run only in the `full` group. The new tests of this version used the time that their move saved. The small-build paced twins `top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` take 17 of the 58 processor-minutes of top-level simulation and are the next to move if the margin shrinks. The partial run of `make coverage` on commit f26c282 already used about 74 processor-minutes for 81 of its 282 simulations, without the large-build model, so `make coverage` is left out of `make ci` (`doc/verification.rst`, section 8.4). It is a second build in `build/cov`, since a `make test` built with coverage would hand its models to `make mutants` as well. A full timed run has not been made. The 8-core machine was not measured alone |
+| CI time on two cores, `make coverage` not in `make ci` | `.ci/run` of commit 5117602 ran past 118 minutes on two cores (test section), past the limit of 100, against 91 minutes 8 seconds on the version before. The two paced short twins (about 30 processor-minutes) have since moved to the `full` group, and the time of `.ci/run` without them was not measured on two cores. The 8-core machine was not measured alone. `make coverage` is left out of `make ci`, because a partial run on commit f26c282 already took about 74 processor-minutes for 81 of its 282 simulations (`doc/verification.rst`, section 8.4). Coverage in CI, which the requirements ask for, needs the per-landing run shortened first |
