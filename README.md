@@ -164,8 +164,8 @@ Runs of this version, 2026-12-24. `.ci/run` ran on a clean clone of commit 51176
 RTL and mutant table of this version, with an empty `HOME` and `CI=true`, pinned to two cores with
 `taskset -c 0,1` while other runs used the other six. When this README was written it had run for
 118 minutes, past the 100 minutes asked for two cores, and had not ended. By then `make lint`,
-`make elab` and `make formal` had passed, `make mutants` had killed every row it had reported with
-M48 and M49 surviving as proved, the model self-tests gave 838 passed and 16 expected failures, and
+`make elab` and `make formal` had passed, `make mutants` had killed every other row it had reported,
+with M14 and M28 waived and M46, M48 and M49 proved equivalent, the model self-tests gave 838 passed and 16 expected failures, and
 every simulation of `make test` it had reported passed. Later commits move
 `top_dliq_stall_paced_short_small` and `top_llr_stall_paced_short_small` (926 and 905 seconds of
 simulation) from `make test` to the `full` group and change documents and `known` flags of the
