@@ -142,18 +142,35 @@ formal-%:
 	test $$status -eq 0 && grep -q '^PASS' $(FORMAL_DIR)/$*/status
 
 # ----------------------------------------------------------------------------
-# Synthesis, one unit per run (make synth UNIT=zm_inv BUILD=large)
+# Synthesis of every unit (make synth), or of one (make synth UNIT=zm_inv)
 # ----------------------------------------------------------------------------
-UNIT  ?= zm_inv
 BUILD ?= large
 
-# Resident-memory guard of one flow run, in kB
-SYNTH_MEMORY_LIMIT_KB ?= 7000000
+# Longest runs first, so that the last ones to start are short
+SYNTH_UNITS := zm_inv zm_dft zm_dfe zm_dlw zm_mf zm_gram zm_sched zm_prec \
+               zm_demap zm_ingest zm_sched_dl zm_dma_regs
 
-.PHONY: synth
+# Units at a time, and the resident-memory guard of each flow run in kB.
+# Two runs of 10 GB leave room for the rest of a 24 GB machine.
+SYNTH_JOBS            ?= 2
+SYNTH_MEMORY_LIMIT_KB ?= 10000000
 
+.PHONY: synth $(addprefix synth-,$(SYNTH_UNITS))
+
+ifdef UNIT
+synth: synth-$(UNIT)
+else
+# Every unit runs, and the table of all of them is printed, before a failure
+# of any one fails the target
 synth:
-	ZM_MEMORY_LIMIT_KB=$(SYNTH_MEMORY_LIMIT_KB) syn/synth.sh $(UNIT) $(BUILD)
+	$(MAKE) -k -j$(SYNTH_JOBS) $(addprefix synth-,$(SYNTH_UNITS)); \
+	status=$$?; \
+	$(PYTHON) syn/summary.py --table --build $(BUILD) $(SYNTH_UNITS) || status=1; \
+	exit $$status
+endif
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	ZM_MEMORY_LIMIT_KB=$(SYNTH_MEMORY_LIMIT_KB) syn/synth.sh $* $(BUILD)
 
 # ----------------------------------------------------------------------------
 # Target measurements (large build, outside the per-landing run)

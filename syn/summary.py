@@ -2,7 +2,8 @@
 # ============================================================================
 # summary.py : synthesis figures of one unit from the flow reports
 # ============================================================================
-"""Collect cells, area, memory, run time and worst setup path of one unit."""
+"""Collect cells, area, memory, run time and worst setup path of one unit, or
+print the table of several units from their summaries (--table)."""
 
 import argparse
 import re
@@ -83,7 +84,45 @@ def read_internal(path):
     return float(find(r"^internal worst slack max\s+(-?[\d.]+)", text, "internal worst slack").group(1))
 
 
+def read_summary(path):
+    fields = {}
+    for line in Path(path).read_text().splitlines():
+        name, _, value = line.partition(" ")
+        fields[name] = value.strip()
+    return fields
+
+
+def table(build, units):
+    """One row per unit. A unit without a summary or with negative slack fails."""
+    status = 0
+    print(f"{'unit':<14} {'cells':>10} {'worst_ps':>9} {'internal_ps':>11}  result")
+    for unit in units:
+        path = Path("build/synth") / f"{unit}-{build}" / "summary.txt"
+        try:
+            fields = read_summary(path)
+            cells = int(fields["cells"])
+            slack = float(fields["worst_setup_slack_ps"])
+            internal = float(fields["internal_setup_slack_ps"])
+        except (OSError, KeyError, ValueError) as error:
+            print(f"{unit:<14} {'-':>10} {'-':>9} {'-':>11}  no figures ({error})")
+            status = 1
+            continue
+        result = "meets the clock" if slack >= 0 else "misses the clock"
+        if slack < 0:
+            status = 1
+        print(f"{unit:<14} {cells:>10} {slack:>9.1f} {internal:>11.1f}  {result}")
+    return status
+
+
 def main():
+    if "--table" in sys.argv[1:]:
+        parser = argparse.ArgumentParser(description=__doc__)
+        parser.add_argument("--table", action="store_true", required=True)
+        parser.add_argument("--build", required=True)
+        parser.add_argument("units", nargs="+")
+        args = parser.parse_args()
+        return table(args.build, args.units)
+
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--build", required=True)

@@ -212,7 +212,15 @@ main() {
   python3 "$repo/syn/summary.py" --unit "$unit" --build "$build" --stat "$stat" \
     --time "$work/$unit-$build/time.txt" --timing "$work/timing.rpt" \
     --timing-time "$work/$unit-$build.sta_time.txt" \
-    "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" --libs "$lib_files" | tee "$work/summary.txt"
+    "${leaf_args[@]}" --leaf-counts "$work/leaf_counts.txt" --libs "$lib_files" > "$work/summary.txt" \
+    || { rm -f "$work/summary.txt"; exit 1; }
+  cat "$work/summary.txt"
+
+  slack=$(awk '$1 == "worst_setup_slack_ps" { print $2 }' "$work/summary.txt")
+  if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+    echo "synth: $unit-$build misses the clock by ${slack#-} ps" >&2
+    exit 1
+  fi
 }
 
 main "$@"; exit
